@@ -1,0 +1,993 @@
+Pupuke-DPI interface specification
+===================================
+
+Pupuke-DPI scans the reassembled payload of network flows for signatures.
+You place jobs on job rings in memory, the engine reads each job's payload
+through its AXI4 manager port, matches it against one of eight resident
+rulesets, writes the matches to a result buffer that the job names and posts
+a completion record on the completion ring of the same number. State is kept
+per flow between jobs, so a signature can span the jobs of one flow.
+
+This document is the reference for everything seen at the ports, in the
+registers and in memory. Where the RTL and this document disagree, this
+document decides. The package ``ppk_pkg`` carries the same formats as packed
+structs and constants.
+
+Ports
+-----
+
+There is one clock and one active-low reset for the whole engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 2.78 ns (about 360 MHz)
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously, released synchronously
+       inside the engine
+   * - ``s_axil_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - target
+     - 16-bit address, 32-bit data
+     - AXI4-Lite register port (``awaddr``, ``awprot``, ``wdata``,
+       ``wstrb``, ``bresp``, ``araddr``, ``arprot``, ``rdata``, ``rresp``
+       and the valid and ready of each channel)
+   * - ``m_axi_*``
+     - manager
+     - 64-bit address, 256-bit data, 6-bit ID
+     - AXI4 memory port (``awid``, ``awaddr``, ``awlen``, ``awsize``,
+       ``awburst``, ``awcache``, ``awprot``, ``wdata``, ``wstrb``,
+       ``wlast``, ``bid``, ``bresp``, ``arid``, ``araddr``, ``arlen``,
+       ``arsize``, ``arburst``, ``arcache``, ``arprot``, ``rid``,
+       ``rdata``, ``rresp``, ``rlast`` and the valid and ready of each
+       channel)
+   * - ``irq``
+     - out
+     - 8
+     - Level interrupt lines, active high
+
+The manager port issues only INCR bursts of full 32-byte beats
+(``awsize`` and ``arsize`` are 5), of at most 256 bytes, never crossing a
+256-byte boundary. Partial writes use ``wstrb``. ``awcache`` and
+``arcache`` are 4'b0011 and ``awprot`` and ``arprot`` are 3'b000. Reads and
+writes are arbitrated separately, so a write never waits on a read response
+and a read never waits on a write response. A write address is issued only
+once all of the burst's data is buffered inside the engine. Read data of
+different IDs may return interleaved and in any order.
+
+The register port accepts one write and one read at a time. A write to an
+unmapped or read-only address completes with OKAY and has no effect. A read of
+an unmapped address returns zero. Accesses must be 32 bits wide; ``wstrb`` is
+ignored.
+
+Reset
+-----
+
+While ``rst_n`` is low, no port accepts a transfer: every ready and valid
+output is low and ``irq`` is zero. The first cycle after the internal reset
+is released accepts transfers, so an access in that cycle completes normally.
+All control state is reset, including the slots (FREE, epoch 0, count 0), the
+ring pointers, the context cache (empty) and the performance counters. Tables
+that the engine loads from memory (decoder, prefilter, approximate patterns,
+literal and rule stores) are not reset and are valid only after a LOAD.
+
+A reset abandons every outstanding AXI transaction. You must therefore reset
+the interconnect ports attached to the engine together with it, so that no
+read data or write response of an abandoned transaction reaches the engine
+after the reset. You must also keep one AXI ID's writes in issue order
+between the engine and memory, which is the usual behaviour of an AXI
+interconnect. Both are integration requirements.
+
+To leave memory consistent before a reset, set ``CTRL.STOP`` and wait for
+``STATUS.IDLE``. STOP stops descriptor fetch. Jobs already in a look-ahead
+window are still dispatched and every job finishes. IDLE is set when no job
+is in a window, a lane or the result writer, and no context fill, write-back,
+image load or AXI transaction is outstanding.
+
+After reset the engine is disabled: it fetches no descriptor until you write
+``GENERATION``. Write a value that has not been used since the context area
+was last cleared. A context whose generation differs from the register is
+treated as empty, so contexts saved before the reset are never trusted.
+
+Register map
+------------
+
+All registers are 32 bits. The access types are RW (read and write), RO
+(read only), W1C (write 1 to clear), WO (write only, reads as zero) and DB
+(doorbell: a write takes effect at once, a read returns the last value
+written).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x50504B01
+     - Engine identifier
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] STOP
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0x1
+     - [0] IDLE, [1] ENABLED (``GENERATION`` written), [2] CTX_BUSY (a
+       context command is running)
+   * - 0x000C
+     - ``GENERATION``
+     - RW
+     - 0
+     - Context generation. A write sets ``STATUS.ENABLED``.
+   * - 0x0010
+     - ``CTX_BASE_LO``
+     - RW
+     - 0
+     - Context area address [31:10]; bits [9:0] read as zero
+   * - 0x0014
+     - ``CTX_BASE_HI``
+     - RW
+     - 0
+     - Context area address [63:32]
+   * - 0x0018
+     - ``MATCH_LIMIT``
+     - RW
+     - 0xFFFFFFFF
+     - Global limit on result records written per job
+   * - 0x001C
+     - ``CYCLE_BUDGET``
+     - RW
+     - 0
+     - Scan cycles allowed per job; 0 disables the budget
+   * - 0x0020
+     - ``RUN_AHEAD``
+     - RW
+     - 768
+     - Payload bytes per lane that may be requested but not yet scanned,
+       rounded down to 32 bytes, at least 256
+   * - 0x0024
+     - ``CTX_CMD``
+     - WO
+     - 0
+     - [1:0] command (1 FLUSH, 2 INVALIDATE), [27:8] flow ID for
+       INVALIDATE
+   * - 0x0028
+     - ``CRING_IRQ_STATUS``
+     - W1C
+     - 0
+     - [15:0] completion interrupt pending per completion ring
+   * - 0x002C
+     - ``CRING_IRQ_MASK``
+     - RW
+     - 0
+     - [15:0] 1 enables the ring's interrupt
+   * - 0x0030
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - [0] descriptor read error, [1] completion write error, [2] result
+       write error, [3] context read error, [4] context write error, [5]
+       slot load error
+   * - 0x0034
+     - ``ERR_MASK``
+     - RW
+     - 0
+     - [5:0] 1 enables the error bit onto the error line
+   * - 0x0038
+     - ``ERR_LINE``
+     - RW
+     - 7
+     - [2:0] interrupt line of the error interrupt
+   * - 0x003C
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - Address of the first failed access since ``ERR_STATUS`` was last
+       zero, bits [31:0]
+   * - 0x0040
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - The same, bits [63:32]
+   * - 0x0080 + 4n
+     - ``PERF[n]``
+     - RW
+     - 0
+     - Performance counters, n = 0 to 11; a write of any value clears the
+       counter
+
+The performance counters count, in order: cycles since ENABLED, jobs
+completed, bytes scanned, prefilter candidates, verifier confirms, component
+events, rule matches, context cache hits, context cache misses, lane stall
+cycles (summed over lanes, a lane with a job that presents no byte), malformed
+jobs, and the largest cached flow switch seen (cycles between the last byte of
+one job and the first byte of the next in one lane, where the next job's
+payload and context were present when the first job ended). Counters saturate
+at 0xFFFFFFFF except counter 11, which holds a maximum.
+
+Job ring registers
+~~~~~~~~~~~~~~~~~~
+
+Job ring r has its registers at 0x1000 + 0x40 × r, r = 0 to 15.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - ``JR_BASE_LO``
+     - RW
+     - 0
+     - Ring address [31:6]; bits [5:0] read as zero
+   * - +0x04
+     - ``JR_BASE_HI``
+     - RW
+     - 0
+     - Ring address [63:32]
+   * - +0x08
+     - ``JR_SIZE``
+     - RW
+     - 0
+     - [4:0] log2 of the number of entries, 1 to 16
+   * - +0x0C
+     - ``JR_TAIL``
+     - DB
+     - 0
+     - [15:0] producer index, written by software
+   * - +0x10
+     - ``JR_HEAD``
+     - RO
+     - 0
+     - [15:0] consumer index, advanced by the engine as descriptors are read
+   * - +0x14
+     - ``JR_CTRL``
+     - RW
+     - 0x100
+     - [0] ENABLE, [15:8] weight for weighted round-robin (0 counts as 1)
+   * - +0x18
+     - ``JR_ERROR``
+     - W1C
+     - 0
+     - [0] STOPPED on a descriptor read error; writing 1 resumes fetch at
+       ``JR_HEAD``
+
+Completion ring registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Completion ring r has its registers at 0x2000 + 0x40 × r.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - ``CR_BASE_LO``
+     - RW
+     - 0
+     - Ring address [31:5]; bits [4:0] read as zero
+   * - +0x04
+     - ``CR_BASE_HI``
+     - RW
+     - 0
+     - Ring address [63:32]
+   * - +0x08
+     - ``CR_SIZE``
+     - RW
+     - 0
+     - [4:0] log2 of the number of entries, 1 to 16
+   * - +0x0C
+     - ``CR_HEAD``
+     - DB
+     - 0
+     - [15:0] consumer index, written by software
+   * - +0x10
+     - ``CR_TAIL``
+     - RO
+     - 0
+     - [15:0] producer index, [16] phase of the next record
+   * - +0x14
+     - ``CR_CTRL``
+     - RW
+     - 0
+     - [2:0] interrupt line, [15:8] coalescing count (0 counts as 1),
+       [31:16] coalescing time in cycles (0 disables the timer)
+
+Slot registers
+~~~~~~~~~~~~~~
+
+Slot s has its registers at 0x3000 + 0x40 × s, s = 0 to 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - ``SL_STATE``
+     - RO
+     - 0
+     - [1:0] state (0 FREE, 1 LOADING, 2 ACTIVE, 3 DRAINING), [15:8] epoch
+   * - +0x04
+     - ``SL_COUNT``
+     - RO
+     - 0
+     - Reference count
+   * - +0x08
+     - ``SL_IMAGE_LO``
+     - RW
+     - 0
+     - Image address [31:5]; bits [4:0] read as zero
+   * - +0x0C
+     - ``SL_IMAGE_HI``
+     - RW
+     - 0
+     - Image address [63:32]
+   * - +0x10
+     - ``SL_IMAGE_LEN``
+     - RW
+     - 0
+     - Image length in bytes, a multiple of 32
+   * - +0x14
+     - ``SL_LIT_REGION``
+     - RW
+     - 0
+     - [15:0] first literal store word, [31:16] number of words
+   * - +0x18
+     - ``SL_RULE_REGION``
+     - RW
+     - 0
+     - [15:0] first rule store word, [31:16] number of words
+   * - +0x1C
+     - ``SL_CMD``
+     - WO
+     - 0
+     - [1:0] command (1 LOAD, 2 RETIRE)
+   * - +0x20
+     - ``SL_ERROR``
+     - RO
+     - 0
+     - [3:0] result of the last command: 0 OK, 1 BUSY (command not valid
+       in this state), 2 READ_ERROR, 3 BAD_MAGIC, 4 BAD_LENGTH, 5
+       REGION_FIT, 6 REGION_OVERLAP, 7 BAD_COUNT
+
+A C header with these offsets is in ``include/ppk_regs.h``.
+
+Job rings and descriptors
+-------------------------
+
+A job ring holds 2^``JR_SIZE`` descriptors of 64 bytes; entry i is at
+``JR_BASE + 64 × i``. Indices wrap at the ring size. The ring is empty when
+``JR_HEAD`` equals ``JR_TAIL``, and you must keep at most 2^``JR_SIZE`` − 1
+descriptors outstanding. To submit, write the descriptors and then the new
+``JR_TAIL``. Write ``JR_BASE``, ``JR_SIZE`` only while the ring is disabled
+and has no descriptor outstanding. Such a write sets ``JR_HEAD`` and
+``JR_TAIL`` to zero.
+
+The engine fetches from enabled rings by weighted round-robin, up to four
+descriptors per burst, and advances ``JR_HEAD`` once the descriptors have
+been read. It fetches only while ``STATUS.ENABLED`` is set and ``CTRL.STOP``
+is clear, and only into free places of the ring's eight-entry look-ahead
+window. A doorbell written while a burst is in flight is seen by the next
+fetch.
+
+Descriptor format (byte offsets, little-endian):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0 to 7
+     - cookie
+     - Copied to the completion record
+   * - 8 to 11
+     - flow_id
+     - Flow number, below 2^20
+   * - 12
+     - slot
+     - Ruleset slot, 0 to 7
+   * - 13
+     - epoch
+     - Epoch of the slot's current ruleset
+   * - 14
+     - flags
+     - [0] FLOW_START, [1] FLOW_END
+   * - 15
+     - reserved
+     - Ignored
+   * - 16 to 19
+     - stream_offset
+     - Stream offset of the job's first byte
+   * - 20 to 23
+     - result_capacity
+     - Number of 8-byte result records the buffer holds
+   * - 24 to 31
+     - result_addr
+     - Result buffer address, 8-byte aligned
+   * - 32 + 8k to 39 + 8k
+     - segment k (k = 0 to 3)
+     - [47:0] address, [63:48] length in bytes; length 0 marks an unused
+       segment
+
+The payload is the concatenation of the used segments in order. A segment may
+start at any byte address.
+
+Every descriptor is checked as it enters the window. A descriptor that fails
+is not scanned but still completes in its flow's order, with the MALFORMED
+flag and the first failing reason in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Check
+   * - 6
+     - FLOW
+     - flow_id is 2^20 or more
+   * - 2
+     - SEGMENTS
+     - segment 0 is empty, or a used segment follows an unused one
+   * - 1
+     - LENGTH
+     - the total length is above 65,536 bytes
+   * - 5
+     - OFFSET
+     - stream_offset plus the total length is above 2^32
+   * - 3
+     - SLOT
+     - slot is 8 or more, or the slot is not ACTIVE
+   * - 4
+     - EPOCH
+     - epoch differs from the slot's epoch
+
+A descriptor that passes takes a reference on its slot at the check, and
+releases it when its completion record is issued.
+
+Completion rings and records
+----------------------------
+
+Job ring r completes on completion ring r. A completion ring holds
+2^``CR_SIZE`` records of 32 bytes; record i is at ``CR_BASE + 32 × i``. The
+engine writes records at ``CR_TAIL`` and keeps at most 2^``CR_SIZE`` − 1
+records that you have not consumed, so a job is dispatched only when its
+completion ring has an entry free to reserve. Advance ``CR_HEAD`` as you
+consume records. The phase bit is 1 for records written on the first pass
+over the ring and flips on each wrap, so you find new records without reading
+``CR_TAIL`` if you clear the ring memory first. A write of ``CR_BASE`` or
+``CR_SIZE`` sets ``CR_HEAD`` and ``CR_TAIL`` to zero and the phase to 1; do it
+only while no job of ring r is outstanding.
+
+Completion record format:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0 to 7
+     - cookie
+     - From the descriptor
+   * - 8 to 11
+     - flow_id
+     - From the descriptor
+   * - 12 to 13
+     - status
+     - Status flags, below
+   * - 14 to 15
+     - reserved
+     - Zero
+   * - 16 to 19
+     - match_count
+     - Number of rule matches found in the job, including dropped ones
+   * - 20 to 23
+     - written
+     - Number of result records written
+   * - 24 to 27
+     - bytes_scanned
+     - Payload bytes scanned, after overlap trimming
+   * - 28 to 29
+     - overlap_mismatch
+     - Overlap bytes that differed from the history, saturating
+   * - 30
+     - reason
+     - Descriptor check reason for a MALFORMED job, else zero
+   * - 31
+     - phase
+     - [0] phase bit, [7:1] zero
+
+Status flags:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - MALFORMED
+     - The descriptor failed its check and was not scanned
+   * - 1
+     - DMA_ERROR
+     - A payload read returned SLVERR or DECERR; the scan stopped before the
+       failed 256-byte chunk
+   * - 2
+     - GAP
+     - The job started past the flow's next expected offset; state was reset
+   * - 3
+     - OVERLAP
+     - Bytes before the next expected offset were trimmed
+   * - 4
+     - OVERLAP_MISMATCH
+     - At least one trimmed byte differed from the history tail
+   * - 5
+     - STATE_RESET
+     - The saved context named another slot or epoch; tracker state was
+       dropped
+   * - 6
+     - RETRIGGER
+     - A counter-form link saw a second end while live
+   * - 7
+     - OVERFLOW
+     - Interval overflow, tracker table overflow or tracker entries lost at
+       the context save of an earlier job
+   * - 8
+     - MATCH_LIMIT
+     - More matches than the limit; later ones were dropped
+   * - 9
+     - BUDGET
+     - The cycle budget ran out; the job was aborted
+   * - 10
+     - CTX_ERROR
+     - The context read failed; the job scanned from empty state and its
+       state was not saved
+   * - 11
+     - STATE_LOSS
+     - An earlier job of the flow lost state (RETRIGGER, OVERFLOW, lost
+       entries, DMA_ERROR, BUDGET or CTX_ERROR) within the longest rule span
+       of this job's start
+   * - 12
+     - RESULT_ERROR
+     - A result write returned an error
+
+A job is clean when no flag other than OVERLAP is set. On a clean job the
+result list equals the reference match list exactly (see Match semantics).
+Every job completes exactly once, and the jobs of one flow submitted on one
+job ring complete in submission order.
+
+Result records are 8 bytes, written to the job's result buffer from its
+start: bytes 0 to 3 hold the end offset of the match (the stream offset of its
+last byte), bytes 4 and 5 the rule number within the ruleset, bytes 6 and 7
+zero. Records are in end-offset order. The order among matches with the same
+end offset is free. The number written is the lower of the job's capacity and
+``MATCH_LIMIT``; when more matches are found, the first ones in end-offset
+order are written (at a tie on the last written offset, any of the tied
+matches may be the written ones), MATCH_LIMIT is set and match_count holds the
+full number. Writes past the written records never happen. The completion
+record is written after the job's last result write, on the same AXI ID.
+
+Interrupts
+----------
+
+A completion ring's pending bit in ``CRING_IRQ_STATUS`` is set when the
+write response of a record returns and either the ring's coalescing count of
+records has been reached since the bit last set, or the coalescing time has
+passed since the first record not yet signalled. Line l is asserted while any
+ring whose ``CR_CTRL`` line is l has its pending and mask bits set, or, for
+the line in ``ERR_LINE``, while any ``ERR_STATUS`` bit is set with its mask
+bit. A W1C write in the same cycle as a new setting event leaves the bit set.
+
+Flow contexts
+-------------
+
+Flow f's context is the kilobyte at ``CTX_BASE + 1024 × f``. The engine
+caches 64 contexts and writes them back as needed, so memory holds a current
+copy only after a FLUSH with no job in flight. You need not initialize the
+area, but if it may hold contexts with the current generation from an earlier
+use, clear it before writing ``GENERATION``.
+
+The first 32 bytes are the header, which software may read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - valid
+   * - [1]
+     - loss_valid: an earlier job lost state at loss_offset
+   * - [10:8]
+     - slot of the ruleset that the state belongs to
+   * - [23:16]
+     - epoch of that ruleset
+   * - [31:24]
+     - number of tracker entries saved, at most 25
+   * - [63:32]
+     - generation
+   * - [95:64]
+     - next expected stream offset
+   * - [127:96]
+     - loss_offset
+   * - [159:128]
+     - flow ID
+   * - [167:160]
+     - number of valid history tail bytes, at most 64
+
+Bytes 32 to 95 hold the history tail, the 64 stream bytes before the next
+expected offset, the newest last. Bytes 96 to 223 hold, for each of the 16
+byte classes, 64 bits of class failures for the same 64 positions: class c
+in bits [64c+63:64c] of those 128 bytes, bit j set when the byte at next
+expected offset − 64 + j does not have class c. Bytes 224 to 1023 hold up to
+25 tracker entries of 32 bytes in a format private to the engine. Software
+must never write a context while ``STATUS.ENABLED`` is set, except by
+clearing the area before the generation is written.
+
+At dispatch the job's context is looked up in the cache, read from memory on
+a miss, and handled as follows:
+
+* A job with FLOW_START, a context that is not valid, or one whose
+  generation differs, starts the flow at the job's stream offset with empty
+  history and no tracker state. No flag is raised.
+* Otherwise, if the context's slot or epoch differs from the job's, its
+  tracker entries are dropped, its history is kept and STATE_RESET is set.
+* A job whose stream offset is above the next expected offset starts the
+  flow again at its own offset with empty history and state, and sets GAP.
+* A job whose stream offset is below the next expected offset has its
+  leading bytes up to the next expected offset trimmed, sets OVERLAP, and
+  counts those trimmed bytes that fall within the history tail and differ
+  from it. A job that lies wholly before the next expected offset scans no
+  byte.
+* A failed context read sets CTX_ERROR. The job scans from empty state and
+  nothing is saved, so the memory copy and the slot reference it holds stay
+  as they were.
+
+At the end of the job the state is saved: header, tail, class failures and
+the live tracker entries. Entries beyond 25 are dropped and OVERFLOW is set
+on the job that dropped them. After a DMA_ERROR or BUDGET abort the next
+expected offset is the offset after the last scanned byte. When the job has
+FLOW_END, the context is invalidated instead and its slot reference released.
+When a job sets RETRIGGER, OVERFLOW, DMA_ERROR, BUDGET or CTX_ERROR, the saved
+context records loss_offset (the job's last stream offset), and every later
+job of the flow whose stream offset is below loss_offset + 66,560 (the longest
+rule span) sets STATE_LOSS until the flow restarts.
+
+``CTX_CMD`` FLUSH writes back every dirty cached context. INVALIDATE makes
+flow f's context not valid in the cache and in memory and releases its slot
+reference; if a job of flow f is in flight, the command takes effect after
+that job's save, and later jobs of the flow start empty. ``STATUS.CTX_BUSY``
+is set until the command completes, and a ``CTX_CMD`` write while it is set is
+ignored.
+
+Ruleset slots and images
+------------------------
+
+A slot is FREE, LOADING, ACTIVE or DRAINING. To load, write the image
+address, length and the two store regions into a FREE slot and write LOAD.
+The slot is LOADING while the engine reads and checks the image and writes
+its tables, while the other slots keep scanning. It then becomes ACTIVE with
+its epoch increased by one (modulo 256). A read error or a bad image returns
+it to FREE with the error code in ``SL_ERROR``, and sets ``ERR_STATUS`` bit 5
+for a read error. LOAD in any other state, or RETIRE on a slot that is not
+ACTIVE, sets ``SL_ERROR`` to BUSY and does nothing else.
+
+RETIRE moves an ACTIVE slot to DRAINING. Descriptors naming a DRAINING slot
+fail their check with reason SLOT. The slot becomes FREE when its reference
+count reaches zero. The count is the number of descriptors in windows and
+jobs in flight that passed the check for the slot, plus the saved contexts, in
+the cache or in memory, that are valid for it. A saved context loses its
+reference when a later job of the flow is saved with another slot or epoch,
+when a job with FLOW_END completes, when the flow restarts with FLOW_START,
+and on INVALIDATE. A slot is never rewritten while a job or a saved context
+holds its epoch.
+
+Store regions
+~~~~~~~~~~~~~
+
+The literal store has 4,096 words of 32 bytes (128 KiB) and the rule store
+16,384 words of 32 bytes (32,768 component records of 16 bytes). Both are
+pooled: each slot names its own region of each, and LOAD fails with
+REGION_FIT when a region runs past its store or is smaller than the image
+needs, and with REGION_OVERLAP when it overlaps the region of another slot
+that is not FREE.
+
+A ruleset needs 2^n index words plus ceil(L/8) granules of 8 bytes for each
+exact literal of four bytes or more, four granules to a word. A ruleset of
+8,192 literals of up to 8 bytes with an index of 2,048 rows fills the whole
+literal store (64 KiB of index and 64 KiB of literal bytes). A ruleset of
+2,048 such literals with 512 rows needs 1,024 words, so four of them fit
+side by side. The rule store needs one word per two component records. A
+ruleset of 4,096 rules of four components needs 8,192 words, so two of them
+fit together and one can replace the other without stopping traffic: load
+the new ruleset into a FREE slot whose regions do not overlap the old one,
+move traffic to its slot and epoch, and retire the old slot.
+
+Image format
+~~~~~~~~~~~~
+
+An image is a sequence of 32-byte beats: a header, then the decoder table
+(64 beats), the prefilter table (128 beats), two beats per approximate
+literal, the literal store words and the rule store words. Its length must be
+exactly that sum times 32, or LOAD fails with BAD_LENGTH.
+
+Header (beat 0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31:0]
+     - magic, 0x494B5050
+   * - [63:32]
+     - version, 1
+   * - [95:64]
+     - key, for the index hash and bank placement
+   * - [111:96]
+     - number of exact literals (1 to 8,192 including one-byte literals)
+   * - [127:112]
+     - number of rules, 1 to 4,096
+   * - [143:128]
+     - number of approximate literals, 0 to 64
+   * - [159:144]
+     - log2 of the number of index rows, 0 to 11
+   * - [175:160]
+     - number of literal store words in the image
+   * - [191:176]
+     - number of rule store words in the image
+
+A count outside its range fails with BAD_COUNT, a wrong magic or version
+with BAD_MAGIC.
+
+Decoder table: 256 entries of 8 bytes, entry b for byte value b, four per
+beat, entry b in bits [64(b mod 4)+63:64(b mod 4)] of beat b/4. Bits [15:0]
+are the byte's class bits, [23:16] its folded value, [24] marks a byte that
+is a one-byte literal, [47:32] the first component record of that literal and
+[51:48] its number of records (1 to 8).
+
+Prefilter table: 256 entries of 16 bytes, two per beat, entry i in bits
+[128(i mod 2)+127:128(i mod 2)] of beat i/2. Bit 8k + j of an entry belongs to
+bucket k, shift position j. For each lane position p with folded byte
+v(p), the index is i(p) = v(p) XOR (v(p−1) rotated left by 3 bits). Each
+bucket has an 8-bit state S that starts all ones when a flow starts or
+restarts, and at each position S becomes (S shifted left by one) OR entry
+i(p) bits [8k+7:8k]. Bucket k fires at p when bit 7 of its new state is zero.
+Buckets 0 to 3 hold literals of two bytes, 4 to 7 literals of three bytes and
+8 to 15 longer literals. The image builder must set the entries so that every
+occurrence of every literal of at least two bytes fires the literal's bucket
+at its last byte. Each position where a bucket fires is a candidate.
+
+Approximate literal n: beat A holds the pattern, byte i in bits [8i+7:8i];
+beat B holds [5:0] length − 1 (4 to 32), [6] nocase, [31:16] first component
+record and [35:32] number of records. A nocase pattern is stored folded.
+
+Literal store words, starting at the slot's first literal word: first the
+index, 2^n rows of four 8-byte entries (entry 0 in bits [63:0]); then the
+bytes of the literals of four bytes or more, each starting on an 8-byte
+granule, byte i of the literal at byte i from its granule, running on into
+the next words. Index entry fields: [0] more (the following row also holds
+entries of this hash), [6:1] length − 1 (zero marks an empty entry), [7]
+nocase, [31:8] tail (the literal's last byte in [15:8], the one before in
+[23:16] and the one before that in [31:24]; bytes beyond the literal zero),
+[45:32] first granule of the literal's bytes, relative to the region's first
+word, [60:46] first component record, relative to the region's first record,
+[63:61] number of records − 1. Nocase literals are stored folded, in the tail
+and in the bytes.
+
+The index row of an exact literal of length L ending at position p is
+computed from the folded bytes v(p−n+1) ... v(p) with n = min(L, 4): value =
+v(p) + 256 v(p−1) + 65,536 v(p−2) + 16,777,216 v(p−3) (bytes not in the n
+zero), class c = 0 for L = 2, 1 for L = 3, 2 for L of 4 or more, and
+x = value XOR key XOR (c × 2^30); row = (x[11:0] XOR x[23:12] XOR x[31:24]
+XOR (x[7:0] × 16)) mod 2^n, where n is the header's index rows log2. An
+entry sits in its row or, when that row's four entries are taken, in the
+next row (wrapping at 2^n), and then every entry of its own row has
+``more`` set. A lookup reads its row and also the next row when the first
+row's entry 0 has ``more`` set; no lookup reads a third row. A literal
+matches at p when its bytes equal the payload's (folded for nocase). All
+component record numbers (decoder, index and approximate entries) are
+relative to the slot's rule region.
+
+Rule store words: two component records of 16 bytes each, record 2w in bits
+[127:0] of word w. Component record fields: [11:0] rule, [15:12] component
+index k, [16] last component, [20:19] form of the link into this component
+(the form of the previous component's entry), [32:21] gap minimum of the link
+into it, [44:33] gap maximum, [48:45] its byte class, [49] class enable,
+[51:50] form of the link out (0 counter, 1 bitmap, 2 intervals), [64:52]
+horizon out (gap maximum of the link out plus the longest match of the next
+component), [80:65] offset anchor, [96:81] depth anchor (0 none), [112:97]
+within anchor (0 none). The records of one literal are contiguous, at most 8,
+and each component of each rule appears in the list of exactly its literal.
+
+Match semantics
+---------------
+
+A rule is a chain of 1 to 16 components k = 0 to n−1. Each component names
+one literal: an exact literal (case-sensitive or nocase, 1 to 64 bytes) or an
+approximate literal (4 to 32 bytes). Rules without a literal are outside this
+engine.
+
+An exact literal of length L matches the substring [s, e] when e − s + 1 = L
+and every byte equals the literal's, compared folded for a nocase literal. An
+approximate literal P of length L matches [s, e] when the substring is within
+edit distance one of P (one insertion, deletion or substitution, or none),
+compared folded for a nocase literal. The substring then has length L − 1, L
+or L + 1, so one end offset can have up to three real starts.
+
+A rule matches at end offset e when there are substrings [s_k, e_k] for
+every component with e_(n−1) = e and:
+
+* each substring matches its component's literal;
+* for each link k to k+1, the gap g = s_(k+1) − e_k − 1 lies within the
+  link's minimum and maximum (0 ≤ min ≤ max ≤ 4,095);
+* where the link has a class, every byte at e_k+1 to s_(k+1)−1 has that
+  class bit in the decoder table;
+* each anchored component has s_k ≥ offset, and e_k ≤ offset + depth − 1 when
+  depth is not zero, and e_k ≤ within − 1 when within is not zero;
+* every substring lies within the flow's history since its last restart
+  (FLOW_START, GAP, a context that was not valid, or CTX_ERROR), and after a
+  STATE_RESET every e_k is at or after the first byte of the job that reset
+  the state.
+
+Matches are reported once per rule and end offset, for each end offset among
+the job's scanned bytes. This is what the reference model computes by brute
+force, and what a clean job reports.
+
+Each link has one of three forms, chosen by the image builder:
+
+* counter: the entry holds one end of component k. A second end while the
+  entry is live sets RETRIGGER and is not kept. The image marks a link as a
+  counter only where the pattern before it cannot end twice within the link's
+  span, and the engine flags, never silently misses, a re-trigger.
+* bitmap: every end of the last 64 positions, for links whose horizon is at
+  most 63.
+* intervals: up to four merged intervals of allowed starts of component k+1.
+  A fifth disjoint interval sets OVERFLOW.
+
+For the bitmap form the class is tested when the event of component k+1
+arrives, against the gap its start defines. For the counter and interval
+forms, a byte that fails the class clips the allowed starts of the entry's
+existing ends to positions at or before that byte, before any end at that
+position or later is added. Either way the result is the definition above.
+
+A tracker table of 128 entries per lane that is full when an entry is needed
+sets OVERFLOW. An overflowing or re-triggered job is not clean, and its later
+jobs carry STATE_LOSS as described under Flow contexts.
+
+Ruleset limits
+--------------
+
+The image builder refuses a ruleset outside these limits, and the engine's
+rates are stated for rulesets within them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Value
+   * - literals per ruleset (exact, including one-byte)
+     - 8,192
+   * - rules per ruleset
+     - 4,096
+   * - components per rule
+     - 16
+   * - exact literal length
+     - 1 to 64 bytes
+   * - approximate literals, length
+     - 64, 4 to 32 bytes
+   * - component records per literal
+     - 8
+   * - gap maximum
+     - 4,095
+   * - anchors
+     - below 65,536
+   * - bitmap form
+     - horizon (gap maximum plus longest match of the next component) at most
+       63
+   * - index rows read for one length class at one position
+     - 2 (at most 8 entries)
+   * - index rows
+     - 2^0 to 2^11
+   * - literal store words of an image
+     - the slot's literal region, at most 4,096
+   * - rule store words of an image
+     - the slot's rule region, at most 16,384
+
+The work one position can cause is bounded by these limits: one index row
+read per fired length class and at most one more for a full row, one or two
+literal words per tail hit, and at most 8 component records per literal, with
+at most 16 component events per position in total. The image builder refuses
+a ruleset where more than 16 component records can fire at one position.
+
+The index hash and the bank placement of literal words and component records
+are keyed by the image key, so payload cannot aim every lane's reads at one
+memory bank. An attacker who knows the key can still build payload whose reads
+collide in one bank and slow every lane to its floor; this is a known
+weakness, because removing it would need a second copy of the literal and rule
+stores.
+
+Ordering and collisions
+-----------------------
+
+* Jobs of one flow on one job ring are dispatched, scanned and completed in
+  submission order. The next job of a flow is dispatched only after the
+  previous one's completion record has been issued and its context save
+  taken, whether it was scanned or malformed.
+* Jobs of one flow submitted on two rings have no defined relative order, but
+  they never run at the same time and each sees the state saved by the one
+  before it.
+* Jobs of different flows complete in any order.
+* A tail doorbell written while a fetch burst of the ring is in flight is
+  seen by a later fetch.
+* RETIRE written in the same cycle as a descriptor of that slot is checked:
+  the order is free. Either the descriptor passes and holds a reference, so
+  the slot drains after the job, or it fails with reason SLOT.
+* Two lanes saving contexts in one cycle belong to different flows; both
+  saves are taken, in either order.
+* FLUSH during traffic writes back every context that is dirty when the
+  command starts. Contexts that become dirty later are written back later.
+* A W1C write and a new event on the same status bit in one cycle leave the
+  bit set. A ``CR_HEAD`` write and a record write in one cycle are both taken.
+* LOAD of one slot while others scan has no effect on the other slots'
+  results.
+* A payload read error on one lane has no effect on other lanes' jobs.
+
+Performance targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Value
+     - How it is measured
+   * - sustained scan rate
+     - at least 14 bytes per cycle per instance
+     - Bytes scanned divided by cycles from the first doorbell to the last
+       completion, with 1,500-byte jobs over 256 flows, 2,048 literals, 1,024
+       rules, at most one match per KiB and memory read latency of 180 cycles
+   * - lane floor
+     - no lane below one byte every four cycles
+     - Bytes per cycle of each lane on payload built from the ruleset to fire
+       the prefilter and verifier at every position, all lanes at once
+   * - flow switch
+     - at most 8 cycles cached, 230 not cached
+     - ``PERF[11]`` for the cached case; for the uncached case, cycles from
+       dispatch to the first byte scanned with the context read at 180
+       cycles' latency
+   * - completion latency
+     - at most 96 cycles after the last payload beat
+     - Cycles from the last payload read beat of a job to its completion
+       record's write address, at 180 cycles' latency, with no verifier
+       backlog
