@@ -173,7 +173,10 @@ L − 1, bit 1 for L, bit 2 for L + 1). ``lane_verify_watermark`` says every
 item of the job below ``pos`` has been sent. The verifier reads history with
 ``verify_lane_hist_valid`` and ``verify_lane_hist_pos`` and receives in the
 next cycle the 64 bytes ending at that position in
-``lane_verify_hist_data`` (the byte at the position in bits [511:504]).
+``lane_verify_hist_data`` (the byte at the position in bits [511:504]) and
+the same bytes folded by the decoder in ``lane_verify_hist_folded``, so the
+verifier hashes and compares nocase literals without a fold table of its
+own. Bytes before the flow's restart point read as zero in both.
 While ``verify_lane_hold_valid`` is high, the lane keeps every byte at or
 after ``verify_lane_hold_pos − 63`` in its history window and stalls instead
 of overwriting one.

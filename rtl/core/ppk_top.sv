@@ -182,6 +182,7 @@ module ppk_top
   logic              [LANES-1:0]     verify_lane_hist_valid;
   logic              [LANES-1:0][POS_W-1:0] verify_lane_hist_pos;
   logic              [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_data;
+  logic              [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_folded;
   logic              [LANES-1:0]     verify_lane_hold_valid;
   logic              [LANES-1:0][POS_W-1:0] verify_lane_hold_pos;
   logic              [LANES-1:0][EVENTS_PER_CYCLE-1:0] verify_track_event_valid;
@@ -612,6 +613,7 @@ module ppk_top
     .verify_lane_hist_valid   (verify_lane_hist_valid),
     .verify_lane_hist_pos     (verify_lane_hist_pos),
     .lane_verify_hist_data    (lane_verify_hist_data),
+    .lane_verify_hist_folded  (lane_verify_hist_folded),
     .verify_lane_hold_valid   (verify_lane_hold_valid),
     .verify_lane_hold_pos     (verify_lane_hold_pos),
     .verify_track_event_valid (verify_track_event_valid),
@@ -674,6 +676,7 @@ module ppk_top
       .verify_lane_hist_valid   (verify_lane_hist_valid[lane]),
       .verify_lane_hist_pos     (verify_lane_hist_pos[lane]),
       .lane_verify_hist_data    (lane_verify_hist_data[lane]),
+      .lane_verify_hist_folded  (lane_verify_hist_folded[lane]),
       .verify_lane_hold_valid   (verify_lane_hold_valid[lane]),
       .verify_lane_hold_pos     (verify_lane_hold_pos[lane]),
       .lane_track_job_valid     (lane_track_job_valid[lane]),
