@@ -683,6 +683,12 @@ context records loss_offset (the job's last stream offset), and every later
 job of the flow whose stream offset is below loss_offset + 66,560 (the longest
 rule span) sets STATE_LOSS until the flow restarts.
 
+A context write-back that returns SLVERR or DECERR sets ``ERR_STATUS`` bit 4
+and keeps the cached copy valid and dirty, so it is retried later and the
+older copy in memory is never read back in its place. When a job's context
+misses and every cache entry is pinned or dirty with a failing write-back, the
+job completes as for a context read error (CTX_ERROR) instead of waiting.
+
 ``CTX_CMD`` FLUSH writes back every dirty cached context. INVALIDATE makes
 flow f's context not valid in the cache and in memory and releases its slot
 reference; if a job of flow f is in flight, the command takes effect after

@@ -2,6 +2,9 @@
 
 package ppk_pkg;
 
+  // Format constants are shared with the testbench, so not every one is used in RTL
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build sizes
 `ifdef PPK_REDUCED
   localparam int unsigned LANES = 1;
@@ -670,5 +673,7 @@ package ppk_pkg;
   function automatic logic [7:0] pair_hash(input logic [7:0] previous, input logic [7:0] current);
     return current ^ {previous[4:0], previous[7:5]};
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -6,7 +6,10 @@ module ppk_reset_sync (
   output logic rst_sync_n
 );
 
+  // The synchronized reset also reaches logic that samples it as data
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after two edges
   always_ff @(posedge clk or negedge rst_n) begin
