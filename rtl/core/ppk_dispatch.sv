@@ -1,0 +1,377 @@
+// Job dispatcher
+
+module ppk_dispatch
+  import ppk_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  ppk_jring_cfg_t  [RINGS-1:0] csr_ring_jring_cfg,
+    input  ppk_cring_cfg_t  [RINGS-1:0] csr_all_cring_cfg,
+    input  logic            [RINGS-1:0] csr_all_cring_clear,
+    input  logic                        ring_dispatch_desc_valid,
+    output logic                        dispatch_ring_desc_ready,
+    input  ppk_job_t                    ring_dispatch_desc,
+    output logic            [RINGS-1:0] dispatch_ring_window_pop,
+    output logic            [LANES-1:0] dispatch_lane_job_valid,
+    input  logic            [LANES-1:0] lane_dispatch_job_ready,
+    input  ppk_lane_banks_t [LANES-1:0] lane_dispatch_banks,
+    output ppk_job_t                    dispatch_all_job,
+    output logic                        dispatch_dma_job_valid,
+    input  logic                        dma_dispatch_job_ready,
+    output logic                        dispatch_ctx_load_valid,
+    input  logic                        ctx_dispatch_load_ready,
+    output logic                        dispatch_result_job_valid,
+    input  logic                        result_dispatch_job_ready,
+    input  logic                        result_dispatch_release_valid,
+    input  logic            [TAG_W-1:0] result_dispatch_release_tag,
+    output logic                        dispatch_csr_idle
+);
+
+  localparam int unsigned INDEX_W = $clog2(WINDOW);
+  localparam int unsigned BODY_DEPTH = RINGS * WINDOW;
+  localparam int unsigned BODY_ADDR_W = $clog2(BODY_DEPTH);
+  localparam int unsigned JOB_W = $bits(ppk_job_t);
+  localparam int unsigned MACRO_BITS = 64;
+  localparam int unsigned BODY_W = ((JOB_W + MACRO_BITS - 1) / MACRO_BITS) * MACRO_BITS;
+  localparam int unsigned CRING_INDEX_W = 16;
+  localparam int unsigned LANE_COUNT_W = TAG_W + 1;
+  localparam int unsigned BANKS = 2;
+
+  // Windows
+  logic                                       insert_ready_q;
+  logic                                       insert;
+  logic     [  RING_W-1:0]                    insert_ring;
+  logic                                       insert_busy;
+  logic     [   RINGS-1:0][      INDEX_W-1:0] insert_index;
+  logic     [   RINGS-1:0]                    window_full;
+  logic     [   RINGS-1:0]                    window_empty;
+  logic     [   RINGS-1:0]                    candidate_valid;
+  logic     [   RINGS-1:0][      INDEX_W-1:0] candidate_index;
+  logic     [   RINGS-1:0][       FLOW_W-1:0] candidate_flow;
+  logic                                       lane_ready_any;
+
+  // Completion entry reservations
+  logic     [   RINGS-1:0][CRING_INDEX_W-1:0] reserve_tail_q;
+  logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_mask;
+  logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_outstanding;
+  logic     [   RINGS-1:0]                    cring_free;
+
+  // Pick
+  logic     [   RINGS-1:0]                    grant;
+  logic     [   RINGS-1:0][              7:0] weight;
+  logic                                       pick_allowed;
+  logic                                       pick;
+  logic                                       pick_gap_q;
+  logic     [  RING_W-1:0]                    pick_ring;
+  logic     [ INDEX_W-1:0]                    pick_index;
+  logic     [  FLOW_W-1:0]                    pick_flow;
+  logic     [   TAG_W-1:0]                    free_tag;
+  logic     [   RINGS-1:0]                    window_pop_q;
+
+  // Job tags
+  logic     [JOB_TAGS-1:0]                    tag_busy_q;
+  logic     [JOB_TAGS-1:0][       FLOW_W-1:0] tag_flow_q;
+  logic     [JOB_TAGS-1:0][       LANE_W-1:0] tag_lane_q;
+  logic     [JOB_TAGS-1:0]                    tag_lane_job_q;
+  logic                                       taken_valid_q;
+  logic     [  FLOW_W-1:0]                    taken_flow_q;
+  logic                                       freed_valid_q;
+  logic     [  FLOW_W-1:0]                    freed_flow_q;
+  logic     [   LANES-1:0][ LANE_COUNT_W-1:0] lane_jobs_q;
+
+  // Body read and job stage
+  logic     [  BODY_W-1:0]                    body_write_data;
+  logic     [  BODY_W-1:0]                    body_read_data;
+  logic                                       read_valid_q;
+  logic     [   TAG_W-1:0]                    read_tag_q;
+  logic                                       read_free;
+  logic                                       job_valid_q;
+  ppk_job_t                                   job_q;
+  logic     [   TAG_W-1:0]                    job_tag_q;
+  logic                                       job_free;
+
+  // Fork
+  logic     [   LANES-1:0][        BANKS-1:0] bank_match;
+  logic     [  LANE_W-1:0]                    chosen_lane;
+  logic                                       lane_found;
+  logic                                       fire;
+  logic                                       idle_q;
+
+  // Only the weights of the job ring configuration and the head and size of the completion
+  // ring configuration are used here; the body padding is never read back
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       unused_inputs;
+  assign unused_inputs = ^{csr_ring_jring_cfg, csr_all_cring_cfg, body_read_data, window_full};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Accept every descriptor; the ring fetch credits keep a place free in its window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_ready_q <= 1'b0;
+    end else begin
+      insert_ready_q <= 1'b1;
+    end
+  end
+
+  assign dispatch_ring_desc_ready = insert_ready_q;
+  assign insert = ring_dispatch_desc_valid && insert_ready_q;
+  assign insert_ring = ring_dispatch_desc.ring;
+  assign lane_ready_any = (lane_dispatch_job_ready != '0);
+
+  // Mark a new entry busy when a tag holds its flow
+  always_comb begin
+    insert_busy = 1'b0;
+    for (int tag = 0; tag < JOB_TAGS; tag++) begin
+      if (tag_busy_q[tag] && (tag_flow_q[tag] == ring_dispatch_desc.flow_id)) begin
+        insert_busy = 1'b1;
+      end
+    end
+  end
+
+  // Count completion entries reserved but not consumed
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring
+    assign cring_mask[ring] = CRING_INDEX_W'((17'(1) << csr_all_cring_cfg[ring].size_log2) -
+                                             17'(1));
+    assign cring_outstanding[ring] = (reserve_tail_q[ring] - csr_all_cring_cfg[ring].head) &
+        cring_mask[ring];
+    assign cring_free[ring] = (cring_outstanding[ring] != cring_mask[ring]);
+    assign weight[ring] = csr_ring_jring_cfg[ring].weight;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserve_tail_q[ring] <= '0;
+      end else if (csr_all_cring_clear[ring]) begin
+        reserve_tail_q[ring] <= '0;
+      end else if (pick && grant[ring]) begin
+        reserve_tail_q[ring] <= (reserve_tail_q[ring] + 1'b1) & cring_mask[ring];
+      end
+    end
+
+    ppk_dispatch_window u_window (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .insert_valid    (insert && (insert_ring == RING_W'(ring))),
+        .insert_flow     (ring_dispatch_desc.flow_id),
+        .insert_malformed(ring_dispatch_desc.malformed),
+        .insert_busy     (insert_busy),
+        .insert_index    (insert_index[ring]),
+        .window_full     (window_full[ring]),
+        .window_empty    (window_empty[ring]),
+        .pick_valid      (pick && grant[ring]),
+        .taken_valid     (taken_valid_q),
+        .taken_flow      (taken_flow_q),
+        .freed_valid     (freed_valid_q),
+        .freed_flow      (freed_flow_q),
+        .cring_free      (cring_free[ring]),
+        .lane_ready      (lane_ready_any),
+        .candidate_valid (candidate_valid[ring]),
+        .candidate_index (candidate_index[ring]),
+        .candidate_flow  (candidate_flow[ring])
+    );
+  end
+
+  // Descriptor bodies
+  assign body_write_data = BODY_W'(ring_dispatch_desc);
+
+  ppk_ram_1r1w #(
+      .WIDTH(BODY_W),
+      .DEPTH(BODY_DEPTH)
+  ) u_body (
+      .clk       (clk),
+      .read      (pick),
+      .read_addr (BODY_ADDR_W'({pick_ring, pick_index})),
+      .read_data (body_read_data),
+      .write     (insert),
+      .write_addr(BODY_ADDR_W'({insert_ring, insert_index[insert_ring]})),
+      .write_data(body_write_data)
+  );
+
+  // Pick a ring and its oldest eligible job; picks are two cycles apart so that every window
+  // candidate has seen the busy table and reservation updates of the pick before
+  assign job_free  = !job_valid_q || fire;
+  assign read_free = !read_valid_q || job_free;
+
+  always_comb begin
+    free_tag = '0;
+    for (int tag = JOB_TAGS - 1; tag >= 0; tag--) begin
+      if (!tag_busy_q[tag]) begin
+        free_tag = TAG_W'(tag);
+      end
+    end
+  end
+
+  assign pick_allowed = !pick_gap_q && read_free && (tag_busy_q != '1);
+
+  ppk_wrr_arb #(
+      .N       (RINGS),
+      .WEIGHT_W(8)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(candidate_valid),
+      .weight (weight),
+      .advance(pick_allowed),
+      .grant  (grant)
+  );
+
+  assign pick = pick_allowed && (grant != '0);
+
+  always_comb begin
+    pick_ring = '0;
+    for (int ring = 0; ring < RINGS; ring++) begin
+      if (grant[ring]) begin
+        pick_ring = RING_W'(ring);
+      end
+    end
+  end
+
+  assign pick_index = candidate_index[pick_ring];
+  assign pick_flow  = candidate_flow[pick_ring];
+
+  // Tags, flows and lanes in use
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_gap_q <= 1'b0;
+      window_pop_q <= '0;
+      tag_busy_q <= '0;
+      tag_flow_q <= '0;
+      tag_lane_q <= '0;
+      tag_lane_job_q <= '0;
+      taken_valid_q <= 1'b0;
+      taken_flow_q <= '0;
+      freed_valid_q <= 1'b0;
+      freed_flow_q <= '0;
+    end else begin
+      pick_gap_q <= pick;
+      window_pop_q <= pick ? grant : '0;
+      taken_valid_q <= pick;
+      freed_valid_q <= result_dispatch_release_valid;
+      if (pick) begin
+        tag_busy_q[free_tag] <= 1'b1;
+        tag_flow_q[free_tag] <= pick_flow;
+        tag_lane_job_q[free_tag] <= 1'b0;
+        taken_flow_q <= pick_flow;
+      end
+      if (result_dispatch_release_valid) begin
+        tag_busy_q[result_dispatch_release_tag] <= 1'b0;
+        freed_flow_q <= tag_flow_q[result_dispatch_release_tag];
+      end
+      if (fire) begin
+        tag_lane_q[job_tag_q] <= chosen_lane;
+        tag_lane_job_q[job_tag_q] <= !job_q.malformed;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_jobs
+    logic add;
+    logic remove;
+
+    assign add = fire && !job_q.malformed && (chosen_lane == LANE_W'(lane));
+    assign remove = result_dispatch_release_valid &&
+        tag_lane_job_q[result_dispatch_release_tag] &&
+        (tag_lane_q[result_dispatch_release_tag] == LANE_W'(lane));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_jobs_q[lane] <= '0;
+      end else if (add != remove) begin
+        lane_jobs_q[lane] <= add ? lane_jobs_q[lane] + 1'b1 : lane_jobs_q[lane] - 1'b1;
+      end
+    end
+  end
+
+  // Body read and job stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_tag_q <= '0;
+      job_valid_q <= 1'b0;
+      job_tag_q <= '0;
+    end else begin
+      if (pick) begin
+        read_valid_q <= 1'b1;
+        read_tag_q   <= free_tag;
+      end else if (job_free) begin
+        read_valid_q <= 1'b0;
+      end
+      if (read_valid_q && job_free) begin
+        job_valid_q <= 1'b1;
+        job_tag_q   <= read_tag_q;
+      end else if (fire) begin
+        job_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q && job_free) begin
+      job_q <= ppk_job_t'(body_read_data[JOB_W-1:0]);
+    end
+  end
+
+  // Find the lanes that hold the job's slot
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_banks
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assign bank_match[lane][bank] = lane_dispatch_banks[lane].valid[bank] &&
+          (lane_dispatch_banks[lane].slot[bank] == job_q.slot);
+    end
+  end
+
+  // Choose a lane: a ready lane whose banks hold the job's slot avoids a bank fill, and among
+  // equal lanes the one with the fewest jobs and then the lowest index is taken
+  always_comb begin
+    logic                    best_holds;
+    logic [LANE_COUNT_W-1:0] best_jobs;
+    chosen_lane = '0;
+    lane_found  = 1'b0;
+    best_holds  = 1'b0;
+    best_jobs   = '1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic holds;
+      holds = (bank_match[lane] != '0);
+      if (lane_dispatch_job_ready[lane] &&
+          (!lane_found || (holds && !best_holds) ||
+           ((holds == best_holds) && (lane_jobs_q[lane] < best_jobs)))) begin
+        chosen_lane = LANE_W'(lane);
+        lane_found  = 1'b1;
+        best_holds  = holds;
+        best_jobs   = lane_jobs_q[lane];
+      end
+    end
+  end
+
+  // Fork: every valid is raised together and only with every ready high
+  assign fire = job_valid_q && result_dispatch_job_ready &&
+      (job_q.malformed || (dma_dispatch_job_ready && ctx_dispatch_load_ready && lane_found));
+
+  always_comb begin
+    dispatch_all_job = job_q;
+    dispatch_all_job.tag = job_tag_q;
+    dispatch_all_job.lane = job_q.malformed ? '0 : chosen_lane;
+  end
+
+  assign dispatch_result_job_valid = fire;
+  assign dispatch_dma_job_valid = fire && !job_q.malformed;
+  assign dispatch_ctx_load_valid = fire && !job_q.malformed;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_valid
+    assign dispatch_lane_job_valid[lane] = fire && !job_q.malformed &&
+        (chosen_lane == LANE_W'(lane));
+  end
+
+  assign dispatch_ring_window_pop = window_pop_q;
+
+  // Report idle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= (window_empty == '1) && (tag_busy_q == '0) && !read_valid_q && !job_valid_q &&
+          !ring_dispatch_desc_valid;
+    end
+  end
+
+  assign dispatch_csr_idle = idle_q;
+
+endmodule

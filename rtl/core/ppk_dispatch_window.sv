@@ -1,0 +1,137 @@
+// Look-ahead window of one job ring
+
+module ppk_dispatch_window
+  import ppk_pkg::*;
+#(
+    localparam int unsigned INDEX_W = $clog2(WINDOW)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               insert_valid,
+    input  logic [ FLOW_W-1:0] insert_flow,
+    input  logic               insert_malformed,
+    input  logic               insert_busy,
+    output logic [INDEX_W-1:0] insert_index,
+    output logic               window_full,
+    output logic               window_empty,
+    input  logic               pick_valid,
+    input  logic               taken_valid,
+    input  logic [ FLOW_W-1:0] taken_flow,
+    input  logic               freed_valid,
+    input  logic [ FLOW_W-1:0] freed_flow,
+    input  logic               cring_free,
+    input  logic               lane_ready,
+    output logic               candidate_valid,
+    output logic [INDEX_W-1:0] candidate_index,
+    output logic [ FLOW_W-1:0] candidate_flow
+);
+
+  // Entries
+  logic [ WINDOW-1:0]             valid_q;
+  logic [ WINDOW-1:0][FLOW_W-1:0] flow_q;
+  logic [ WINDOW-1:0]             malformed_q;
+  logic [ WINDOW-1:0]             busy_q;
+  logic [ WINDOW-1:0][WINDOW-1:0] older_q;
+  logic [ WINDOW-1:0][WINDOW-1:0] same_flow_q;
+
+  // Compares and selection
+  logic [ WINDOW-1:0]             insert_match;
+  logic [ WINDOW-1:0]             taken_match;
+  logic [ WINDOW-1:0]             freed_match;
+  logic [ WINDOW-1:0]             eligible;
+  logic [ WINDOW-1:0]             oldest;
+  logic [ WINDOW-1:0]             insert_onehot;
+  logic [ WINDOW-1:0]             pick_onehot;
+  logic                           candidate_valid_q;
+  logic [INDEX_W-1:0]             candidate_index_q;
+  logic [ FLOW_W-1:0]             candidate_flow_q;
+  logic [INDEX_W-1:0]             oldest_index;
+
+  // Find a free entry
+  always_comb begin
+    insert_index = '0;
+    for (int entry = WINDOW - 1; entry >= 0; entry--) begin
+      if (!valid_q[entry]) begin
+        insert_index = INDEX_W'(entry);
+      end
+    end
+  end
+
+  assign window_full   = (valid_q == '1);
+  assign window_empty  = (valid_q == '0);
+  assign insert_onehot = insert_valid ? (WINDOW'(1) << insert_index) : '0;
+  assign pick_onehot   = pick_valid ? (WINDOW'(1) << candidate_index_q) : '0;
+
+  // Compare every entry with the new, the taken and the freed flow
+  for (genvar entry = 0; entry < WINDOW; entry++) begin : g_compare
+    assign insert_match[entry] = valid_q[entry] && (flow_q[entry] == insert_flow);
+    assign taken_match[entry] = taken_valid && valid_q[entry] && (flow_q[entry] == taken_flow);
+    assign freed_match[entry] = freed_valid && valid_q[entry] && (flow_q[entry] == freed_flow);
+
+    // An entry waits for its flow's job in flight and for every older entry of its flow
+    assign eligible[entry] = valid_q[entry] && !busy_q[entry] && !taken_match[entry] &&
+        ((same_flow_q[entry] & valid_q) == '0) && cring_free &&
+        (malformed_q[entry] || lane_ready);
+    assign oldest[entry] = eligible[entry] && ((older_q[entry] & eligible) == '0);
+  end
+
+  always_comb begin
+    oldest_index = '0;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      if (oldest[entry]) begin
+        oldest_index = INDEX_W'(entry);
+      end
+    end
+  end
+
+  // Update entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      malformed_q <= '0;
+      busy_q <= '0;
+      older_q <= '0;
+      same_flow_q <= '0;
+    end else begin
+      valid_q <= (valid_q & ~pick_onehot) | insert_onehot;
+      for (int entry = 0; entry < WINDOW; entry++) begin
+        if (insert_onehot[entry]) begin
+          malformed_q[entry] <= insert_malformed;
+          busy_q[entry] <= insert_busy;
+          older_q[entry] <= valid_q;
+          same_flow_q[entry] <= insert_match;
+        end else begin
+          busy_q[entry] <= taken_match[entry] || (busy_q[entry] && !freed_match[entry]);
+          older_q[entry] <= older_q[entry] & ~insert_onehot;
+          same_flow_q[entry] <= same_flow_q[entry] & ~insert_onehot;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      if (insert_onehot[entry]) begin
+        flow_q[entry] <= insert_flow;
+      end
+    end
+  end
+
+  // Register the oldest eligible entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_valid_q <= 1'b0;
+      candidate_index_q <= '0;
+      candidate_flow_q  <= '0;
+    end else begin
+      candidate_valid_q <= (eligible != '0);
+      candidate_index_q <= oldest_index;
+      candidate_flow_q  <= flow_q[oldest_index];
+    end
+  end
+
+  assign candidate_valid = candidate_valid_q;
+  assign candidate_index = candidate_index_q;
+  assign candidate_flow  = candidate_flow_q;
+
+endmodule
