@@ -1,0 +1,545 @@
+// Ruleset manager unit test
+
+`timescale 1ns / 1ps
+
+module tb_ppk_rsm;
+  import ppk_pkg::*;
+
+  localparam longint unsigned MEM_BASE = 64'h0000_0040_0000_0000;
+  localparam int unsigned MEM_BEATS = 4096;
+  localparam int unsigned LATENCY = 12;
+  localparam int unsigned REQ_SLOTS = 64;
+  localparam int unsigned LOG_DEPTH = 1024;
+
+  logic                              clk;
+  logic                              rst_n;
+
+  ppk_slot_cmd_t                     csr_rsm_slot_cmd;
+  ppk_slot_status_t [     SLOTS-1:0] rsm_all_slot_status;
+  logic                              rsm_axi_rd_req_valid;
+  logic                              axi_rsm_rd_req_ready;
+  ppk_rd_req_t                       rsm_axi_rd_req;
+  logic                              axi_rsm_rd_resp_valid;
+  logic                              rsm_axi_rd_resp_ready;
+  ppk_rd_resp_t                      axi_rsm_rd_resp;
+  logic                              rsm_verify_store_wr_valid;
+  logic                              verify_rsm_store_wr_ready;
+  ppk_store_wr_t                     rsm_verify_store_wr;
+  ppk_slot_layout_t [     SLOTS-1:0] rsm_verify_layout;
+  logic             [     LANES-1:0] lane_rsm_fill_req_valid;
+  logic             [     LANES-1:0] rsm_lane_fill_req_ready;
+  ppk_fill_req_t    [     LANES-1:0] lane_rsm_fill_req;
+  logic             [     LANES-1:0] rsm_lane_table_wr_valid;
+  ppk_table_wr_t                     rsm_lane_table_wr;
+  ppk_slot_ref_t                     ring_rsm_ref_inc;
+  ppk_slot_ref_t                     result_rsm_ref_dec;
+  ppk_slot_ref_t                     ctx_rsm_ref_inc;
+  ppk_slot_ref_t                     ctx_rsm_ref_dec;
+  logic                              rsm_csr_load_error;
+  logic             [AXI_ADDR_W-1:0] rsm_csr_error_addr;
+  logic                              rsm_csr_idle;
+
+  // Memory image and read model state
+  logic             [    WORD_W-1:0] memory                    [MEM_BEATS];
+  logic             [AXI_ADDR_W-1:0] error_addr;
+  logic             [AXI_ADDR_W-1:0] req_addr                  [REQ_SLOTS];
+  logic             [           8:0] req_beats                 [REQ_SLOTS];
+  int unsigned                       req_due                   [REQ_SLOTS];
+  int unsigned                       req_head;
+  int unsigned                       req_tail = 0;
+  int unsigned                       beat_index;
+  int unsigned                       cycle = 0;
+  int unsigned                       issued_beats = 0;
+  int unsigned                       returned_beats;
+  int unsigned                       outstanding_max = 0;
+
+  // Logs of store writes and table beats
+  ppk_store_wr_t                     store_log                 [LOG_DEPTH];
+  int unsigned                       store_count = 0;
+  ppk_table_wr_t                     table_log                 [LOG_DEPTH];
+  int unsigned                       table_lane                [LOG_DEPTH];
+  int unsigned                       table_count = 0;
+  int unsigned                       error_pulses = 0;
+  logic             [AXI_ADDR_W-1:0] error_seen = '0;
+
+  int unsigned                       passed;
+  int unsigned                       failed;
+
+  ppk_rsm u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .csr_rsm_slot_cmd         (csr_rsm_slot_cmd),
+      .rsm_all_slot_status      (rsm_all_slot_status),
+      .rsm_axi_rd_req_valid     (rsm_axi_rd_req_valid),
+      .axi_rsm_rd_req_ready     (axi_rsm_rd_req_ready),
+      .rsm_axi_rd_req           (rsm_axi_rd_req),
+      .axi_rsm_rd_resp_valid    (axi_rsm_rd_resp_valid),
+      .rsm_axi_rd_resp_ready    (rsm_axi_rd_resp_ready),
+      .axi_rsm_rd_resp          (axi_rsm_rd_resp),
+      .rsm_verify_store_wr_valid(rsm_verify_store_wr_valid),
+      .verify_rsm_store_wr_ready(verify_rsm_store_wr_ready),
+      .rsm_verify_store_wr      (rsm_verify_store_wr),
+      .rsm_verify_layout        (rsm_verify_layout),
+      .lane_rsm_fill_req_valid  (lane_rsm_fill_req_valid),
+      .rsm_lane_fill_req_ready  (rsm_lane_fill_req_ready),
+      .lane_rsm_fill_req        (lane_rsm_fill_req),
+      .rsm_lane_table_wr_valid  (rsm_lane_table_wr_valid),
+      .rsm_lane_table_wr        (rsm_lane_table_wr),
+      .ring_rsm_ref_inc         (ring_rsm_ref_inc),
+      .result_rsm_ref_dec       (result_rsm_ref_dec),
+      .ctx_rsm_ref_inc          (ctx_rsm_ref_inc),
+      .ctx_rsm_ref_dec          (ctx_rsm_ref_dec),
+      .rsm_csr_load_error       (rsm_csr_load_error),
+      .rsm_csr_error_addr       (rsm_csr_error_addr),
+      .rsm_csr_idle             (rsm_csr_idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Accept read requests with random stalls
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rsm_axi_rd_req_valid && axi_rsm_rd_req_ready) begin
+      req_addr[req_tail%REQ_SLOTS] <= rsm_axi_rd_req.addr;
+      req_beats[req_tail%REQ_SLOTS] <= 9'(rsm_axi_rd_req.len) + 9'd1;
+      req_due[req_tail%REQ_SLOTS] <= cycle + LATENCY + ($urandom % 8);
+      req_tail <= req_tail + 1;
+      issued_beats <= issued_beats + rsm_axi_rd_req.len + 1;
+      if (issued_beats + rsm_axi_rd_req.len + 1 - returned_beats > outstanding_max) begin
+        outstanding_max <= issued_beats + rsm_axi_rd_req.len + 1 - returned_beats;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    axi_rsm_rd_req_ready <= rst_n && (($urandom % 4) != 0);
+    verify_rsm_store_wr_ready <= rst_n && (($urandom % 3) != 0);
+  end
+
+  // Return beats in order, one burst after another, with gaps
+  always @(negedge clk) begin
+    logic        [AXI_ADDR_W-1:0] addr;
+    int unsigned                  index;
+    if (axi_rsm_rd_resp_valid && rsm_axi_rd_resp_ready) begin
+      axi_rsm_rd_resp_valid = 1'b0;
+      returned_beats = returned_beats + 1;
+      beat_index = beat_index + 1;
+      if (beat_index == req_beats[req_head%REQ_SLOTS]) begin
+        beat_index = 0;
+        req_head   = req_head + 1;
+      end
+    end
+    if (!axi_rsm_rd_resp_valid && (req_head != req_tail) &&
+        (cycle >= req_due[req_head % REQ_SLOTS]) && (($urandom % 5) != 0)) begin
+      addr = req_addr[req_head%REQ_SLOTS] + AXI_ADDR_W'(beat_index * WORD_BYTES);
+      index = int'((addr - MEM_BASE) >> 5);
+      axi_rsm_rd_resp_valid = 1'b1;
+      axi_rsm_rd_resp.data = (index < MEM_BEATS) ? memory[index] : '0;
+      axi_rsm_rd_resp.resp = (addr == error_addr) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      axi_rsm_rd_resp.last = (beat_index + 1 == req_beats[req_head%REQ_SLOTS]);
+      axi_rsm_rd_resp.tag = '0;
+    end
+  end
+
+  // Log what leaves toward the verifier and the lanes
+  always @(posedge clk) begin
+    if (rsm_verify_store_wr_valid && verify_rsm_store_wr_ready) begin
+      store_log[store_count%LOG_DEPTH] <= rsm_verify_store_wr;
+      store_count <= store_count + 1;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rsm_lane_table_wr_valid[lane]) begin
+        table_log[table_count%LOG_DEPTH] <= rsm_lane_table_wr;
+        table_lane[table_count%LOG_DEPTH] <= lane;
+        table_count <= table_count + 1;
+      end
+    end
+    if (rsm_csr_load_error) begin
+      error_pulses <= error_pulses + 1;
+      error_seen   <= rsm_csr_error_addr;
+    end
+  end
+
+  task automatic check(input logic condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at %0t: %s", $time, what);
+    end
+  endtask
+
+  task automatic idle_inputs();
+    csr_rsm_slot_cmd = '0;
+    ring_rsm_ref_inc = '0;
+    ctx_rsm_ref_inc = '0;
+    ctx_rsm_ref_dec = '0;
+    result_rsm_ref_dec = '0;
+    lane_rsm_fill_req_valid = '0;
+    lane_rsm_fill_req = '0;
+  endtask
+
+  // Issue one slot command
+  task automatic command(input int slot, input ppk_slot_cmd_e kind,
+                         input logic [AXI_ADDR_W-1:0] image_addr, input logic [31:0] image_len,
+                         input logic [31:0] lit_region, input logic [31:0] rule_region);
+    @(negedge clk);
+    csr_rsm_slot_cmd.valid = 1'b1;
+    csr_rsm_slot_cmd.cmd = kind;
+    csr_rsm_slot_cmd.slot = SLOT_W'(slot);
+    csr_rsm_slot_cmd.image_addr = image_addr;
+    csr_rsm_slot_cmd.image_len = image_len;
+    csr_rsm_slot_cmd.lit_region = lit_region;
+    csr_rsm_slot_cmd.rule_region = rule_region;
+    @(negedge clk);
+    csr_rsm_slot_cmd = '0;
+  endtask
+
+  // Pulse reference changes for one cycle
+  task automatic refs(input int ring_inc, input int ctx_inc, input int ctx_dec,
+                      input int result_dec);
+    @(negedge clk);
+    ring_rsm_ref_inc.valid = (ring_inc >= 0);
+    ring_rsm_ref_inc.slot = SLOT_W'(ring_inc);
+    ctx_rsm_ref_inc.valid = (ctx_inc >= 0);
+    ctx_rsm_ref_inc.slot = SLOT_W'(ctx_inc);
+    ctx_rsm_ref_dec.valid = (ctx_dec >= 0);
+    ctx_rsm_ref_dec.slot = SLOT_W'(ctx_dec);
+    result_rsm_ref_dec.valid = (result_dec >= 0);
+    result_rsm_ref_dec.slot = SLOT_W'(result_dec);
+    @(negedge clk);
+    ring_rsm_ref_inc = '0;
+    ctx_rsm_ref_inc = '0;
+    ctx_rsm_ref_dec = '0;
+    result_rsm_ref_dec = '0;
+  endtask
+
+  task automatic wait_settled(input int slot);
+    int unsigned waited;
+    waited = 0;
+    @(negedge clk);
+    while (((rsm_all_slot_status[slot].state == SLOT_LOADING) || !rsm_csr_idle) &&
+           (waited < 20000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 20000, $sformatf("slot %0d load finishes", slot));
+  endtask
+
+  function automatic logic [WORD_W-1:0] pattern(input int unsigned image, input int unsigned beat);
+    return {8{image[7:0], 8'h5A, 16'(beat)}};
+  endfunction
+
+  // Write an image into memory at a beat index
+  task automatic build_image(input int unsigned first, input int unsigned image,
+                             input logic [31:0] key, input int unsigned approx,
+                             input int unsigned lit_words, input int unsigned rule_words,
+                             input logic [31:0] magic);
+    ppk_image_hdr_t header;
+    int unsigned    beats;
+    header = '0;
+    header.magic = magic;
+    header.version = 32'd1;
+    header.key = key;
+    header.literal_count = 16'd12;
+    header.rule_count = 16'd5;
+    header.approx_count = 16'(approx);
+    header.index_rows_log2 = 16'd2;
+    header.lit_words = 16'(lit_words);
+    header.rule_words = 16'(rule_words);
+    beats = 1 + 192 + 2 * approx + lit_words + rule_words;
+    memory[first] = header;
+    for (int unsigned beat = 1; beat < beats; beat++) begin
+      memory[first+beat] = pattern(image, beat);
+    end
+  endtask
+
+  function automatic logic [31:0] region(input int unsigned base, input int unsigned words);
+    return {16'(words), 16'(base)};
+  endfunction
+
+  function automatic logic [31:0] image_bytes(
+      input int unsigned approx, input int unsigned lit_words, input int unsigned rule_words);
+    return 32'((1 + 192 + 2 * approx + lit_words + rule_words) * WORD_BYTES);
+  endfunction
+
+  // Check the store words a load sent
+  task automatic check_stores(input int unsigned first_log, input int unsigned image,
+                              input int unsigned approx, input int unsigned lit_base,
+                              input int unsigned lit_words, input int unsigned rule_base,
+                              input int unsigned rule_words);
+    int unsigned   bad;
+    ppk_store_wr_t entry;
+    bad = 0;
+    for (int unsigned word = 0; word < lit_words + rule_words; word++) begin
+      entry = store_log[(first_log+word)%LOG_DEPTH];
+      if (word < lit_words) begin
+        if ((entry.store != STORE_LIT) || (entry.addr != RULE_ADDR_W'(lit_base + word)) ||
+            (entry.data != pattern(
+                image, 193 + 2 * approx + word
+            ))) begin
+          bad++;
+        end
+      end else begin
+        if ((entry.store != STORE_RULE) ||
+            (entry.addr != RULE_ADDR_W'(rule_base + word - lit_words)) ||
+            (entry.data != pattern(
+                image, 193 + 2 * approx + word
+            ))) begin
+          bad++;
+        end
+      end
+    end
+    if (bad != 0) begin
+      entry = store_log[first_log%LOG_DEPTH];
+      $display("  first store word: store %0d addr %0d data %h", entry.store, entry.addr,
+               entry.data[31:0]);
+    end
+    check(bad == 0, $sformatf("store words of image %0d (%0d wrong)", image, bad));
+  endtask
+
+  // Fill a lane bank and compare it with the image
+  task automatic fill_and_check(input int lane, input int slot, input logic bank,
+                                input int unsigned image, input int unsigned approx);
+    int unsigned first;
+    int unsigned bad;
+    int unsigned waited;
+    ppk_table_wr_t beat;
+    ppk_fill_req_t request;
+    logic [WORD_W-1:0] expected;
+    first = table_count;
+    @(negedge clk);
+    lane_rsm_fill_req_valid[lane] = 1'b1;
+    request.bank = bank;
+    request.slot = SLOT_W'(slot);
+    lane_rsm_fill_req[lane] = request;
+    waited = 0;
+    while (!rsm_lane_fill_req_ready[lane] && (waited < 100)) begin
+      @(negedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    lane_rsm_fill_req_valid[lane] = 1'b0;
+    waited = 0;
+    while ((table_count - first < 320) && (waited < 1000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(table_count - first == 320, $sformatf("fill of slot %0d sends 320 beats", slot));
+    bad = 0;
+    for (int unsigned offset = 0; offset < 320; offset++) begin
+      beat = table_log[(first+offset)%LOG_DEPTH];
+      expected = ((offset < 192) || (offset - 192 < 2 * approx)) ? pattern(image, offset + 1) : '0;
+      if ((table_lane[(first + offset) % LOG_DEPTH] != lane) || (beat.bank != bank) ||
+          (beat.data != expected) || (beat.last != (offset == 319))) begin
+        bad++;
+      end else if (offset < 64) begin
+        if ((beat.table_id != TABLE_DECODE) || (beat.addr != 8'(offset))) bad++;
+      end else if (offset < 192) begin
+        if ((beat.table_id != TABLE_PREFILTER) || (beat.addr != 8'(offset - 64))) bad++;
+      end else begin
+        if ((beat.table_id != TABLE_APPROX) || (beat.addr != 8'(offset - 192))) bad++;
+      end
+    end
+    check(bad == 0, $sformatf("fill beats of slot %0d (%0d wrong)", slot, bad));
+  endtask
+
+  initial begin
+    int unsigned first_log;
+    passed = 0;
+    failed = 0;
+    req_head = 0;
+    beat_index = 0;
+    returned_beats = 0;
+    error_addr = '1;
+    axi_rsm_rd_resp_valid = 1'b0;
+    axi_rsm_rd_resp = '0;
+    axi_rsm_rd_req_ready = 1'b0;
+    verify_rsm_store_wr_ready = 1'b0;
+    for (int unsigned beat = 0; beat < MEM_BEATS; beat++) begin
+      memory[beat] = '0;
+    end
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    $display("reset state");
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      check(
+          (rsm_all_slot_status[slot].state == SLOT_FREE) &&
+            (rsm_all_slot_status[slot].epoch == '0) && (rsm_all_slot_status[slot].count == '0),
+          $sformatf("slot %0d free after reset", slot));
+    end
+    check(rsm_csr_idle, "idle after reset");
+
+    $display("commands in the wrong state");
+    command(3, SLOT_CMD_RETIRE, '0, '0, '0, '0);
+    check(rsm_all_slot_status[3].error == LOAD_BUSY, "retire of a free slot is busy");
+    command(3, SLOT_CMD_LOAD, MEM_BASE, 32'd100, region(0, 16), region(0, 16));
+    check(rsm_all_slot_status[3].state == SLOT_LOADING, "load moves a free slot to loading");
+    wait_settled(3);
+    check(
+        (rsm_all_slot_status[3].state == SLOT_FREE) &&
+          (rsm_all_slot_status[3].error == LOAD_BAD_LENGTH) &&
+          (rsm_all_slot_status[3].epoch == '0),
+        "unaligned length refused");
+
+    $display("load slot 0");
+    build_image(0, 1, 32'hC0FFEE01, 3, 8, 4, IMAGE_MAGIC);
+    first_log = store_count;
+    command(0, SLOT_CMD_LOAD, MEM_BASE, image_bytes(3, 8, 4), region(100, 16), region(40, 8));
+    wait_settled(0);
+    check(
+        (rsm_all_slot_status[0].state == SLOT_ACTIVE) &&
+          (rsm_all_slot_status[0].error == LOAD_OK) && (rsm_all_slot_status[0].epoch == 8'd1),
+        "slot 0 active with epoch 1");
+    check(store_count - first_log == 12, "slot 0 sent 12 store words");
+    check_stores(first_log, 1, 3, 100, 8, 40, 4);
+    check(
+        rsm_verify_layout[0].active && (rsm_verify_layout[0].key == 32'hC0FFEE01) &&
+          (rsm_verify_layout[0].lit_base == 12'd100) && (rsm_verify_layout[0].rule_base == 14'd40) &&
+          (rsm_verify_layout[0].index_rows_log2 == 4'd2),
+        "slot 0 layout");
+    check(outstanding_max > 8, $sformatf("several bursts in flight (%0d beats)", outstanding_max));
+    command(0, SLOT_CMD_LOAD, MEM_BASE, image_bytes(3, 8, 4), region(100, 16), region(40, 8));
+    check(
+        (rsm_all_slot_status[0].error == LOAD_BUSY) &&
+          (rsm_all_slot_status[0].state == SLOT_ACTIVE),
+        "load of an active slot is busy");
+
+    $display("lane fill");
+    fill_and_check(0, 0, 1'b1, 1, 3);
+
+    $display("reference counts");
+    refs(0, -1, -1, -1);
+    refs(0, 0, -1, -1);
+    check(rsm_all_slot_status[0].count == 32'd3, "three references");
+    refs(0, 0, 0, 0);
+    check(rsm_all_slot_status[0].count == 32'd3, "two in and two out in one cycle");
+    refs(-1, -1, 0, 0);
+    check(rsm_all_slot_status[0].count == 32'd1, "two out in one cycle");
+    command(0, SLOT_CMD_RETIRE, '0, '0, '0, '0);
+    check(rsm_all_slot_status[0].state == SLOT_DRAINING, "retire drains an active slot");
+    check(rsm_all_slot_status[0].error == LOAD_OK, "retire reports ok");
+    command(0, SLOT_CMD_RETIRE, '0, '0, '0, '0);
+    check(rsm_all_slot_status[0].error == LOAD_BUSY, "retire of a draining slot is busy");
+    refs(0, -1, -1, 0);
+    check(
+        (rsm_all_slot_status[0].state == SLOT_DRAINING) && (rsm_all_slot_status[0].count == 32'd1),
+        "increment holds off the last release");
+    refs(-1, 0, 0, -1);
+    check(rsm_all_slot_status[0].count == 32'd1, "one in, one out while draining");
+    refs(-1, -1, -1, 0);
+    @(negedge clk);
+    check((rsm_all_slot_status[0].state == SLOT_FREE) && (rsm_all_slot_status[0].count == '0),
+          "last release frees the slot");
+    check(!rsm_verify_layout[0].active, "free slot layout inactive");
+
+    $display("region checks");
+    build_image(400, 2, 32'h00000002, 0, 8, 4, IMAGE_MAGIC);
+    command(1, SLOT_CMD_LOAD, MEM_BASE + 64'd400 * WORD_BYTES, image_bytes(0, 8, 4), region(200, 16
+            ), region(0, 8));
+    wait_settled(1);
+    check((rsm_all_slot_status[1].state == SLOT_ACTIVE) && (rsm_all_slot_status[1].epoch == 8'd1),
+          $sformatf(
+          "slot 1 loaded (state %0d error %0d)",
+          rsm_all_slot_status[1].state,
+          rsm_all_slot_status[1].error
+          ));
+    first_log = store_count;
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd400 * WORD_BYTES, image_bytes(0, 8, 4), region(210, 16
+            ), region(100, 8));
+    wait_settled(2);
+    check(
+        (rsm_all_slot_status[2].state == SLOT_FREE) &&
+          (rsm_all_slot_status[2].error == LOAD_REGION_OVERLAP),
+        "overlapping literal region refused");
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd400 * WORD_BYTES, image_bytes(0, 8, 4), region(4090, 16
+            ), region(100, 8));
+    wait_settled(2);
+    check(rsm_all_slot_status[2].error == LOAD_REGION_FIT, "region past the store refused");
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd400 * WORD_BYTES, image_bytes(0, 8, 4), region(300, 4),
+            region(100, 8));
+    wait_settled(2);
+    check(rsm_all_slot_status[2].error == LOAD_REGION_FIT, "region smaller than the image refused");
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd400 * WORD_BYTES, image_bytes(0, 8, 5), region(300, 16
+            ), region(100, 8));
+    wait_settled(2);
+    check(rsm_all_slot_status[2].error == LOAD_BAD_LENGTH, "length unlike the header refused");
+    check(store_count == first_log, "refused loads write no store word");
+
+    $display("image checks");
+    build_image(800, 3, 32'h00000003, 0, 8, 4, 32'hDEADBEEF);
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd800 * WORD_BYTES, image_bytes(0, 8, 4), region(300, 16
+            ), region(100, 8));
+    wait_settled(2);
+    check(rsm_all_slot_status[2].error == LOAD_BAD_MAGIC, "bad magic refused");
+    build_image(800, 3, 32'h00000003, 0, 2, 4, IMAGE_MAGIC);
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd800 * WORD_BYTES, image_bytes(0, 2, 4), region(300, 16
+            ), region(100, 8));
+    wait_settled(2);
+    check(rsm_all_slot_status[2].error == LOAD_BAD_COUNT,
+          "index larger than the literal words refused");
+
+    $display("read error");
+    build_image(1200, 4, 32'h00000004, 1, 8, 4, IMAGE_MAGIC);
+    error_addr = MEM_BASE + 64'(1200 + 100) * WORD_BYTES;
+    command(4, SLOT_CMD_LOAD, MEM_BASE + 64'd1200 * WORD_BYTES, image_bytes(1, 8, 4), region(300, 16
+            ), region(100, 8));
+    wait_settled(4);
+    check(
+        (rsm_all_slot_status[4].state == SLOT_FREE) &&
+          (rsm_all_slot_status[4].error == LOAD_READ_ERROR),
+        "read error returns the slot to free");
+    check((error_pulses == 1) && (error_seen == error_addr),
+          "read error reported with its address");
+    error_addr = '1;
+
+    $display("two loads queued");
+    command(4, SLOT_CMD_LOAD, MEM_BASE + 64'd1200 * WORD_BYTES, image_bytes(1, 8, 4), region(300, 16
+            ), region(100, 8));
+    command(5, SLOT_CMD_LOAD, MEM_BASE + 64'd400 * WORD_BYTES, image_bytes(0, 8, 4), region(400, 16
+            ), region(200, 8));
+    check(
+        (rsm_all_slot_status[4].state == SLOT_LOADING) &&
+          (rsm_all_slot_status[5].state == SLOT_LOADING),
+        "both slots loading");
+    wait_settled(4);
+    wait_settled(5);
+    check(
+        (rsm_all_slot_status[4].state == SLOT_ACTIVE) &&
+          (rsm_all_slot_status[5].state == SLOT_ACTIVE),
+        "both queued loads finish");
+    fill_and_check(LANES - 1, 4, 1'b0, 4, 1);
+
+    $display("reload bumps the epoch");
+    command(1, SLOT_CMD_RETIRE, '0, '0, '0, '0);
+    repeat (2) @(negedge clk);
+    check(rsm_all_slot_status[1].state == SLOT_FREE, "retire with no reference frees the slot");
+    command(1, SLOT_CMD_LOAD, MEM_BASE + 64'd400 * WORD_BYTES, image_bytes(0, 8, 4), region(200, 16
+            ), region(0, 8));
+    wait_settled(1);
+    check((rsm_all_slot_status[1].state == SLOT_ACTIVE) && (rsm_all_slot_status[1].epoch == 8'd2),
+          "second load of slot 1 has epoch 2");
+
+    repeat (10) @(negedge clk);
+    check(rsm_csr_idle, "idle at the end");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "ruleset manager unit test failed");
+    end
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #5ms;
+    $fatal(1, "ruleset manager unit test timed out");
+  end
+
+endmodule

@@ -1,0 +1,144 @@
+// Result writer checker
+
+module ppk_result_check
+  import ppk_pkg::*;
+(
+    // A checker watches only the fields it needs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      dispatch_result_job_valid,
+    input logic                      result_dispatch_job_ready,
+    input ppk_job_t                  dispatch_all_job,
+    input logic                      result_dispatch_release_valid,
+    input logic          [TAG_W-1:0] result_dispatch_release_tag,
+    input ppk_slot_ref_t             result_rsm_ref_dec,
+    input logic                      result_axi_wr_req_valid,
+    input logic                      axi_result_wr_req_ready,
+    input ppk_wr_req_t               result_axi_wr_req,
+    input logic                      result_axi_wr_data_valid,
+    input logic                      axi_result_wr_data_ready,
+    input ppk_wr_data_t              result_axi_wr_data,
+    input logic                      axi_result_wr_resp_valid,
+    input ppk_wr_resp_t              axi_result_wr_resp,
+    input logic                      malformed_in_ready,
+    input logic                      result_csr_idle
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic [JOB_TAGS-1:0]       held_q;
+  logic [JOB_TAGS-1:0]       malformed_q;
+  logic [JOB_TAGS-1:0][15:0] writes_q;
+  logic [        15:0]       beats_owed_q;
+  logic [         7:0][ 7:0] burst_len_q;
+  logic [         2:0]       burst_head_q;
+  logic [         2:0]       burst_tail_q;
+  logic [         7:0]       burst_beat_q;
+  logic                      job_accept;
+  logic                      req_accept;
+  logic                      data_accept;
+
+  assign job_accept  = dispatch_result_job_valid && result_dispatch_job_ready;
+  assign req_accept  = result_axi_wr_req_valid && axi_result_wr_req_ready;
+  assign data_accept = result_axi_wr_data_valid && axi_result_wr_data_ready;
+
+  // Follow tags from dispatch to release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      malformed_q <= '0;
+    end else begin
+      if (result_dispatch_release_valid) begin
+        held_q[result_dispatch_release_tag] <= 1'b0;
+      end
+      if (job_accept) begin
+        held_q[dispatch_all_job.tag] <= 1'b1;
+        malformed_q[dispatch_all_job.tag] <= dispatch_all_job.malformed;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) job_accept |-> !held_q[dispatch_all_job.tag])
+  else $error("tag %0d dispatched while held", dispatch_all_job.tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_dispatch_release_valid |-> held_q[result_dispatch_release_tag])
+  else $error("tag %0d released twice or never dispatched", result_dispatch_release_tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_rsm_ref_dec.valid |->
+    (result_dispatch_release_valid && !malformed_q[result_dispatch_release_tag]))
+  else $error("slot reference released without a scanned job's record");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (result_dispatch_release_valid && !malformed_q[result_dispatch_release_tag]) |->
+    result_rsm_ref_dec.valid)
+  else $error("scanned job released without its slot reference");
+
+  assert property (@(posedge clk) disable iff (!rst_n) result_csr_idle |-> (held_q == '0))
+  else $error("idle while a job is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_accept && dispatch_all_job.malformed |-> malformed_in_ready)
+  else $error("malformed queue refused a job");
+
+  // Requests stay within the 256-byte block, data follows its request
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_axi_wr_req_valid |->
+    ((32'(result_axi_wr_req.addr[7:5]) + 32'(result_axi_wr_req.len)) < 32'd8) &&
+    (result_axi_wr_req.addr[4:0] == '0))
+  else $error("result write crosses a 256-byte boundary");
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_owed_q <= '0;
+      writes_q <= '0;
+    end else begin
+      beats_owed_q <= beats_owed_q + (req_accept ? 16'(result_axi_wr_req.len) + 16'd1 : 16'd0) -
+                      16'(data_accept);
+      for (int tag = 0; tag < JOB_TAGS; tag++) begin
+        writes_q[tag] <= writes_q[tag] +
+                         16'(req_accept && (result_axi_wr_req.tag == CLIENT_TAG_W'(tag))) -
+                         16'(axi_result_wr_resp_valid &&
+                             (axi_result_wr_resp.tag == CLIENT_TAG_W'(tag)));
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_axi_wr_data_valid |-> (beats_owed_q != '0))
+  else $error("write data ahead of its request");
+
+  // Follow each burst's length to its last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_len_q  <= '0;
+      burst_head_q <= '0;
+      burst_tail_q <= '0;
+      burst_beat_q <= '0;
+    end else begin
+      if (req_accept) begin
+        burst_len_q[burst_tail_q] <= result_axi_wr_req.len;
+        burst_tail_q <= burst_tail_q + 1'b1;
+      end
+      if (data_accept) begin
+        if (burst_beat_q == burst_len_q[burst_head_q]) begin
+          burst_beat_q <= '0;
+          burst_head_q <= burst_head_q + 1'b1;
+        end else begin
+          burst_beat_q <= burst_beat_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_axi_wr_data_valid |->
+    (result_axi_wr_data.last == (burst_beat_q == burst_len_q[burst_head_q])))
+  else $error("write burst length does not match its request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_result_wr_resp_valid |-> (writes_q[axi_result_wr_resp.tag[TAG_W-1:0]] != '0))
+  else $error("write response with nothing outstanding on its tag");
+
+endmodule

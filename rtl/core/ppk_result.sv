@@ -1,0 +1,684 @@
+// Result writer
+
+module ppk_result
+  import ppk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration and completion rings
+    // Only the match limit is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ppk_cfg_t                      csr_all_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ppk_cring_cfg_t    [RINGS-1:0] csr_all_cring_cfg,
+    input  logic              [RINGS-1:0] csr_all_cring_clear,
+    output ppk_cring_status_t [RINGS-1:0] result_csr_cring_status,
+
+    // Dispatched jobs
+    input  logic     dispatch_result_job_valid,
+    output logic     result_dispatch_job_ready,
+    // Payload and flow fields belong to the lane and the DMA
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ppk_job_t dispatch_all_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Matches and job ends per lane
+    input  logic           [LANES-1:0] track_result_match_valid,
+    output logic           [LANES-1:0] result_track_match_ready,
+    input  ppk_match_t     [LANES-1:0] track_result_match,
+    input  logic           [LANES-1:0] lane_result_done_valid,
+    output logic           [LANES-1:0] result_lane_done_ready,
+    input  ppk_lane_done_t [LANES-1:0] lane_result_done,
+
+    // Memory writes
+    output logic         result_axi_wr_req_valid,
+    input  logic         axi_result_wr_req_ready,
+    output ppk_wr_req_t  result_axi_wr_req,
+    output logic         result_axi_wr_data_valid,
+    input  logic         axi_result_wr_data_ready,
+    output ppk_wr_data_t result_axi_wr_data,
+    input  logic         axi_result_wr_resp_valid,
+    output logic         result_axi_wr_resp_ready,
+    input  ppk_wr_resp_t axi_result_wr_resp,
+
+    // Releases and events
+    output logic                           result_dispatch_release_valid,
+    output logic          [     TAG_W-1:0] result_dispatch_release_tag,
+    output ppk_slot_ref_t                  result_rsm_ref_dec,
+    output logic                           result_irq_cpl_valid,
+    output logic          [    RING_W-1:0] result_irq_cpl_ring,
+    output logic                           result_csr_cpl_error,
+    output logic                           result_csr_result_error,
+    output logic          [AXI_ADDR_W-1:0] result_csr_error_addr,
+    output logic                           result_csr_job_done,
+    output logic                           result_csr_malformed,
+    output logic          [           7:0] result_csr_matches,
+    output logic                           result_csr_idle
+);
+
+  localparam int unsigned RECORDS = WORD_W / 64;
+  localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - 5;
+  localparam int unsigned SOURCES = LANES + 1;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+  localparam int unsigned MALFORMED_SOURCE = LANES;
+  localparam int unsigned OUTSTANDING_W = 8;
+  localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_LIMIT = OUTSTANDING_W'(248);
+
+  typedef struct packed {
+    logic                   cpl;
+    logic [SOURCE_W-1:0]    source;
+    logic [TAG_W-1:0]       tag;
+    logic [BEAT_ADDR_W-1:0] beat_addr;
+    logic [2:0]             len;
+    logic [STATUS_W-1:0]    status;
+    logic [31:0]            bytes;
+    logic [15:0]            overlap;
+    logic [31:0]            match_count;
+    logic [31:0]            written;
+    logic                   limit_hit;
+  } issue_t;
+
+  typedef struct packed {
+    logic                cpl;
+    logic [SOURCE_W-1:0] source;
+    logic [2:0]          len;
+    ppk_cpl_t            record;
+  } data_job_t;
+
+  localparam int unsigned DATA_JOB_W = $bits(data_job_t);
+
+  // Job table
+  logic         [          JOB_TAGS-1:0]                    job_valid_q;
+  logic         [          JOB_TAGS-1:0]                    job_malformed_q;
+  ppk_reason_e  [          JOB_TAGS-1:0]                    job_reason_q;
+  logic         [          JOB_TAGS-1:0][       RING_W-1:0] job_ring_q;
+  logic         [          JOB_TAGS-1:0][             63:0] job_cookie_q;
+  logic         [          JOB_TAGS-1:0][       FLOW_W-1:0] job_flow_q;
+  logic         [          JOB_TAGS-1:0][       SLOT_W-1:0] job_slot_q;
+  logic         [          JOB_TAGS-1:0][             63:0] job_result_addr_q;
+  logic         [          JOB_TAGS-1:0][             31:0] job_limit_q;
+  logic         [          JOB_TAGS-1:0][             31:0] job_match_count_q;
+  logic         [          JOB_TAGS-1:0][             31:0] job_written_q;
+  logic         [          JOB_TAGS-1:0]                    job_limit_hit_q;
+  logic         [          JOB_TAGS-1:0]                    job_result_error_q;
+  logic                                                     job_ready_q;
+  logic                                                     job_accept;
+  logic         [                  31:0]                    job_limit;
+
+  // Malformed jobs
+  // Each tag is held once, so the queue never refuses a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                     malformed_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                     malformed_valid;
+  logic         [             TAG_W-1:0]                    malformed_tag;
+  logic                                                     malformed_pop;
+  // Occupancy is not needed beyond the valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [$clog2(JOB_TAGS+1)-1:0]                    malformed_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lane packers
+  logic         [             LANES-1:0]                    final_valid;
+  logic         [             LANES-1:0][        TAG_W-1:0] final_tag;
+  logic         [             LANES-1:0][             31:0] final_match_count;
+  logic         [             LANES-1:0][             31:0] final_written;
+  logic         [             LANES-1:0]                    final_limit_hit;
+  logic         [             LANES-1:0]                    head_valid;
+  logic         [             LANES-1:0]                    head_pop;
+  logic         [             LANES-1:0]                    head_cpl;
+  logic         [             LANES-1:0][        TAG_W-1:0] head_tag;
+  logic         [             LANES-1:0][  BEAT_ADDR_W-1:0] head_beat_addr;
+  logic         [             LANES-1:0][              2:0] head_len;
+  logic         [             LANES-1:0][     STATUS_W-1:0] head_status;
+  logic         [             LANES-1:0][             31:0] head_bytes;
+  logic         [             LANES-1:0][             15:0] head_overlap;
+  logic         [             LANES-1:0][             31:0] head_match_count;
+  logic         [             LANES-1:0][             31:0] head_written;
+  logic         [             LANES-1:0]                    head_limit_hit;
+  logic         [             LANES-1:0][       WORD_W-1:0] beat_data;
+  logic         [             LANES-1:0][      RECORDS-1:0] beat_mask;
+  logic         [             LANES-1:0]                    beat_pop;
+  logic         [             LANES-1:0]                    lane_record;
+
+  // Completion rings
+  logic         [             RINGS-1:0][             15:0] ring_tail_q;
+  logic         [             RINGS-1:0]                    ring_phase_q;
+
+  // Issue pipeline
+  logic         [           SOURCES-1:0]                    eligible;
+  logic         [           SOURCES-1:0]                    grant;
+  logic                                                     grant_any;
+  issue_t                                                   grant_entry;
+  logic                                                     ring_valid_q;
+  issue_t                                                   ring_entry_q;
+  logic                                                     ring_move;
+  logic                                                     build_valid_q;
+  issue_t                                                   build_entry_q;
+  logic         [            RING_W-1:0]                    build_ring_q;
+  logic         [                  15:0]                    build_tail_q;
+  logic                                                     build_phase_q;
+  logic                                                     build_move;
+  logic         [            RING_W-1:0]                    ring_select;
+  logic         [                  15:0]                    ring_mask;
+  ppk_cpl_t                                                 build_record;
+  logic         [        AXI_ADDR_W-1:0]                    build_addr;
+
+  // Write request
+  logic                                                     req_valid_q;
+  ppk_wr_req_t                                              req_q;
+  logic                                                     req_cpl_q;
+  logic                                                     req_accept;
+  logic                                                     req_free;
+
+  // Write data
+  logic                                                     data_job_in_ready;
+  logic                                                     data_job_valid;
+  data_job_t                                                data_job_push;
+  data_job_t                                                data_job_head;
+  logic                                                     data_job_pop;
+  // Occupancy is not needed beyond the ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [                   1:0]                    data_job_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [                   1:0]                    reqs_ahead_q;
+  logic                                                     burst_running_q;
+  logic         [                   2:0]                    beat_index_q;
+  logic                                                     data_valid_q;
+  ppk_wr_data_t                                             data_q;
+  logic                                                     data_load;
+  logic         [            WORD_W-1:0]                    source_data;
+  logic         [           RECORDS-1:0]                    source_mask;
+  logic         [        AXI_STRB_W-1:0]                    source_strb;
+  logic                                                     data_last;
+
+  // Write responses
+  logic         [          JOB_TAGS-1:0][OUTSTANDING_W-1:0] results_old_q;
+  logic         [          JOB_TAGS-1:0][OUTSTANDING_W-1:0] results_new_q;
+  logic         [          JOB_TAGS-1:0]                    cpl_out_q;
+  logic         [          JOB_TAGS-1:0][       RING_W-1:0] cpl_ring_q;
+  logic         [          JOB_TAGS-1:0][   AXI_ADDR_W-1:0] cpl_addr_q;
+  logic         [          JOB_TAGS-1:0][   AXI_ADDR_W-1:0] cpl_result_addr_q;
+  logic                                                     resp_valid_q;
+  ppk_wr_resp_t                                             resp_q;
+  logic                                                     irq_valid_q;
+  logic         [            RING_W-1:0]                    irq_ring_q;
+  logic                                                     cpl_error_q;
+  logic                                                     result_error_q;
+  logic         [        AXI_ADDR_W-1:0]                    error_addr_q;
+
+  // Accept jobs; the dispatcher owns the tags, so there is always room
+  assign result_dispatch_job_ready = job_ready_q;
+  assign job_accept = dispatch_result_job_valid && job_ready_q;
+  assign job_limit = (dispatch_all_job.result_capacity < csr_all_cfg.match_limit) ?
+                     dispatch_all_job.result_capacity : csr_all_cfg.match_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_ready_q <= 1'b0;
+    end else begin
+      job_ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_q <= '0;
+      job_malformed_q <= '0;
+      job_reason_q <= '0;
+      job_ring_q <= '0;
+      job_slot_q <= '0;
+      job_limit_q <= '0;
+    end else begin
+      if (req_accept && req_cpl_q) begin
+        job_valid_q[req_q.tag] <= 1'b0;
+      end
+      if (job_accept) begin
+        job_valid_q[dispatch_all_job.tag] <= 1'b1;
+        job_malformed_q[dispatch_all_job.tag] <= dispatch_all_job.malformed;
+        job_reason_q[dispatch_all_job.tag] <= dispatch_all_job.reason;
+        job_ring_q[dispatch_all_job.tag] <= dispatch_all_job.ring;
+        job_slot_q[dispatch_all_job.tag] <= dispatch_all_job.slot;
+        job_limit_q[dispatch_all_job.tag] <= job_limit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      job_cookie_q[dispatch_all_job.tag] <= dispatch_all_job.cookie;
+      job_flow_q[dispatch_all_job.tag] <= dispatch_all_job.flow_id;
+      job_result_addr_q[dispatch_all_job.tag] <= dispatch_all_job.result_addr;
+    end
+  end
+
+  // Keep counts of jobs a packer has left, zero until then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_match_count_q <= '0;
+      job_written_q <= '0;
+      job_limit_hit_q <= '0;
+    end else begin
+      if (job_accept) begin
+        job_match_count_q[dispatch_all_job.tag] <= '0;
+        job_written_q[dispatch_all_job.tag] <= '0;
+        job_limit_hit_q[dispatch_all_job.tag] <= 1'b0;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (final_valid[lane]) begin
+          job_match_count_q[final_tag[lane]] <= final_match_count[lane];
+          job_written_q[final_tag[lane]] <= final_written[lane];
+          job_limit_hit_q[final_tag[lane]] <= final_limit_hit[lane];
+        end
+      end
+    end
+  end
+
+  ppk_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(JOB_TAGS)
+  ) u_malformed (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_accept && dispatch_all_job.malformed),
+      .in_ready (malformed_in_ready),
+      .in_data  (dispatch_all_job.tag),
+      .out_valid(malformed_valid),
+      .out_ready(malformed_pop),
+      .out_data (malformed_tag),
+      .count    (malformed_count)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    ppk_result_lane u_lane (
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .track_result_match_valid    (track_result_match_valid[lane]),
+        .result_track_match_ready    (result_track_match_ready[lane]),
+        .track_result_match          (track_result_match[lane]),
+        .lane_result_done_valid      (lane_result_done_valid[lane]),
+        .result_lane_done_ready      (result_lane_done_ready[lane]),
+        .lane_result_done            (lane_result_done[lane]),
+        .table_pack_result_addr      (job_result_addr_q),
+        .table_pack_limit            (job_limit_q),
+        .table_pack_match_count      (job_match_count_q),
+        .table_pack_written          (job_written_q),
+        .table_pack_limit_hit        (job_limit_hit_q),
+        .pack_table_final_valid      (final_valid[lane]),
+        .pack_table_final_tag        (final_tag[lane]),
+        .pack_table_final_match_count(final_match_count[lane]),
+        .pack_table_final_written    (final_written[lane]),
+        .pack_table_final_limit_hit  (final_limit_hit[lane]),
+        .pack_writer_head_valid      (head_valid[lane]),
+        .writer_pack_head_pop        (head_pop[lane]),
+        .pack_writer_head_cpl        (head_cpl[lane]),
+        .pack_writer_head_tag        (head_tag[lane]),
+        .pack_writer_head_beat_addr  (head_beat_addr[lane]),
+        .pack_writer_head_len        (head_len[lane]),
+        .pack_writer_head_status     (head_status[lane]),
+        .pack_writer_head_bytes      (head_bytes[lane]),
+        .pack_writer_head_overlap    (head_overlap[lane]),
+        .pack_writer_head_match_count(head_match_count[lane]),
+        .pack_writer_head_written    (head_written[lane]),
+        .pack_writer_head_limit_hit  (head_limit_hit[lane]),
+        .pack_writer_beat_data       (beat_data[lane]),
+        .pack_writer_beat_mask       (beat_mask[lane]),
+        .writer_pack_beat_pop        (beat_pop[lane]),
+        .pack_csr_record             (lane_record[lane])
+    );
+  end
+
+  // Grant a burst or a completion; a tag has one completion in flight at most
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (head_cpl[lane]) begin
+        eligible[lane] = head_valid[lane] && !cpl_out_q[head_tag[lane]];
+      end else begin
+        eligible[lane] = head_valid[lane] &&
+                         (results_old_q[head_tag[lane]] < OUTSTANDING_LIMIT) &&
+                         (results_new_q[head_tag[lane]] < OUTSTANDING_LIMIT);
+      end
+    end
+    eligible[MALFORMED_SOURCE] = malformed_valid && !cpl_out_q[malformed_tag];
+  end
+
+  assign grant_any = (!ring_valid_q || ring_move) && (eligible != '0);
+
+  ppk_rr_arb #(
+      .N(SOURCES)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(eligible),
+      .advance(grant_any),
+      .grant  (grant)
+  );
+
+  always_comb begin
+    grant_entry = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      head_pop[lane] = grant_any && grant[lane];
+      if (grant[lane]) begin
+        grant_entry.cpl = head_cpl[lane];
+        grant_entry.source = SOURCE_W'(lane);
+        grant_entry.tag = head_tag[lane];
+        grant_entry.beat_addr = head_beat_addr[lane];
+        grant_entry.len = head_len[lane];
+        grant_entry.status = head_status[lane];
+        grant_entry.bytes = head_bytes[lane];
+        grant_entry.overlap = head_overlap[lane];
+        grant_entry.match_count = head_match_count[lane];
+        grant_entry.written = head_written[lane];
+        grant_entry.limit_hit = head_limit_hit[lane];
+      end
+    end
+    malformed_pop = grant_any && grant[MALFORMED_SOURCE];
+    if (grant[MALFORMED_SOURCE]) begin
+      grant_entry.cpl = 1'b1;
+      grant_entry.source = SOURCE_W'(MALFORMED_SOURCE);
+      grant_entry.tag = malformed_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_valid_q <= 1'b0;
+    end else if (!ring_valid_q || ring_move) begin
+      ring_valid_q <= grant_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_any) begin
+      ring_entry_q <= grant_entry;
+    end
+  end
+
+  // Reserve the completion ring entry
+  assign ring_move   = ring_valid_q && (!build_valid_q || build_move);
+  assign ring_select = job_ring_q[ring_entry_q.tag];
+  assign ring_mask   = 16'((17'(1) << csr_all_cring_cfg[ring_select].size_log2) - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_tail_q  <= '0;
+      ring_phase_q <= '1;
+    end else begin
+      if (ring_move && ring_entry_q.cpl) begin
+        if ((ring_tail_q[ring_select] & ring_mask) == ring_mask) begin
+          ring_tail_q[ring_select]  <= '0;
+          ring_phase_q[ring_select] <= !ring_phase_q[ring_select];
+        end else begin
+          ring_tail_q[ring_select] <= ring_tail_q[ring_select] + 1'b1;
+        end
+      end
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (csr_all_cring_clear[ring]) begin
+          ring_tail_q[ring]  <= '0;
+          ring_phase_q[ring] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring
+    assign result_csr_cring_status[ring].phase = ring_phase_q[ring];
+    assign result_csr_cring_status[ring].tail  = ring_tail_q[ring];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_valid_q <= 1'b0;
+    end else if (!build_valid_q || build_move) begin
+      build_valid_q <= ring_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_move) begin
+      build_entry_q <= ring_entry_q;
+      build_ring_q  <= ring_select;
+      build_tail_q  <= ring_tail_q[ring_select];
+      build_phase_q <= ring_phase_q[ring_select];
+    end
+  end
+
+  // Build the request and the completion record
+  assign build_move = build_valid_q && req_free && data_job_in_ready;
+  assign build_addr = build_entry_q.cpl ?
+                      (csr_all_cring_cfg[build_ring_q].base + AXI_ADDR_W'({build_tail_q, 5'd0})) :
+                      {build_entry_q.beat_addr, 5'd0};
+
+  always_comb begin
+    build_record = '0;
+    build_record.phase = build_phase_q;
+    build_record.cookie = job_cookie_q[build_entry_q.tag];
+    build_record.flow_id = 32'(job_flow_q[build_entry_q.tag]);
+    if (job_malformed_q[build_entry_q.tag]) begin
+      build_record.reason = 8'(job_reason_q[build_entry_q.tag]);
+      build_record.status[ST_MALFORMED] = 1'b1;
+    end else begin
+      build_record.status = build_entry_q.status;
+      build_record.status[ST_MATCH_LIMIT] = build_entry_q.status[ST_MATCH_LIMIT] ||
+                                            build_entry_q.limit_hit;
+      build_record.status[ST_RESULT_ERROR] = build_entry_q.status[ST_RESULT_ERROR] ||
+                                             job_result_error_q[build_entry_q.tag];
+      build_record.match_count = build_entry_q.match_count;
+      build_record.written = build_entry_q.written;
+      build_record.bytes_scanned = build_entry_q.bytes;
+      build_record.overlap_mismatch = build_entry_q.overlap;
+    end
+  end
+
+  assign req_free   = !req_valid_q || axi_result_wr_req_ready;
+  assign req_accept = req_valid_q && axi_result_wr_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (req_free) begin
+      req_valid_q <= build_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_move) begin
+      req_q.addr <= build_addr;
+      req_q.len  <= build_entry_q.cpl ? 8'd0 : 8'(build_entry_q.len);
+      req_q.tag  <= CLIENT_TAG_W'(build_entry_q.tag);
+      req_cpl_q  <= build_entry_q.cpl;
+    end
+  end
+
+  assign result_axi_wr_req_valid = req_valid_q;
+  assign result_axi_wr_req = req_q;
+
+  assign data_job_push.cpl = build_entry_q.cpl;
+  assign data_job_push.source = build_entry_q.source;
+  assign data_job_push.len = build_entry_q.len;
+  assign data_job_push.record = build_record;
+
+  ppk_fifo #(
+      .WIDTH(DATA_JOB_W),
+      .DEPTH(2)
+  ) u_data_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (build_move),
+      .in_ready (data_job_in_ready),
+      .in_data  (data_job_push),
+      .out_valid(data_job_valid),
+      .out_ready(data_job_pop),
+      .out_data (data_job_head),
+      .count    (data_job_count)
+  );
+
+  // Release the tag and the slot as the record's request is taken
+  assign result_dispatch_release_valid = req_accept && req_cpl_q;
+  assign result_dispatch_release_tag = TAG_W'(req_q.tag);
+  assign result_rsm_ref_dec.valid = req_accept && req_cpl_q && !job_malformed_q[req_q.tag];
+  assign result_rsm_ref_dec.slot = job_slot_q[req_q.tag];
+  assign result_csr_job_done = req_accept && req_cpl_q;
+  assign result_csr_malformed = req_accept && req_cpl_q && job_malformed_q[req_q.tag];
+
+  // Send data only for bursts whose request has been taken
+  assign data_load = data_job_valid && (burst_running_q || (reqs_ahead_q != '0)) &&
+                     (!data_valid_q || axi_result_wr_data_ready);
+  assign data_last = data_job_head.cpl || (beat_index_q == data_job_head.len);
+  assign data_job_pop = data_load && data_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reqs_ahead_q <= '0;
+      burst_running_q <= 1'b0;
+      beat_index_q <= '0;
+    end else begin
+      reqs_ahead_q <= reqs_ahead_q + 2'(req_accept) - 2'(data_load && !burst_running_q);
+      if (data_load) begin
+        burst_running_q <= !data_last;
+        beat_index_q <= data_last ? '0 : beat_index_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    beat_pop = '0;
+    source_data = '0;
+    source_mask = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (data_job_head.source == SOURCE_W'(lane)) begin
+        beat_pop[lane] = data_load && !data_job_head.cpl;
+        source_data = beat_data[lane];
+        source_mask = beat_mask[lane];
+      end
+    end
+    for (int index = 0; index < RECORDS; index++) begin
+      source_strb[index*8+:8] = {8{source_mask[index]}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_valid_q <= 1'b0;
+    end else if (!data_valid_q || axi_result_wr_data_ready) begin
+      data_valid_q <= data_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_load) begin
+      data_q.last <= data_last;
+      if (data_job_head.cpl) begin
+        data_q.data <= data_job_head.record;
+        data_q.strb <= '1;
+      end else begin
+        data_q.data <= source_data;
+        data_q.strb <= source_strb;
+      end
+    end
+  end
+
+  assign result_axi_wr_data_valid = data_valid_q;
+  assign result_axi_wr_data = data_q;
+
+  // Count outstanding writes per tag; a reused tag's results queue behind the old record
+  assign result_axi_wr_resp_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_valid_q <= 1'b0;
+      resp_q <= '0;
+    end else begin
+      resp_valid_q <= axi_result_wr_resp_valid;
+      if (axi_result_wr_resp_valid) begin
+        resp_q <= axi_result_wr_resp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      results_old_q <= '0;
+      results_new_q <= '0;
+      cpl_out_q <= '0;
+      cpl_ring_q <= '0;
+      cpl_addr_q <= '0;
+      cpl_result_addr_q <= '0;
+      job_result_error_q <= '0;
+      irq_valid_q <= 1'b0;
+      irq_ring_q <= '0;
+      cpl_error_q <= 1'b0;
+      result_error_q <= 1'b0;
+      error_addr_q <= '0;
+    end else begin
+      irq_valid_q <= 1'b0;
+      cpl_error_q <= 1'b0;
+      result_error_q <= 1'b0;
+      if (job_accept) begin
+        job_result_error_q[dispatch_all_job.tag] <= 1'b0;
+      end
+      for (int tag = 0; tag < JOB_TAGS; tag++) begin
+        logic issued;
+        logic answered;
+        logic record_answered;
+        issued = req_accept && !req_cpl_q && (req_q.tag == CLIENT_TAG_W'(tag));
+        answered = resp_valid_q && (resp_q.tag == CLIENT_TAG_W'(tag));
+        record_answered = answered && (results_old_q[tag] == '0);
+        if (record_answered) begin
+          results_old_q[tag] <= results_new_q[tag] + OUTSTANDING_W'(issued);
+          results_new_q[tag] <= '0;
+          cpl_out_q[tag] <= 1'b0;
+        end else begin
+          if (issued && cpl_out_q[tag]) begin
+            results_new_q[tag] <= results_new_q[tag] + 1'b1;
+          end
+          results_old_q[tag] <= results_old_q[tag] + OUTSTANDING_W'(issued && !cpl_out_q[tag]) -
+                                OUTSTANDING_W'(answered);
+        end
+        if (req_accept && req_cpl_q && (req_q.tag == CLIENT_TAG_W'(tag))) begin
+          cpl_out_q[tag] <= 1'b1;
+          cpl_ring_q[tag] <= job_ring_q[tag];
+          cpl_addr_q[tag] <= req_q.addr;
+          cpl_result_addr_q[tag] <= job_result_addr_q[tag];
+        end
+        if (answered && !record_answered && (resp_q.resp != AXI_RESP_OKAY) && !cpl_out_q[tag]) begin
+          job_result_error_q[tag] <= 1'b1;
+        end
+      end
+      if (resp_valid_q) begin
+        if (results_old_q[resp_q.tag[TAG_W-1:0]] == '0) begin
+          irq_valid_q <= 1'b1;
+          irq_ring_q  <= cpl_ring_q[resp_q.tag[TAG_W-1:0]];
+          if (resp_q.resp != AXI_RESP_OKAY) begin
+            cpl_error_q  <= 1'b1;
+            error_addr_q <= cpl_addr_q[resp_q.tag[TAG_W-1:0]];
+          end
+        end else if (resp_q.resp != AXI_RESP_OKAY) begin
+          result_error_q <= 1'b1;
+          error_addr_q <= cpl_out_q[resp_q.tag[TAG_W-1:0]] ?
+                          cpl_result_addr_q[resp_q.tag[TAG_W-1:0]] :
+                          job_result_addr_q[resp_q.tag[TAG_W-1:0]];
+        end
+      end
+    end
+  end
+
+  assign result_irq_cpl_valid = irq_valid_q;
+  assign result_irq_cpl_ring = irq_ring_q;
+  assign result_csr_cpl_error = cpl_error_q;
+  assign result_csr_result_error = result_error_q;
+  assign result_csr_error_addr = error_addr_q;
+
+  // Count records written this cycle
+  always_comb begin
+    result_csr_matches = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      result_csr_matches = result_csr_matches + 8'(lane_record[lane]);
+    end
+  end
+
+  assign result_csr_idle = (job_valid_q == '0) && (cpl_out_q == '0) && !resp_valid_q &&
+                           (results_old_q == '0);
+
+endmodule

@@ -1,0 +1,164 @@
+// Ruleset slot states and reference counts
+
+module ppk_rsm_slots
+  import ppk_pkg::*;
+#(
+    parameter int unsigned SLOT_COUNT = SLOTS,
+    parameter int unsigned COUNT_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Commands
+    input  logic                       cmd_valid,
+    input  ppk_slot_cmd_e              cmd,
+    input  logic          [SLOT_W-1:0] cmd_slot,
+    output logic                       load_accept,
+
+    // Load results
+    input logic                         done_valid,
+    input logic            [SLOT_W-1:0] done_slot,
+    input ppk_load_error_e              done_error,
+
+    // Reference changes
+    input ppk_slot_ref_t ring_inc,
+    input ppk_slot_ref_t ctx_inc,
+    input ppk_slot_ref_t ctx_dec,
+    input ppk_slot_ref_t result_dec,
+
+    output ppk_slot_state_e [SLOT_COUNT-1:0]              slot_state,
+    output logic            [SLOT_COUNT-1:0][EPOCH_W-1:0] slot_epoch,
+    output logic            [SLOT_COUNT-1:0][COUNT_W-1:0] slot_count,
+    output ppk_load_error_e [SLOT_COUNT-1:0]              slot_error
+);
+
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+
+  ppk_slot_state_e [SLOT_COUNT-1:0]              state_q;
+  logic            [SLOT_COUNT-1:0][EPOCH_W-1:0] epoch_q;
+  logic            [SLOT_COUNT-1:0][COUNT_W-1:0] count_q;
+  ppk_load_error_e [SLOT_COUNT-1:0]              error_q;
+
+  logic                                          cmd_free;
+
+  // Look up the commanded slot
+  always_comb begin
+    cmd_free = 1'b0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if ((cmd_slot == SLOT_W'(slot)) && (state_q[slot] == SLOT_FREE)) begin
+        cmd_free = 1'b1;
+      end
+    end
+  end
+
+  assign load_accept = cmd_valid && (cmd == SLOT_CMD_LOAD) && cmd_free;
+
+  for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_slot
+    logic [        1:0] inc_count;
+    logic [        1:0] dec_count;
+    logic               count_enable;
+    logic [COUNT_W-1:0] count_next;
+    logic               drained;
+    logic               cmd_hit;
+    logic               done_hit;
+    logic               saturate_high;
+    logic               saturate_low;
+
+    assign cmd_hit = cmd_valid && (cmd_slot == SLOT_W'(slot));
+    assign done_hit = done_valid && (done_slot == SLOT_W'(slot));
+
+    // Count this cycle's references
+    assign inc_count = 2'(ring_inc.valid && (ring_inc.slot == SLOT_W'(slot))) +
+                       2'(ctx_inc.valid && (ctx_inc.slot == SLOT_W'(slot)));
+    assign dec_count = 2'(ctx_dec.valid && (ctx_dec.slot == SLOT_W'(slot))) +
+                       2'(result_dec.valid && (result_dec.slot == SLOT_W'(slot)));
+
+    // Saturate at both ends rather than wrap; the checker flags either case
+    assign saturate_high = (inc_count > dec_count) &&
+                           (count_q[slot] > (COUNT_MAX - COUNT_W'(inc_count - dec_count)));
+    assign saturate_low = (dec_count > inc_count) &&
+                          (count_q[slot] < COUNT_W'(dec_count - inc_count));
+    assign count_enable = (inc_count != dec_count);
+
+    always_comb begin
+      if (saturate_high) begin
+        count_next = COUNT_MAX;
+      end else if (saturate_low) begin
+        count_next = '0;
+      end else if (inc_count > dec_count) begin
+        count_next = count_q[slot] + COUNT_W'(inc_count - dec_count);
+      end else begin
+        count_next = count_q[slot] - COUNT_W'(dec_count - inc_count);
+      end
+    end
+
+    // Zero after this cycle's decrements, with no increment arriving; avoids the adder
+    assign drained = (inc_count == '0) && (count_q[slot] <= COUNT_W'(dec_count));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[slot] <= '0;
+      end else if (count_enable) begin
+        count_q[slot] <= count_next;
+      end
+    end
+
+    // Move the slot state
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[slot] <= SLOT_FREE;
+        epoch_q[slot] <= '0;
+        error_q[slot] <= LOAD_OK;
+      end else begin
+        unique case (state_q[slot])
+          SLOT_FREE: begin
+            if (cmd_hit && (cmd == SLOT_CMD_LOAD)) begin
+              state_q[slot] <= SLOT_LOADING;
+              error_q[slot] <= LOAD_OK;
+            end else if (cmd_hit && (cmd == SLOT_CMD_RETIRE)) begin
+              error_q[slot] <= LOAD_BUSY;
+            end
+          end
+          SLOT_LOADING: begin
+            if (done_hit) begin
+              state_q[slot] <= (done_error == LOAD_OK) ? SLOT_ACTIVE : SLOT_FREE;
+              error_q[slot] <= done_error;
+              if (done_error == LOAD_OK) begin
+                epoch_q[slot] <= epoch_q[slot] + 1'b1;
+              end
+            end
+            // A command on a loading slot is the later one, so its BUSY wins
+            if (cmd_hit && (cmd != SLOT_CMD_NONE)) begin
+              error_q[slot] <= LOAD_BUSY;
+            end
+          end
+          SLOT_ACTIVE: begin
+            if (cmd_hit && (cmd == SLOT_CMD_RETIRE)) begin
+              state_q[slot] <= SLOT_DRAINING;
+              error_q[slot] <= LOAD_OK;
+            end else if (cmd_hit && (cmd == SLOT_CMD_LOAD)) begin
+              error_q[slot] <= LOAD_BUSY;
+            end
+          end
+          SLOT_DRAINING: begin
+            if (drained) begin
+              state_q[slot] <= SLOT_FREE;
+            end
+            if (cmd_hit && (cmd != SLOT_CMD_NONE)) begin
+              error_q[slot] <= LOAD_BUSY;
+            end
+          end
+          default: begin
+            state_q[slot] <= SLOT_FREE;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign slot_state = state_q;
+  assign slot_epoch = epoch_q;
+  assign slot_count = count_q;
+  assign slot_error = error_q;
+
+endmodule
