@@ -309,7 +309,7 @@ Completion ring r has its registers at 0x2000 + 0x40 × r.
    * - +0x10
      - ``CR_TAIL``
      - RO
-     - 0
+     - 0x10000
      - [15:0] producer index, [16] phase of the next record
    * - +0x14
      - ``CR_CTRL``
@@ -501,7 +501,7 @@ Completion record format:
      - From the descriptor
    * - 8 to 11
      - flow_id
-     - From the descriptor
+     - Bits [19:0] of the descriptor's flow_id, upper bits zero
    * - 12 to 13
      - status
      - Status flags, below
@@ -579,7 +579,10 @@ Status flags:
        of this job's start
    * - 12
      - RESULT_ERROR
-     - A result write returned an error
+     - A result write of this job returned an error before its completion
+       record was issued. A later error response is reported only by
+       ``ERR_STATUS`` bit 2, because the record does not wait for the
+       result writes' responses.
 
 A job is clean when no flag other than OVERLAP is set. On a clean job the
 result list equals the reference match list exactly (see Match semantics).

@@ -171,7 +171,7 @@ package ppk_pkg;
     PERF_CTX_MISSES = 4'd8,
     PERF_LANE_STALLS = 4'd9,
     PERF_MALFORMED = 4'd10,
-    PERF_DROPPED = 4'd11
+    PERF_SWITCH_MAX = 4'd11
   } ppk_perf_e;
 
   // Slot states and commands

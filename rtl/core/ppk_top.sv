@@ -97,6 +97,7 @@ module ppk_top
   logic              [RINGS-1:0]     dispatch_ring_window_pop;
   ppk_slot_ref_t                     ring_rsm_ref_inc;
   logic                              ring_csr_desc_error;
+  logic                              ring_csr_idle;
   logic              [AXI_ADDR_W-1:0] ring_csr_error_addr;
 
   logic              [LANES-1:0]     dispatch_lane_job_valid;
@@ -302,7 +303,7 @@ module ppk_top
     all_csr_perf_add[PERF_MALFORMED] = 8'(result_csr_malformed);
   end
 
-  assign all_csr_idle = dispatch_csr_idle && axi_csr_idle && dma_csr_idle && ctx_csr_idle &&
+  assign all_csr_idle = ring_csr_idle && dispatch_csr_idle && axi_csr_idle && dma_csr_idle && ctx_csr_idle &&
                         rsm_csr_idle && verify_csr_idle && result_csr_idle &&
                         (&track_csr_idle) && (&lane_csr_idle);
 
@@ -384,7 +385,8 @@ module ppk_top
     .ring_dispatch_desc_valid(ring_dispatch_desc_valid),
     .dispatch_ring_desc_ready(dispatch_ring_desc_ready),
     .ring_dispatch_desc      (ring_dispatch_desc),
-    .dispatch_ring_window_pop(dispatch_ring_window_pop)
+    .dispatch_ring_window_pop(dispatch_ring_window_pop),
+    .ring_csr_idle           (ring_csr_idle)
   );
 
   ppk_dispatch u_dispatch (

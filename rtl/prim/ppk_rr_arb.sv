@@ -29,7 +29,7 @@ module ppk_rr_arb #(
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && (grant != '0)) begin
-      mask_q <= ~((grant << 1) - 1'b1);
+      mask_q <= ~((grant - 1'b1) | grant);
     end
   end
 

@@ -1,0 +1,48 @@
+# Pupuke-DPI build and test
+
+BUILD ?= $(CURDIR)/build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+RTL_F := rtl/ppk.f
+CHECK_F := rtl/ppk_check.f
+LINT_WAIVERS := rtl/lint.vlt
+
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test unit top model formal mutants synth pnr clean
+
+all: lint elab test
+
+ci: lint elab test
+
+# Lint both builds with Verilator and slang
+lint: lint-full lint-reduced lint-slang
+
+lint-full:
+	@echo "lint: Verilator, full build"
+	verilator --lint-only -Wall --top-module ppk_top $(LINT_WAIVERS) -f $(RTL_F)
+
+lint-reduced:
+	@echo "lint: Verilator, reduced build"
+	verilator --lint-only -Wall --top-module ppk_top +define+PPK_REDUCED $(LINT_WAIVERS) -f $(RTL_F)
+
+lint-slang:
+	@echo "lint: slang, full and reduced builds"
+	slang --top ppk_top --error-limit 20 -Werror -f $(RTL_F)
+	slang --top ppk_top --error-limit 20 -Werror -DPPK_REDUCED -f $(RTL_F)
+
+# Read the whole design as synthesis does
+elab:
+	@echo "elab: latches, loops, undriven and multiply driven nets"
+	$(ELAB) --top ppk_top -f $(RTL_F)
+	$(ELAB) --top ppk_top -D PPK_REDUCED -f $(RTL_F)
+
+# Unit and top-level tests
+test: unit top
+
+include dv/unit/unit.mk
+include dv/dv.mk
+
+clean:
+	rm -rf $(BUILD)
