@@ -575,8 +575,8 @@ Status flags:
    * - 11
      - STATE_LOSS
      - An earlier job of the flow lost state (RETRIGGER, OVERFLOW, lost
-       entries, DMA_ERROR, BUDGET or CTX_ERROR) within the longest rule span
-       of this job's start
+       entries, DMA_ERROR or BUDGET) within the longest rule span of this
+       job's start
    * - 12
      - RESULT_ERROR
      - A result write of this job returned an error before its completion
@@ -681,7 +681,7 @@ the live tracker entries. Entries beyond 25 are dropped and OVERFLOW is set
 on the job that dropped them. After a DMA_ERROR or BUDGET abort the next
 expected offset is the offset after the last scanned byte. When the job has
 FLOW_END, the context is invalidated instead and its slot reference released.
-When a job sets RETRIGGER, OVERFLOW, DMA_ERROR, BUDGET or CTX_ERROR, the saved
+When a job sets RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET, the saved
 context records loss_offset (the job's last stream offset), and every later
 job of the flow whose stream offset is below loss_offset + 66,560 (the longest
 rule span) sets STATE_LOSS until the flow restarts.
@@ -789,9 +789,10 @@ Prefilter table: 256 entries of 16 bytes, two per beat, entry i in bits
 [128(i mod 2)+127:128(i mod 2)] of beat i/2. Bit 8k + j of an entry belongs to
 bucket k, shift position j. For each lane position p with folded byte
 v(p), the index is i(p) = v(p) XOR (v(p−1) rotated left by 3 bits). Each
-bucket has an 8-bit state S that starts all ones when a flow starts or
-restarts, and at each position S becomes (S shifted left by one) OR entry
-i(p) bits [8k+7:8k]. Bucket k fires at p when bit 7 of its new state is zero.
+bucket has an 8-bit state S that is zero when a flow starts or restarts,
+with v(p−1) taken as zero at the first byte after the restart, and at each
+position S becomes (S shifted left by one) OR entry i(p) bits [8k+7:8k]. A
+zero start lets a literal that ends within the first seven bytes fire. Bucket k fires at p when bit 7 of its new state is zero.
 Buckets 0 to 3 hold literals of two bytes, 4 to 7 literals of three bytes and
 8 to 15 longer literals. The image builder must set the entries so that every
 occurrence of every literal of at least two bytes fires the literal's bucket

@@ -273,7 +273,7 @@ package ppk_pkg;
     logic [31:0] bytes_scanned;
     logic [31:0] written;
     logic [31:0] match_count;
-    logic [15:0] status_hi;
+    logic [15:0] reserved_status;
     logic [STATUS_W-1:0] status;
     logic [31:0] flow_id;
     logic [63:0] cookie;
