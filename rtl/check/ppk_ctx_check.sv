@@ -1,0 +1,108 @@
+// Context manager checker
+
+module ppk_ctx_check
+  import ppk_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = CTX_CACHE_ENTRIES,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES)
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic          [ENTRIES-1:0]             present,
+    input logic          [ENTRIES-1:0][FLOW_W-1:0] flow,
+    input logic          [ENTRIES-1:0]             pinned,
+    input logic          [ENTRIES-1:0]             dirty,
+    input logic          [ENTRIES-1:0]             wb_busy,
+    input logic                                    alloc_fire,
+    input logic          [ENTRY_W-1:0]             alloc_entry,
+    input logic                                    fill_bank_valid,
+    input logic                                    fill_bank_grant,
+    input logic          [  LANES-1:0]             load_valid,
+    input logic          [  LANES-1:0]             load_ready,
+    input ppk_ctx_beat_t [  LANES-1:0]             load,
+    input logic                                    rd_req_valid,
+    input logic                                    rd_req_ready,
+    input ppk_rd_req_t                             rd_req,
+    input logic                                    wr_req_valid,
+    input logic                                    wr_req_ready,
+    input ppk_wr_req_t                             wr_req,
+    input logic                                    wr_data_valid,
+    input logic                                    wr_data_ready,
+    input ppk_wr_data_t                            wr_data
+);
+
+  logic duplicate;
+
+  ppk_handshake_check #(
+      .WIDTH($bits(ppk_rd_req_t))
+  ) u_rd_req_check (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rd_req_valid),
+      .ready(rd_req_ready),
+      .data (rd_req)
+  );
+
+  ppk_handshake_check #(
+      .WIDTH($bits(ppk_wr_req_t))
+  ) u_wr_req_check (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(wr_req_valid),
+      .ready(wr_req_ready),
+      .data (wr_req)
+  );
+
+  ppk_handshake_check #(
+      .WIDTH($bits(ppk_wr_data_t))
+  ) u_wr_data_check (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(wr_data_valid),
+      .ready(wr_data_ready),
+      .data (wr_data)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    ppk_handshake_check #(
+        .WIDTH($bits(ppk_ctx_beat_t))
+    ) u_load_check (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(load_valid[lane]),
+        .ready(load_ready[lane]),
+        .data (load[lane])
+    );
+  end
+
+  // Find two present entries with one flow
+  always_comb begin
+    duplicate = 1'b0;
+    for (int first = 0; first < ENTRIES; first++) begin
+      for (int second = first + 1; second < ENTRIES; second++) begin
+        if (present[first] && present[second] && (flow[first] == flow[second])) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+  else $error("two cache entries hold one flow");
+
+  // Evict only unpinned, clean entries
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_fire |-> !pinned[alloc_entry] && !dirty[alloc_entry] && !wb_busy[alloc_entry])
+  else $error("entry %0d evicted while pinned, dirty or under write-back", alloc_entry);
+
+  // A pinned entry keeps its flow; a failed fill may release it as it unpins
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    assert property (@(posedge clk) disable iff (!rst_n) pinned[entry] |=> $stable(flow[entry]))
+    else $error("pinned entry %0d lost its flow", entry);
+  end
+
+  // Fills are never refused a bank
+  assert property (@(posedge clk) disable iff (!rst_n) fill_bank_valid |-> fill_bank_grant)
+  else $error("fill write refused by a bank");
+
+endmodule

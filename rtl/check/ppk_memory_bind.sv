@@ -1,0 +1,65 @@
+// Checker bindings for the memory units
+
+bind ppk_axi_mgr ppk_axi_mgr_check u_axi_mgr_check (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .arid   (m_axi_arid),
+    .araddr (m_axi_araddr),
+    .arlen  (m_axi_arlen),
+    .awvalid(m_axi_awvalid),
+    .awready(m_axi_awready),
+    .awid   (m_axi_awid),
+    .awaddr (m_axi_awaddr),
+    .awlen  (m_axi_awlen),
+    .wvalid (m_axi_wvalid),
+    .wready (m_axi_wready),
+    .wlast  (m_axi_wlast),
+    .rready (m_axi_rready),
+    .bready (m_axi_bready)
+);
+
+bind ppk_dma ppk_dma_check #(
+    .OUTSTANDING_W(OUTSTANDING_W),
+    .RESERVE_W    (RESERVE_W)
+) u_dma_check (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .outstanding  (outstanding_q),
+    .reserve      (reserve),
+    .rd_req_valid (dma_axi_rd_req_valid),
+    .rd_req_ready (axi_dma_rd_req_ready),
+    .rd_req       (dma_axi_rd_req),
+    .payload_valid(dma_lane_payload_valid),
+    .payload_ready(lane_dma_payload_ready),
+    .payload      (dma_lane_payload)
+);
+
+bind ppk_ctx_mgr ppk_ctx_check #(
+    .ENTRIES(ENTRIES)
+) u_ctx_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .present        (present_q),
+    .flow           (flow_q),
+    .pinned         (pinned_q),
+    .dirty          (dirty_q),
+    .wb_busy        (wb_busy_q),
+    .alloc_fire     (alloc_fire),
+    .alloc_entry    (alloc_entry),
+    .fill_bank_valid(port_valid[FILL_PORT]),
+    .fill_bank_grant(port_grant[FILL_PORT]),
+    .load_valid     (ctx_lane_load_valid),
+    .load_ready     (lane_ctx_load_ready),
+    .load           (ctx_lane_load),
+    .rd_req_valid   (ctx_axi_rd_req_valid),
+    .rd_req_ready   (axi_ctx_rd_req_ready),
+    .rd_req         (ctx_axi_rd_req),
+    .wr_req_valid   (ctx_axi_wr_req_valid),
+    .wr_req_ready   (axi_ctx_wr_req_ready),
+    .wr_req         (ctx_axi_wr_req),
+    .wr_data_valid  (ctx_axi_wr_data_valid),
+    .wr_data_ready  (axi_ctx_wr_data_ready),
+    .wr_data        (ctx_axi_wr_data)
+);

@@ -1,0 +1,228 @@
+// Context fill engine
+
+module ppk_ctx_fill
+  import ppk_pkg::*;
+#(
+    parameter int unsigned ENTRIES = CTX_CACHE_ENTRIES,
+    parameter int unsigned BANKS = 8,
+    localparam int unsigned ENTRY_W = $clog2(ENTRIES),
+    localparam int unsigned BANK_W = $clog2(BANKS),
+    localparam int unsigned BANK_ADDR_W = ENTRY_W + CTX_BEAT_W - BANK_W
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [AXI_ADDR_W-1:0] ctx_base,
+
+    // Fill requests
+    input  logic               alloc_valid,
+    output logic               alloc_ready,
+    input  logic [ENTRY_W-1:0] alloc_entry,
+    input  logic [ FLOW_W-1:0] alloc_flow,
+
+    // Manager port
+    output logic         fill_axi_rd_req_valid,
+    input  logic         axi_fill_rd_req_ready,
+    output ppk_rd_req_t  fill_axi_rd_req,
+    input  logic         axi_fill_rd_resp_valid,
+    output logic         fill_axi_rd_resp_ready,
+    input  ppk_rd_resp_t axi_fill_rd_resp,
+
+    // Bank writes, never refused
+    output logic                   fill_bank_valid,
+    output logic [     BANK_W-1:0] fill_bank_index,
+    output logic [BANK_ADDR_W-1:0] fill_bank_addr,
+    output logic [     WORD_W-1:0] fill_bank_data,
+
+    // Completion
+    output logic                          fill_done_valid,
+    output logic         [   ENTRY_W-1:0] fill_done_entry,
+    output logic                          fill_done_error,
+    output ppk_ctx_hdr_t                  fill_done_header,
+    output logic         [AXI_ADDR_W-1:0] fill_done_addr,
+    output logic                          fill_idle
+);
+
+  localparam int unsigned FILL_SLOTS = 4;
+  localparam int unsigned SLOT_INDEX_W = $clog2(FILL_SLOTS);
+  localparam int unsigned BURSTS = CTX_BEATS * WORD_BYTES / 256;
+  localparam int unsigned BURST_W = $clog2(BURSTS);
+  localparam int unsigned BURST_BEATS = 256 / WORD_BYTES;
+  localparam int unsigned CTX_SHIFT = 10;
+  localparam int unsigned BURST_SHIFT = 8;
+
+  typedef logic [SLOT_INDEX_W-1:0] slot_index_t;
+
+  logic         [          FILL_SLOTS-1:0]                 busy_q;
+  logic         [          FILL_SLOTS-1:0][   ENTRY_W-1:0] entry_q;
+  logic         [          FILL_SLOTS-1:0][CTX_BEAT_W-1:0] beat_q;
+  logic         [          FILL_SLOTS-1:0]                 error_q;
+  ppk_ctx_hdr_t [          FILL_SLOTS-1:0]                 header_q;
+  logic         [          FILL_SLOTS-1:0][AXI_ADDR_W-1:0] addr_q;
+
+  slot_index_t                                             free_slot;
+  logic                                                    free_any;
+  logic                                                    alloc_fire;
+  logic                                                    issue_valid;
+  logic                                                    issue_in_ready;
+  logic                                                    issue_pop;
+  slot_index_t                                             issue_slot;
+  logic         [$clog2(FILL_SLOTS+1)-1:0]                 issue_count;
+  logic         [             BURST_W-1:0]                 burst_q;
+  logic                                                    req_free;
+  logic                                                    req_load;
+  logic                                                    req_valid_q;
+  ppk_rd_req_t                                             req_q;
+
+  logic                                                    resp_fire;
+  slot_index_t                                             resp_slot;
+  logic         [          CTX_BEAT_W-1:0]                 resp_beat;
+  logic                                                    resp_error;
+  logic                                                    resp_final;
+
+  logic                                                    done_valid_q;
+  logic         [             ENTRY_W-1:0]                 done_entry_q;
+  logic                                                    done_error_q;
+  ppk_ctx_hdr_t                                            done_header_q;
+  logic         [          AXI_ADDR_W-1:0]                 done_addr_q;
+
+  // Find a free slot
+  always_comb begin
+    free_slot = '0;
+    free_any  = 1'b0;
+    for (int slot = FILL_SLOTS - 1; slot >= 0; slot--) begin
+      if (!busy_q[slot]) begin
+        free_slot = slot_index_t'(slot);
+        free_any  = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_ready = free_any;
+  assign alloc_fire  = alloc_valid && free_any;
+
+  // Queue slots whose bursts are still to be issued
+  ppk_fifo #(
+      .WIDTH(SLOT_INDEX_W),
+      .DEPTH(FILL_SLOTS)
+  ) u_issue_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (alloc_fire),
+      .in_ready (issue_in_ready),
+      .in_data  (free_slot),
+      .out_valid(issue_valid),
+      .out_ready(issue_pop),
+      .out_data (issue_slot),
+      .count    (issue_count)
+  );
+
+  // Issue the four bursts of a context back to back
+  assign req_free  = !req_valid_q || axi_fill_rd_req_ready;
+  assign req_load  = req_free && issue_valid;
+  assign issue_pop = req_load && (burst_q == BURST_W'(BURSTS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      burst_q <= '0;
+    end else begin
+      if (req_free) begin
+        req_valid_q <= req_load;
+      end
+      if (req_load) begin
+        burst_q <= burst_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      req_q.addr <= addr_q[issue_slot] | (AXI_ADDR_W'(burst_q) << BURST_SHIFT);
+      req_q.len  <= 8'(BURST_BEATS - 1);
+      req_q.tag  <= CLIENT_TAG_W'(issue_slot);
+    end
+  end
+
+  assign fill_axi_rd_req_valid = req_valid_q;
+  assign fill_axi_rd_req = req_q;
+
+  // Write each returned beat into its bank
+  assign fill_axi_rd_resp_ready = 1'b1;
+  assign resp_fire = axi_fill_rd_resp_valid;
+  assign resp_slot = slot_index_t'(axi_fill_rd_resp.tag);
+  assign resp_beat = beat_q[resp_slot];
+  assign resp_error = axi_fill_rd_resp.resp[1];
+  assign resp_final = resp_fire && (resp_beat == CTX_BEAT_W'(CTX_BEATS - 1));
+
+  assign fill_bank_valid = resp_fire;
+  assign fill_bank_index = resp_beat[BANK_W-1:0];
+  assign fill_bank_addr = {entry_q[resp_slot], resp_beat[CTX_BEAT_W-1:BANK_W]};
+  assign fill_bank_data = axi_fill_rd_resp.data;
+
+  // Track each slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q  <= '0;
+      beat_q  <= '0;
+      error_q <= '0;
+    end else begin
+      if (alloc_fire) begin
+        busy_q[free_slot]  <= 1'b1;
+        beat_q[free_slot]  <= '0;
+        error_q[free_slot] <= 1'b0;
+      end
+      if (resp_fire) begin
+        beat_q[resp_slot] <= resp_beat + 1'b1;
+        if (resp_error) begin
+          error_q[resp_slot] <= 1'b1;
+        end
+        if (resp_final) begin
+          busy_q[resp_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      entry_q[free_slot] <= alloc_entry;
+      addr_q[free_slot]  <= ctx_base + (AXI_ADDR_W'(alloc_flow) << CTX_SHIFT);
+    end
+    if (resp_fire && (resp_beat == CTX_BEAT_W'(CTX_HDR_BEAT))) begin
+      header_q[resp_slot] <= axi_fill_rd_resp.data;
+    end
+  end
+
+  // Report the finished fill
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= resp_final;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resp_final) begin
+      done_entry_q  <= entry_q[resp_slot];
+      done_error_q  <= error_q[resp_slot] || resp_error;
+      done_header_q <= header_q[resp_slot];
+      done_addr_q   <= addr_q[resp_slot];
+    end
+  end
+
+  assign fill_done_valid = done_valid_q;
+  assign fill_done_entry = done_entry_q;
+  assign fill_done_error = done_error_q;
+  assign fill_done_header = done_header_q;
+  assign fill_done_addr = done_addr_q;
+  assign fill_idle = (busy_q == '0) && !req_valid_q && !done_valid_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The slot FIFO never overflows, a slot is queued once
+  logic unused_fill;
+  assign unused_fill = ^{issue_count, issue_in_ready, axi_fill_rd_resp.resp[0], axi_fill_rd_resp.last,
+                         axi_fill_rd_resp.tag};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,537 @@
+// Payload DMA
+
+module ppk_dma
+  import ppk_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input ppk_cfg_t csr_all_cfg,
+
+    // Dispatched jobs
+    input  logic     dispatch_dma_job_valid,
+    output logic     dma_dispatch_job_ready,
+    input  ppk_job_t dispatch_all_job,
+
+    // Manager port
+    output logic         dma_axi_rd_req_valid,
+    input  logic         axi_dma_rd_req_ready,
+    output ppk_rd_req_t  dma_axi_rd_req,
+    input  logic         axi_dma_rd_resp_valid,
+    output logic         dma_axi_rd_resp_ready,
+    input  ppk_rd_resp_t axi_dma_rd_resp,
+
+    // Lanes
+    output logic         [LANES-1:0] dma_lane_payload_valid,
+    input  logic         [LANES-1:0] lane_dma_payload_ready,
+    output ppk_payload_t [LANES-1:0] dma_lane_payload,
+    input  logic         [LANES-1:0] lane_dma_beat_consumed,
+    input  logic         [LANES-1:0] lane_dma_abort,
+    output logic                     dma_csr_idle
+);
+
+  localparam int unsigned SEQ_W = 3;
+  localparam int unsigned SEG_W = $clog2(SEGMENTS);
+  localparam int unsigned SEG_ADDR_W = 48;
+  localparam int unsigned SEG_LEN_W = 16;
+  localparam int unsigned BEAT_W = 3;
+  localparam int unsigned BYTE_W = 5;
+  localparam int unsigned WINDOW_W = 8;
+  localparam int unsigned INFO_DEPTH = 16;
+  localparam int unsigned INFO_PTR_W = $clog2(INFO_DEPTH);
+  localparam int unsigned INFO_COUNT_W = $clog2(INFO_DEPTH + 1);
+  localparam int unsigned OPEN_DEPTH = 4;
+  localparam int unsigned MAX_OUTSTANDING = 32;
+  localparam int unsigned OUTSTANDING_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned RESERVE_W = 8;
+  localparam int unsigned LIMIT_MIN = 8;
+  localparam int unsigned LIMIT_MAX = INPUT_BUFFER_BEATS;
+
+  // Job as queued per lane
+  typedef struct packed {
+    logic [SEQ_W-1:0]        seq;
+    ppk_seg_t [SEGMENTS-1:0] seg;
+  } ppk_dma_job_t;
+
+  // Job whose last beat has not been sent
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic [TAG_W-1:0] tag;
+  } ppk_dma_open_t;
+
+  // One issued read as the return side needs it
+  typedef struct packed {
+    logic [SEQ_W-1:0]  seq;
+    logic [BYTE_W-1:0] first;
+    logic [BYTE_W-1:0] last_byte;
+    logic [BEAT_W-1:0] beats_m1;
+    logic              job_last;
+  } ppk_dma_read_t;
+
+  typedef struct packed {
+    logic [SEG_ADDR_W-1:0] addr;
+    ppk_dma_read_t         read;
+  } ppk_dma_cand_t;
+
+  // Lane side state
+  logic          [        LANES-1:0]                lane_accept_ready;
+  logic          [        LANES-1:0]                job_push;
+  logic          [        LANES-1:0]                cand_killed;
+  ppk_dma_cand_t [        LANES-1:0]                cand;
+  logic          [        LANES-1:0]                info_in_ready;
+  logic          [        LANES-1:0]                info_empty;
+  logic          [        LANES-1:0][RESERVE_W-1:0] reserve;
+  logic          [        LANES-1:0]                lane_eligible;
+  logic          [        LANES-1:0]                lane_grant;
+  logic          [        LANES-1:0]                lane_take;
+  logic          [        LANES-1:0]                lane_resp_accept;
+  logic          [        LANES-1:0]                lane_resp_here;
+  logic          [        LANES-1:0]                lane_idle;
+
+  logic                                             req_free;
+  logic                                             req_load;
+  logic                                             req_valid_q;
+  ppk_rd_req_t                                      req_q;
+  ppk_rd_req_t                                      req_winner;
+  logic          [OUTSTANDING_W-1:0]                outstanding_q;
+  logic                                             resp_fire;
+  logic                                             resp_last_fire;
+  logic          [    RESERVE_W-1:0]                limit_q;
+  logic          [      31-BYTE_W:0]                run_ahead_beats;
+
+  // Take jobs for the lane they name
+  always_comb begin
+    dma_dispatch_job_ready = 1'b0;
+    job_push = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (dispatch_all_job.lane == LANE_W'(lane)) begin
+        dma_dispatch_job_ready = lane_accept_ready[lane];
+        job_push[lane] = dispatch_dma_job_valid && lane_accept_ready[lane];
+      end
+    end
+  end
+
+  // Clamp the run-ahead limit to the input buffer
+  assign run_ahead_beats = csr_all_cfg.run_ahead[31:BYTE_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= RESERVE_W'(LIMIT_MIN);
+    end else if (run_ahead_beats < (32 - BYTE_W)'(LIMIT_MIN)) begin
+      limit_q <= RESERVE_W'(LIMIT_MIN);
+    end else if (run_ahead_beats > (32 - BYTE_W)'(LIMIT_MAX)) begin
+      limit_q <= RESERVE_W'(LIMIT_MAX);
+    end else begin
+      limit_q <= RESERVE_W'(run_ahead_beats);
+    end
+  end
+
+  // Route returned beats by client tag
+  always_comb begin
+    dma_axi_rd_resp_ready = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_resp_here[lane] = (axi_dma_rd_resp.tag[LANE_W-1:0] == LANE_W'(lane));
+      if (lane_resp_here[lane]) begin
+        dma_axi_rd_resp_ready = lane_resp_accept[lane];
+      end
+    end
+  end
+
+  assign resp_fire = axi_dma_rd_resp_valid && dma_axi_rd_resp_ready;
+  assign resp_last_fire = resp_fire && axi_dma_rd_resp.last;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic                                                job_in_ready;
+    logic                                                job_out_valid;
+    logic                                                job_pop;
+    ppk_dma_job_t                                        job_in;
+    ppk_dma_job_t                                        job_head;
+    logic          [$clog2(LANE_QUEUE+1)-1:0]            job_count;
+    logic          [               SEQ_W-1:0]            accept_seq_q;
+
+    logic                                                open_in_ready;
+    logic                                                open_valid;
+    logic                                                open_pop;
+    ppk_dma_open_t                                       open_in;
+    ppk_dma_open_t                                       open_head;
+    logic          [$clog2(OPEN_DEPTH+1)-1:0]            open_count;
+
+    logic                                                active_q;
+    logic          [               SEG_W-1:0]            seg_index_q;
+    logic          [          SEG_ADDR_W-1:0]            addr_q;
+    logic          [           SEG_LEN_W-1:0]            remaining_q;
+    logic          [            WINDOW_W-1:0]            offset;
+    logic          [              WINDOW_W:0]            room;
+    logic          [              WINDOW_W:0]            read_bytes;
+    logic          [            WINDOW_W-1:0]            last_offset;
+    logic                                                seg_done;
+    logic          [               SEG_W-1:0]            next_index;
+    logic                                                next_exists;
+    logic                                                cand_valid_q;
+    ppk_dma_cand_t                                       cand_q;
+    logic                                                cand_load;
+    logic                                                head_killed;
+
+    logic                                                kill_pending_q;
+    logic          [               SEQ_W-1:0]            kill_seq_q;
+    logic                                                kill_set;
+    logic          [               SEQ_W-1:0]            kill_set_seq;
+
+    ppk_dma_read_t                                       info_q           [INFO_DEPTH];
+    logic          [          INFO_DEPTH-1:0][SEQ_W-1:0] info_seq_q;
+    ppk_seg_t      [            SEGMENTS-1:0]            head_seg;
+    logic          [          INFO_DEPTH-1:0]            info_drop_q;
+    logic          [          INFO_PTR_W-1:0]            info_read_ptr_q;
+    logic          [          INFO_PTR_W-1:0]            info_write_ptr_q;
+    logic          [        INFO_COUNT_W-1:0]            info_count_q;
+    logic                                                info_push;
+    logic                                                info_pop;
+    logic                                                info_push_drop;
+    ppk_dma_read_t                                       info_head;
+    logic                                                head_dropped;
+
+    logic          [              BEAT_W-1:0]            beat_index_q;
+    logic                                                resp_here;
+    logic                                                resp_error;
+    logic                                                last_beat;
+    logic          [              BYTE_W-1:0]            beat_first;
+    logic          [              BYTE_W-1:0]            beat_end;
+    logic                                                data_load;
+    logic                                                inject_load;
+    logic                                                out_load;
+    logic                                                out_last_load;
+    logic                                                out_free;
+    logic                                                out_valid_q;
+    ppk_payload_t                                        out_q;
+    ppk_payload_t                                        out_next;
+    logic                                                inject_pending_q;
+    logic                                                abort_take;
+    logic          [           RESERVE_W-1:0]            reserve_q;
+    logic          [           RESERVE_W-1:0]            reserve_add;
+    logic          [           RESERVE_W-1:0]            reserve_sub;
+
+    // Queue jobs and their delivery order
+    assign lane_accept_ready[lane] = job_in_ready && open_in_ready;
+    assign job_in.seq = accept_seq_q;
+    assign job_in.seg = dispatch_all_job.seg;
+    assign open_in.seq = accept_seq_q;
+    assign open_in.tag = dispatch_all_job.tag;
+
+    ppk_fifo #(
+        .WIDTH($bits(ppk_dma_job_t)),
+        .DEPTH(LANE_QUEUE)
+    ) u_job_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (job_push[lane]),
+        .in_ready (job_in_ready),
+        .in_data  (job_in),
+        .out_valid(job_out_valid),
+        .out_ready(job_pop),
+        .out_data (job_head),
+        .count    (job_count)
+    );
+
+    ppk_fifo #(
+        .WIDTH($bits(ppk_dma_open_t)),
+        .DEPTH(OPEN_DEPTH)
+    ) u_open_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (job_push[lane]),
+        .in_ready (open_in_ready),
+        .in_data  (open_in),
+        .out_valid(open_valid),
+        .out_ready(open_pop),
+        .out_data (open_head),
+        .count    (open_count)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        accept_seq_q <= '0;
+      end else if (job_push[lane]) begin
+        accept_seq_q <= accept_seq_q + 1'b1;
+      end
+    end
+
+    // Size the next read, at most to the 256-byte boundary
+    assign offset = addr_q[WINDOW_W-1:0];
+    assign room = (WINDOW_W + 1)'(256) - {1'b0, offset};
+    assign read_bytes = (remaining_q < SEG_LEN_W'(room)) ? remaining_q[WINDOW_W:0] : room;
+    assign last_offset = WINDOW_W'({1'b0, offset} + read_bytes - 1'b1);
+    assign seg_done = (remaining_q == SEG_LEN_W'(read_bytes));
+    assign next_index = seg_index_q + 1'b1;
+    assign head_seg = job_head.seg;
+    assign next_exists = (seg_index_q != SEG_W'(SEGMENTS - 1)) && (head_seg[next_index].len != '0);
+
+    // Stop issuing for a killed job
+    assign head_killed = kill_pending_q && job_out_valid && (job_head.seq == kill_seq_q);
+    assign cand_killed[lane] = kill_pending_q && cand_valid_q && (cand_q.read.seq == kill_seq_q);
+    assign cand_load = active_q && !head_killed && (!cand_valid_q || lane_take[lane]);
+    assign job_pop = head_killed || (cand_load && seg_done && !next_exists);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active_q <= 1'b0;
+        cand_valid_q <= 1'b0;
+      end else begin
+        if (head_killed || (cand_load && seg_done && !next_exists)) begin
+          active_q <= 1'b0;
+        end else if (!active_q && job_out_valid) begin
+          active_q <= 1'b1;
+        end
+        if (cand_load) begin
+          cand_valid_q <= 1'b1;
+        end else if (lane_take[lane] || cand_killed[lane]) begin
+          cand_valid_q <= 1'b0;
+        end
+      end
+    end
+
+    // Walk the segments
+    always_ff @(posedge clk) begin
+      if (!active_q && job_out_valid) begin
+        seg_index_q <= '0;
+        addr_q <= head_seg[0].addr;
+        remaining_q <= head_seg[0].len;
+      end else if (cand_load) begin
+        if (seg_done) begin
+          seg_index_q <= next_index;
+          addr_q <= head_seg[next_index].addr;
+          remaining_q <= head_seg[next_index].len;
+        end else begin
+          addr_q <= addr_q + SEG_ADDR_W'(read_bytes);
+          remaining_q <= remaining_q - SEG_LEN_W'(read_bytes);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (cand_load) begin
+        cand_q.addr <= {addr_q[SEG_ADDR_W-1:BYTE_W], BYTE_W'(0)};
+        cand_q.read.seq <= job_head.seq;
+        cand_q.read.first <= offset[BYTE_W-1:0];
+        cand_q.read.last_byte <= last_offset[BYTE_W-1:0];
+        cand_q.read.beats_m1 <= last_offset[WINDOW_W-1:BYTE_W] - offset[WINDOW_W-1:BYTE_W];
+        cand_q.read.job_last <= seg_done && !next_exists;
+      end
+    end
+
+    assign cand[lane] = cand_q;
+
+    // Remember which job to stop issuing
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kill_pending_q <= 1'b0;
+        kill_seq_q <= '0;
+      end else if (kill_set) begin
+        kill_pending_q <= 1'b1;
+        kill_seq_q <= kill_set_seq;
+      end else if (!head_killed && !cand_killed[lane]) begin
+        kill_pending_q <= 1'b0;
+      end
+    end
+
+    // Keep issued reads in order, marking those of a stopped job
+    assign info_push = lane_take[lane];
+    assign info_push_drop = (kill_pending_q && (cand_q.read.seq == kill_seq_q)) ||
+                            (kill_set && (cand_q.read.seq == kill_set_seq));
+    assign info_head = info_q[info_read_ptr_q];
+    assign head_dropped = info_drop_q[info_read_ptr_q];
+    assign info_in_ready[lane] = (info_count_q != INFO_COUNT_W'(INFO_DEPTH));
+    assign info_empty[lane] = (info_count_q == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        info_read_ptr_q <= '0;
+        info_write_ptr_q <= '0;
+        info_count_q <= '0;
+        info_drop_q <= '0;
+      end else begin
+        if (info_push) begin
+          info_write_ptr_q <= info_write_ptr_q + 1'b1;
+        end
+        if (info_pop) begin
+          info_read_ptr_q <= info_read_ptr_q + 1'b1;
+        end
+        if (info_push != info_pop) begin
+          info_count_q <= info_push ? info_count_q + 1'b1 : info_count_q - 1'b1;
+        end
+        for (int entry = 0; entry < INFO_DEPTH; entry++) begin
+          if (kill_set && (info_seq_q[entry] == kill_set_seq)) begin
+            info_drop_q[entry] <= 1'b1;
+          end
+        end
+        if (info_push) begin
+          info_drop_q[info_write_ptr_q] <= info_push_drop;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (info_push) begin
+        info_q[info_write_ptr_q] <= cand_q.read;
+        info_seq_q[info_write_ptr_q] <= cand_q.read.seq;
+      end
+    end
+
+    // Shape each returned beat
+    assign resp_here = lane_resp_here[lane];
+    assign resp_error = axi_dma_rd_resp.resp[1];
+    assign last_beat = (beat_index_q == info_head.beats_m1);
+    assign beat_first = (beat_index_q == '0) ? info_head.first : '0;
+    assign beat_end = last_beat ? info_head.last_byte : '1;
+    assign out_free = !out_valid_q || lane_dma_payload_ready[lane];
+    assign lane_resp_accept[lane] = head_dropped || (out_free && !inject_pending_q);
+    assign info_pop = resp_fire && resp_here && axi_dma_rd_resp.last;
+    assign data_load = resp_fire && resp_here && !head_dropped;
+    assign inject_load = inject_pending_q && out_free && (reserve_q < limit_q);
+    assign out_load = data_load || inject_load;
+    assign out_last_load = data_load && (resp_error || (info_head.job_last && last_beat));
+    assign open_pop = out_last_load || inject_load;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beat_index_q <= '0;
+      end else if (resp_fire && resp_here) begin
+        beat_index_q <= axi_dma_rd_resp.last ? '0 : beat_index_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      out_next = '0;
+      out_next.tag = open_head.tag;
+      out_next.last = 1'b1;
+      if (data_load && !resp_error) begin
+        out_next.data  = axi_dma_rd_resp.data;
+        out_next.first = beat_first;
+        out_next.count = 6'(beat_end - beat_first) + 6'd1;
+        out_next.last  = info_head.job_last && last_beat;
+      end
+      out_next.error = data_load && resp_error;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_valid_q <= 1'b0;
+      end else if (out_free) begin
+        out_valid_q <= out_load;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (out_load) begin
+        out_q <= out_next;
+      end
+    end
+
+    assign dma_lane_payload_valid[lane] = out_valid_q;
+    assign dma_lane_payload[lane] = out_q;
+
+    // Stop a job on a read error or an abort
+    assign abort_take = lane_dma_abort[lane] && open_valid && !inject_pending_q &&
+                        !(out_valid_q && out_q.last) && !out_last_load;
+    assign kill_set = abort_take || (data_load && resp_error);
+    assign kill_set_seq = abort_take ? open_head.seq : info_head.seq;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inject_pending_q <= 1'b0;
+      end else if (abort_take) begin
+        inject_pending_q <= 1'b1;
+      end else if (inject_load) begin
+        inject_pending_q <= 1'b0;
+      end
+    end
+
+    // Count beats requested and not yet consumed
+    assign reserve_add = (lane_take[lane] ? RESERVE_W'(cand_q.read.beats_m1) + 1'b1 : '0) +
+                         RESERVE_W'(inject_load);
+    assign reserve_sub = RESERVE_W'(lane_dma_beat_consumed[lane]) +
+                         RESERVE_W'(resp_fire && resp_here && head_dropped);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserve_q <= '0;
+      end else if ((reserve_add != '0) || (reserve_sub != '0)) begin
+        reserve_q <= reserve_q + reserve_add - reserve_sub;
+      end
+    end
+
+    assign reserve[lane] = reserve_q;
+    assign lane_eligible[lane] = cand_valid_q && !cand_killed[lane] && info_in_ready[lane] &&
+                                 ((reserve_q + RESERVE_W'(cand_q.read.beats_m1) + 1'b1) <=
+                                  limit_q) && (outstanding_q < OUTSTANDING_W'(MAX_OUTSTANDING));
+    assign lane_idle[lane] = !job_out_valid && !active_q && !cand_valid_q && info_empty[lane] &&
+                             !open_valid && !out_valid_q && !inject_pending_q;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // FIFO levels are covered by the ready outputs
+    logic unused_counts;
+    assign unused_counts = ^{job_count, open_count};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // Pick one lane's read per cycle
+  ppk_rr_arb #(
+      .N(LANES)
+  ) u_lane_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(lane_eligible),
+      .advance(req_free),
+      .grant  (lane_grant)
+  );
+
+  assign req_free  = !req_valid_q || axi_dma_rd_req_ready;
+  assign req_load  = req_free && (lane_eligible != '0);
+  assign lane_take = lane_grant & {LANES{req_free}};
+
+  always_comb begin
+    req_winner = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_grant[lane]) begin
+        req_winner.addr = req_winner.addr | AXI_ADDR_W'(cand[lane].addr);
+        req_winner.len  = req_winner.len | 8'(cand[lane].read.beats_m1);
+        req_winner.tag  = req_winner.tag | CLIENT_TAG_W'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (req_free) begin
+      req_valid_q <= req_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      req_q <= req_winner;
+    end
+  end
+
+  assign dma_axi_rd_req_valid = req_valid_q;
+  assign dma_axi_rd_req = req_q;
+
+  // Count reads in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (req_load != resp_last_fire) begin
+      outstanding_q <= req_load ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
+    end
+  end
+
+  assign dma_csr_idle = (lane_idle == '1) && !req_valid_q && (outstanding_q == '0);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the lane, tag and segments of a job are used here
+  ppk_job_t unused_job;
+  assign unused_job = dispatch_all_job;
+  logic unused_cfg;
+  assign unused_cfg = ^{csr_all_cfg, reserve, info_empty, axi_dma_rd_resp.resp[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
