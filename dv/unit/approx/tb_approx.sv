@@ -1,0 +1,380 @@
+// Approximate matcher unit testbench
+
+module tb_approx;
+  import ppk_pkg::*;
+
+  localparam int unsigned BASE = 5000;
+  localparam int unsigned MAX_TEXT = 4096;
+  localparam int unsigned MAX_HITS = 65536;
+
+  logic                                 clk;
+  logic                                 rst_n;
+
+  logic                                 table_wr_valid;
+  ppk_table_wr_t                        table_wr;
+  logic                                 active_bank;
+  logic                                 in_valid;
+  logic                                 in_ready;
+  logic           [     TAG_W-1:0]      in_tag;
+  logic           [    SLOT_W-1:0]      in_slot;
+  logic           [     POS_W-1:0]      in_pos;
+  logic           [LANE_BYTES-1:0]      in_byte_valid;
+  logic           [LANE_BYTES-1:0][7:0] in_bytes;
+  logic           [LANE_BYTES-1:0][7:0] in_folded;
+  logic                                 in_restart;
+  logic                                 in_replay;
+  logic                                 cand_valid;
+  logic                                 cand_ready;
+  ppk_cand_t                            cand;
+  ppk_watermark_t                       watermark;
+
+  ppk_approx u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .table_wr_valid   (table_wr_valid),
+      .table_wr         (table_wr),
+      .active_bank      (active_bank),
+      .in_valid         (in_valid),
+      .in_ready         (in_ready),
+      .in_tag           (in_tag),
+      .in_slot          (in_slot),
+      .in_pos           (in_pos),
+      .in_byte_valid    (in_byte_valid),
+      .in_bytes         (in_bytes),
+      .in_folded        (in_folded),
+      .in_restart       (in_restart),
+      .in_replay        (in_replay),
+      .approx_cand_valid(cand_valid),
+      .approx_cand_ready(cand_ready),
+      .approx_cand      (cand),
+      .approx_watermark (watermark)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Patterns, text and the brute-force answer
+  int unsigned       lit_count;
+  int unsigned       lit_len        [APPROX_LITS];
+  logic              lit_nocase     [APPROX_LITS];
+  logic        [7:0] lit_bytes      [APPROX_LITS] [APPROX_MAX_LEN];
+  logic        [7:0] text           [   MAX_TEXT];
+  logic              text_replay    [   MAX_TEXT];
+  int unsigned       text_start     [   MAX_TEXT];
+  int unsigned       text_len;
+  ppk_cand_t         expected       [   MAX_HITS];
+  int unsigned       expected_count;
+  ppk_cand_t         received       [   MAX_HITS];
+  int unsigned       received_count;
+  int                backpressure;
+  int unsigned       passed;
+  int unsigned       failed;
+  int unsigned       seed;
+
+  function automatic logic [7:0] fold(input logic [7:0] value);
+    return ((value >= 8'h41) && (value <= 8'h5A)) ? value + 8'h20 : value;
+  endfunction
+
+  // Edit distance at most one between text[start..end] and literal lit
+  function automatic logic within_one(input int lit, input int start, input int last);
+    int         length;
+    int         pattern_length;
+    int         text_index;
+    int         pattern_index;
+    int         edits;
+    logic [7:0] value;
+    length = last - start + 1;
+    pattern_length = lit_len[lit];
+    if ((length < pattern_length - 1) || (length > pattern_length + 1)) begin
+      return 1'b0;
+    end
+    if (length == pattern_length) begin
+      edits = 0;
+      for (int index = 0; index < length; index++) begin
+        value = lit_nocase[lit] ? fold(text[start+index]) : text[start+index];
+        if (value != lit_bytes[lit][index]) begin
+          edits++;
+        end
+      end
+      return edits <= 1;
+    end
+    text_index = 0;
+    pattern_index = 0;
+    edits = 0;
+    while ((text_index < length) && (pattern_index < pattern_length)) begin
+      value = lit_nocase[lit] ? fold(text[start+text_index]) : text[start+text_index];
+      if (value == lit_bytes[lit][pattern_index]) begin
+        text_index++;
+        pattern_index++;
+      end else begin
+        edits++;
+        if (length > pattern_length) begin
+          text_index++;
+        end else begin
+          pattern_index++;
+        end
+      end
+    end
+    edits += (length - text_index) + (pattern_length - pattern_index);
+    return edits <= 1;
+  endfunction
+
+  task automatic write_table(input int bank, input int lit, input logic last);
+    logic [WORD_W-1:0] word;
+    word = '0;
+    for (int index = 0; index < lit_len[lit]; index++) begin
+      word[8*index+:8] = lit_bytes[lit][index];
+    end
+    table_wr_valid <= 1'b1;
+    table_wr.bank <= 1'(bank);
+    table_wr.table_id <= TABLE_APPROX;
+    table_wr.addr <= 8'(2 * lit);
+    table_wr.data <= word;
+    table_wr.last <= 1'b0;
+    @(posedge clk);
+    word = '0;
+    word[5:0] = 6'(lit_len[lit] - 1);
+    word[6] = lit_nocase[lit];
+    word[31:16] = 16'(100 + 8 * lit);
+    word[35:32] = 4'(1 + lit % 8);
+    table_wr.addr <= 8'(2 * lit + 1);
+    table_wr.data <= word;
+    table_wr.last <= last;
+    @(posedge clk);
+  endtask
+
+  task automatic load_patterns(input int bank);
+    for (int lit = 0; lit < lit_count; lit++) begin
+      write_table(bank, lit, lit == lit_count - 1);
+    end
+    table_wr_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Every hit in position order, literals in index order at one position
+  task automatic build_expected(input logic [TAG_W-1:0] tag);
+    logic      [2:0] mask;
+    int              pos;
+    ppk_cand_t       hit;
+    expected_count = 0;
+    for (int index = 0; index < text_len; index++) begin
+      if (!text_replay[index]) begin
+        for (int lit = 0; lit < lit_count; lit++) begin
+          mask = '0;
+          for (int delta = -1; delta <= 1; delta++) begin
+            pos = index - (lit_len[lit] + delta) + 1;
+            if ((pos >= int'(text_start[index])) && within_one(lit, pos, index)) begin
+              mask[delta+1] = 1'b1;
+            end
+          end
+          if (mask != '0) begin
+            hit = '0;
+            hit.tag = tag;
+            hit.slot = SLOT_W'(5);
+            hit.pos = POS_W'(BASE + index);
+            hit.kind = CAND_APPROX;
+            hit.fanout_rec = REC_W'(100 + 8 * lit);
+            hit.fanout_cnt = FANOUT_CNT_W'(1 + lit % 8);
+            hit.lit_len = LIT_LEN_W'(lit_len[lit]);
+            hit.len_mask = mask;
+            expected[expected_count] = hit;
+            expected_count++;
+          end
+        end
+      end
+    end
+  endtask
+
+  always_ff @(posedge clk) begin
+    cand_ready <= ($urandom % 100) >= backpressure;
+    if (cand_valid && cand_ready) begin
+      received[received_count] <= cand;
+      received_count <= received_count + 1;
+    end
+  end
+
+  // Feed the text in beats of one to four bytes, restarts where the start moves
+  task automatic run_text(input logic [TAG_W-1:0] tag, input string name);
+    int index;
+    int count;
+    int errors;
+    received_count = 0;
+    index = 0;
+    while (index < text_len) begin
+      count = 1 + ($urandom % LANE_BYTES);
+      for (int step = 1; step < count; step++) begin
+        if ((index + step >= text_len) || (text_start[index+step] != text_start[index]) ||
+            (text_replay[index+step] != text_replay[index])) begin
+          count = step;
+          break;
+        end
+      end
+      in_valid <= 1'b1;
+      in_tag <= tag;
+      in_slot <= SLOT_W'(5);
+      in_pos <= POS_W'(BASE + index);
+      in_restart <= (index == 0) || (text_start[index] == index);
+      in_replay <= text_replay[index];
+      for (int step = 0; step < LANE_BYTES; step++) begin
+        in_byte_valid[step] <= step < count;
+        in_bytes[step] <= (step < count) ? text[index+step] : 8'h00;
+        in_folded[step] <= (step < count) ? fold(text[index+step]) : 8'h00;
+      end
+      // Sample ready before the edge that takes the beat
+      do begin
+        @(negedge clk);
+      end while (!in_ready);
+      @(posedge clk);
+      index += count;
+      if ($urandom % 4 == 0) begin
+        in_valid <= 1'b0;
+        @(posedge clk);
+      end
+    end
+    in_valid <= 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 20000; wait_cycles++) begin
+      @(posedge clk);
+      if ((received_count == expected_count) && !cand_valid &&
+          (watermark.pos == POS_W'(BASE + text_len))) begin
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+    errors = 0;
+    for (int hit = 0; hit < expected_count && hit < received_count; hit++) begin
+      ppk_cand_t got;
+      ppk_cand_t want;
+      got  = received[hit];
+      want = expected[hit];
+      if (got != want) begin
+        errors++;
+        if (errors < 5) begin
+          $display("  hit %0d: got pos %0d len %0d mask %b, want pos %0d len %0d mask %b", hit,
+                   got.pos, got.lit_len, got.len_mask, want.pos, want.lit_len, want.len_mask);
+        end
+      end
+    end
+    if ((errors == 0) && (received_count == expected_count)) begin
+      passed++;
+      $display("  pass  %s: %0d hits", name, expected_count);
+    end else begin
+      failed++;
+      $display("  FAIL  %s: %0d hits expected, %0d received, %0d differ", name, expected_count,
+               received_count, errors);
+    end
+    if ((watermark.pos == POS_W'(BASE + text_len)) && (watermark.tag == tag)) begin
+      passed++;
+      $display("  pass  %s watermark at the end", name);
+    end else begin
+      failed++;
+      $display("  FAIL  %s watermark %0d, want %0d", name, watermark.pos, BASE + text_len);
+    end
+  endtask
+
+  task automatic set_text(input string value);
+    text_len = value.len();
+    for (int index = 0; index < text_len; index++) begin
+      text[index] = value[index];
+      text_replay[index] = 1'b0;
+      text_start[index] = 0;
+    end
+  endtask
+
+  initial begin
+    string directed[6];
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    table_wr_valid = 1'b0;
+    table_wr = '0;
+    active_bank = 1'b0;
+    in_valid = 1'b0;
+    in_tag = '0;
+    in_slot = '0;
+    in_pos = '0;
+    in_byte_valid = '0;
+    in_bytes = '0;
+    in_folded = '0;
+    in_restart = 1'b0;
+    in_replay = 1'b0;
+    backpressure = 0;
+    passed = 0;
+    failed = 0;
+    received_count = 0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    $display("test: 'abcd' against the deletion, substitution and insertion cases");
+    lit_count = 1;
+    lit_len[0] = 4;
+    lit_nocase[0] = 1'b0;
+    lit_bytes[0][0] = "a";
+    lit_bytes[0][1] = "b";
+    lit_bytes[0][2] = "c";
+    lit_bytes[0][3] = "d";
+    load_patterns(0);
+    directed = '{"acd", "abd", "axcd", "abxd", "aybcd", "abycd"};
+    for (int test = 0; test < 6; test++) begin
+      set_text({"zz", directed[test], "zz"});
+      build_expected(TAG_W'(test));
+      run_text(TAG_W'(test), {"'abcd' over 'zz", directed[test], "zz'"});
+    end
+
+    $display("test: 64 random patterns against random text, with restarts and replays");
+    for (int round = 0; round < 3; round++) begin
+      backpressure = 20 * round;
+      lit_count = APPROX_LITS;
+      for (int lit = 0; lit < lit_count; lit++) begin
+        lit_len[lit] = 4 + ($urandom % 29);
+        if (lit < 8) begin
+          lit_len[lit] = 4 + lit;
+        end
+        lit_nocase[lit] = ($urandom % 3) == 0;
+        for (int index = 0; index < lit_len[lit]; index++) begin
+          lit_bytes[lit][index] = (lit < 16) ? 8'h61 + 8'($urandom % 2) : 8'h61 + 8'($urandom % 3);
+          if (!lit_nocase[lit] && ($urandom % 4 == 0)) begin
+            lit_bytes[lit][index] -= 8'h20;
+          end
+        end
+      end
+      load_patterns(round % 2);
+      active_bank = 1'(round % 2);
+      text_len = 1500;
+      for (int index = 0; index < text_len; index++) begin
+        text[index] = 8'h61 + 8'($urandom % 3);
+        if ($urandom % 5 == 0) begin
+          text[index] -= 8'h20;
+        end
+        text_start[index] = (index == 0) ? 0 : text_start[index-1];
+        if ($urandom % 300 == 0) begin
+          text_start[index] = index;
+        end
+        text_replay[index] = (index > 0) && (text_start[index] == text_start[index-1]) &&
+                             (index - text_start[index] < 12) && (round == 2);
+      end
+      build_expected(TAG_W'(9 + round));
+      run_text(TAG_W'(9 + round), $sformatf(
+               "random round %0d, bank %0d, backpressure %0d", round, round % 2, backpressure));
+    end
+
+    $display("test: a literal shorter than four bytes is absent");
+    lit_count = 1;
+    lit_len[0] = 3;
+    lit_nocase[0] = 1'b0;
+    lit_bytes[0][0] = "a";
+    lit_bytes[0][1] = "b";
+    lit_bytes[0][2] = "c";
+    load_patterns(0);
+    active_bank = 1'b0;
+    set_text("zzabczzabzz");
+    expected_count = 0;
+    run_text(TAG_W'(2), "three-byte literal gives no hit");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

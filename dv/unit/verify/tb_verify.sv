@@ -1,0 +1,574 @@
+// Verifier unit testbench
+
+module tb_verify;
+  import ppk_pkg::*;
+
+  localparam int unsigned BASE = 1000;
+  localparam int unsigned PAYLOAD = 400;
+  localparam int unsigned MAX_LITS = 96;
+  localparam int unsigned ROWS_LOG2 = 5;
+  localparam int unsigned LIT_BASE = 300;
+  localparam int unsigned RULE_BASE = 1000;
+  localparam int unsigned MAX_ITEMS = 4096;
+  localparam int unsigned MAX_EVENTS = 8192;
+
+  logic                                               clk;
+  logic                                               rst_n;
+
+  logic                                               store_wr_valid;
+  logic                                               store_wr_ready;
+  ppk_store_wr_t                                      store_wr;
+  ppk_slot_layout_t [SLOTS-1:0]                       layout;
+  logic             [LANES-1:0]                       cand_valid;
+  logic             [LANES-1:0]                       cand_ready;
+  ppk_cand_t        [LANES-1:0]                       cand;
+  ppk_watermark_t   [LANES-1:0]                       lane_watermark;
+  logic             [LANES-1:0]                       hist_valid;
+  logic             [LANES-1:0][           POS_W-1:0] hist_pos;
+  logic             [LANES-1:0][    TAIL_BYTES*8-1:0] hist_data;
+  logic             [LANES-1:0][    TAIL_BYTES*8-1:0] hist_folded;
+  logic             [LANES-1:0]                       hold_valid;
+  logic             [LANES-1:0][           POS_W-1:0] hold_pos;
+  logic             [LANES-1:0][EVENTS_PER_CYCLE-1:0] event_valid;
+  logic             [LANES-1:0]                       event_ready;
+  ppk_event_t       [LANES-1:0][EVENTS_PER_CYCLE-1:0] events;
+  ppk_watermark_t   [LANES-1:0]                       track_watermark;
+  logic             [LANES-1:0]                       perf_candidate;
+  logic             [LANES-1:0]                       perf_confirm;
+  logic             [LANES-1:0][                 2:0] perf_events;
+  logic                                               idle;
+
+  ppk_verify u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rsm_verify_store_wr_valid(store_wr_valid),
+      .verify_rsm_store_wr_ready(store_wr_ready),
+      .rsm_verify_store_wr      (store_wr),
+      .rsm_verify_layout        (layout),
+      .lane_verify_cand_valid   (cand_valid),
+      .verify_lane_cand_ready   (cand_ready),
+      .lane_verify_cand         (cand),
+      .lane_verify_watermark    (lane_watermark),
+      .verify_lane_hist_valid   (hist_valid),
+      .verify_lane_hist_pos     (hist_pos),
+      .lane_verify_hist_data    (hist_data),
+      .lane_verify_hist_folded  (hist_folded),
+      .verify_lane_hold_valid   (hold_valid),
+      .verify_lane_hold_pos     (hold_pos),
+      .verify_track_event_valid (event_valid),
+      .track_verify_event_ready (event_ready),
+      .verify_track_event       (events),
+      .verify_track_watermark   (track_watermark),
+      .verify_csr_candidate     (perf_candidate),
+      .verify_csr_confirm       (perf_confirm),
+      .verify_csr_events        (perf_events),
+      .verify_csr_idle          (idle)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Ruleset under test
+  int unsigned             lit_count;
+  int unsigned             lit_len       [    MAX_LITS];
+  logic                    lit_nocase    [    MAX_LITS];
+  logic        [      7:0] lit_bytes     [    MAX_LITS] [        64];
+  int unsigned             lit_rec       [    MAX_LITS];
+  int unsigned             lit_cnt       [    MAX_LITS];
+  logic                    lit_placed    [    MAX_LITS];
+  logic        [     31:0] key;
+  logic        [     63:0] index_rows    [1<<ROWS_LOG2] [         4];
+  int unsigned             index_used    [1<<ROWS_LOG2];
+  logic        [      7:0] lit_region    [      512*32];
+  int unsigned             lit_words;
+  logic        [    127:0] records       [        4096];
+  int unsigned             record_count;
+  int unsigned             overflow_rows;
+
+  // Payload and items per lane
+  logic        [      7:0] payload       [       LANES] [   PAYLOAD];
+  ppk_cand_t               items         [       LANES] [ MAX_ITEMS];
+  int unsigned             item_count    [       LANES];
+  int unsigned             item_next     [       LANES];
+  ppk_event_t              expected      [       LANES] [MAX_EVENTS];
+  logic                    matched       [       LANES] [MAX_EVENTS];
+  int unsigned             expected_count[       LANES];
+  int unsigned             received_count[       LANES];
+  int unsigned             bad_events    [       LANES];
+  int unsigned             order_errors  [       LANES];
+  logic        [POS_W-1:0] last_pos      [       LANES];
+  logic        [TAG_W-1:0] last_tag      [       LANES];
+  int                      backpressure;
+  int                      lane_gap;
+  int unsigned             passed;
+  int unsigned             failed;
+  int unsigned             seed;
+
+  // Draw from a small alphabet so literals recur
+  function automatic logic [7:0] letter(input int count);
+    logic [7:0] alphabet[8];
+    alphabet = '{8'h61, 8'h62, 8'h63, 8'h64, 8'h41, 8'h42, 8'h78, 8'h79};
+    return alphabet[$urandom%count];
+  endfunction
+
+  function automatic logic [7:0] fold(input logic [7:0] value);
+    return ((value >= 8'h41) && (value <= 8'h5A)) ? value + 8'h20 : value;
+  endfunction
+
+  function automatic logic [7:0] byte_at(input int lane, input longint pos);
+    if ((pos < BASE) || (pos >= BASE + PAYLOAD)) begin
+      return 8'h00;
+    end
+    return payload[lane][pos-BASE];
+  endfunction
+
+  // Build literals of every length 2 to 64 plus random ones, then the index
+  task automatic build_ruleset(input int extra);
+    int          length;
+    logic [31:0] value;
+    int          row;
+    int          granule;
+    int          target;
+    logic [63:0] entry;
+    lit_count = 0;
+    record_count = 1;
+    for (int index = 2; index <= 64 + extra; index++) begin
+      length = (index <= 64) ? index : 2 + ($urandom(seed) % 63);
+      seed = seed + 1;
+      lit_len[lit_count] = length;
+      lit_nocase[lit_count] = ($urandom % 3) == 0;
+      for (int position = 0; position < 64; position++) begin
+        lit_bytes[lit_count][position] = 8'h00;
+      end
+      for (int position = 0; position < length; position++) begin
+        lit_bytes[lit_count][position] = letter(6);
+        if (lit_nocase[lit_count]) begin
+          lit_bytes[lit_count][position] = fold(lit_bytes[lit_count][position]);
+        end
+      end
+      lit_cnt[lit_count] = (lit_count % 5 == 0) ? 8 : 1 + ($urandom % 8);
+      lit_rec[lit_count] = record_count;
+      record_count += lit_cnt[lit_count] + ($urandom % 2);
+      lit_count++;
+    end
+    for (int index = 0; index < 4096; index++) begin
+      records[index] = {$urandom, $urandom, $urandom, $urandom};
+    end
+    key = $urandom;
+    for (int row_index = 0; row_index < (1 << ROWS_LOG2); row_index++) begin
+      index_used[row_index] = 0;
+      for (int entry_index = 0; entry_index < 4; entry_index++) begin
+        index_rows[row_index][entry_index] = '0;
+      end
+    end
+    for (int index = 0; index < 512 * 32; index++) begin
+      lit_region[index] = 8'h00;
+    end
+    granule = (1 << ROWS_LOG2) * 4;
+    overflow_rows = 0;
+    for (int lit = 0; lit < lit_count; lit++) begin
+      length = lit_len[lit];
+      value  = 0;
+      for (int back = 0; back < 4 && back < length; back++) begin
+        value[8*back+:8] = fold(lit_bytes[lit][length-1-back]);
+      end
+      row = int'(index_hash(value, (length == 2) ? 2'd0 : (length == 3) ? 2'd1 : 2'd2, key)) %
+          (1 << ROWS_LOG2);
+      target = -1;
+      if (index_used[row] < 4) begin
+        target = row;
+      end else if (index_used[(row+1)%(1<<ROWS_LOG2)] < 4) begin
+        target = (row + 1) % (1 << ROWS_LOG2);
+        overflow_rows++;
+        for (int entry_index = 0; entry_index < 4; entry_index++) begin
+          index_rows[row][entry_index][0] = 1'b1;
+        end
+      end
+      lit_placed[lit] = (target >= 0);
+      if (target >= 0) begin
+        entry = '0;
+        entry[6:1] = 6'(length - 1);
+        entry[7] = lit_nocase[lit];
+        entry[15:8] = lit_bytes[lit][length-1];
+        entry[23:16] = lit_bytes[lit][length-2];
+        entry[31:24] = (length >= 3) ? lit_bytes[lit][length-3] : 8'h00;
+        entry[45:32] = (length >= 4) ? 14'(granule) : 14'd0;
+        entry[60:46] = 15'(lit_rec[lit]);
+        entry[63:61] = 3'(lit_cnt[lit] - 1);
+        entry[0] = (target == row) ? index_rows[target][index_used[target]][0] : 1'b0;
+        if ((target == row) && (index_used[row] > 0)) begin
+          entry[0] = index_rows[row][0][0];
+        end
+        index_rows[target][index_used[target]] = entry;
+        index_used[target]++;
+        if (length >= 4) begin
+          for (int position = 0; position < length; position++) begin
+            lit_region[granule*8+position] = lit_bytes[lit][position];
+          end
+          granule += (length + 7) / 8;
+        end
+      end
+    end
+    lit_words = (granule + 3) / 4;
+    for (int row_index = 0; row_index < (1 << ROWS_LOG2); row_index++) begin
+      for (int entry_index = 0; entry_index < 4; entry_index++) begin
+        for (int position = 0; position < 8; position++) begin
+          lit_region[row_index*32+entry_index*8+position] =
+              index_rows[row_index][entry_index][8*position+:8];
+        end
+      end
+    end
+  endtask
+
+  // Write both store regions through the ruleset manager port
+  task automatic load_stores();
+    logic [WORD_W-1:0] word;
+    for (int index = 0; index < lit_words; index++) begin
+      for (int position = 0; position < 32; position++) begin
+        word[8*position+:8] = lit_region[index*32+position];
+      end
+      store_wr_valid <= 1'b1;
+      store_wr.store <= STORE_LIT;
+      store_wr.addr  <= RULE_ADDR_W'(LIT_BASE + index);
+      store_wr.data  <= word;
+      do begin
+        @(negedge clk);
+      end while (!store_wr_ready);
+      @(posedge clk);
+    end
+    for (int index = 0; index < (record_count + 230) / 2; index++) begin
+      store_wr_valid <= 1'b1;
+      store_wr.store <= STORE_RULE;
+      store_wr.addr  <= RULE_ADDR_W'(RULE_BASE + index);
+      store_wr.data  <= {records[2*index+1], records[2*index]};
+      do begin
+        @(negedge clk);
+      end while (!store_wr_ready);
+      @(posedge clk);
+    end
+    store_wr_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  function automatic logic lit_matches(input int lane, input int lit, input int pos);
+    for (int position = 0; position < lit_len[lit]; position++) begin
+      logic [7:0] value;
+      if (pos - lit_len[lit] + 1 < BASE) begin
+        return 1'b0;
+      end
+      value = byte_at(lane, pos - lit_len[lit] + 1 + position);
+      if (lit_nocase[lit]) begin
+        value = fold(value);
+      end
+      if (value != lit_bytes[lit][position]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic expect_records(input int lane, input logic [TAG_W-1:0] tag, input int pos,
+                                input int rec, input int count, input int length,
+                                input logic [2:0] mask);
+    ppk_event_t track_event;
+    for (int index = 0; index < count; index++) begin
+      track_event.tag = tag;
+      track_event.end_pos = POS_W'(pos);
+      track_event.lit_len = LIT_LEN_W'(length);
+      track_event.len_mask = mask;
+      track_event.rec = records[rec+index];
+      expected[lane][expected_count[lane]] = track_event;
+      matched[lane][expected_count[lane]] = 1'b0;
+      expected_count[lane]++;
+    end
+  endtask
+
+  // Payload with planted literals, items at each position, and the brute-force answer
+  task automatic build_lane(input int lane, input int copy_from, input int class_mode,
+                            input int extras);
+    int                    lit;
+    int                    start;
+    ppk_cand_t             item;
+    logic      [TAG_W-1:0] tag;
+    if (copy_from >= 0) begin
+      for (int index = 0; index < PAYLOAD; index++) begin
+        payload[lane][index] = payload[copy_from][index];
+      end
+    end else begin
+      for (int index = 0; index < PAYLOAD; index++) begin
+        payload[lane][index] = letter(8);
+      end
+      for (int plant = 0; plant < 40; plant++) begin
+        lit   = $urandom % lit_count;
+        start = $urandom % (PAYLOAD - lit_len[lit]);
+        for (int position = 0; position < lit_len[lit]; position++) begin
+          payload[lane][start+position] = lit_bytes[lit][position];
+          if (lit_nocase[lit] && ($urandom % 2 == 1)) begin
+            payload[lane][start+position] = lit_bytes[lit][position] ^ 8'h20;
+          end
+        end
+      end
+    end
+    item_count[lane] = 0;
+    expected_count[lane] = 0;
+    for (int pos = BASE + 1; pos < BASE + PAYLOAD; pos++) begin
+      tag = (pos < BASE + PAYLOAD / 2) ? TAG_W'(3 + lane) : TAG_W'(8 + lane);
+      item = '0;
+      item.tag = tag;
+      item.slot = SLOT_W'(2);
+      item.pos = POS_W'(pos);
+      if (extras && ($urandom % 7 == 0)) begin
+        if ($urandom % 2) begin
+          item.kind = CAND_ONE_BYTE;
+        end else begin
+          item.kind = CAND_APPROX;
+        end
+        item.fanout_rec = REC_W'(record_count + 10 + ($urandom % 200));
+        item.fanout_cnt = FANOUT_CNT_W'(1 + ($urandom % 8));
+        item.lit_len = (item.kind == CAND_ONE_BYTE) ? LIT_LEN_W'(1) : LIT_LEN_W'(4 + $urandom % 29);
+        item.len_mask = (item.kind == CAND_ONE_BYTE) ? 3'b010 : 3'(1 + $urandom % 7);
+        items[lane][item_count[lane]++] = item;
+        expect_records(lane, tag, pos, int'(item.fanout_rec), int'(item.fanout_cnt),
+                       int'(item.lit_len), item.len_mask);
+      end
+      item = '0;
+      item.tag = tag;
+      item.slot = SLOT_W'(2);
+      item.pos = POS_W'(pos);
+      item.kind = CAND_PREFILTER;
+      if (class_mode == 0) begin
+        item.buckets = 16'h0111 << ($urandom % 4);
+      end else if (class_mode == 2) begin
+        item.buckets = 16'h0111;
+      end else begin
+        item.buckets = 16'($urandom) & 16'h8421;
+      end
+      if (item.buckets != '0) begin
+        items[lane][item_count[lane]++] = item;
+        for (int index = 0; index < lit_count; index++) begin
+          logic fired;
+          fired = (lit_len[index] == 2) ? (item.buckets[3:0] != '0) :
+                  (lit_len[index] == 3) ? (item.buckets[7:4] != '0) : (item.buckets[15:8] != '0);
+          if (lit_placed[index] && fired && lit_matches(lane, index, pos)) begin
+            expect_records(lane, tag, pos, lit_rec[index], lit_cnt[index], lit_len[index], 3'b010);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Lane models: items, watermark and history reads
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    always_ff @(posedge clk) begin
+      for (int index = 0; index < TAIL_BYTES; index++) begin
+        hist_data[lane][8*index+:8] <= byte_at(lane, longint'(hist_pos[lane]) - 63 + index);
+        hist_folded[lane][8*index+:8] <= fold(byte_at(lane, longint'(hist_pos[lane]) - 63 + index));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (cand_valid[lane] && cand_ready[lane]) begin
+        item_next[lane] <= item_next[lane] + 1;
+      end
+    end
+
+    always_comb begin
+      ppk_cand_t next_item;
+      next_item = items[lane][item_next[lane]];
+      if (item_next[lane] < item_count[lane]) begin
+        cand[lane] = next_item;
+        lane_watermark[lane] = {next_item.tag, next_item.pos};
+      end else begin
+        cand[lane] = '0;
+        lane_watermark[lane] = {TAG_W'(8 + lane), POS_W'(BASE + PAYLOAD)};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!cand_valid[lane] || cand_ready[lane]) begin
+        cand_valid[lane] <= (item_next[lane] + ((cand_valid[lane] && cand_ready[lane]) ? 1 : 0) <
+                             item_count[lane]) && (($urandom % 100) >= lane_gap);
+      end
+      event_ready[lane] <= ($urandom % 100) >= backpressure;
+    end
+
+    // Score events as they are taken
+    always @(posedge clk) begin
+      if (event_ready[lane]) begin
+        for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+          if (event_valid[lane][slot]) begin
+            logic       found;
+            ppk_event_t got;
+            got   = events[lane][slot];
+            found = 1'b0;
+            for (int index = 0; index < expected_count[lane] && !found; index++) begin
+              if (!matched[lane][index] && (expected[lane][index] == got)) begin
+                matched[lane][index] = 1'b1;
+                found = 1'b1;
+              end
+            end
+            if (!found) begin
+              bad_events[lane]++;
+              if (bad_events[lane] < 4) begin
+                $display("  lane %0d unexpected event pos %0d len %0d rule %0h", lane, got.end_pos,
+                         got.lit_len, got.rec.rule);
+              end
+            end
+            if ((got.tag == last_tag[lane]) && (got.end_pos < last_pos[lane])) begin
+              order_errors[lane]++;
+            end
+            last_tag[lane] = got.tag;
+            last_pos[lane] = got.end_pos;
+            received_count[lane]++;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic check(input string name, input logic ok);
+    if (ok) begin
+      passed++;
+      $display("  pass  %s", name);
+    end else begin
+      failed++;
+      $display("  FAIL  %s", name);
+    end
+  endtask
+
+  // Run every lane's items and compare with the brute-force events
+  task automatic run_lanes(input string name, output int cycles);
+    int unsigned total_expected;
+    int          timeout;
+    for (int lane = 0; lane < LANES; lane++) begin
+      item_next[lane] = 0;
+      received_count[lane] = 0;
+      bad_events[lane] = 0;
+      order_errors[lane] = 0;
+      last_pos[lane] = '0;
+      last_tag[lane] = '0;
+    end
+    cycles  = 0;
+    timeout = 0;
+    @(posedge clk);
+    while (timeout < 2000) begin
+      logic done;
+      done = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        ppk_watermark_t mark;
+        mark = track_watermark[lane];
+        if ((item_next[lane] < item_count[lane]) || (mark.pos != POS_W'(BASE + PAYLOAD))) begin
+          done = 1'b0;
+        end
+      end
+      if (done && idle) begin
+        break;
+      end
+      if (item_next[0] < item_count[0]) begin
+        cycles++;
+      end
+      timeout = done ? timeout + 1 : 0;
+      if (cycles > 200000) begin
+        break;
+      end
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int             missing;
+      ppk_event_t     want;
+      ppk_watermark_t mark;
+      missing = 0;
+      mark = track_watermark[lane];
+      for (int index = 0; index < expected_count[lane]; index++) begin
+        if (!matched[lane][index]) begin
+          missing++;
+          want = expected[lane][index];
+          if (missing < 4) begin
+            $display("  lane %0d missing event pos %0d len %0d", lane, want.end_pos, want.lit_len);
+          end
+        end
+      end
+      check($sformatf(
+            "%s lane %0d: %0d events, %0d missing, %0d unexpected, %0d out of order",
+            name,
+            lane,
+            expected_count[lane],
+            missing,
+            bad_events[lane],
+            order_errors[lane]
+            ),
+            (missing == 0) && (bad_events[lane] == 0) && (order_errors[lane] == 0) &&
+            (received_count[lane] == expected_count[lane]));
+      check($sformatf("%s lane %0d watermark at the end", name, lane),
+            (mark.pos == POS_W'(BASE + PAYLOAD)) && (mark.tag == TAG_W'(8 + lane)));
+    end
+    check($sformatf("%s idle", name), idle);
+  endtask
+
+  initial begin
+    int cycles;
+    int items_total;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    store_wr_valid = 1'b0;
+    store_wr = '0;
+    layout = '0;
+    backpressure = 30;
+    lane_gap = 20;
+    passed = 0;
+    failed = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      item_count[lane] = 0;
+      item_next[lane]  = 0;
+      cand_valid[lane] = 1'b0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    $display("build ruleset");
+    build_ruleset(24);
+    layout[2].active = 1'b1;
+    layout[2].key = key;
+    layout[2].lit_base = LIT_ADDR_W'(LIT_BASE);
+    layout[2].index_rows_log2 = 4'(ROWS_LOG2);
+    layout[2].rule_base = RULE_ADDR_W'(RULE_BASE);
+    $display("  %0d literals, %0d rows with more, %0d literal words, %0d records", lit_count,
+             overflow_rows, lit_words, record_count);
+    load_stores();
+    check("store loaded", idle);
+
+    $display("test: random lanes, every length class, one-byte and approximate items");
+    for (int lane = 0; lane < LANES; lane++) begin
+      build_lane(lane, -1, 1, 1);
+    end
+    run_lanes("mixed", cycles);
+
+    $display("test: one class per candidate, job tag change mid stream");
+    for (int lane = 0; lane < LANES; lane++) begin
+      build_lane(lane, -1, 0, 0);
+    end
+    run_lanes("single class", cycles);
+
+    $display("test: four lanes on one payload, every class at every position");
+    backpressure = 0;
+    lane_gap = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      build_lane(lane, (lane == 0) ? -1 : 0, 2, 0);
+    end
+    items_total = item_count[0];
+    run_lanes("same bank", cycles);
+    $display(
+        "  cycles per candidate with four lanes on one payload: %0d.%02d (%0d candidates, %0d cycles)",
+        cycles / items_total, (100 * cycles / items_total) % 100, items_total, cycles);
+    check("floor: at most 4 cycles per candidate", cycles <= 4 * items_total);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

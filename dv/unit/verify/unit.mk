@@ -1,0 +1,25 @@
+# Verifier unit test, run from the build folder: make -f <repo>/dv/unit/verify/unit.mk
+ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+SEED ?= 1
+RTL := $(ROOT)/rtl/core/ppk_pkg.sv $(ROOT)/rtl/prim/ppk_fifo.sv $(ROOT)/rtl/prim/ppk_rr_arb.sv \
+       $(ROOT)/rtl/prim/ppk_ram_sp.sv $(ROOT)/rtl/core/ppk_store_xbar.sv \
+       $(ROOT)/rtl/core/ppk_lit_store.sv $(ROOT)/rtl/core/ppk_verify_read.sv \
+       $(ROOT)/rtl/core/ppk_fanout.sv $(ROOT)/rtl/core/ppk_verify_lane.sv \
+       $(ROOT)/rtl/core/ppk_verify.sv
+CHECK := $(addprefix $(ROOT)/rtl/check/,ppk_handshake_check.sv ppk_fifo_check.sv ppk_prim_bind.sv \
+         ppk_verify_check.sv ppk_store_check.sv ppk_approx_check.sv ppk_verify_bind.sv)
+TB := $(ROOT)/dv/unit/verify/tb_verify.sv
+
+.PHONY: verify-verilator verify-icarus verify-sim
+verify-verilator:
+	verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_verify \
+	  $(RTL) $(CHECK) $(TB) -Mdir verify_obj -o tb
+	./verify_obj/tb +seed=$(SEED)
+
+verify-icarus:
+	iverilog -g2012 -s tb_verify -o verify.vvp $(RTL) $(TB)
+	vvp -n verify.vvp +seed=$(SEED)
+
+verify-sim:
+	printf '%s\n' $(RTL) $(CHECK) > verify.f
+	poppy sim -f verify.f $(TB) --top tb_verify --seed $(SEED)

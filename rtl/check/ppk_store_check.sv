@@ -1,0 +1,50 @@
+// Store crossbar checker
+
+module ppk_store_check #(
+    parameter int unsigned PORTS  = 4,
+    parameter int unsigned BANKS  = 16,
+    parameter int unsigned ADDR_W = 12
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [PORTS-1:0]             port_req_valid,
+    input logic [PORTS-1:0][ADDR_W-1:0] port_req_addr,
+    input logic [PORTS-1:0]             port_req_grant,
+    input logic                         write_valid,
+    input logic                         write_ready,
+    input logic [BANKS-1:0][ PORTS-1:0] bank_port_grant,
+    input logic [BANKS-1:0]             bank_write
+);
+
+  localparam int unsigned BANK_W = $clog2(BANKS);
+
+  // Grant only what is asked
+  assert property (@(posedge clk) disable iff (!rst_n) ((port_req_grant & ~port_req_valid) == '0))
+  else $error("grant without request");
+
+  // Take the write only when its bank is free
+  assert property (@(posedge clk) disable iff (!rst_n) (write_valid && write_ready) |-> ($countones(
+      bank_write
+  ) == 1))
+  else $error("write lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ($countones(bank_write) <= 1))
+  else $error("write on two banks");
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    // Serve one row per bank and cycle
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      for (genvar other = port + 1; other < PORTS; other++) begin : g_other
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (bank_port_grant[bank][port] && bank_port_grant[bank][other]) |->
+              (port_req_addr[port][ADDR_W-1:BANK_W] == port_req_addr[other][ADDR_W-1:BANK_W]))
+        else $error("bank served two rows");
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_write[bank] |-> (bank_port_grant[bank] == '0))
+    else $error("bank read and written together");
+  end
+
+endmodule

@@ -1,0 +1,50 @@
+// Checker bindings for the verifier and approximate matcher
+
+bind ppk_verify_lane ppk_verify_check u_verify_check (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cand_valid (lane_verify_cand_valid),
+    .cand_ready (verify_lane_cand_ready),
+    .cand       (lane_verify_cand),
+    .event_valid(verify_track_event_valid),
+    .event_ready(track_verify_event_ready),
+    .events     (verify_track_event),
+    .watermark  (verify_track_watermark)
+);
+
+bind ppk_store_xbar ppk_store_check #(
+    .PORTS (PORTS),
+    .BANKS (BANKS),
+    .ADDR_W(ADDR_W)
+) u_store_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .port_req_valid (port_req_valid),
+    .port_req_addr  (port_req_addr),
+    .port_req_grant (port_req_grant),
+    .write_valid    (write_valid),
+    .write_ready    (write_ready),
+    .bank_port_grant(bank_port_grant),
+    .bank_write     (bank_write)
+);
+
+bind ppk_approx ppk_approx_check u_approx_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cand_valid    (approx_cand_valid),
+    .cand_ready    (approx_cand_ready),
+    .cand          (approx_cand),
+    .watermark     (approx_watermark),
+    .queue_in_valid(queue_in_valid),
+    .queue_in_ready(queue_in_ready)
+);
+
+bind ppk_verify_read ppk_handshake_check #(
+    .WIDTH(META_W)
+) u_out_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(out_valid),
+    .ready(out_ready),
+    .data (out_meta)
+);

@@ -1,0 +1,88 @@
+// Verifier lane checker
+
+module ppk_verify_check
+  import ppk_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  cand_valid,
+    input logic                                  cand_ready,
+    input ppk_cand_t                             cand,
+    input logic           [EVENTS_PER_CYCLE-1:0] event_valid,
+    input logic                                  event_ready,
+    input ppk_event_t     [EVENTS_PER_CYCLE-1:0] events,
+    input ppk_watermark_t                        watermark
+);
+
+  logic                   event_taken;
+  logic                   last_valid_q;
+  logic       [TAG_W-1:0] last_tag_q;
+  logic       [POS_W-1:0] last_pos_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the tag and end position are ordered
+  ppk_event_t             first_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign event_taken = event_ready && (event_valid != '0);
+  assign first_event = events[0];
+
+  // Lane side of the item handshake
+  assert property (@(posedge clk) disable iff (!rst_n) (cand_valid && !cand_ready) |=> cand_valid)
+  else $error("candidate valid dropped before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (cand_valid && !cand_ready) |=> $stable(
+      cand
+  ))
+  else $error("candidate changed before ready");
+
+  // Hold an event group until the tracker takes it
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((event_valid != '0) && !event_ready) |=> ($stable(
+      event_valid
+  ) && $stable(
+      events
+  )))
+  else $error("event group changed before ready");
+
+  // Fill event slots from slot 0 up
+  assert property (@(posedge clk) disable iff (!rst_n) ((event_valid & (event_valid + 1'b1)) == '0))
+  else $error("event slots not contiguous");
+
+  // Keep every group at one end position
+  for (genvar slot = 1; slot < EVENTS_PER_CYCLE; slot++) begin : g_slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+      event_valid[slot] |-> ((events[slot].end_pos == events[0].end_pos) &&
+                             (events[slot].tag == events[0].tag)))
+    else $error("event group mixes positions");
+  end
+
+  // Send events of one job in end position order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+    end else if (event_taken) begin
+      last_valid_q <= 1'b1;
+      last_tag_q   <= first_event.tag;
+      last_pos_q   <= first_event.end_pos;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (event_taken && last_valid_q && (first_event.tag == last_tag_q)) |->
+        (first_event.end_pos >= last_pos_q))
+  else $error("event end position went back");
+
+  // Never pass an event still to be sent
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((event_valid != '0) && (first_event.tag == watermark.tag)) |->
+        (first_event.end_pos >= watermark.pos))
+  else $error("watermark passed an unsent event");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      watermark.tag
+  ) == watermark.tag) |-> (watermark.pos >= $past(
+      watermark.pos
+  )))
+  else $error("watermark went back");
+
+endmodule

@@ -1,0 +1,404 @@
+// Distance-one approximate matcher
+
+module ppk_approx
+  import ppk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Pattern table writes
+    input logic          table_wr_valid,
+    input ppk_table_wr_t table_wr,
+    input logic          active_bank,
+
+    // Lane bytes
+    input  logic                       in_valid,
+    output logic                       in_ready,
+    input  logic [     TAG_W-1:0]      in_tag,
+    input  logic [    SLOT_W-1:0]      in_slot,
+    input  logic [     POS_W-1:0]      in_pos,
+    input  logic [LANE_BYTES-1:0]      in_byte_valid,
+    input  logic [LANE_BYTES-1:0][7:0] in_bytes,
+    input  logic [LANE_BYTES-1:0][7:0] in_folded,
+    input  logic                       in_restart,
+    input  logic                       in_replay,
+
+    // Hits for the verifier
+    output logic           approx_cand_valid,
+    input  logic           approx_cand_ready,
+    output ppk_cand_t      approx_cand,
+    output ppk_watermark_t approx_watermark
+);
+
+  localparam int unsigned LITS = APPROX_LITS;
+  localparam int unsigned LIT_W = $clog2(LITS);
+  localparam int unsigned BITS = APPROX_MAX_LEN + 1;
+  localparam int unsigned BANKS_LOCAL = 2;
+  localparam int unsigned HITS = LANE_BYTES * LITS;
+  localparam int unsigned HIT_W = $clog2(HITS);
+  localparam int unsigned STEP_W = $clog2(LANE_BYTES);
+  localparam int unsigned DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  typedef struct packed {
+    logic [FANOUT_CNT_W-1:0] fanout_cnt;
+    logic [REC_W-1:0]        fanout_rec;
+    logic                    nocase;
+    logic [5:0]              len_m1;
+  } info_t;
+
+  typedef struct packed {
+    logic [BITS-1:0] exact;
+    logic [BITS-1:0] substitution;
+    logic [BITS-1:0] deletion;
+    logic [BITS-1:0] insertion;
+  } state_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]                     tag;
+    logic [SLOT_W-1:0]                    slot;
+    logic [POS_W-1:0]                     pos;
+    logic                                 bank;
+    logic [LANE_BYTES-1:0][LITS-1:0][2:0] masks;
+  } beat_t;
+
+  // Empty prefix matched exactly and with a substitution, first pattern byte deleted
+  localparam state_t STATE_START = {BITS'(1), BITS'(1), BITS'(2), BITS'(0)};
+
+  // Tables, two banks
+  logic             [APPROX_MAX_LEN*8-1:0]                pattern_q       [BANKS_LOCAL] [LITS];
+  info_t                                                  info_q          [BANKS_LOCAL] [LITS];
+  logic             [            LITS-1:0]                present_q       [BANKS_LOCAL];
+  logic             [     BANKS_LOCAL-1:0]                fill_open_q;
+  logic                                                   write_approx;
+
+  // Input stage
+  logic                                                   take;
+  logic                                                   a_valid_q;
+  logic             [           TAG_W-1:0]                a_tag_q;
+  logic             [          SLOT_W-1:0]                a_slot_q;
+  logic             [           POS_W-1:0]                a_pos_q;
+  logic             [      LANE_BYTES-1:0]                a_byte_valid_q;
+  logic             [      LANE_BYTES-1:0][     7:0]      a_bytes_q;
+  logic             [      LANE_BYTES-1:0][     7:0]      a_folded_q;
+  logic                                                   a_restart_q;
+  logic                                                   a_replay_q;
+  logic                                                   a_bank_q;
+
+  // Match state and hit stage
+  state_t           [            LITS-1:0]                state_q;
+  state_t           [            LITS-1:0]                state_next;
+  logic             [      LANE_BYTES-1:0][LITS-1:0][2:0] masks;
+  logic                                                   b_valid_q;
+  logic                                                   b_hit_q;
+  beat_t                                                  b_beat_q;
+  logic             [           POS_W-1:0]                b_end_q;
+
+  // Hit queue and serializer
+  logic                                                   queue_in_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue space is reserved by in_ready before a beat is taken
+  logic                                                   queue_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                   queue_out_valid;
+  logic                                                   queue_out_ready;
+  beat_t                                                  queue_head;
+  logic             [         COUNT_W-1:0]                queue_count;
+  logic             [          HITS*3-1:0]                head_masks;
+  logic             [            HITS-1:0]                head_hits;
+  logic             [            HITS-1:0]                sent_q;
+  logic             [            HITS-1:0]                remaining;
+  logic             [            HITS-1:0]                pick;
+  logic             [           HIT_W-1:0]                pick_index;
+  logic             [           LIT_W-1:0]                pick_lit;
+  logic             [          STEP_W-1:0]                pick_step;
+  logic                                                   pick_last;
+  logic                                                   pick_take;
+  logic                                                   out_load;
+  logic                                                   out_valid_q;
+  ppk_cand_t                                              out_cand_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The case flag matters to the steps only
+  info_t                                                  pick_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reserved fields of the info beat
+  ppk_approx_info_t                                       write_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                   write_present;
+
+  // Progress
+  logic             [           TAG_W-1:0]                last_tag_q;
+  logic             [           POS_W-1:0]                last_end_q;
+  ppk_watermark_t                                         watermark_q;
+
+  // Accept pattern and info beats, forget literals of an earlier fill
+  assign write_info = ppk_approx_info_t'(table_wr.data);
+  assign write_present = (write_info.len_m1 >= 6'(APPROX_MIN_LEN - 1)) &&
+                         (write_info.len_m1 <= 6'(APPROX_MAX_LEN - 1));
+  assign write_approx = table_wr_valid && (table_wr.table_id == TABLE_APPROX) && !table_wr.addr[7];
+
+  for (genvar bank = 0; bank < BANKS_LOCAL; bank++) begin : g_bank
+    logic bank_write;
+    logic fill_start;
+
+    assign bank_write = table_wr_valid && (table_wr.bank == 1'(bank));
+    assign fill_start = bank_write && !fill_open_q[bank];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill_open_q[bank] <= 1'b0;
+      end else if (bank_write) begin
+        fill_open_q[bank] <= !table_wr.last;
+      end
+    end
+
+    for (genvar lit = 0; lit < LITS; lit++) begin : g_lit
+      logic pattern_write;
+      logic info_write;
+
+      assign pattern_write = write_approx && (table_wr.bank == 1'(bank)) &&
+                             (table_wr.addr[6:0] == 7'(2 * lit));
+      assign info_write = write_approx && (table_wr.bank == 1'(bank)) &&
+                          (table_wr.addr[6:0] == 7'(2 * lit + 1));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          present_q[bank][lit] <= 1'b0;
+        end else if (info_write) begin
+          present_q[bank][lit] <= write_present;
+        end else if (fill_start) begin
+          present_q[bank][lit] <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (pattern_write) begin
+          pattern_q[bank][lit] <= table_wr.data;
+        end
+        if (info_write) begin
+          info_q[bank][lit] <= {
+            write_info.fanout_cnt, write_info.fanout_rec, write_info.nocase, write_info.len_m1
+          };
+        end
+      end
+    end
+  end
+
+  // Leave room in the queue for every beat in flight
+  assign in_ready = (queue_count + COUNT_W'(a_valid_q) + COUNT_W'(b_valid_q)) < COUNT_W'(DEPTH);
+  assign take = in_valid && in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid_q <= 1'b0;
+    end else begin
+      a_valid_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      a_tag_q <= in_tag;
+      a_slot_q <= in_slot;
+      a_pos_q <= in_pos;
+      a_byte_valid_q <= in_byte_valid;
+      a_bytes_q <= in_bytes;
+      a_folded_q <= in_folded;
+      a_restart_q <= in_restart;
+      a_replay_q <= in_replay;
+      a_bank_q <= active_bank;
+    end
+  end
+
+  // Four bit-parallel steps per literal: exact, one substitution, one deletion, one insertion
+  for (genvar lit = 0; lit < LITS; lit++) begin : g_match
+    logic  [APPROX_MAX_LEN*8-1:0]      pattern;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Fanout fields are read when a hit is sent
+    info_t                             info;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic  [                 5:0]      length_m1;
+    logic                              nocase;
+    logic                              enabled;
+    logic  [      LANE_BYTES-1:0][2:0] lit_masks;
+
+    assign pattern = a_bank_q ? pattern_q[1][lit] : pattern_q[0][lit];
+    assign info = a_bank_q ? info_q[1][lit] : info_q[0][lit];
+    assign length_m1 = info.len_m1;
+    assign nocase = info.nocase;
+    assign enabled = a_bank_q ? present_q[1][lit] : present_q[0][lit];
+
+    always_comb begin
+      logic   [BITS-1:0] exact;
+      logic   [BITS-1:0] substitution;
+      logic   [BITS-1:0] deletion;
+      logic   [BITS-1:0] insertion;
+      logic   [BITS-1:0] step_exact;
+      logic   [BITS-1:0] step_substitution;
+      logic   [BITS-1:0] step_deletion;
+      logic   [BITS-1:0] step_insertion;
+      logic   [BITS-1:0] match;
+      logic   [     7:0] value;
+      logic   [     5:0] length;
+      state_t            start;
+      start = a_restart_q ? STATE_START : state_q[lit];
+      exact = start.exact;
+      substitution = start.substitution;
+      deletion = start.deletion;
+      insertion = start.insertion;
+      length = length_m1 + 1'b1;
+      lit_masks = '0;
+      for (int index = 0; index < LANE_BYTES; index++) begin
+        value = nocase ? a_folded_q[index] : a_bytes_q[index];
+        match[0] = 1'b0;
+        for (int bit_index = 1; bit_index < BITS; bit_index++) begin
+          match[bit_index] = (pattern[(bit_index-1)*8+:8] == value);
+        end
+        step_exact = ((exact << 1) & match) | BITS'(1);
+        step_substitution = ((substitution << 1) & match) | (exact << 1) | BITS'(1);
+        step_deletion = (step_exact << 1) | ((deletion << 1) & match);
+        step_insertion = exact | ((insertion << 1) & match);
+        if (a_byte_valid_q[index]) begin
+          exact = step_exact;
+          substitution = step_substitution;
+          deletion = step_deletion;
+          insertion = step_insertion;
+          lit_masks[index] = {step_insertion[length], step_substitution[length],
+                              step_deletion[length]} & {3{enabled && !a_replay_q}};
+        end
+      end
+      state_next[lit] = enabled ? {exact, substitution, deletion, insertion} : STATE_START;
+    end
+
+    for (genvar index = 0; index < LANE_BYTES; index++) begin : g_step
+      assign masks[index][lit] = lit_masks[index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= {LITS{STATE_START}};
+      b_valid_q <= 1'b0;
+      b_hit_q <= 1'b0;
+      last_tag_q <= '0;
+      last_end_q <= '0;
+    end else begin
+      b_valid_q <= a_valid_q;
+      if (a_valid_q) begin
+        state_q <= state_next;
+        b_hit_q <= (masks != '0);
+        last_tag_q <= a_tag_q;
+        last_end_q <= a_pos_q + POS_W'($countones(a_byte_valid_q));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid_q) begin
+      b_beat_q.tag <= a_tag_q;
+      b_beat_q.slot <= a_slot_q;
+      b_beat_q.pos <= a_pos_q;
+      b_beat_q.bank <= a_bank_q;
+      b_beat_q.masks <= masks;
+      b_end_q <= a_pos_q + POS_W'($countones(a_byte_valid_q));
+    end
+  end
+
+  // Queue beats with hits
+  assign queue_in_valid = b_valid_q && b_hit_q;
+
+  ppk_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_in_valid),
+      .in_ready (queue_in_ready),
+      .in_data  (b_beat_q),
+      .out_valid(queue_out_valid),
+      .out_ready(queue_out_ready),
+      .out_data (queue_head),
+      .count    (queue_count)
+  );
+
+  // Send the head beat's hits in position order
+  assign head_masks = queue_head.masks;
+
+  always_comb begin
+    for (int hit = 0; hit < HITS; hit++) begin
+      head_hits[hit] = (head_masks[hit*3+:3] != '0);
+    end
+    remaining = head_hits & ~sent_q;
+    pick = remaining & (~remaining + 1'b1);
+    pick_index = '0;
+    for (int hit = 0; hit < HITS; hit++) begin
+      if (pick[hit]) begin
+        pick_index = HIT_W'(hit);
+      end
+    end
+    pick_lit  = pick_index[LIT_W-1:0];
+    pick_step = pick_index[HIT_W-1:LIT_W];
+    pick_last = ((remaining & ~pick) == '0);
+    pick_info = queue_head.bank ? info_q[1][pick_lit] : info_q[0][pick_lit];
+  end
+
+  assign out_load = !out_valid_q || approx_cand_ready;
+  assign pick_take = queue_out_valid && out_load;
+  assign queue_out_ready = pick_take && pick_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (pick_take) begin
+        sent_q <= pick_last ? '0 : (sent_q | pick);
+      end
+      if (out_load) begin
+        out_valid_q <= queue_out_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      out_cand_q.tag <= queue_head.tag;
+      out_cand_q.slot <= queue_head.slot;
+      out_cand_q.pos <= queue_head.pos + POS_W'(pick_step);
+      out_cand_q.kind <= CAND_APPROX;
+      out_cand_q.buckets <= '0;
+      out_cand_q.fanout_rec <= pick_info.fanout_rec;
+      out_cand_q.fanout_cnt <= pick_info.fanout_cnt;
+      out_cand_q.lit_len <= LIT_LEN_W'(pick_info.len_m1) + 1'b1;
+      out_cand_q.len_mask <= head_masks[pick_index*3+:3];
+    end
+  end
+
+  assign approx_cand_valid = out_valid_q;
+  assign approx_cand = out_cand_q;
+
+  // Mark progress at the oldest beat that may still hold a hit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watermark_q <= '0;
+    end else if (out_valid_q) begin
+      watermark_q <= {out_cand_q.tag, out_cand_q.pos};
+    end else if (queue_out_valid) begin
+      watermark_q <= {queue_head.tag, queue_head.pos};
+    end else if (b_valid_q && b_hit_q) begin
+      watermark_q <= {b_beat_q.tag, b_beat_q.pos};
+    end else if (a_valid_q) begin
+      watermark_q <= {a_tag_q, a_pos_q};
+    end else if (b_valid_q) begin
+      watermark_q <= {b_beat_q.tag, b_end_q};
+    end else begin
+      watermark_q <= {last_tag_q, last_end_q};
+    end
+  end
+
+  assign approx_watermark = watermark_q;
+
+endmodule
