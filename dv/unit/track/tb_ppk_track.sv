@@ -1,0 +1,899 @@
+// Tracker unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_ppk_track;
+
+  import ppk_pkg::*;
+
+  localparam int MAXR = 128;
+  localparam int MAXC = 4;
+  localparam int MAXL = 64;
+  localparam int MAXP = 4096;
+  localparam int MAXE = 16384;
+  localparam int MAXM = 4096;
+  localparam int FLOWS = 2;
+  localparam int CLASS_DIGIT = 0;
+  localparam int CLASS_LINE = 1;
+  localparam int CLASS_LOWER = 2;
+  localparam int CLASS_NOT_C = 3;
+
+  logic                                   clk;
+  logic                                   rst_n;
+  logic                                   lane_track_job_valid;
+  logic                                   track_lane_job_ready;
+  ppk_track_job_t                         lane_track_job;
+  logic                                   lane_track_class_valid;
+  logic                                   track_lane_class_ready;
+  ppk_class_beat_t                        lane_track_class;
+  logic                                   lane_track_ctx_valid;
+  logic                                   track_lane_ctx_ready;
+  ppk_ctx_beat_t                          lane_track_ctx;
+  logic                                   lane_track_save_req_valid;
+  logic                                   track_lane_save_req_ready;
+  logic            [           TAG_W-1:0] lane_track_save_tag;
+  logic                                   track_lane_save_valid;
+  logic                                   lane_track_save_ready;
+  ppk_ctx_beat_t                          track_lane_save;
+  logic            [                 7:0] track_lane_save_count;
+  logic                                   track_lane_save_dropped;
+  logic                                   track_lane_done_valid;
+  logic                                   lane_track_done_ready;
+  ppk_track_done_t                        track_lane_done;
+  logic            [EVENTS_PER_CYCLE-1:0] verify_track_event_valid;
+  logic                                   track_verify_event_ready;
+  ppk_event_t      [EVENTS_PER_CYCLE-1:0] verify_track_event;
+  ppk_watermark_t                         verify_track_watermark;
+  logic                                   track_result_match_valid;
+  logic                                   result_track_match_ready;
+  ppk_match_t                             track_result_match;
+  logic                                   track_csr_idle;
+
+  // Rules
+  int                                     rule_count;
+  int                                     rule_comps                [ MAXR];
+  int                                     lit_len                   [ MAXR] [MAXC];
+  bit                                     lit_approx                [ MAXR] [MAXC];
+  byte                                    lit_byte                  [ MAXR] [MAXC] [MAXL];
+  int                                     link_min                  [ MAXR] [MAXC];
+  int                                     link_max                  [ MAXR] [MAXC];
+  bit                                     link_class_en             [ MAXR] [MAXC];
+  int                                     link_class                [ MAXR] [MAXC];
+  int                                     link_form                 [ MAXR] [MAXC];
+  int                                     anchor_offset             [ MAXR] [MAXC];
+  int                                     anchor_depth              [ MAXR] [MAXC];
+  int                                     anchor_within             [ MAXR] [MAXC];
+
+  // Flows, byte i at stream offset base + i
+  byte                                    flow_byte                 [FLOWS] [MAXP];
+  int                                     flow_base                 [FLOWS];
+  int                                     flow_len                  [FLOWS];
+
+  // Brute-force reach of each component
+  bit                                     reach                     [ MAXC] [MAXP];
+
+  // Events of the job being driven
+  int                                     event_total;
+  int                                     event_end                 [ MAXE];
+  int                                     event_rule                [ MAXE];
+  int                                     event_comp                [ MAXE];
+  int                                     event_mask                [ MAXE];
+
+  // Expected and received matches
+  int                                     expect_total;
+  int                                     expect_rule               [ MAXM];
+  int                                     expect_end                [ MAXM];
+  int                                     got_total;
+  int                                     got_rule                  [ MAXM];
+  int                                     got_end                   [ MAXM];
+  int                                     got_order_bad;
+
+  // Saved context beats
+  int                                     saved_total;
+  ppk_ctx_beat_t                          saved_beat                [   32];
+  int                                     saved_count;
+  bit                                     saved_dropped;
+
+  ppk_track_done_t                        done_seen;
+  int                                     passed;
+  int                                     failed;
+  int                                     match_ready_pct;
+  int                                     stall_pct;
+
+  ppk_track #(
+      .LANE_INDEX(0)
+  ) dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .lane_track_job_valid     (lane_track_job_valid),
+      .track_lane_job_ready     (track_lane_job_ready),
+      .lane_track_job           (lane_track_job),
+      .lane_track_class_valid   (lane_track_class_valid),
+      .track_lane_class_ready   (track_lane_class_ready),
+      .lane_track_class         (lane_track_class),
+      .lane_track_ctx_valid     (lane_track_ctx_valid),
+      .track_lane_ctx_ready     (track_lane_ctx_ready),
+      .lane_track_ctx           (lane_track_ctx),
+      .lane_track_save_req_valid(lane_track_save_req_valid),
+      .track_lane_save_req_ready(track_lane_save_req_ready),
+      .lane_track_save_tag      (lane_track_save_tag),
+      .track_lane_save_valid    (track_lane_save_valid),
+      .lane_track_save_ready    (lane_track_save_ready),
+      .track_lane_save          (track_lane_save),
+      .track_lane_save_count    (track_lane_save_count),
+      .track_lane_save_dropped  (track_lane_save_dropped),
+      .track_lane_done_valid    (track_lane_done_valid),
+      .lane_track_done_ready    (lane_track_done_ready),
+      .track_lane_done          (track_lane_done),
+      .verify_track_event_valid (verify_track_event_valid),
+      .track_verify_event_ready (track_verify_event_ready),
+      .verify_track_event       (verify_track_event),
+      .verify_track_watermark   (verify_track_watermark),
+      .track_result_match_valid (track_result_match_valid),
+      .result_track_match_ready (result_track_match_ready),
+      .track_result_match       (track_result_match),
+      .track_csr_idle           (track_csr_idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Byte classes and literals
+
+  function automatic bit [15:0] class_of(input byte value);
+    bit [15:0] bits;
+    bits = '1;
+    bits[CLASS_DIGIT] = (value >= "0") && (value <= "9");
+    bits[CLASS_LINE] = (value != 8'h0d) && (value != 8'h0a);
+    bits[CLASS_LOWER] = (value >= "a") && (value <= "z");
+    bits[CLASS_NOT_C] = (value != "c");
+    return bits;
+  endfunction
+
+  function automatic bit has_class(input int flow, input int index, input int class_id);
+    bit [15:0] bits;
+    bits = class_of(flow_byte[flow][index]);
+    return bits[class_id];
+  endfunction
+
+  // Edit distance at most one between payload [start, end] and the literal
+  function automatic bit within_one(input int flow, input int rule, input int comp, input int start,
+                                    input int stop);
+    int size;
+    int length;
+    int diff;
+    int i;
+    int j;
+    bit skipped;
+    length = lit_len[rule][comp];
+    size   = stop - start + 1;
+    if (start < 0 || size < 1) return 0;
+    if (size == length) begin
+      diff = 0;
+      for (i = 0; i < length; i++) begin
+        if (flow_byte[flow][start+i] != lit_byte[rule][comp][i]) diff++;
+      end
+      return diff <= (lit_approx[rule][comp] ? 1 : 0);
+    end
+    if (!lit_approx[rule][comp]) return 0;
+    if (size != length + 1 && size != length - 1) return 0;
+    i = 0;
+    j = 0;
+    skipped = 0;
+    while (i < size && j < length) begin
+      if (flow_byte[flow][start+i] == lit_byte[rule][comp][j]) begin
+        i++;
+        j++;
+      end else begin
+        if (skipped) return 0;
+        skipped = 1;
+        if (size > length) i++;
+        else j++;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic int start_back(input int rule, input int comp, input int variant);
+    return lit_len[rule][comp] - 2 + variant;
+  endfunction
+
+  function automatic int end_mask(input int flow, input int rule, input int comp, input int stop);
+    int mask;
+    mask = 0;
+    for (int variant = 0; variant < 3; variant++) begin
+      if (variant != 1 && !lit_approx[rule][comp]) continue;
+      if (lit_len[rule][comp] - 1 + variant < 1) continue;
+      if (within_one(flow, rule, comp, stop - start_back(rule, comp, variant), stop)) begin
+        mask |= 1 << variant;
+      end
+    end
+    return mask;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Rule building
+
+  task automatic rules_clear();
+    rule_count = 0;
+  endtask
+
+  task automatic rule_add(input int comps);
+    rule_comps[rule_count] = comps;
+    for (int comp = 0; comp < MAXC; comp++) begin
+      lit_len[rule_count][comp] = 0;
+      lit_approx[rule_count][comp] = 0;
+      link_min[rule_count][comp] = 0;
+      link_max[rule_count][comp] = 0;
+      link_class_en[rule_count][comp] = 0;
+      link_class[rule_count][comp] = 0;
+      link_form[rule_count][comp] = int'(FORM_BITMAP);
+      anchor_offset[rule_count][comp] = 0;
+      anchor_depth[rule_count][comp] = 0;
+      anchor_within[rule_count][comp] = 0;
+    end
+    rule_count++;
+  endtask
+
+  // Set component k of the newest rule and the link into it
+  task automatic comp_set(input int comp, input string text, input bit approx, input int gap_min,
+                          input int gap_max, input int form, input bit class_en,
+                          input int class_id);
+    int rule;
+    rule = rule_count - 1;
+    lit_len[rule][comp] = text.len();
+    lit_approx[rule][comp] = approx;
+    for (int i = 0; i < text.len(); i++) lit_byte[rule][comp][i] = text[i];
+    link_min[rule][comp] = gap_min;
+    link_max[rule][comp] = gap_max;
+    link_form[rule][comp] = form;
+    link_class_en[rule][comp] = class_en;
+    link_class[rule][comp] = class_id;
+  endtask
+
+  function automatic int longest(input int rule, input int comp);
+    return lit_len[rule][comp] + (lit_approx[rule][comp] ? 1 : 0);
+  endfunction
+
+  function automatic ppk_comp_rec_t make_record(input int rule, input int comp);
+    ppk_comp_rec_t rec;
+    int            width;
+    rec = '0;
+    rec.rule = RULE_W'(rule);
+    rec.comp = COMP_W'(comp);
+    rec.last = (comp == rule_comps[rule] - 1);
+    if (comp > 0) begin
+      rec.form_in = ppk_form_e'(link_form[rule][comp]);
+      rec.gap_min_in = GAP_W'(link_min[rule][comp]);
+      rec.gap_max_in = GAP_W'(link_max[rule][comp]);
+      rec.class_in = CLASS_W'(link_class[rule][comp]);
+      rec.class_en_in = link_class_en[rule][comp];
+    end
+    if (comp + 1 < rule_comps[rule]) begin
+      rec.form_out = ppk_form_e'(link_form[rule][comp+1]);
+      rec.horizon_out = HORIZON_W'(link_max[rule][comp+1] + longest(rule, comp + 1));
+      width = link_max[rule][comp+1] - link_min[rule][comp+1];
+      if (width > 1023) width = 1023;
+      rec.class_out = 4'(link_class[rule][comp+1]);
+      rec.class_en_out = link_class_en[rule][comp+1];
+      rec.gap_span_out = 10'(width);
+    end
+    rec.offset_start = ANCHOR_W'(anchor_offset[rule][comp]);
+    rec.depth_end = ANCHOR_W'(anchor_depth[rule][comp]);
+    rec.within_end = ANCHOR_W'(anchor_within[rule][comp]);
+    return rec;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reference: every component's reachable ends over the whole flow
+
+  task automatic compute_reach(input int flow, input int rule);
+    int start;
+    int stop_abs;
+    int start_abs;
+    int low;
+    int high;
+    bit ok;
+    bit clean;
+    int mask;
+    for (int comp = 0; comp < rule_comps[rule]; comp++) begin
+      for (int stop = 0; stop < flow_len[flow]; stop++) begin
+        reach[comp][stop] = 0;
+        mask = end_mask(flow, rule, comp, stop);
+        for (int variant = 0; variant < 3 && !reach[comp][stop]; variant++) begin
+          if (!mask[variant]) continue;
+          start = stop - start_back(rule, comp, variant);
+          start_abs = flow_base[flow] + start;
+          stop_abs = flow_base[flow] + stop;
+          if (start_abs < anchor_offset[rule][comp]) continue;
+          if (anchor_depth[rule][comp] != 0 &&
+              stop_abs > anchor_offset[rule][comp] + anchor_depth[rule][comp] - 1)
+            continue;
+          if (anchor_within[rule][comp] != 0 && stop_abs > anchor_within[rule][comp] - 1) continue;
+          if (comp == 0) begin
+            reach[comp][stop] = 1;
+            continue;
+          end
+          low  = start - 1 - link_max[rule][comp];
+          high = start - 1 - link_min[rule][comp];
+          if (low < 0) low = 0;
+          ok = 0;
+          for (int prior = high; prior >= low && !ok; prior--) begin
+            if (!reach[comp-1][prior]) continue;
+            clean = 1;
+            if (link_class_en[rule][comp]) begin
+              for (int gap = prior + 1; gap < start; gap++) begin
+                if (!has_class(flow, gap, link_class[rule][comp])) clean = 0;
+              end
+            end
+            ok = clean;
+          end
+          reach[comp][stop] = ok;
+        end
+      end
+    end
+  endtask
+
+  task automatic build_job(input int flow, input int first, input int last);
+    int mask;
+    expect_total = 0;
+    event_total  = 0;
+    for (int rule = 0; rule < rule_count; rule++) begin
+      compute_reach(flow, rule);
+      for (int stop = first; stop <= last; stop++) begin
+        if (reach[rule_comps[rule]-1][stop]) begin
+          expect_rule[expect_total] = rule;
+          expect_end[expect_total]  = flow_base[flow] + stop;
+          expect_total++;
+        end
+      end
+    end
+    for (int stop = first; stop <= last; stop++) begin
+      for (int rule = 0; rule < rule_count; rule++) begin
+        for (int comp = 0; comp < rule_comps[rule]; comp++) begin
+          mask = end_mask(flow, rule, comp, stop);
+          if (mask != 0) begin
+            event_end[event_total]  = stop;
+            event_rule[event_total] = rule;
+            event_comp[event_total] = comp;
+            event_mask[event_total] = mask;
+            event_total++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Drivers
+
+  task automatic idle_cycles();
+    while ($urandom_range(99) < stall_pct) @(negedge clk);
+  endtask
+
+  task automatic send_classes(input int tag, input int flow, input int first, input int last,
+                              input bit empty_last);
+    ppk_class_beat_t                               beat;
+    int                                            index;
+    logic            [LANE_BYTES-1:0]              valid_bits;
+    logic            [LANE_BYTES-1:0][CLASSES-1:0] class_bits;
+    for (int base = first; base <= last; base += LANE_BYTES) begin
+      idle_cycles();
+      beat = '0;
+      beat.tag = TAG_W'(tag);
+      beat.pos = POS_W'(flow_base[flow] + base);
+      valid_bits = '0;
+      class_bits = '0;
+      for (int lane = 0; lane < LANE_BYTES; lane++) begin
+        index = base + lane;
+        if (index <= last) begin
+          valid_bits[lane] = 1'b1;
+          class_bits[lane] = class_of(flow_byte[flow][index]);
+        end
+      end
+      beat.valid = valid_bits;
+      beat.classes = class_bits;
+      beat.last = (base + LANE_BYTES > last) && !empty_last;
+      lane_track_class = beat;
+      lane_track_class_valid = 1'b1;
+      @(posedge clk);
+      while (!track_lane_class_ready) @(posedge clk);
+      @(negedge clk);
+      lane_track_class_valid = 1'b0;
+    end
+    if (empty_last) begin
+      beat = '0;
+      beat.tag = TAG_W'(tag);
+      beat.pos = POS_W'(flow_base[flow] + last + 1);
+      beat.last = 1'b1;
+      lane_track_class = beat;
+      lane_track_class_valid = 1'b1;
+      @(posedge clk);
+      while (!track_lane_class_ready) @(posedge clk);
+      @(negedge clk);
+      lane_track_class_valid = 1'b0;
+    end
+  endtask
+
+  task automatic send_events(input int tag, input int flow, input int last);
+    int         next;
+    int         size;
+    ppk_event_t item;
+    next = 0;
+    while (next < event_total) begin
+      idle_cycles();
+      size = $urandom_range(EVENTS_PER_CYCLE, 1);
+      verify_track_event_valid = '0;
+      for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+        item = '0;
+        if (slot < size && next < event_total) begin
+          item.tag = TAG_W'(tag);
+          item.end_pos = POS_W'(flow_base[flow] + event_end[next]);
+          item.lit_len = LIT_LEN_W'(lit_len[event_rule[next]][event_comp[next]]);
+          item.len_mask = 3'(event_mask[next]);
+          item.rec = make_record(event_rule[next], event_comp[next]);
+          verify_track_event_valid[slot] = 1'b1;
+          next++;
+        end
+        verify_track_event[slot] = item;
+      end
+      @(posedge clk);
+      while (!track_verify_event_ready) @(posedge clk);
+      @(negedge clk);
+      verify_track_event_valid = '0;
+      verify_track_watermark.tag = TAG_W'(tag);
+      verify_track_watermark.pos = POS_W'(flow_base[flow] +
+                                          ((next < event_total) ? event_end[next] : last + 1));
+    end
+    verify_track_watermark.tag = TAG_W'(tag);
+    verify_track_watermark.pos = POS_W'(flow_base[flow] + last + 1);
+  endtask
+
+  // Take matches with random back-pressure
+  always @(negedge clk) begin
+    result_track_match_ready <= ($urandom_range(99) < match_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && track_result_match_valid && result_track_match_ready) begin
+      if (got_total > 0 && track_result_match.end_pos < POS_W'(got_end[got_total-1])) begin
+        got_order_bad++;
+      end
+      got_rule[got_total] = int'(track_result_match.rule);
+      got_end[got_total]  = int'(track_result_match.end_pos);
+      got_total++;
+    end
+  end
+
+  // Run one job and check its matches and flags
+  task automatic run_job(input string name, input int tag, input int start, input int flow,
+                         input int first, input int last, input bit check_matches,
+                         input int want_retrigger, input int want_overflow);
+    bit ok;
+    bit found;
+    build_job(flow, first, last);
+    got_total = 0;
+    got_order_bad = 0;
+    lane_track_job.tag = TAG_W'(tag);
+    lane_track_job.slot = '0;
+    lane_track_job.start_pos = POS_W'(flow_base[flow] + first);
+    lane_track_job.start = ppk_track_start_e'(start);
+    lane_track_job_valid = 1'b1;
+    @(posedge clk);
+    while (!track_lane_job_ready) @(posedge clk);
+    @(negedge clk);
+    lane_track_job_valid = 1'b0;
+    fork
+      send_classes(tag, flow, first, last, $urandom_range(3) == 0);
+      send_events(tag, flow, last);
+    join
+    while (!track_lane_done_valid) @(negedge clk);
+    repeat ($urandom_range(3)) @(negedge clk);
+    lane_track_done_ready = 1'b1;
+    done_seen = track_lane_done;
+    @(negedge clk);
+    lane_track_done_ready = 1'b0;
+
+    ok = 1;
+    if (want_overflow < 0 && done_seen.status[ST_OVERFLOW]) begin
+      check_matches = 0;
+      $display("  overflow flagged, matches not compared");
+    end
+    if (check_matches) begin
+      if (got_total != expect_total) ok = 0;
+      for (int i = 0; i < expect_total && ok; i++) begin
+        found = 0;
+        for (int j = 0; j < got_total; j++) begin
+          if (got_rule[j] == expect_rule[i] && got_end[j] == expect_end[i]) found = 1;
+        end
+        if (!found) ok = 0;
+      end
+      if (got_order_bad != 0) ok = 0;
+    end
+    if (done_seen.tag != TAG_W'(tag)) ok = 0;
+    if (want_retrigger >= 0 && done_seen.status[ST_RETRIGGER] != want_retrigger[0]) ok = 0;
+    if (want_overflow >= 0 && done_seen.status[ST_OVERFLOW] != want_overflow[0]) ok = 0;
+    if (ok) begin
+      passed++;
+      $display("PASS %s: %0d matches, %0d events, status %h", name, got_total, event_total,
+               done_seen.status);
+    end else begin
+      failed++;
+      $display("FAIL %s: got %0d matches, expected %0d, status %h", name, got_total, expect_total,
+               done_seen.status);
+      for (int i = 0; i < expect_total && i < 12; i++)
+      $display("  expected rule %0d end %0d", expect_rule[i], expect_end[i]);
+      for (int i = 0; i < got_total && i < 12; i++)
+      $display("  got      rule %0d end %0d", got_rule[i], got_end[i]);
+    end
+  endtask
+
+  task automatic save_job(input int tag);
+    lane_track_save_tag = TAG_W'(tag);
+    lane_track_save_req_valid = 1'b1;
+    @(posedge clk);
+    while (!track_lane_save_req_ready) @(posedge clk);
+    @(negedge clk);
+    lane_track_save_req_valid = 1'b0;
+    saved_total = 0;
+    lane_track_save_ready = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (track_lane_save_valid) begin
+        saved_beat[saved_total] = track_lane_save;
+        saved_count = int'(track_lane_save_count);
+        saved_dropped = track_lane_save_dropped;
+        saved_total++;
+        if (track_lane_save.last) break;
+      end
+    end
+    @(negedge clk);
+    lane_track_save_ready = 1'b0;
+  endtask
+
+  task automatic restore_job(input int tag);
+    for (int i = 0; i < saved_total; i++) begin
+      idle_cycles();
+      lane_track_ctx = saved_beat[i];
+      lane_track_ctx.tag = TAG_W'(tag);
+      lane_track_ctx_valid = 1'b1;
+      @(posedge clk);
+      while (!track_lane_ctx_ready) @(posedge clk);
+      @(negedge clk);
+      lane_track_ctx_valid = 1'b0;
+    end
+  endtask
+
+  task automatic set_flow(input int flow, input int base, input string text);
+    flow_base[flow] = base;
+    flow_len[flow]  = text.len();
+    for (int i = 0; i < text.len(); i++) flow_byte[flow][i] = text[i];
+  endtask
+
+  task automatic check(input string name, input bit condition);
+    if (condition) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_paper();
+    int forms[2];
+    string tags[2];
+    forms[0] = int'(FORM_COUNTER);
+    forms[1] = int'(FORM_BITMAP);
+    tags[0]  = "counter";
+    tags[1]  = "bitmap";
+    for (int i = 0; i < 2; i++) begin
+      rules_clear();
+      rule_add(2);
+      comp_set(0, "ababa", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "cde", 0, 0, 0, forms[i], 0, 0);
+      set_flow(0, 100, "abababacde");
+      run_job({"ababa then cde, ", tags[i]}, 1, TRACK_CLEAR, 0, 0, 9, i == 1, i == 0, 0);
+      rules_clear();
+      rule_add(2);
+      comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "cde", 0, 1, 1, forms[i], 0, 0);
+      set_flow(0, 200, "ababacde");
+      run_job({"ab then cde, ", tags[i]}, 2, TRACK_CLEAR, 0, 0, 7, i == 1, i == 0, 0);
+    end
+  endtask
+
+  task automatic test_classes();
+    string text;
+    for (int form = 0; form < 3; form++) begin
+      rules_clear();
+      rule_add(2);
+      comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "cd", 0, 0, 4, form, 1, CLASS_DIGIT);
+      set_flow(0, 300, "ab12cd xab12c4cd ab1x2cd");
+      run_job($sformatf("DR-01 form %0d", form), 3, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+      rules_clear();
+      rule_add(2);
+      comp_set(0, "GET", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "\r\n", 0, 0, 20, form, 1, CLASS_LINE);
+      text = "GET abc\r\n";
+      for (int i = 0; i < 24; i++) text = {text, "."};
+      text = {text, "GET \r\n\r\n"};
+      for (int i = 0; i < 24; i++) text = {text, "."};
+      text = {text, "GETx\n\r\n"};
+      set_flow(0, 400, text);
+      run_job($sformatf("class excludes next literal, form %0d", form), 4, TRACK_CLEAR, 0, 0,
+              flow_len[0] - 1, 1, 0, 0);
+    end
+  endtask
+
+  task automatic test_bitmap_limit();
+    string text;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "abc", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "xyz", 0, 0, 60, int'(FORM_BITMAP), 0, 0);
+    rule_add(2);
+    comp_set(0, "abc", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "xyz", 0, 0, 61, int'(FORM_INTERVAL), 0, 0);
+    text = "abc";
+    for (int i = 0; i < 60; i++) text = {text, "."};
+    text = {text, "xyz", "abc"};
+    for (int i = 0; i < 61; i++) text = {text, "."};
+    text = {text, "xyz"};
+    set_flow(0, 16300, text);
+    run_job("DR-02 bitmap limit and one past", 5, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+  endtask
+
+  task automatic test_approx();
+    for (int form = 0; form < 3; form++) begin
+      rules_clear();
+      rule_add(2);
+      comp_set(0, "GET ", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "abcd", 1, 0, 0, form, 0, 0);
+      rule_add(2);
+      comp_set(0, "GE", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "abcd", 1, 0, 0, form, 0, 0);
+      set_flow(0, 500, "GET acd GET xabcd GETacd ");
+      run_job($sformatf("DR-04 form %0d", form), 6, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+    end
+  endtask
+
+  task automatic test_digits();
+    string text;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 10, 100, int'(FORM_INTERVAL), 1, CLASS_DIGIT);
+    text = "ab123ab4567x";
+    for (int i = 0; i < 8; i++) text = {text, "1"};
+    text = {text, "cd ab"};
+    for (int i = 0; i < 12; i++) text = {text, "5"};
+    text = {text, "cd"};
+    set_flow(0, 600, text);
+    run_job("gap of digits with a non-digit, intervals", 7, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1,
+            0, 0);
+    link_form[0][1] = int'(FORM_COUNTER);
+    run_job("gap of digits with a non-digit, counter", 7, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 0, 1,
+            0);
+  endtask
+
+  task automatic test_anchors();
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 3, int'(FORM_BITMAP), 0, 0);
+    anchor_offset[0][0] = 704;
+    rule_add(1);
+    comp_set(0, "cd", 0, 0, 0, 0, 0, 0);
+    anchor_offset[1][0] = 702;
+    anchor_depth[1][0]  = 8;
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 3, int'(FORM_INTERVAL), 0, 0);
+    anchor_within[2][1] = 712;
+    set_flow(0, 700, "abcdabcd.abcd.abcd.abcd");
+    run_job("anchors", 8, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+  endtask
+
+  task automatic test_same_position();
+    rules_clear();
+    rule_add(3);
+    comp_set(0, "a", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "a", 0, 0, 2, int'(FORM_BITMAP), 0, 0);
+    comp_set(2, "a", 0, 0, 2, int'(FORM_INTERVAL), 1, CLASS_NOT_C);
+    rule_add(2);
+    comp_set(0, "ac", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "ca", 0, 0, 5, int'(FORM_INTERVAL), 1, CLASS_NOT_C);
+    set_flow(0, 800, "aaacaaca acaca aaaa");
+    run_job("events and failures at one position", 9, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+  endtask
+
+  task automatic test_interval_overflow();
+    string text;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "zz", 0, 50, 51, int'(FORM_INTERVAL), 0, 0);
+    text = "ab...ab...ab...ab...";
+    set_flow(0, 900, text);
+    run_job("four intervals fit", 10, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+    text = "ab...ab...ab...ab...ab...";
+    set_flow(0, 1000, text);
+    run_job("fifth interval overflows", 11, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 0, 0, 1);
+  endtask
+
+  task automatic test_table_overflow();
+    int    rules;
+    string text;
+    string letters;
+    letters = "ABCDEFGHIJKLMNOP";
+    rules = TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE - 4;
+    text = "..";
+    text = {text, "ABCDEFGHIJKLMNOP"};
+    text = {text, "..zz"};
+    set_flow(0, 1100, text);
+    rules_clear();
+    for (int rule = 0; rule < rules; rule++) begin
+      rule_add(2);
+      comp_set(0, letters.substr(rule / 8, rule / 8), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "zz", 0, 0, 100, int'(FORM_INTERVAL), 0, 0);
+    end
+    run_job("table within capacity", 12, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+    rules_clear();
+    for (int rule = 0; rule < TRACK_ENTRIES; rule++) begin
+      rule_add(2);
+      comp_set(0, letters.substr(rule / 8, rule / 8), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "zz", 0, 0, 100, int'(FORM_INTERVAL), 0, 0);
+    end
+    run_job("table overflow", 13, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 0, 0, 1);
+  endtask
+
+  task automatic test_save_restore();
+    string text_a;
+    string text_b;
+    int    split;
+    ppk_ctx_beat_t final_beat;
+    ppk_ctx_beat_t first_beat;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 30, int'(FORM_BITMAP), 1, CLASS_LOWER);
+    rule_add(2);
+    comp_set(0, "ef", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "gh", 0, 20, 300, int'(FORM_INTERVAL), 1, CLASS_NOT_C);
+    rule_add(2);
+    comp_set(0, "ij", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "kl", 0, 0, 50, int'(FORM_COUNTER), 1, CLASS_LOWER);
+    rule_add(3);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "ab", 0, 0, 40, int'(FORM_BITMAP), 0, 0);
+    comp_set(2, "cd", 0, 0, 40, int'(FORM_INTERVAL), 0, 0);
+    text_a = "xx ef abxyz ij abq xxcxx ef abzz";
+    split  = text_a.len();
+    text_a = {text_a, "ppcdxx ab1 cd kl "};
+    for (int i = 0; i < 10; i++) text_a = {text_a, "zzzz"};
+    text_a = {text_a, "gh ab cd ef", "c", "gh"};
+    text_b = "ab cd ef gh ij kl abab cd";
+    set_flow(0, 16370, text_a);
+    set_flow(1, 50, text_b);
+    run_job("flow A before the switch", 1, TRACK_CLEAR, 0, 0, split - 1, 1, 0, 0);
+    save_job(1);
+    final_beat = saved_beat[saved_total-1];
+    first_beat = saved_beat[0];
+    check($sformatf("save of flow A: %0d beats, %0d entries", saved_total, saved_count),
+          saved_total == 4 + saved_count && saved_count > 0 && !saved_dropped &&
+          final_beat.last && first_beat.index == CTX_BEAT_W'(CTX_FAIL_BEAT));
+    fork
+      run_job("flow B during restore", 2, TRACK_CLEAR, 1, 0, flow_len[1] - 1, 1, 0, 0);
+      restore_job(3);
+    join
+    fork
+      run_job("flow A after the switch", 3, TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
+      begin
+        save_job(2);
+      end
+    join
+    save_job(3);
+    check("entries released after the saves", 1);
+  endtask
+
+  task automatic test_random(input int rounds);
+    string text;
+    int    comps;
+    int    gap_min;
+    int    gap_max;
+    int    form;
+    string alphabet;
+    int    pick;
+    string words[6];
+    words[0] = "ab";
+    words[1] = "ba";
+    words[2] = "abc";
+    words[3] = "cab";
+    words[4] = "a";
+    words[5] = "bcab";
+    alphabet = "abc1 ";
+    for (int round = 0; round < rounds; round++) begin
+      rules_clear();
+      for (int rule = 0; rule < 6; rule++) begin
+        comps = $urandom_range(3, 1);
+        rule_add(comps);
+        for (int comp = 0; comp < comps; comp++) begin
+          gap_min = $urandom_range(6);
+          gap_max = gap_min + $urandom_range(($urandom_range(3) == 0) ? 200 : 20);
+          form = (gap_max + 5 <= 63 && $urandom_range(1)) ? int'(FORM_BITMAP) : int'(FORM_INTERVAL);
+          comp_set(comp, words[$urandom_range(5)], $urandom_range(4) == 0, gap_min, gap_max, form,
+                   $urandom_range(2) == 0, $urandom_range(3));
+          if (lit_approx[rule_count-1][comp] && lit_len[rule_count-1][comp] < 4) begin
+            comp_set(comp, "abca", 1, gap_min, gap_max, form, link_class_en[rule_count-1][comp],
+                     link_class[rule_count-1][comp]);
+          end
+        end
+      end
+      text = "";
+      for (int i = 0; i < 160; i++) begin
+        pick = $urandom_range(4);
+        text = {text, alphabet.substr(pick, pick)};
+      end
+      set_flow(0, $urandom_range(20000), text);
+      run_job($sformatf("random %0d", round), $urandom_range(JOB_TAGS - 1), TRACK_CLEAR, 0, 0,
+              flow_len[0] - 1, 1, -1, -1);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    passed = 0;
+    failed = 0;
+    match_ready_pct = 70;
+    stall_pct = 20;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    lane_track_job_valid = 1'b0;
+    lane_track_job = '0;
+    lane_track_class_valid = 1'b0;
+    lane_track_class = '0;
+    lane_track_ctx_valid = 1'b0;
+    lane_track_ctx = '0;
+    lane_track_save_req_valid = 1'b0;
+    lane_track_save_tag = '0;
+    lane_track_save_ready = 1'b0;
+    lane_track_done_ready = 1'b0;
+    verify_track_event_valid = '0;
+    verify_track_event = '0;
+    verify_track_watermark = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    $display("Tracker unit test, seed %0d", seed);
+    test_paper();
+    test_classes();
+    test_bitmap_limit();
+    test_approx();
+    test_digits();
+    test_anchors();
+    test_same_position();
+    test_interval_overflow();
+    test_table_overflow();
+    test_save_restore();
+    test_random(20);
+    repeat (20) @(negedge clk);
+    check("idle at the end", track_csr_idle);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("FAIL timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

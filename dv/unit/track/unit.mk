@@ -1,0 +1,51 @@
+# Tracker unit test, run from /work/build/track
+#   make -f /work/main/dv/unit/track/unit.mk [verilator|icarus|poppy] [SEED=n]
+
+ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(abspath $(ROOT)/../build/track)
+SEED  ?= 1
+DEFS  ?= -DPPK_REDUCED
+
+RTL := $(ROOT)/rtl/core/ppk_pkg.sv \
+       $(ROOT)/rtl/core/ppk_track_pkg.sv \
+       $(ROOT)/rtl/prim/ppk_fifo.sv \
+       $(ROOT)/rtl/core/ppk_track_interval.sv \
+       $(ROOT)/rtl/core/ppk_track_entry.sv \
+       $(ROOT)/rtl/core/ppk_track_link.sv \
+       $(ROOT)/rtl/core/ppk_track_class.sv \
+       $(ROOT)/rtl/core/ppk_track_save.sv \
+       $(ROOT)/rtl/core/ppk_track.sv
+
+CHECK := $(ROOT)/rtl/check/ppk_handshake_check.sv \
+         $(ROOT)/rtl/check/ppk_track_check.sv \
+         $(ROOT)/rtl/check/ppk_track_bind.sv
+
+TB := $(ROOT)/dv/unit/track/tb_ppk_track.sv
+
+.PHONY: all lint verilator icarus poppy clean
+
+all: lint verilator icarus
+
+lint:
+	verilator --lint-only -Wall $(ROOT)/dv/unit/track/lint.vlt $(RTL) --top-module ppk_track
+	verilator --lint-only -Wall -DPPK_REDUCED $(ROOT)/dv/unit/track/lint.vlt $(RTL) \
+	  --top-module ppk_track
+
+$(BUILD)/obj_dir/Vtb_ppk_track: $(RTL) $(CHECK) $(TB)
+	verilator --binary --assert --timing $(DEFS) -Wno-fatal -Wno-lint -Wno-style \
+	  --Mdir $(BUILD)/obj_dir --top-module tb_ppk_track $(RTL) $(CHECK) $(TB)
+
+verilator: $(BUILD)/obj_dir/Vtb_ppk_track
+	$(BUILD)/obj_dir/Vtb_ppk_track +seed=$(SEED) | tee $(BUILD)/verilator.log
+	@grep -q " 0 failed" $(BUILD)/verilator.log
+
+$(BUILD)/tb.vvp: $(RTL) $(TB)
+	iverilog -g2012 $(DEFS) -o $@ -s tb_ppk_track $(RTL) $(TB) 2>&1 | grep -v "sorry: constant selects" || true
+	@test -f $@
+
+icarus: $(BUILD)/tb.vvp
+	vvp -n $(BUILD)/tb.vvp +seed=$(SEED) | tee $(BUILD)/icarus.log
+	@grep -q " 0 failed" $(BUILD)/icarus.log
+
+clean:
+	rm -rf $(BUILD)/obj_dir $(BUILD)/tb.vvp $(BUILD)/*.log

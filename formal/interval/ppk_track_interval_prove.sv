@@ -1,0 +1,133 @@
+// Interval merge proof harness
+
+module ppk_track_interval_prove
+  import ppk_pkg::*;
+  import ppk_track_pkg::*;
+(
+    input logic       clk,
+    input logic       end_in,
+    input logic       fail_in,
+    input logic [5:0] query_start,
+    input logic [2:0] merge_in,
+    input logic [2:0] gap_min_in,
+    input logic [2:0] gap_extra_in
+);
+
+  localparam int unsigned WINDOW = 32;
+
+  ppk_track_span_t [ SPANS-1:0] span_q;
+  ppk_track_span_t [ SPANS-1:0] span_capped;
+  ppk_track_span_t [ SPANS-1:0] span_merged;
+  logic            [WINDOW-1:0] end_seen_q;
+  logic            [WINDOW-1:0] fail_seen_q;
+  logic            [       5:0] cur_q;
+  logic                         started_q;
+  logic                         overflow_q;
+  logic                         overflow;
+  logic            [       2:0] merge_width;
+  logic            [       2:0] gap_min;
+  logic            [       3:0] gap_width;
+  logic                         span_answer;
+  logic                         exact_answer;
+  logic            [POSM_W-1:0] start_age;
+  logic            [POSM_W-1:0] near_age;
+  logic            [POSM_W-1:0] far_age;
+
+  // Fix the link for the whole trace, with the merge width at most the gap width
+  assign merge_width = merge_in;
+  assign gap_min = gap_min_in;
+  assign gap_width = 4'(merge_in) + 4'(gap_extra_in);
+
+  always @(posedge clk) begin
+    if (started_q) begin
+      assume (merge_in == $past(merge_in));
+      assume (gap_min_in == $past(gap_min_in));
+      assume (gap_extra_in == $past(gap_extra_in));
+    end
+  end
+
+  // Cap open runs at this position's failing byte, then add this position's end
+  always_comb begin
+    ppk_track_span_t run;
+    for (int index = 0; index < SPANS; index++) begin
+      run = span_q[index];
+      if (fail_in && run.valid && !run.cap_valid) begin
+        run.cap_valid = 1'b1;
+        run.cap = POSM_W'(cur_q);
+      end
+      span_capped[index] = run;
+    end
+  end
+
+  ppk_track_interval u_interval (
+      .span_in    (span_capped),
+      .merge_width(MERGE_W'(merge_width)),
+      .horizon    (HORIZON_W'(63)),
+      .end_pos    (POSM_W'(cur_q)),
+      .cap_valid  (1'b0),
+      .cap        ('0),
+      .span_out   (span_merged),
+      .overflow   (overflow)
+  );
+
+  initial begin
+    started_q = 1'b0;
+    cur_q = '0;
+    span_q = '0;
+    end_seen_q = '0;
+    fail_seen_q = '0;
+    overflow_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+    if (cur_q < 6'(WINDOW - 1)) begin
+      cur_q <= cur_q + 6'd1;
+      end_seen_q[cur_q] <= end_in;
+      fail_seen_q[cur_q] <= fail_in;
+      span_q <= end_in ? span_merged : span_capped;
+      overflow_q <= overflow_q || (end_in && overflow);
+    end
+  end
+
+  // Answer a start from the runs
+  always_comb begin
+    start_age = POSM_W'(cur_q) - POSM_W'(query_start);
+    near_age = start_age + POSM_W'(1) + POSM_W'(gap_min);
+    far_age = near_age + POSM_W'(gap_width);
+    span_answer = 1'b0;
+    for (int index = 0; index < SPANS; index++) begin
+      if (span_hit(span_q[index], POSM_W'(cur_q), start_age, near_age, far_age)) begin
+        span_answer = 1'b1;
+      end
+    end
+  end
+
+  // Answer it from every end and failing byte
+  always_comb begin
+    logic blocked;
+    int   end_pos;
+    exact_answer = 1'b0;
+    blocked = 1'b0;
+    for (int gap = 0; gap < WINDOW; gap++) begin
+      end_pos = int'(query_start) - 1 - gap;
+      if (end_pos >= 0 && end_pos < int'(cur_q)) begin
+        if (!blocked && end_seen_q[end_pos] && (gap >= int'(gap_min)) &&
+            (gap <= int'(gap_min) + int'(gap_width))) begin
+          exact_answer = 1'b1;
+        end
+        if (fail_seen_q[end_pos]) begin
+          blocked = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every start up to the next position gets the same answer while no run was lost
+  always @(posedge clk) begin
+    if (started_q && !overflow_q && (query_start <= cur_q) && (cur_q < 6'(WINDOW - 1))) begin
+      assert (span_answer == exact_answer);
+    end
+  end
+
+endmodule

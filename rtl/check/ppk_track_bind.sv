@@ -1,0 +1,78 @@
+// Checker bindings for the tracker
+
+bind ppk_track ppk_track_check u_track_check (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .track_result_match_valid(track_result_match_valid),
+    .result_track_match_ready(result_track_match_ready),
+    .track_result_match      (track_result_match),
+    .track_lane_done_valid   (track_lane_done_valid),
+    .lane_track_done_ready   (lane_track_done_ready),
+    .job_active_q            (job_active_q),
+    .cur_tag_q               (cur_tag_q),
+    .cur_base_q              (cur_base_q),
+    .advance                 (advance),
+    .advance_pos             (advance_pos),
+    .mark_limit              (mark_limit),
+    .entries                 (entries)
+);
+
+bind ppk_track ppk_handshake_check #(
+    .WIDTH($bits(ppk_pkg::ppk_match_t))
+) u_match_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(track_result_match_valid),
+    .ready(result_track_match_ready),
+    .data (track_result_match)
+);
+
+bind ppk_track ppk_handshake_check #(
+    .WIDTH($bits(ppk_pkg::ppk_track_done_t))
+) u_done_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(track_lane_done_valid),
+    .ready(lane_track_done_ready),
+    .data (track_lane_done)
+);
+
+bind ppk_track ppk_handshake_check #(
+    .WIDTH($bits(ppk_pkg::ppk_ctx_beat_t))
+) u_save_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(track_lane_save_valid),
+    .ready(lane_track_save_ready),
+    .data (track_lane_save)
+);
+
+bind ppk_track ppk_handshake_check #(
+    .WIDTH($bits(ppk_pkg::ppk_class_beat_t))
+) u_class_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(lane_track_class_valid),
+    .ready(track_lane_class_ready),
+    .data (lane_track_class)
+);
+
+bind ppk_track ppk_handshake_check #(
+    .WIDTH($bits(ppk_pkg::ppk_track_job_t))
+) u_job_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(lane_track_job_valid),
+    .ready(track_lane_job_ready),
+    .data (lane_track_job)
+);
+
+bind ppk_track ppk_handshake_check #(
+    .WIDTH(ppk_pkg::EVENTS_PER_CYCLE * (1 + $bits(ppk_pkg::ppk_event_t)))
+) u_event_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(|verify_track_event_valid),
+    .ready(track_verify_event_ready),
+    .data ({verify_track_event_valid, verify_track_event})
+);

@@ -1,0 +1,83 @@
+// Tracker checker
+
+module ppk_track_check
+  import ppk_pkg::*;
+  import ppk_track_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   track_result_match_valid,
+    input logic                                   result_track_match_ready,
+    input ppk_match_t                             track_result_match,
+    input logic                                   track_lane_done_valid,
+    input logic                                   lane_track_done_ready,
+    input logic                                   job_active_q,
+    input logic               [        TAG_W-1:0] cur_tag_q,
+    input logic               [        POS_W-1:0] cur_base_q,
+    input ppk_track_advance_t                     advance,
+    input logic               [        POS_W-1:0] advance_pos,
+    input logic               [          POS_W:0] mark_limit,
+    input ppk_track_entry_t   [TRACK_ENTRIES-1:0] entries
+);
+
+  logic             seen_q;
+  logic [POS_W-1:0] last_end_q;
+  logic             duplicate;
+
+  // Remember the last match end of the running job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= 1'b0;
+      last_end_q <= '0;
+    end else if (track_lane_done_valid && lane_track_done_ready) begin
+      seen_q <= 1'b0;
+    end else if (track_result_match_valid && result_track_match_ready) begin
+      seen_q <= 1'b1;
+      last_end_q <= track_result_match.end_pos;
+    end
+  end
+
+  // Matches leave in end order within a job
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (track_result_match_valid && seen_q) |-> (track_result_match.end_pos >= last_end_q))
+  else $error("match end went backwards");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_result_match_valid |-> (track_result_match.tag == cur_tag_q))
+  else $error("match of another job");
+
+  // Positions advance strictly, four at most, and only below the watermark
+  assert property (@(posedge clk) disable iff (!rst_n)
+    advance.valid |-> ((advance_pos > cur_base_q) && (advance.delta != '0) &&
+                       (advance.delta <= 3'(LANE_BYTES)) &&
+                       (POS_W'(advance_pos - cur_base_q) == POS_W'(advance.delta))))
+  else $error("positions out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    advance.valid |-> ({1'b0, advance_pos} < mark_limit))
+  else $error("position processed past the watermark");
+
+  assert property (@(posedge clk) disable iff (!rst_n) advance.valid |-> job_active_q)
+  else $error("position processed without a job");
+
+  // No two live entries share a key and a tag
+  always_comb begin
+    ppk_track_entry_t one;
+    ppk_track_entry_t other;
+    duplicate = 1'b0;
+    for (int first = 0; first < TRACK_ENTRIES; first++) begin
+      one = entries[first];
+      for (int second = first + 1; second < TRACK_ENTRIES; second++) begin
+        other = entries[second];
+        if (one.valid && other.valid && (one.tag == other.tag) &&
+            (one.key.rule == other.key.rule) && (one.key.comp == other.key.comp)) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+  else $error("two entries with one key");
+
+endmodule

@@ -1,0 +1,847 @@
+// Lane gap tracker and sequencer
+
+module ppk_track
+  import ppk_pkg::*;
+  import ppk_track_pkg::*;
+#(
+    // Kept for the top level's instance; every lane is alike
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned LANE_INDEX = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   lane_track_job_valid,
+    output logic                                   track_lane_job_ready,
+    // The job's slot is the lane's business
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ppk_track_job_t                         lane_track_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   lane_track_class_valid,
+    output logic                                   track_lane_class_ready,
+    input  ppk_class_beat_t                        lane_track_class,
+    input  logic                                   lane_track_ctx_valid,
+    output logic                                   track_lane_ctx_ready,
+    input  ppk_ctx_beat_t                          lane_track_ctx,
+    input  logic                                   lane_track_save_req_valid,
+    output logic                                   track_lane_save_req_ready,
+    input  logic            [           TAG_W-1:0] lane_track_save_tag,
+    output logic                                   track_lane_save_valid,
+    input  logic                                   lane_track_save_ready,
+    output ppk_ctx_beat_t                          track_lane_save,
+    output logic            [                 7:0] track_lane_save_count,
+    output logic                                   track_lane_save_dropped,
+    output logic                                   track_lane_done_valid,
+    input  logic                                   lane_track_done_ready,
+    output ppk_track_done_t                        track_lane_done,
+    input  logic            [EVENTS_PER_CYCLE-1:0] verify_track_event_valid,
+    output logic                                   track_verify_event_ready,
+    input  ppk_event_t      [EVENTS_PER_CYCLE-1:0] verify_track_event,
+    input  ppk_watermark_t                         verify_track_watermark,
+    output logic                                   track_result_match_valid,
+    input  logic                                   result_track_match_ready,
+    output ppk_match_t                             track_result_match,
+    output logic                                   track_csr_idle
+);
+
+  localparam int unsigned EVENTS = EVENTS_PER_CYCLE;
+  localparam int unsigned EVENT_BEAT_W = EVENTS * (1 + $bits(ppk_event_t));
+  localparam int unsigned CLASS_BEAT_W = $bits(ppk_class_beat_t);
+  localparam int unsigned MATCH_DEPTH = 16;
+  localparam int unsigned EVENT_BEATS = 16;
+  localparam int unsigned MATCH_PTR_W = $clog2(MATCH_DEPTH);
+  localparam int unsigned MATCH_CNT_W = $clog2(MATCH_DEPTH + 1);
+  localparam logic [POS_W:0] NO_LIMIT = {1'b1, {POS_W{1'b0}}};
+
+  // --------------------------------------------------------------------------
+  // Inputs
+
+  logic                                            event_fifo_valid;
+  logic                                            event_fifo_ready;
+  logic            [EVENT_BEAT_W-1:0]              event_fifo_data;
+  logic            [      EVENTS-1:0]              head_valid;
+  ppk_event_t      [      EVENTS-1:0]              head_event;
+  logic            [      EVENTS-1:0]              head_used_q;
+  logic            [      EVENTS-1:0]              head_left;
+  logic            [      EVENTS-1:0]              group_mask;
+  logic                                            group_present;
+  // Only the first event's tag and end are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppk_event_t                                      group_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                            event_pop;
+  logic                                            class_fifo_valid;
+  logic                                            class_fifo_ready;
+  logic            [CLASS_BEAT_W-1:0]              class_fifo_data;
+  ppk_class_beat_t                                 class_head;
+  logic            [  LANE_BYTES-1:0]              head_bytes;
+  logic            [  LANE_BYTES-1:0][CLASSES-1:0] head_classes;
+
+  // Hold a whole position's events even at one per beat, since the watermark cannot pass
+  // the position until the last of them is taken
+  ppk_fifo #(
+      .WIDTH(EVENT_BEAT_W),
+      .DEPTH(EVENT_BEATS)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (|verify_track_event_valid),
+      .in_ready (track_verify_event_ready),
+      .in_data  ({verify_track_event_valid, verify_track_event}),
+      .out_valid(event_fifo_valid),
+      .out_ready(event_fifo_ready),
+      .out_data (event_fifo_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ppk_fifo #(
+      .WIDTH(CLASS_BEAT_W),
+      .DEPTH(2)
+  ) u_class_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lane_track_class_valid),
+      .in_ready (track_lane_class_ready),
+      .in_data  (lane_track_class),
+      .out_valid(class_fifo_valid),
+      .out_ready(class_fifo_ready),
+      .out_data (class_fifo_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign {head_valid, head_event} = event_fifo_data;
+  assign class_head = class_fifo_data;
+  assign head_bytes = class_head.valid;
+  assign head_classes = class_head.classes;
+  assign head_left = event_fifo_valid ? (head_valid & ~head_used_q) : '0;
+
+  // Gather the head beat's events that end at its lowest remaining position
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_event_t item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    group_first   = '0;
+    group_present = 1'b0;
+    for (int slot = EVENTS - 1; slot >= 0; slot--) begin
+      if (head_left[slot]) begin
+        group_first   = head_event[slot];
+        group_present = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      item = head_event[slot];
+      group_mask[slot] = head_left[slot] && (item.tag == group_first.tag) &&
+          (item.end_pos == group_first.end_pos);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Watermarks, latched per tag so a verifier running ahead is not lost
+
+  ppk_watermark_t                                            mark_last_q;
+  logic               [     JOB_TAGS-1:0][        POS_W-1:0] mark_pos_q;
+  logic               [     JOB_TAGS-1:0]                    mark_passed_q;
+  logic               [     JOB_TAGS-1:0]                    mark_stale_q;
+  logic                                                      mark_change;
+
+  // --------------------------------------------------------------------------
+  // Job state
+
+  logic                                                      job_active_q;
+  logic               [        TAG_W-1:0]                    cur_tag_q;
+  logic               [        TAG_W-1:0]                    prev_tag_q;
+  logic                                                      prev_valid_q;
+  logic               [        POS_W-1:0]                    cur_base_q;
+  logic                                                      last_seen_q;
+  logic                                                      retrigger_q;
+  logic                                                      overflow_q;
+  logic                                                      done_valid_q;
+  logic                                                      job_take;
+  logic                                                      done_take;
+  logic                                                      done_set;
+  logic               [     JOB_TAGS-1:0]                    load_lost_q;
+  logic               [          POS_W:0]                    mark_limit;
+
+  // --------------------------------------------------------------------------
+  // Scheduler
+
+  logic                                                      class_current;
+  logic                                                      event_current;
+  logic               [   LANE_BYTES-1:0]                    byte_apply;
+  logic               [   LANE_BYTES-1:0]                    byte_pending;
+  logic               [        POS_W-1:0]                    advance_pos;
+  logic                                                      beat_finished;
+  ppk_track_advance_t                                        advance;
+  logic               [      CLASSES-1:0][   LANE_BYTES-1:0] advance_fail;
+  logic                                                      issue;
+  logic                                                      match_room;
+
+  // --------------------------------------------------------------------------
+  // Pipeline
+
+  ppk_track_slot_t    [       EVENTS-1:0]                    slot_a;
+  ppk_track_slot_t    [       EVENTS-1:0]                    slot_b_q;
+  logic                                                      group_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] look_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] place_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] look_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] place_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] look_hit_b;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] place_hit_b;
+  ppk_track_entry_t   [       EVENTS-1:0]                    look_entry;
+  logic               [       EVENTS-1:0]                    satisfied;
+  logic               [       EVENTS-1:0][              3:0] end_age;
+  logic               [       EVENTS-1:0]                    cap_valid;
+  logic               [       EVENTS-1:0][       POSM_W-1:0] cap;
+  logic               [       EVENTS-1:0]                    want_match;
+  logic               [       EVENTS-1:0]                    want_insert;
+  logic               [       EVENTS-1:0]                    want_alloc;
+  logic               [       EVENTS-1:0]                    alloc_ok;
+  logic               [       EVENTS-1:0][      ENTRY_W-1:0] alloc_index;
+  logic                                                      alloc_denied;
+  ppk_track_insert_t  [       EVENTS-1:0]                    insert;
+  logic               [       EVENTS-1:0]                    alloc_made_q;
+  logic               [       EVENTS-1:0][      ENTRY_W-1:0] alloc_index_q;
+  logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0] alloc_key_q;
+
+  // --------------------------------------------------------------------------
+  // Entries
+
+  ppk_track_entry_t   [TRACK_ENTRIES-1:0]                    entries;
+  logic               [TRACK_ENTRIES-1:0]                    entry_valid;
+  logic               [TRACK_ENTRIES-1:0][       EVENTS-1:0] entry_insert_hit;
+  logic               [TRACK_ENTRIES-1:0]                    entry_load;
+  logic               [TRACK_ENTRIES-1:0]                    entry_retrigger;
+  logic               [TRACK_ENTRIES-1:0]                    entry_overflow;
+  logic               [TRACK_ENTRIES-1:0]                    release_mask;
+  logic               [TRACK_ENTRIES-1:0]                    sweep_mask;
+  logic                                                      clear_valid;
+  logic               [       EVENTS-1:0]                    cand_valid_q;
+  logic               [       EVENTS-1:0][      ENTRY_W-1:0] cand_index_q;
+  logic                                                      load_cand_valid_q;
+  logic               [      ENTRY_W-1:0]                    load_cand_index_q;
+  logic               [TRACK_ENTRIES-1:0]                    cand_mask_q;
+  logic               [  ENTRY_CNT_W-1:0]                    free_count_q;
+  logic                                                      load_valid;
+  ppk_track_entry_t                                          load_entry;
+  logic                                                      load_drop;
+  logic               [        TAG_W-1:0]                    load_tag;
+
+  // --------------------------------------------------------------------------
+  // Class history, save and matches
+
+  logic               [      CLASSES-1:0][       HIST_W-1:0] hist;
+  logic                                                      restore_valid;
+  logic               [              1:0]                    restore_beat;
+  logic               [              1:0]                    save_beat;
+  logic               [       WORD_W-1:0]                    save_data;
+  logic                                                      save_busy;
+  logic                                                      save_allowed;
+  ppk_match_t         [  MATCH_DEPTH-1:0]                    match_q;
+  logic               [  MATCH_PTR_W-1:0]                    match_write_q;
+  logic               [  MATCH_PTR_W-1:0]                    match_read_q;
+  logic               [  MATCH_CNT_W-1:0]                    match_count_q;
+  logic               [  MATCH_CNT_W-1:0]                    match_pushes;
+  logic                                                      match_pop;
+
+  // ==========================================================================
+  // Watermark table
+
+  assign mark_change = (verify_track_watermark != mark_last_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_last_q <= '0;
+      mark_pos_q <= '0;
+      mark_passed_q <= '0;
+      mark_stale_q <= '0;
+    end else begin
+      mark_last_q <= verify_track_watermark;
+      if (mark_change) begin
+        mark_pos_q[verify_track_watermark.tag] <= verify_track_watermark.pos;
+        if (verify_track_watermark.tag != mark_last_q.tag) begin
+          if (!mark_stale_q[mark_last_q.tag]) begin
+            mark_passed_q[mark_last_q.tag] <= 1'b1;
+          end
+          mark_passed_q[verify_track_watermark.tag] <= 1'b0;
+          mark_stale_q[verify_track_watermark.tag]  <= 1'b0;
+        end
+      end
+      // Forget a finished job's marks; a verifier still showing its tag will move on later
+      if (done_take) begin
+        mark_pos_q[cur_tag_q] <= '0;
+        mark_passed_q[cur_tag_q] <= 1'b0;
+        mark_stale_q[cur_tag_q] <= (verify_track_watermark.tag == cur_tag_q);
+      end
+    end
+  end
+
+  assign mark_limit = mark_passed_q[cur_tag_q] ? NO_LIMIT : {1'b0, mark_pos_q[cur_tag_q]};
+
+  // ==========================================================================
+  // Scheduler: class failures up to a few positions past the oldest event, events once
+  // their position's failures are in
+
+  assign class_current = class_fifo_valid && job_active_q && !done_valid_q &&
+      (class_head.tag == cur_tag_q);
+  assign event_current = group_present && job_active_q && (group_first.tag == cur_tag_q);
+
+  always_comb begin
+    logic [POS_W-1:0] byte_pos;
+    logic             open;
+    byte_apply = '0;
+    byte_pending = '0;
+    advance_pos = cur_base_q;
+    open = class_current;
+    for (int index = 0; index < LANE_BYTES; index++) begin
+      byte_pos = class_head.pos + POS_W'(index);
+      byte_pending[index] = head_bytes[index] && (byte_pos > cur_base_q);
+      if (byte_pending[index]) begin
+        if (open && ({1'b0, byte_pos} < mark_limit) &&
+            (!event_current || (byte_pos <= group_first.end_pos + POS_W'(AHEAD)))) begin
+          byte_apply[index] = 1'b1;
+          advance_pos = byte_pos;
+        end else begin
+          open = 1'b0;
+        end
+      end
+    end
+    beat_finished = class_current && (byte_pending == byte_apply);
+  end
+
+  assign class_fifo_ready = beat_finished;
+
+  // Collect the failures of the positions processed this cycle
+  always_comb begin
+    // Ages below four need two bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [     POS_W-1:0]             age;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [   CLASSES-1:0]             byte_classes;
+    logic [LANE_BYTES-1:0]             class_fail;
+    logic [   CLASSES-1:0]             fail_any;
+    logic [   CLASSES-1:0][POSM_W-1:0] fail_first;
+    age = '0;
+    advance_fail = '0;
+    fail_any = '0;
+    fail_first = '0;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      class_fail = '0;
+      for (int index = LANE_BYTES - 1; index >= 0; index--) begin
+        byte_classes = head_classes[index];
+        if (byte_apply[index] && !byte_classes[class_index]) begin
+          age = advance_pos - class_head.pos - POS_W'(index);
+          class_fail = class_fail | (LANE_BYTES'(1) << age[1:0]);
+          fail_any[class_index] = 1'b1;
+          fail_first[class_index] = POSM_W'(class_head.pos + POS_W'(index));
+        end
+      end
+      advance_fail[class_index] = class_fail;
+    end
+    advance.valid = |byte_apply;
+    advance.delta = 3'(advance_pos - cur_base_q);
+    advance.fail_any = fail_any;
+    advance.fail_first = fail_first;
+  end
+
+  assign match_room = (MATCH_CNT_W + 1)'(match_count_q) +
+      (MATCH_CNT_W + 1)'(group_b_q ? EVENTS : 0) + (MATCH_CNT_W + 1)'(EVENTS) <=
+      (MATCH_CNT_W + 1)'(MATCH_DEPTH);
+  assign issue = event_current && (group_first.end_pos <= cur_base_q) && match_room &&
+      !done_valid_q;
+
+  // Consume the head beat once its last group is issued
+  assign event_pop = issue && (group_mask == head_left);
+  assign event_fifo_ready = event_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_used_q <= '0;
+    end else if (event_pop) begin
+      head_used_q <= '0;
+    end else if (issue) begin
+      head_used_q <= head_used_q | group_mask;
+    end
+  end
+
+  // ==========================================================================
+  // Stage A: decode the group and look up both keys of each event
+
+  always_comb begin
+    logic            [POS_W:0]                start_pos;
+    logic            [POS_W:0]                depth_limit;
+    logic                                     end_ok;
+    // The event's own tag is checked at the group
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_event_t                               item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    ppk_comp_rec_t                            rec;
+    ppk_track_slot_t                          one;
+    logic            [    2:0][LIT_LEN_W-1:0] start_back;
+    logic            [    2:0]                start_ok;
+    logic            [    2:0]                len_mask;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      item = head_event[slot];
+      rec = item.rec;
+      len_mask = item.len_mask;
+      one = '0;
+      one.valid = issue && group_mask[slot];
+      one.rule = rec.rule;
+      one.comp = rec.comp;
+      one.last = rec.last;
+      one.out_key = track_key(rec);
+      one.form_in = rec.form_in;
+      one.gap_min = rec.gap_min_in;
+      one.gap_max = rec.gap_max_in;
+      one.class_en = rec.class_en_in;
+      one.class_id = rec.class_in;
+      one.end_pos = POSM_W'(item.end_pos);
+      depth_limit = (POS_W + 1)'(rec.offset_start) + (POS_W + 1)'(rec.depth_end);
+      end_ok = ((rec.depth_end == '0) || ({1'b0, item.end_pos} < depth_limit)) &&
+          ((rec.within_end == '0) || (item.end_pos < POS_W'(rec.within_end)));
+      start_back[0] = item.lit_len - LIT_LEN_W'(2);
+      start_back[1] = item.lit_len - LIT_LEN_W'(1);
+      start_back[2] = item.lit_len;
+      for (int start = 0; start < 3; start++) begin
+        start_pos = {1'b0, item.end_pos} - (POS_W + 1)'(start_back[start]);
+        start_ok[start] = len_mask[start] && end_ok && !start_pos[POS_W] &&
+            (start_pos[POS_W-1:0] >= POS_W'(rec.offset_start)) &&
+            ((start != 0) || (item.lit_len >= LIT_LEN_W'(2))) && (item.lit_len != '0);
+      end
+      one.start_back = start_back;
+      one.start_ok   = start_ok;
+      slot_a[slot]   = one;
+    end
+  end
+
+  // Match the current flow's entries on the previous and own component
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t                      one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_entry_t                     held;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                                 same_rule;
+    logic             [TRACK_ENTRIES-1:0] look_row;
+    logic             [TRACK_ENTRIES-1:0] place_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_a[slot];
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        held = entries[index];
+        same_rule = held.valid && (held.tag == cur_tag_q) && (held.key.rule == one.rule);
+        look_row[index] = same_rule && (held.key.comp == one.comp - COMP_W'(1)) && (one.comp != '0);
+        place_row[index] = same_rule && (held.key.comp == one.comp);
+      end
+      look_hit_a[slot]  = look_row;
+      place_hit_a[slot] = place_row;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_b_q <= 1'b0;
+      slot_b_q  <= '0;
+    end else begin
+      group_b_q <= issue;
+      if (issue || group_b_q) begin
+        slot_b_q <= slot_a;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      look_hit_b_q  <= look_hit_a;
+      place_hit_b_q <= place_hit_a;
+    end
+  end
+
+  // ==========================================================================
+  // Stage B: test, match and insert
+
+  // Add entries allocated last cycle, which the lookup could not see
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_b_q[slot];
+      look_hit_b[slot] = look_hit_b_q[slot] & entry_valid;
+      place_hit_b[slot] = place_hit_b_q[slot] & entry_valid;
+      for (int other = 0; other < EVENTS; other++) begin
+        if (alloc_made_q[other] && (one.comp != '0) &&
+            (alloc_key_q[other] == {one.rule, one.comp - COMP_W'(1)})) begin
+          look_hit_b[slot] = TRACK_ENTRIES'(1) << alloc_index_q[other];
+        end
+        if (alloc_made_q[other] && (alloc_key_q[other] == {one.rule, one.comp})) begin
+          place_hit_b[slot] = TRACK_ENTRIES'(1) << alloc_index_q[other];
+        end
+      end
+    end
+  end
+
+  // Read the previous component's entry
+  always_comb begin
+    logic             [TRACK_ENTRIES-1:0] look_row;
+    ppk_track_entry_t                     held;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      look_row = look_hit_b[slot];
+      held = '0;
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        if (look_row[index]) begin
+          held = held | entries[index];
+        end
+      end
+      look_entry[slot] = held;
+    end
+  end
+
+  for (genvar slot = 0; slot < EVENTS; slot++) begin : g_link
+    ppk_track_link u_link (
+        .slot          (slot_b_q[slot]),
+        .entry         (look_entry[slot]),
+        .cur_pos       (POSM_W'(cur_base_q)),
+        .class_in_fail (hist[slot_b_q[slot].class_id]),
+        .class_out_fail(hist[slot_b_q[slot].out_key.class_id]),
+        .satisfied     (satisfied[slot]),
+        .end_age       (end_age[slot]),
+        .cap_valid     (cap_valid[slot]),
+        .cap           (cap[slot])
+    );
+  end
+
+  // Give new entries the free candidates in slot order
+  always_comb begin
+    int                rank;
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t   one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    ppk_track_insert_t request;
+    rank = 0;
+    alloc_denied = 1'b0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_b_q[slot];
+      want_match[slot] = group_b_q && satisfied[slot] && one.last;
+      want_insert[slot] = group_b_q && satisfied[slot] && !one.last;
+      want_alloc[slot] = want_insert[slot] && (place_hit_b[slot] == '0);
+      alloc_ok[slot] = 1'b0;
+      alloc_index[slot] = cand_index_q[rank[EVENT_W-1:0]];
+      if (want_alloc[slot]) begin
+        alloc_ok[slot] = cand_valid_q[rank[EVENT_W-1:0]] &&
+            (free_count_q >= ENTRY_CNT_W'(EVENT_RESERVE));
+        alloc_denied = alloc_denied || !alloc_ok[slot];
+        rank = rank + 1;
+      end
+      request.alloc = want_alloc[slot];
+      request.key = one.out_key;
+      request.end_pos = one.end_pos;
+      request.end_age = end_age[slot];
+      request.cap_valid = cap_valid[slot];
+      request.cap = cap[slot];
+      insert[slot] = request;
+    end
+  end
+
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0] place_row;
+    logic [       EVENTS-1:0] hit_row;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      for (int slot = 0; slot < EVENTS; slot++) begin
+        place_row = place_hit_b[slot];
+        hit_row[slot] = want_insert[slot] && (want_alloc[slot] ?
+            (alloc_ok[slot] && (alloc_index[slot] == ENTRY_W'(index))) : place_row[index]);
+      end
+      entry_insert_hit[index] = hit_row;
+      entry_load[index] = load_valid && (load_cand_index_q == ENTRY_W'(index));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_made_q <= '0;
+    end else begin
+      alloc_made_q <= want_alloc & alloc_ok;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_b_q[slot];
+      alloc_index_q[slot] <= alloc_index[slot];
+      alloc_key_q[slot]   <= {one.rule, one.comp};
+    end
+  end
+
+  // ==========================================================================
+  // Entry table
+
+  assign clear_valid = job_take;
+
+  for (genvar index = 0; index < TRACK_ENTRIES; index++) begin : g_entry
+    ppk_track_entry u_entry (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cur_tag      (cur_tag_q),
+        .cur_pos      (POSM_W'(cur_base_q)),
+        .advance      (advance),
+        .insert_hit   (entry_insert_hit[index]),
+        .insert       (insert),
+        .load_valid   (entry_load[index]),
+        .load_entry   (load_entry),
+        .clear_valid  (clear_valid && (lane_track_job.start == TRACK_CLEAR)),
+        .clear_tag    (lane_track_job.tag),
+        .release_valid(release_mask[index] || sweep_mask[index]),
+        .entry        (entries[index]),
+        .retrigger    (entry_retrigger[index]),
+        .overflow     (entry_overflow[index])
+    );
+    assign entry_valid[index] = entries[index].valid;
+  end
+
+  // Drop entries of jobs that were never saved, keeping the new job and the one before it
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_entry_t held;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      held = entries[index];
+      sweep_mask[index] = job_take && held.valid && (held.tag != lane_track_job.tag) &&
+          !(prev_valid_q && (held.tag == prev_tag_q));
+    end
+  end
+
+  // Pick free entries for the next cycle, skipping this cycle's picks
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [TRACK_ENTRIES-1:0] avail;
+    logic [  ENTRY_CNT_W-1:0] free_count;
+    logic                     found;
+    if (!rst_n) begin
+      cand_valid_q <= '0;
+      cand_index_q <= '0;
+      load_cand_valid_q <= 1'b0;
+      load_cand_index_q <= '0;
+      cand_mask_q <= '0;
+      free_count_q <= '0;
+    end else begin
+      avail = ~entry_valid & ~cand_mask_q;
+      free_count = '0;
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        free_count = free_count + ENTRY_CNT_W'(!entry_valid[index]);
+      end
+      free_count_q <= free_count;
+      cand_mask_q  <= '0;
+      for (int slot = 0; slot < EVENTS; slot++) begin
+        found = 1'b0;
+        cand_valid_q[slot] <= 1'b0;
+        for (int index = 0; index < TRACK_ENTRIES; index++) begin
+          if (!found && avail[index]) begin
+            found = 1'b1;
+            avail[index] = 1'b0;
+            cand_valid_q[slot] <= 1'b1;
+            cand_index_q[slot] <= ENTRY_W'(index);
+            cand_mask_q[index] <= 1'b1;
+          end
+        end
+      end
+      found = 1'b0;
+      load_cand_valid_q <= 1'b0;
+      for (int index = TRACK_ENTRIES - 1; index >= 0; index--) begin
+        if (!found && avail[index]) begin
+          found = 1'b1;
+          load_cand_valid_q  <= 1'b1;
+          load_cand_index_q  <= ENTRY_W'(index);
+          cand_mask_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Class history and context streams
+
+  ppk_track_class u_class (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .advance_valid  (advance.valid),
+      .advance_delta  (advance.delta),
+      .advance_fail   (advance_fail),
+      .start_valid    (job_take),
+      .start_tag      (lane_track_job.tag),
+      .capture_valid  (done_set),
+      .restore_valid  (restore_valid),
+      .restore_current(job_active_q && (lane_track_ctx.tag == cur_tag_q)),
+      .restore_tag    (lane_track_ctx.tag),
+      .restore_beat   (restore_beat),
+      .restore_data   (lane_track_ctx.data),
+      .save_beat      (save_beat),
+      .save_data      (save_data),
+      .hist           (hist)
+  );
+
+  assign save_allowed = !(job_active_q && (lane_track_save_tag == cur_tag_q));
+
+  ppk_track_save u_save (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .lane_track_ctx_valid     (lane_track_ctx_valid),
+      .track_lane_ctx_ready     (track_lane_ctx_ready),
+      .lane_track_ctx           (lane_track_ctx),
+      .lane_track_save_req_valid(lane_track_save_req_valid),
+      .track_lane_save_req_ready(track_lane_save_req_ready),
+      .lane_track_save_tag      (lane_track_save_tag),
+      .track_lane_save_valid    (track_lane_save_valid),
+      .lane_track_save_ready    (lane_track_save_ready),
+      .track_lane_save          (track_lane_save),
+      .track_lane_save_count    (track_lane_save_count),
+      .track_lane_save_dropped  (track_lane_save_dropped),
+      .save_allowed             (save_allowed),
+      .entries                  (entries),
+      .load_cand_valid          (load_cand_valid_q),
+      .load_valid               (load_valid),
+      .load_entry               (load_entry),
+      .load_drop                (load_drop),
+      .load_tag                 (load_tag),
+      .restore_valid            (restore_valid),
+      .restore_beat             (restore_beat),
+      .save_beat                (save_beat),
+      .save_data                (save_data),
+      .release_mask             (release_mask),
+      .save_busy                (save_busy)
+  );
+
+  // ==========================================================================
+  // Matches, in end order
+
+  always_comb begin
+    match_pushes = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      match_pushes = match_pushes + MATCH_CNT_W'(want_match[slot]);
+    end
+  end
+
+  assign match_pop = track_result_match_valid && result_track_match_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_write_q <= '0;
+      match_read_q  <= '0;
+      match_count_q <= '0;
+    end else begin
+      match_write_q <= match_write_q + MATCH_PTR_W'(match_pushes);
+      match_read_q  <= match_read_q + MATCH_PTR_W'(match_pop);
+      match_count_q <= match_count_q + match_pushes - MATCH_CNT_W'(match_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic            [MATCH_PTR_W-1:0] place;
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t                   one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    ppk_match_t                        found;
+    place = match_write_q;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_b_q[slot];
+      found.tag = cur_tag_q;
+      found.rule = one.rule;
+      found.end_pos = cur_base_q - POS_W'(end_age[slot]);
+      if (want_match[slot]) begin
+        match_q[place] <= found;
+        place = place + MATCH_PTR_W'(1);
+      end
+    end
+  end
+
+  assign track_result_match_valid = (match_count_q != '0);
+  assign track_result_match = match_q[match_read_q];
+
+  // ==========================================================================
+  // Job start and end
+
+  assign track_lane_job_ready = !job_active_q;
+  assign job_take = lane_track_job_valid && track_lane_job_ready;
+  assign done_set = job_active_q && last_seen_q && !done_valid_q && !group_b_q &&
+      !event_current && (match_count_q == '0);
+  assign done_take = done_valid_q && lane_track_done_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active_q <= 1'b0;
+      cur_tag_q <= '0;
+      prev_tag_q <= '0;
+      prev_valid_q <= 1'b0;
+      cur_base_q <= '0;
+      last_seen_q <= 1'b0;
+      retrigger_q <= 1'b0;
+      overflow_q <= 1'b0;
+      done_valid_q <= 1'b0;
+      load_lost_q <= '0;
+    end else begin
+      if (job_take) begin
+        job_active_q <= 1'b1;
+        cur_tag_q <= lane_track_job.tag;
+        cur_base_q <= lane_track_job.start_pos - POS_W'(1);
+        last_seen_q <= 1'b0;
+        retrigger_q <= 1'b0;
+        overflow_q <= load_lost_q[lane_track_job.tag] && (lane_track_job.start == TRACK_KEEP);
+        load_lost_q[lane_track_job.tag] <= 1'b0;
+      end else begin
+        if (advance.valid) begin
+          cur_base_q <= advance_pos;
+        end
+        if (beat_finished && class_head.last) begin
+          last_seen_q <= 1'b1;
+        end
+        if (|entry_retrigger) begin
+          retrigger_q <= 1'b1;
+        end
+        if ((|entry_overflow) || (group_b_q && alloc_denied)) begin
+          overflow_q <= 1'b1;
+        end
+      end
+      if (load_drop) begin
+        load_lost_q[load_tag] <= 1'b1;
+        if (job_active_q && (load_tag == cur_tag_q)) begin
+          overflow_q <= 1'b1;
+        end
+      end
+      if (done_set) begin
+        done_valid_q <= 1'b1;
+      end else if (done_take) begin
+        done_valid_q <= 1'b0;
+        job_active_q <= 1'b0;
+        prev_tag_q   <= cur_tag_q;
+        prev_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    track_lane_done = '0;
+    track_lane_done.tag = cur_tag_q;
+    track_lane_done.status[ST_RETRIGGER] = retrigger_q;
+    track_lane_done.status[ST_OVERFLOW] = overflow_q;
+  end
+
+  assign track_lane_done_valid = done_valid_q;
+
+  assign track_csr_idle = !job_active_q && !save_busy && !event_fifo_valid &&
+      !class_fifo_valid && !group_b_q && (match_count_q == '0);
+
+endmodule

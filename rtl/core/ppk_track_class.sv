@@ -1,0 +1,144 @@
+// Tracker class failure history
+
+module ppk_track_class
+  import ppk_pkg::*;
+  import ppk_track_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               advance_valid,
+    input  logic [        2:0]                 advance_delta,
+    input  logic [CLASSES-1:0][LANE_BYTES-1:0] advance_fail,
+    input  logic                               start_valid,
+    input  logic [  TAG_W-1:0]                 start_tag,
+    input  logic                               capture_valid,
+    input  logic                               restore_valid,
+    input  logic                               restore_current,
+    input  logic [  TAG_W-1:0]                 restore_tag,
+    input  logic [        1:0]                 restore_beat,
+    input  logic [ WORD_W-1:0]                 restore_data,
+    input  logic [        1:0]                 save_beat,
+    output logic [ WORD_W-1:0]                 save_data,
+    output logic [CLASSES-1:0][    HIST_W-1:0] hist
+);
+
+  localparam int unsigned CLASSES_PER_BEAT = WORD_W / SAVE_HIST_W;
+
+  logic [CLASSES-1:0][     HIST_W-1:0] hist_q;
+  logic [CLASSES-1:0][     HIST_W-1:0] hist_d;
+  logic [CLASSES-1:0][SAVE_HIST_W-1:0] next_q;
+  logic [CLASSES-1:0][SAVE_HIST_W-1:0] next_d;
+  logic                                next_valid_q;
+  logic [  TAG_W-1:0]                  next_tag_q;
+  logic                                next_use;
+  logic [CLASSES-1:0][SAVE_HIST_W-1:0] saved_q;
+  logic [CLASSES-1:0][SAVE_HIST_W-1:0] restore_word;
+  logic [CLASSES-1:0]                  restore_mask;
+
+  // Context order runs oldest first, the history newest first
+  function automatic logic [SAVE_HIST_W-1:0] flip(input logic [SAVE_HIST_W-1:0] value);
+    logic [SAVE_HIST_W-1:0] result;
+    for (int bit_index = 0; bit_index < SAVE_HIST_W; bit_index++) begin
+      result[bit_index] = value[SAVE_HIST_W-1-bit_index];
+    end
+    return result;
+  endfunction
+
+  assign hist = hist_q;
+  assign next_use = next_valid_q && (next_tag_q == start_tag);
+
+  // Spread a restored beat over its four classes
+  always_comb begin
+    restore_word = '0;
+    restore_mask = '0;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      if ((class_index / CLASSES_PER_BEAT) == int'(restore_beat)) begin
+        restore_word[class_index] =
+            restore_data[(class_index%CLASSES_PER_BEAT)*SAVE_HIST_W+:SAVE_HIST_W];
+        restore_mask[class_index] = 1'b1;
+      end
+    end
+  end
+
+  // Shift in new failures, or load a flow at its job start
+  always_comb begin
+    hist_d = hist_q;
+    if (start_valid) begin
+      for (int class_index = 0; class_index < CLASSES; class_index++) begin
+        hist_d[class_index] = next_use ? HIST_W'(flip(next_q[class_index])) : '0;
+      end
+    end else if (advance_valid) begin
+      for (int class_index = 0; class_index < CLASSES; class_index++) begin
+        hist_d[class_index] = (hist_q[class_index] << advance_delta) |
+            HIST_W'(advance_fail[class_index]);
+      end
+    end else if (restore_valid && restore_current) begin
+      for (int class_index = 0; class_index < CLASSES; class_index++) begin
+        if (restore_mask[class_index]) begin
+          hist_d[class_index] = HIST_W'(flip(restore_word[class_index]));
+        end
+      end
+    end
+  end
+
+  // Collect the next flow's failures
+  always_comb begin
+    next_d = next_q;
+    if (restore_valid && !restore_current) begin
+      if (!next_valid_q || (next_tag_q != restore_tag)) begin
+        next_d = '0;
+      end
+      for (int class_index = 0; class_index < CLASSES; class_index++) begin
+        if (restore_mask[class_index]) begin
+          next_d[class_index] = restore_word[class_index];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_tag_q   <= '0;
+    end else if (restore_valid && !restore_current) begin
+      next_valid_q <= 1'b1;
+      next_tag_q   <= restore_tag;
+    end else if (start_valid && next_use) begin
+      next_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_q <= '0;
+    end else if (start_valid || advance_valid || (restore_valid && restore_current)) begin
+      hist_q <= hist_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restore_valid && !restore_current) begin
+      next_q <= next_d;
+    end
+  end
+
+  // Keep the finished job's last 64 positions for its save
+  always_ff @(posedge clk) begin
+    if (capture_valid) begin
+      for (int class_index = 0; class_index < CLASSES; class_index++) begin
+        saved_q[class_index] <= flip(SAVE_HIST_W'(hist_q[class_index]));
+      end
+    end
+  end
+
+  // Read one save beat
+  always_comb begin
+    save_data = '0;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      if ((class_index / CLASSES_PER_BEAT) == int'(save_beat)) begin
+        save_data[(class_index%CLASSES_PER_BEAT)*SAVE_HIST_W+:SAVE_HIST_W] = saved_q[class_index];
+      end
+    end
+  end
+
+endmodule

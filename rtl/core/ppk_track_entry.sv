@@ -1,0 +1,242 @@
+// Tracker entry
+
+module ppk_track_entry
+  import ppk_pkg::*;
+  import ppk_track_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic               [           TAG_W-1:0] cur_tag,
+    input  logic               [          POSM_W-1:0] cur_pos,
+    input  ppk_track_advance_t                        advance,
+    input  logic               [EVENTS_PER_CYCLE-1:0] insert_hit,
+    input  ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0] insert,
+    input  logic                                      load_valid,
+    input  ppk_track_entry_t                          load_entry,
+    input  logic                                      clear_valid,
+    input  logic               [           TAG_W-1:0] clear_tag,
+    input  logic                                      release_valid,
+    output ppk_track_entry_t                          entry,
+    output logic                                      retrigger,
+    output logic                                      overflow
+);
+
+  logic                                         valid_q;
+  logic              [   TAG_W-1:0]             tag_q;
+  ppk_track_key_t                               key_q;
+  logic              [  POSM_W-1:0]             newest_q;
+  logic              [  BODY_W-1:0]             body_q;
+  ppk_track_entry_t                             entry_q;
+  ppk_track_entry_t                             entry_d;
+  logic                                         entry_en;
+  logic                                         current;
+  logic                                         step;
+  logic                                         insert_sel;
+  ppk_track_insert_t                            insert_mux;
+  ppk_track_key_t                               key;
+  ppk_track_span_t   [   SPANS-1:0]             span_base;
+  ppk_track_span_t   [   SPANS-1:0]             span_merged;
+  ppk_track_span_t   [   SPANS-1:0]             span_next;
+  logic              [BITMAP_W-1:0]             bitmap_next;
+  logic                                         merge_overflow;
+  logic                                         counter_live;
+  logic              [  POSM_W-1:0]             counter_age;
+  logic              [  POSM_W-1:0]             counter_cap_age;
+  logic                                         class_fail;
+  logic              [  POSM_W-1:0]             class_fail_pos;
+  logic                                         occupied;
+  logic              [ CLASSES-1:0]             fail_any;
+  logic              [ CLASSES-1:0][POSM_W-1:0] fail_first;
+  logic              [ CLASS_W-1:0]             class_id;
+  // Whole-record copy, so only some fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppk_track_span_t                              counter_run;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ppk_track_span_t                              counter_new;
+
+  assign entry = entry_q;
+  assign current = entry_q.valid && (entry_q.tag == cur_tag);
+  assign step = advance.valid && current;
+
+  // Select the insert aimed at this entry
+  always_comb begin
+    insert_sel = |insert_hit;
+    insert_mux = '0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      if (insert_hit[slot]) begin
+        insert_mux = insert_mux | insert[slot];
+      end
+    end
+  end
+
+  assign key = (insert_sel && insert_mux.alloc) ? insert_mux.key : entry_q.key;
+  assign fail_any = advance.fail_any;
+  assign fail_first = advance.fail_first;
+  assign class_id = key.class_id;
+  assign class_fail = advance.valid && key.class_en && fail_any[class_id];
+  assign class_fail_pos = fail_first[class_id];
+
+  // Expire runs that no event in flight can still use
+  always_comb begin
+    ppk_track_span_t run;
+    run = '0;
+    span_base = (insert_sel && insert_mux.alloc) ? '0 : entry_q.body;
+    if (step && (key.form != FORM_BITMAP)) begin
+      for (int index = 0; index < SPANS; index++) begin
+        run = span_base[index];
+        if ((POSM_W'(cur_pos - run.last) > POSM_W'(key.horizon) + POSM_W'(SLACK)) ||
+            (run.cap_valid && (POSM_W'(cur_pos - run.cap) > POSM_W'(REACH + SLACK)))) begin
+          run.valid = 1'b0;
+        end
+        span_base[index] = run;
+      end
+    end
+  end
+
+  // Merge a new end into the intervals
+  ppk_track_interval u_interval (
+      .span_in    (span_base),
+      .merge_width(key.merge_width),
+      .horizon    (key.horizon),
+      .end_pos    (insert_mux.end_pos),
+      .cap_valid  (insert_mux.cap_valid),
+      .cap        (insert_mux.cap),
+      .span_out   (span_merged),
+      .overflow   (merge_overflow)
+  );
+
+  // Keep the counter's end while it is live
+  assign counter_run = span_base[0];
+  assign counter_age = insert_mux.end_pos - counter_run.last;
+  assign counter_cap_age = insert_mux.end_pos - counter_run.cap;
+  assign counter_live = counter_run.valid && (counter_age <= POSM_W'(key.horizon)) &&
+      !(counter_run.cap_valid && (counter_cap_age > POSM_W'(REACH)));
+
+  always_comb begin
+    counter_new.valid = 1'b1;
+    counter_new.cap_valid = insert_mux.cap_valid;
+    counter_new.cap = insert_mux.cap;
+    counter_new.last = insert_mux.end_pos;
+    counter_new.first = insert_mux.end_pos;
+  end
+
+  // Update the body for the form
+  always_comb begin
+    ppk_track_span_t run;
+    run = '0;
+    span_next = span_base;
+    retrigger = 1'b0;
+    overflow = 1'b0;
+    bitmap_next = BITMAP_W'(entry_q.body[BITMAP_W-1:0]);
+    if (insert_sel && insert_mux.alloc) begin
+      bitmap_next = '0;
+    end
+    if (step) begin
+      bitmap_next = bitmap_next << advance.delta;
+    end
+    case (key.form)
+      FORM_BITMAP: begin
+        if (insert_sel) begin
+          bitmap_next[7'(insert_mux.end_age)+7'(advance.valid?advance.delta : 3'd0)] = 1'b1;
+        end
+      end
+      FORM_COUNTER: begin
+        if (insert_sel) begin
+          if (counter_live) begin
+            retrigger = 1'b1;
+          end else begin
+            span_next = '0;
+            span_next[0] = counter_new;
+          end
+        end
+      end
+      default: begin
+        if (insert_sel) begin
+          span_next = span_merged;
+          overflow  = merge_overflow;
+        end
+      end
+    endcase
+
+    // Cap open runs at the first failing byte of this cycle
+    if (class_fail && (current || (insert_sel && insert_mux.alloc))) begin
+      for (int index = 0; index < SPANS; index++) begin
+        run = span_next[index];
+        if (run.valid && !run.cap_valid) begin
+          run.cap_valid = 1'b1;
+          run.cap = class_fail_pos;
+        end
+        span_next[index] = run;
+      end
+    end
+  end
+
+  // Free the entry once nothing in it can be used
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_span_t run;
+    /* verilator lint_on UNUSEDSIGNAL */
+    occupied = 1'b0;
+    for (int index = 0; index < SPANS; index++) begin
+      run = span_next[index];
+      occupied = occupied | run.valid;
+    end
+    if (key.form == FORM_BITMAP) begin
+      occupied = (bitmap_next != '0);
+    end
+  end
+
+  // Choose the next state
+  always_comb begin
+    entry_d  = entry_q;
+    entry_en = 1'b0;
+    if (load_valid) begin
+      entry_d = load_entry;
+      entry_d.valid = 1'b1;
+      entry_en = 1'b1;
+    end else if (release_valid || (clear_valid && entry_q.valid && (entry_q.tag == clear_tag))) begin
+      entry_d.valid = 1'b0;
+      entry_en = 1'b1;
+    end else if (insert_sel || step) begin
+      entry_en = 1'b1;
+      entry_d.valid = occupied || insert_sel;
+      entry_d.tag = cur_tag;
+      entry_d.key = key;
+      if (insert_sel && !retrigger) begin
+        entry_d.newest = insert_mux.end_pos;
+      end
+      entry_d.body = span_next;
+      if (key.form == FORM_BITMAP) begin
+        entry_d.body = BODY_W'(bitmap_next);
+      end
+    end
+  end
+
+  // Hold entry state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else if (entry_en) begin
+      valid_q <= entry_d.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_en) begin
+      tag_q <= entry_d.tag;
+      key_q <= entry_d.key;
+      newest_q <= entry_d.newest;
+      body_q <= entry_d.body;
+    end
+  end
+
+  always_comb begin
+    entry_q.valid = valid_q;
+    entry_q.tag = tag_q;
+    entry_q.key = key_q;
+    entry_q.newest = newest_q;
+    entry_q.body = body_q;
+  end
+
+endmodule

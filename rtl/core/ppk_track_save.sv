@@ -1,0 +1,250 @@
+// Tracker entry save and restore
+
+// Entry beat, one live entry per 256-bit context beat from index 7
+//
+// | Bits      | Field                                                    |
+// |-----------|----------------------------------------------------------|
+// | [175:0]   | body: four runs of 44 bits, or the bitmap in [71:0]      |
+// | [189:176] | newest end, stream offset modulo 2^14                    |
+// | [201:190] | rule                                                     |
+// | [205:202] | component index                                          |
+// | [207:206] | form of the link out                                     |
+// | [220:208] | horizon of the link out                                  |
+// | [224:221] | class of the link out                                    |
+// | [225]     | class enable of the link out                             |
+// | [235:226] | merge width of the link out                              |
+// | [255:236] | zero                                                     |
+//
+// A run holds, from bit 0: first end (14), last end (14), first failing byte
+// of the link class after the last end (14), cap valid, run valid. Offsets
+// are stream offsets modulo 2^14. Bitmap bit d is an end at d positions
+// before the job's last position. The tracker only reads back what it wrote,
+// and a restored entry is valid only when the job starts at the saved next
+// expected offset.
+
+module ppk_track_save
+  import ppk_pkg::*;
+  import ppk_track_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 lane_track_ctx_valid,
+    output logic                                 track_lane_ctx_ready,
+    // The lane's last flag is not needed to load
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ppk_ctx_beat_t                        lane_track_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                 lane_track_save_req_valid,
+    output logic                                 track_lane_save_req_ready,
+    input  logic             [        TAG_W-1:0] lane_track_save_tag,
+    output logic                                 track_lane_save_valid,
+    input  logic                                 lane_track_save_ready,
+    output ppk_ctx_beat_t                        track_lane_save,
+    output logic             [              7:0] track_lane_save_count,
+    output logic                                 track_lane_save_dropped,
+    input  logic                                 save_allowed,
+    input  ppk_track_entry_t [TRACK_ENTRIES-1:0] entries,
+    input  logic                                 load_cand_valid,
+    output logic                                 load_valid,
+    output ppk_track_entry_t                     load_entry,
+    output logic                                 load_drop,
+    output logic             [        TAG_W-1:0] load_tag,
+    output logic                                 restore_valid,
+    output logic             [              1:0] restore_beat,
+    output logic             [              1:0] save_beat,
+    input  logic             [       WORD_W-1:0] save_data,
+    output logic             [TRACK_ENTRIES-1:0] release_mask,
+    output logic                                 save_busy
+);
+
+  localparam int unsigned HIST_BEATS = CTX_ENTRY_BEAT - CTX_FAIL_BEAT;
+  localparam int unsigned KEY_LO = BODY_W + POSM_W;
+
+  typedef enum logic [1:0] {
+    SAVE_IDLE  = 2'd0,
+    SAVE_HIST  = 2'd1,
+    SAVE_ENTRY = 2'd2,
+    SAVE_DRAIN = 2'd3
+  } ppk_track_save_e;
+
+  ppk_track_save_e                      state_q;
+  ppk_track_save_e                      state_d;
+  logic                                 ready_q;
+  logic             [        TAG_W-1:0] tag_q;
+  logic             [TRACK_ENTRIES-1:0] owned_q;
+  logic             [TRACK_ENTRIES-1:0] pending_q;
+  logic             [TRACK_ENTRIES-1:0] pending_d;
+  logic             [TRACK_ENTRIES-1:0] owned;
+  logic             [  ENTRY_CNT_W-1:0] owned_count;
+  logic             [              7:0] count_q;
+  logic                                 dropped_q;
+  logic             [              7:0] sent_q;
+  logic             [              1:0] hist_beat_q;
+  logic                                 out_valid_q;
+  ppk_ctx_beat_t                        out_q;
+  ppk_ctx_beat_t                        out_d;
+  logic                                 out_load;
+  logic                                 request_take;
+  logic             [      ENTRY_W-1:0] pick_index;
+  // A saved entry takes its tag again at the restore
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppk_track_entry_t                     pick_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [       WORD_W-1:0] pick_word;
+  logic                                 ctx_take;
+  logic                                 ctx_entry;
+
+  // Take context beats every cycle so a full table can never stall the load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign track_lane_ctx_ready = ready_q;
+  assign ctx_take = lane_track_ctx_valid && ready_q && !lane_track_ctx.error;
+  assign ctx_entry = ctx_take && (lane_track_ctx.index >= CTX_BEAT_W'(CTX_ENTRY_BEAT));
+  assign restore_valid = ctx_take && (lane_track_ctx.index >= CTX_BEAT_W'(CTX_FAIL_BEAT)) &&
+      (lane_track_ctx.index < CTX_BEAT_W'(CTX_ENTRY_BEAT));
+  assign restore_beat = 2'(lane_track_ctx.index - CTX_BEAT_W'(CTX_FAIL_BEAT));
+  assign load_valid = ctx_entry && load_cand_valid;
+  assign load_drop = ctx_entry && !load_cand_valid;
+  assign load_tag = lane_track_ctx.tag;
+
+  // Unpack a restored entry
+  always_comb begin
+    load_entry = '0;
+    load_entry.valid = 1'b1;
+    load_entry.tag = lane_track_ctx.tag;
+    load_entry.body = lane_track_ctx.data[BODY_W-1:0];
+    load_entry.newest = lane_track_ctx.data[BODY_W+:POSM_W];
+    load_entry.key = lane_track_ctx.data[KEY_LO+:$bits(ppk_track_key_t)];
+  end
+
+  // Count the job's entries at the request
+  always_comb begin
+    owned_count = '0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      owned[index] = entries[index].valid && (entries[index].tag == lane_track_save_tag);
+      owned_count  = owned_count + ENTRY_CNT_W'(owned[index]);
+    end
+  end
+
+  assign track_lane_save_req_ready = (state_q == SAVE_IDLE) && save_allowed;
+  assign request_take = lane_track_save_req_valid && track_lane_save_req_ready;
+
+  // Pick the lowest entry still to send
+  always_comb begin
+    pick_index = '0;
+    for (int index = TRACK_ENTRIES - 1; index >= 0; index--) begin
+      if (pending_q[index]) begin
+        pick_index = ENTRY_W'(index);
+      end
+    end
+    pick_entry = entries[pick_index];
+    pick_word  = WORD_W'({pick_entry.key, pick_entry.newest, pick_entry.body});
+  end
+
+  assign save_beat = hist_beat_q;
+  assign out_load  = !out_valid_q || lane_track_save_ready;
+
+  // Build the next beat
+  always_comb begin
+    state_d = state_q;
+    pending_d = pending_q;
+    out_d = out_q;
+    release_mask = '0;
+    case (state_q)
+      SAVE_IDLE: begin
+        if (request_take) begin
+          state_d = SAVE_HIST;
+        end
+      end
+      SAVE_HIST: begin
+        if (out_load) begin
+          out_d = '0;
+          out_d.tag = tag_q;
+          out_d.index = CTX_BEAT_W'(CTX_FAIL_BEAT) + CTX_BEAT_W'(hist_beat_q);
+          out_d.data = save_data;
+          out_d.last = (hist_beat_q == 2'(HIST_BEATS - 1)) && (count_q == '0);
+          if (hist_beat_q == 2'(HIST_BEATS - 1)) begin
+            if (count_q == '0) begin
+              state_d = SAVE_DRAIN;
+            end else begin
+              state_d = SAVE_ENTRY;
+            end
+          end
+        end
+      end
+      SAVE_ENTRY: begin
+        if (out_load) begin
+          out_d = '0;
+          out_d.tag = tag_q;
+          out_d.index = CTX_BEAT_W'(CTX_ENTRY_BEAT) + CTX_BEAT_W'(sent_q);
+          out_d.data = pick_word;
+          out_d.last = (sent_q + 8'd1 == count_q);
+          pending_d[pick_index] = 1'b0;
+          if (sent_q + 8'd1 == count_q) begin
+            state_d = SAVE_DRAIN;
+          end
+        end
+      end
+      default: begin
+        if (!out_valid_q || lane_track_save_ready) begin
+          release_mask = owned_q;
+          state_d = SAVE_IDLE;
+        end
+      end
+    endcase
+  end
+
+  // Sequence the save
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SAVE_IDLE;
+      out_valid_q <= 1'b0;
+      hist_beat_q <= '0;
+      sent_q <= '0;
+      count_q <= '0;
+      dropped_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (out_load) begin
+        out_valid_q <= (state_q == SAVE_HIST) || (state_q == SAVE_ENTRY);
+      end
+      if (request_take) begin
+        hist_beat_q <= '0;
+        sent_q <= '0;
+        count_q <= (owned_count > ENTRY_CNT_W'(CTX_MAX_ENTRIES)) ?
+            8'(CTX_MAX_ENTRIES) : 8'(owned_count);
+        dropped_q <= (owned_count > ENTRY_CNT_W'(CTX_MAX_ENTRIES));
+      end else if (out_load && (state_q == SAVE_HIST)) begin
+        hist_beat_q <= hist_beat_q + 2'd1;
+      end else if (out_load && (state_q == SAVE_ENTRY)) begin
+        sent_q <= sent_q + 8'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_take) begin
+      tag_q <= lane_track_save_tag;
+      owned_q <= owned;
+      pending_q <= owned;
+    end else begin
+      pending_q <= pending_d;
+    end
+    if (out_load) begin
+      out_q <= out_d;
+    end
+  end
+
+  assign track_lane_save_valid = out_valid_q;
+  assign track_lane_save = out_q;
+  assign track_lane_save_count = count_q;
+  assign track_lane_save_dropped = dropped_q;
+  assign save_busy = (state_q != SAVE_IDLE) || out_valid_q;
+
+endmodule
