@@ -837,7 +837,10 @@ into it, [44:33] gap maximum, [48:45] its byte class, [49] class enable,
 [51:50] form of the link out (0 counter, 1 bitmap, 2 intervals), [64:52]
 horizon out (gap maximum of the link out plus the longest match of the next
 component), [80:65] offset anchor, [96:81] depth anchor (0 none), [112:97]
-within anchor (0 none). The records of one literal are contiguous, at most 8,
+within anchor (0 none), [116:113] byte class of the link out, [117] its
+class enable, [127:118] gap maximum minus gap minimum of the link out,
+limited to 1,023. The fields of the link out are zero in a last
+component's record. The records of one literal are contiguous, at most 8,
 and each component of each rule appears in the list of exactly its literal.
 
 Match semantics

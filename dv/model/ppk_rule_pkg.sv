@@ -997,6 +997,10 @@ package ppk_rule_pkg;
             lit = cc_lit[next_comp];
             rec[51:50] = cc_form[next_comp];
             rec[64:52] = cc_gap_max[next_comp] + lt_len[lt_base + lit] + (lt_kind[lt_base + lit] == KIND_APPROX ? 1 : 0);
+            rec[116:113] = cc_class_id[next_comp];
+            rec[117] = cc_class_en[next_comp];
+            rec[127:118] = (cc_gap_max[next_comp] - cc_gap_min[next_comp] > 1023) ? 1023 :
+                           cc_gap_max[next_comp] - cc_gap_min[next_comp];
           end
           rec[80:65] = cc_offset[comp];
           rec[96:81] = cc_depth[comp];

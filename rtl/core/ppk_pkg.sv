@@ -372,7 +372,9 @@ package ppk_pkg;
   } ppk_form_e;
 
   typedef struct packed {
-    logic [14:0] reserved;
+    logic [9:0] gap_span_out;
+    logic class_en_out;
+    logic [CLASS_W-1:0] class_out;
     logic [ANCHOR_W-1:0] within_end;
     logic [ANCHOR_W-1:0] depth_end;
     logic [ANCHOR_W-1:0] offset_start;
