@@ -1,0 +1,249 @@
+// Lane context load
+
+module ppk_lane_ctx
+  import ppk_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic [31:0] generation,
+
+    // Queued jobs
+    input logic                    alloc_valid,
+    input logic                    alloc_entry,
+    input logic [1:0]              entry_valid,
+    input logic [1:0][  TAG_W-1:0] entry_tag,
+    input logic [1:0][ SLOT_W-1:0] entry_slot,
+    input logic [1:0][EPOCH_W-1:0] entry_epoch,
+    input logic [1:0][  POS_W-1:0] entry_offset,
+    input logic [1:0]              entry_flow_start,
+    input logic [1:0]              entry_bank,
+    input logic [1:0]              entry_bank_ready,
+
+    // Context beats from the cache
+    input  logic          load_valid,
+    output logic          load_ready,
+    input  ppk_ctx_beat_t load_beat,
+
+    // Class failure and entry beats for the tracker
+    output logic          track_valid,
+    input  logic          track_ready,
+    output ppk_ctx_beat_t track_beat,
+
+    // Tail folding
+    output logic                       fold_bank,
+    output logic [LANE_BYTES-1:0][7:0] fold_bytes,
+    input  logic [LANE_BYTES-1:0][7:0] fold_folded,
+
+    // Decisions per entry
+    output logic [1:0]                      ctx_ready,
+    output logic [1:0][     POS_W-1:0]      ctx_scan_from,
+    output logic [1:0][           7:0]      ctx_tail_len,
+    output logic [1:0]                      ctx_track_clear,
+    output logic [1:0][  STATUS_W-1:0]      ctx_status,
+    output logic [1:0]                      ctx_discard,
+    output logic [1:0]                      ctx_loss_valid,
+    output logic [1:0][     POS_W-1:0]      ctx_loss_offset,
+    output logic [1:0][TAIL_BYTES-1:0][7:0] ctx_tail,
+    output logic [1:0][TAIL_BYTES-1:0][7:0] ctx_tail_folded
+);
+
+  localparam int unsigned TRACK_FIFO_DEPTH = 2;
+  localparam int unsigned BEAT_BYTES = WORD_W / 8;
+  localparam int unsigned FOLD_STEPS = TAIL_BYTES / LANE_BYTES;
+  localparam int unsigned FOLD_STEP_W = $clog2(FOLD_STEPS);
+  localparam logic [POS_W:0] RULE_SPAN = (POS_W + 1)'(MAX_RULE_SPAN);
+
+  logic         [             1:0] done_q;
+  logic         [             1:0] folded_q;
+  logic                            fold_busy_q;
+  logic                            fold_entry_q;
+  logic         [ FOLD_STEP_W-1:0] fold_step_q;
+  logic         [             1:0] fold_need;
+  logic         [TAIL_BYTES*8-1:0] fold_tail;
+
+  logic                            match_entry;
+  logic                            match_valid;
+  logic                            take;
+  logic                            track_push;
+  logic                            track_push_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Counts, flow and reserved fields of the header do not steer the job
+  ppk_ctx_hdr_t                    header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                            continuing;
+  logic                            gap;
+  logic                            reset_state;
+  logic                            loss;
+  logic         [         POS_W:0] loss_end;
+  logic         [    STATUS_W-1:0] header_status;
+  logic         [             7:0] header_tail_len;
+
+  // Find the job that the beat belongs to
+  always_comb begin
+    match_valid = 1'b0;
+    match_entry = 1'b0;
+    for (int index = 0; index < 2; index++) begin
+      if (entry_valid[index] && !done_q[index] && (entry_tag[index] == load_beat.tag)) begin
+        match_valid = 1'b1;
+        match_entry = index[0];
+      end
+    end
+  end
+
+  assign load_ready = track_push_ready;
+  assign take = load_valid && load_ready;
+  assign track_push = take && (load_beat.index >= CTX_BEAT_W'(CTX_FAIL_BEAT));
+
+  // Forward class failures and tracker entries
+  ppk_fifo #(
+      .WIDTH($bits(ppk_ctx_beat_t)),
+      .DEPTH(TRACK_FIFO_DEPTH)
+  ) u_track_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (track_push),
+      .in_ready (track_push_ready),
+      .in_data  (load_beat),
+      .out_valid(track_valid),
+      .out_ready(track_ready),
+      .out_data (track_beat),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Occupancy is not needed, the ready is enough
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Decide how the job continues the flow
+  assign header = load_beat.data;
+
+  always_comb begin
+    continuing = header.valid && !load_beat.error && !entry_flow_start[match_entry] &&
+                 (header.generation == generation);
+    gap = continuing && (entry_offset[match_entry] > header.next_offset);
+    reset_state = continuing && ((header.slot != entry_slot[match_entry]) ||
+                                 (header.epoch != entry_epoch[match_entry]));
+    loss_end = {1'b0, header.loss_offset} + RULE_SPAN;
+    loss = continuing && !gap && header.loss_valid &&
+           ({1'b0, entry_offset[match_entry]} < loss_end);
+  end
+
+  always_comb begin
+    header_status = '0;
+    header_status[ST_GAP] = gap;
+    header_status[ST_STATE_RESET] = reset_state;
+    header_status[ST_CTX_ERROR] = load_beat.error;
+    header_status[ST_STATE_LOSS] = loss;
+    header_tail_len = 8'd0;
+    if (continuing && !gap) begin
+      header_tail_len = (header.tail_len > 8'(TAIL_BYTES)) ? 8'(TAIL_BYTES) : header.tail_len;
+    end
+  end
+
+  for (genvar index = 0; index < 2; index++) begin : g_entry
+    logic                       take_entry;
+    logic                       fold_entry;
+    logic [TAIL_BYTES-1:0][7:0] tail_q;
+    logic [TAIL_BYTES-1:0][7:0] tail_folded_q;
+
+    assign take_entry = take && match_valid && (match_entry == index[0]);
+    assign fold_entry = fold_busy_q && (fold_entry_q == index[0]);
+
+    // Record the decision at the header
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        done_q[index] <= 1'b0;
+        ctx_scan_from[index] <= '0;
+        ctx_tail_len[index] <= '0;
+        ctx_track_clear[index] <= 1'b0;
+        ctx_status[index] <= '0;
+        ctx_discard[index] <= 1'b0;
+        ctx_loss_valid[index] <= 1'b0;
+        ctx_loss_offset[index] <= '0;
+      end else begin
+        if (alloc_valid && (alloc_entry == index[0])) begin
+          done_q[index] <= 1'b0;
+        end
+        if (take_entry) begin
+          if (load_beat.index == CTX_BEAT_W'(CTX_HDR_BEAT)) begin
+            ctx_scan_from[index] <= (continuing && !gap) ? header.next_offset :
+                                                           entry_offset[match_entry];
+            ctx_tail_len[index] <= header_tail_len;
+            ctx_track_clear[index] <= !continuing || gap || reset_state;
+            ctx_status[index] <= header_status;
+            ctx_discard[index] <= load_beat.error;
+            ctx_loss_valid[index] <= continuing && !gap && header.loss_valid;
+            ctx_loss_offset[index] <= header.loss_offset;
+          end
+          if (load_beat.last) begin
+            done_q[index] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    // Keep the restored tail and its folded copy
+    always_ff @(posedge clk) begin
+      if (take_entry && (load_beat.index == CTX_BEAT_W'(CTX_TAIL_BEAT))) begin
+        tail_q[BEAT_BYTES-1:0] <= load_beat.data;
+      end
+      if (take_entry && (load_beat.index == CTX_BEAT_W'(CTX_TAIL_BEAT + 1))) begin
+        tail_q[TAIL_BYTES-1:BEAT_BYTES] <= load_beat.data;
+      end
+      if (fold_entry) begin
+        for (int position = 0; position < LANE_BYTES; position++) begin
+          tail_folded_q[LANE_BYTES*fold_step_q+position] <= fold_folded[position];
+        end
+      end
+    end
+
+    assign ctx_tail[index] = tail_q;
+    assign ctx_tail_folded[index] = tail_folded_q;
+  end
+
+  // Fold the tail once the job's decoder bank holds its slot
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      fold_need[index] = entry_valid[index] && done_q[index] && !folded_q[index] &&
+                         (ctx_tail_len[index] != '0) && entry_bank_ready[index];
+    end
+  end
+
+  assign fold_bank  = entry_bank[fold_entry_q];
+
+  assign fold_tail  = ctx_tail[fold_entry_q];
+  assign fold_bytes = fold_tail[8*LANE_BYTES*fold_step_q+:8*LANE_BYTES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      folded_q <= '0;
+      fold_busy_q <= 1'b0;
+      fold_entry_q <= 1'b0;
+      fold_step_q <= '0;
+    end else begin
+      if (alloc_valid) begin
+        folded_q[alloc_entry] <= 1'b0;
+      end
+      if (!fold_busy_q) begin
+        if (fold_need != '0) begin
+          fold_busy_q  <= 1'b1;
+          fold_entry_q <= !fold_need[0];
+          fold_step_q  <= '0;
+        end
+      end else begin
+        fold_step_q <= fold_step_q + 1'b1;
+        if (fold_step_q == FOLD_STEP_W'(FOLD_STEPS - 1)) begin
+          fold_busy_q <= 1'b0;
+          folded_q[fold_entry_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      ctx_ready[index] = done_q[index] && ((ctx_tail_len[index] == '0) || folded_q[index]);
+    end
+  end
+
+endmodule

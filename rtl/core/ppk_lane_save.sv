@@ -1,0 +1,256 @@
+// Lane job end and context save
+
+module ppk_lane_save
+  import ppk_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic [31:0] generation,
+
+    // Job to finish, stable from start until done
+    input  logic                                 start_valid,
+    output logic                                 start_ready,
+    input  logic           [     TAG_W-1:0]      job_tag,
+    input  logic           [    FLOW_W-1:0]      job_flow_id,
+    input  logic           [    SLOT_W-1:0]      job_slot,
+    input  logic           [   EPOCH_W-1:0]      job_epoch,
+    input  ppk_save_kind_e                       job_kind,
+    input  logic           [  STATUS_W-1:0]      job_status,
+    input  logic           [     POS_W-1:0]      job_next_offset,
+    input  logic           [     POS_W-1:0]      job_last_offset,
+    input  logic                                 job_loss_valid,
+    input  logic           [     POS_W-1:0]      job_loss_offset,
+    input  logic           [          31:0]      job_bytes,
+    input  logic           [          15:0]      job_mismatch,
+    input  logic           [TAIL_BYTES-1:0][7:0] job_tail,
+    input  logic           [           7:0]      job_tail_len,
+    output logic                                 finished,
+
+    // Tracker save
+    output logic                      track_req_valid,
+    input  logic                      track_req_ready,
+    output logic          [TAG_W-1:0] track_req_tag,
+    input  logic                      track_valid,
+    output logic                      track_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The job's own tag goes out, and the tracker sends no errors
+    input  ppk_ctx_beat_t             track_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [      7:0] track_count,
+    input  logic                      track_dropped,
+
+    // Context save
+    output logic          ctx_req_valid,
+    input  logic          ctx_req_ready,
+    output ppk_save_req_t ctx_req,
+    output logic          ctx_valid,
+    input  logic          ctx_ready,
+    output ppk_ctx_beat_t ctx_beat,
+    input  logic          ctx_done,
+
+    // Result writer
+    output logic           result_valid,
+    input  logic           result_ready,
+    output ppk_lane_done_t result
+);
+
+  localparam logic [STATUS_W-1:0] LOSS_MASK = (STATUS_W'(1) << ST_RETRIGGER) |
+                                              (STATUS_W'(1) << ST_OVERFLOW) |
+                                              (STATUS_W'(1) << ST_DMA_ERROR) |
+                                              (STATUS_W'(1) << ST_BUDGET);
+  localparam int unsigned BEAT_BYTES = WORD_W / 8;
+
+  typedef enum logic [2:0] {
+    SAVE_IDLE,
+    SAVE_REQUEST,
+    SAVE_ENTRIES,
+    SAVE_TAIL_LOW,
+    SAVE_TAIL_HIGH,
+    SAVE_HEADER,
+    SAVE_WAIT,
+    SAVE_RESULT
+  } ppk_save_state_e;
+
+  ppk_save_state_e                state_q;
+  logic                           track_req_done_q;
+  logic                           ctx_req_done_q;
+  logic                           ctx_done_q;
+  logic            [         7:0] count_q;
+  logic                           dropped_q;
+  logic                           write;
+  logic            [STATUS_W-1:0] status;
+  logic                           loss;
+  ppk_ctx_hdr_t                   header;
+
+  logic                           beat_valid;
+  logic                           beat_ready;
+  ppk_ctx_beat_t                  beat;
+
+  assign write = (job_kind == SAVE_WRITE);
+  assign start_ready = (state_q == SAVE_IDLE);
+
+  // Final status and loss mark
+  always_comb begin
+    status = job_status;
+    if (write && dropped_q) begin
+      status[ST_OVERFLOW] = 1'b1;
+    end
+    loss = ((status & LOSS_MASK) != '0);
+  end
+
+  always_comb begin
+    header = '0;
+    header.valid = 1'b1;
+    header.loss_valid = loss || job_loss_valid;
+    header.slot = job_slot;
+    header.epoch = job_epoch;
+    header.entry_count = count_q;
+    header.generation = generation;
+    header.next_offset = job_next_offset;
+    header.loss_offset = loss ? job_last_offset : job_loss_offset;
+    header.flow_id = 32'(job_flow_id);
+    header.tail_len = job_tail_len;
+  end
+
+  // Requests
+  assign track_req_valid = (state_q == SAVE_REQUEST) && !track_req_done_q;
+  assign track_req_tag = job_tag;
+  assign ctx_req_valid = (state_q == SAVE_REQUEST) && !ctx_req_done_q;
+  assign ctx_req.tag = job_tag;
+  assign ctx_req.flow_id = job_flow_id;
+  assign ctx_req.kind = job_kind;
+
+  // Beats: tracker beats first, then the tail and the header last
+  always_comb begin
+    beat_valid = 1'b0;
+    beat = '0;
+    beat.tag = job_tag;
+    track_ready = 1'b0;
+    unique case (state_q)
+      SAVE_ENTRIES: begin
+        beat_valid  = write && track_valid;
+        beat.index  = track_beat.index;
+        beat.data   = track_beat.data;
+        track_ready = write ? beat_ready : 1'b1;
+      end
+      SAVE_TAIL_LOW: begin
+        beat_valid = 1'b1;
+        beat.index = CTX_BEAT_W'(CTX_TAIL_BEAT);
+        beat.data  = job_tail[BEAT_BYTES-1:0];
+      end
+      SAVE_TAIL_HIGH: begin
+        beat_valid = 1'b1;
+        beat.index = CTX_BEAT_W'(CTX_TAIL_BEAT + 1);
+        beat.data  = job_tail[TAIL_BYTES-1:BEAT_BYTES];
+      end
+      SAVE_HEADER: begin
+        beat_valid = 1'b1;
+        beat.index = CTX_BEAT_W'(CTX_HDR_BEAT);
+        beat.data  = header;
+        beat.last  = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  ppk_skid #(
+      .WIDTH($bits(ppk_ctx_beat_t))
+  ) u_save_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_valid),
+      .in_ready (beat_ready),
+      .in_data  (beat),
+      .out_valid(ctx_valid),
+      .out_ready(ctx_ready),
+      .out_data (ctx_beat)
+  );
+
+  // Step through the save
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SAVE_IDLE;
+      track_req_done_q <= 1'b0;
+      ctx_req_done_q <= 1'b0;
+      ctx_done_q <= 1'b0;
+      count_q <= '0;
+      dropped_q <= 1'b0;
+    end else begin
+      if (ctx_done) begin
+        ctx_done_q <= 1'b1;
+      end
+      unique case (state_q)
+        SAVE_IDLE: begin
+          if (start_valid) begin
+            state_q <= SAVE_REQUEST;
+            track_req_done_q <= 1'b0;
+            ctx_req_done_q <= 1'b0;
+            ctx_done_q <= 1'b0;
+            count_q <= '0;
+            dropped_q <= 1'b0;
+          end
+        end
+        SAVE_REQUEST: begin
+          if (track_req_valid && track_req_ready) begin
+            track_req_done_q <= 1'b1;
+          end
+          if (ctx_req_valid && ctx_req_ready) begin
+            ctx_req_done_q <= 1'b1;
+          end
+          if ((track_req_done_q || track_req_ready) && (ctx_req_done_q || ctx_req_ready)) begin
+            state_q <= SAVE_ENTRIES;
+          end
+        end
+        SAVE_ENTRIES: begin
+          if (track_valid && track_ready && track_beat.last) begin
+            count_q   <= track_count;
+            dropped_q <= track_dropped;
+            if (write) begin
+              state_q <= SAVE_TAIL_LOW;
+            end else begin
+              state_q <= SAVE_WAIT;
+            end
+          end
+        end
+        SAVE_TAIL_LOW: begin
+          if (beat_ready) begin
+            state_q <= SAVE_TAIL_HIGH;
+          end
+        end
+        SAVE_TAIL_HIGH: begin
+          if (beat_ready) begin
+            state_q <= SAVE_HEADER;
+          end
+        end
+        SAVE_HEADER: begin
+          if (beat_ready) begin
+            state_q <= SAVE_WAIT;
+          end
+        end
+        SAVE_WAIT: begin
+          if (ctx_done || ctx_done_q) begin
+            state_q <= SAVE_RESULT;
+          end
+        end
+        SAVE_RESULT: begin
+          if (result_ready) begin
+            state_q <= SAVE_IDLE;
+          end
+        end
+        default: begin
+          state_q <= SAVE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Report the job
+  assign result_valid = (state_q == SAVE_RESULT);
+  assign result.tag = job_tag;
+  assign result.status = status;
+  assign result.bytes_scanned = job_bytes;
+  assign result.overlap_mismatch = job_mismatch;
+  assign finished = result_valid && result_ready;
+
+endmodule
