@@ -17,9 +17,17 @@ package ppk_pkg;
 `endif
 
   localparam int unsigned LANE_BYTES = 4;
+`ifdef PPK_FORMAL
+  localparam int unsigned RINGS = 2;
+`else
   localparam int unsigned RINGS = 16;
+`endif
   localparam int unsigned RING_W = $clog2(RINGS);
+`ifdef PPK_FORMAL
+  localparam int unsigned WINDOW = 4;
+`else
   localparam int unsigned WINDOW = 8;
+`endif
   localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned IRQ_LINES = 8;
@@ -27,7 +35,11 @@ package ppk_pkg;
   localparam int unsigned LANE_QUEUE = 2;
 
   // Job tags: two per lane plus tags for malformed jobs
+`ifdef PPK_FORMAL
+  localparam int unsigned JOB_TAGS = 4;
+`else
   localparam int unsigned JOB_TAGS = 16;
+`endif
   localparam int unsigned TAG_W = $clog2(JOB_TAGS);
 
   // Stream and flow

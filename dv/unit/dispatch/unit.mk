@@ -17,7 +17,9 @@ DISPATCH_CHECKS := \
 	$(DISPATCH_ROOT)/rtl/check/ppk_handshake_check.sv \
 	$(DISPATCH_ROOT)/rtl/check/ppk_dispatch_check.sv \
 	$(DISPATCH_ROOT)/rtl/check/ppk_dispatch_window_check.sv \
-	$(DISPATCH_ROOT)/rtl/check/ppk_front_bind.sv
+	$(DISPATCH_ROOT)/rtl/check/ppk_front_bind.sv \
+	$(DISPATCH_ROOT)/rtl/check/ppk_dispatch_order_check.sv \
+	$(DISPATCH_ROOT)/rtl/check/ppk_dispatch_order_bind.sv
 
 DISPATCH_TB := $(DISPATCH_UNIT_DIR)/tb_ppk_dispatch.sv
 
