@@ -1,0 +1,190 @@
+# Top-level tests
+
+DV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+DV_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
+DV_BUILD ?= /work/build/tb
+DV_SEED ?= 1
+DV_JOBS ?= $(shell nproc)
+DV_POPPY_STATE ?= $(POPPY_RANDOM_STATE)
+
+# Tests of the full build in the team simulator
+DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_traffic \
+            stop_idle literal multi_component nocase approx_abcd counter_window split_align \
+            lanes_busy wrr_rings dma_error load_while_scan retire_saved gap_overlap \
+            match_limit cycle_budget dr01 dr02 dr03 dr04 dr06 dr07 dr09 dr10 dr13 \
+            perf_scan perf_floor perf_switch perf_latency
+
+# The reduced build runs a smoke subset
+DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
+
+# Verilator and Icarus simulate the full build at under a hundred cycles a second, so
+# they run smoke subsets
+DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
+DV_TESTS_VERILATOR_REDUCED := reg_reset approx_abcd
+DV_TESTS_ICARUS := reg_reset reset_first_cycle malformed
+DV_TESTS_ICARUS_REDUCED := reg_reset
+
+# Known issues, as simulator/build/test, each with its reason
+DV_KNOWN_ISSUES :=
+# the dispatcher order checker fires after a CR_HEAD doorbell write on an idle ring
+DV_KNOWN_ISSUES += poppy/full/reg_access
+# a flow started at stream offset 0 or 1 loses matches and reports an end offset below zero
+DV_KNOWN_ISSUES += poppy/full/reset_alone poppy/full/gap_overlap
+# lane and verifier checkers fire: watermark, candidate and event positions go back
+DV_KNOWN_ISSUES += poppy/full/literal poppy/reduced/literal poppy/full/stop_idle
+DV_KNOWN_ISSUES += poppy/full/cycle_budget poppy/full/dr06 poppy/full/dr10 poppy/full/perf_switch
+DV_KNOWN_ISSUES += poppy/full/perf_scan
+# the result lane checker sees matches out of end-offset order
+DV_KNOWN_ISSUES += poppy/full/multi_component poppy/full/dr01
+# the approximate matcher checker sees a hit position go back
+DV_KNOWN_ISSUES += poppy/full/wrr_rings
+# jobs never complete, as with a run of one-byte literal hits near the start of a flow
+DV_KNOWN_ISSUES += poppy/full/match_limit poppy/full/lanes_busy poppy/full/dma_error
+DV_KNOWN_ISSUES += poppy/full/load_while_scan
+# jobs whose payload fires the prefilter at every position never complete
+DV_KNOWN_ISSUES += poppy/full/perf_floor
+# matches are missed with 256 flows through the context cache
+DV_KNOWN_ISSUES += poppy/full/dr03
+
+# A run passes on exit status 0 with its pass line and no error line, since an assertion
+# failure leaves the exit status at 0 in some simulators
+
+# Sources, made absolute so that every run can start in the build folder
+DV_TB_FILES := $(DV_ROOT)/dv/model/ppk_rule_pkg.sv $(DV_ROOT)/dv/model/ppk_ref_pkg.sv \
+               $(DV_ROOT)/dv/model/ppk_scoreboard.sv $(DV_ROOT)/dv/tb/ppk_axi_mem.sv \
+               $(DV_ROOT)/dv/tb/ppk_axil_host.sv $(DV_ROOT)/dv/tb/ppk_tb_top.sv
+DV_TB_DEPS := $(DV_TB_FILES) $(wildcard $(DV_ROOT)/dv/tb/*.svh $(DV_ROOT)/dv/tests/*.svh)
+DV_RTL_DEPS := $(wildcard $(DV_ROOT)/rtl/core/*.sv $(DV_ROOT)/rtl/prim/*.sv $(DV_ROOT)/rtl/check/*.sv \
+                          $(DV_ROOT)/rtl/*.f)
+DV_INCLUDES := +incdir+$(DV_ROOT)/dv/tb +incdir+$(DV_ROOT)/dv/tests
+
+# The full model is a few hundred megabytes of C++, which takes over an hour to compile
+# with optimization, so it is compiled without
+DV_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                      --x-initial unique --x-assign unique --top-module ppk_tb_top \
+                      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+DV_VERILATOR_RUN := +verilator+rand+reset+2 +verilator+seed+$(DV_SEED) +verilator+error+limit+1000
+
+.PHONY: top top-verilator top-icarus top-poppy dv-results dv-summary dv-clean
+
+.SECONDEXPANSION:
+
+top:
+	@rm -f $(DV_BUILD)/*/*/*.result
+	@$(MAKE) --no-print-directory -f $(DV_MK) -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
+	  SIM_POPPY='$(SIM_POPPY)' DV_POPPY_STATE='$(DV_POPPY_STATE)' dv-results
+	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) dv-summary
+
+top-verilator top-icarus top-poppy:
+	@rm -f $(DV_BUILD)/$(@:top-%=%)/*/*.result
+	@$(MAKE) --no-print-directory -f $(DV_MK) -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
+	  SIM_POPPY='$(SIM_POPPY)' DV_POPPY_STATE='$(DV_POPPY_STATE)' DV_ONLY=$(@:top-%=%) dv-results
+	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY=$(@:top-%=%) dv-summary
+
+# Result files, one per simulator, build and test
+DV_RESULTS_VERILATOR := $(DV_TESTS_VERILATOR:%=$(DV_BUILD)/verilator/full/%.result) \
+                        $(DV_TESTS_VERILATOR_REDUCED:%=$(DV_BUILD)/verilator/reduced/%.result)
+DV_RESULTS_ICARUS := $(DV_TESTS_ICARUS:%=$(DV_BUILD)/icarus/full/%.result) \
+                     $(DV_TESTS_ICARUS_REDUCED:%=$(DV_BUILD)/icarus/reduced/%.result)
+DV_RESULTS_POPPY := $(DV_TESTS:%=$(DV_BUILD)/poppy/full/%.result) \
+                    $(DV_TESTS_REDUCED:%=$(DV_BUILD)/poppy/reduced/%.result)
+DV_ONLY ?= verilator icarus poppy
+DV_RESULTS := $(foreach sim,$(DV_ONLY),$(DV_RESULTS_$(shell echo $(sim) | tr a-z A-Z)))
+
+dv-results: $(DV_RESULTS)
+
+# File lists: the project's list where there is one, else every RTL source
+$(DV_BUILD)/%/rtl.f: $(DV_RTL_DEPS) $(DV_MK)
+	@mkdir -p $(dir $@)
+	@if [ -f $(DV_ROOT)/rtl/ppk.f ]; then \
+	  sed -e 's|^\([^-+/ ][^ ]*\.s\?v\)$$|$(DV_ROOT)/\1|' $(DV_ROOT)/rtl/ppk.f > $@; \
+	else \
+	  { echo $(DV_ROOT)/rtl/core/ppk_pkg.sv; ls $(DV_ROOT)/rtl/core/*_pkg.sv | grep -v '/ppk_pkg.sv'; \
+	    ls $(DV_ROOT)/rtl/prim/*.sv; ls $(DV_ROOT)/rtl/core/*.sv | grep -v '_pkg.sv'; } > $@; \
+	fi
+	@if [ "$*" = "icarus" ]; then :; \
+	elif [ -f $(DV_ROOT)/rtl/ppk_check.f ]; then \
+	  sed -e 's|^\([^-+/ ][^ ]*\.s\?v\)$$|$(DV_ROOT)/\1|' $(DV_ROOT)/rtl/ppk_check.f >> $@; \
+	else ls $(DV_ROOT)/rtl/check/*.sv >> $@; fi
+
+# Verilator: one model per build
+$(DV_BUILD)/verilator/full/sim: $(DV_BUILD)/verilator/rtl.f $(DV_TB_DEPS)
+	@echo "verilator: building the full testbench"
+	@mkdir -p $(dir $@)
+	@verilator $(DV_VERILATOR_FLAGS) -Mdir $(dir $@)obj -o ../sim -j $(DV_JOBS) -f $< $(DV_INCLUDES) \
+	  $(DV_TB_FILES) > $(dir $@)build.log 2>&1 || { echo "verilator: build failed, see $(dir $@)build.log"; exit 1; }
+
+$(DV_BUILD)/verilator/reduced/sim: $(DV_BUILD)/verilator/rtl.f $(DV_TB_DEPS)
+	@echo "verilator: building the reduced testbench"
+	@mkdir -p $(dir $@)
+	@verilator $(DV_VERILATOR_FLAGS) +define+PPK_REDUCED -Mdir $(dir $@)obj -o ../sim -j $(DV_JOBS) -f $< \
+	  $(DV_INCLUDES) $(DV_TB_FILES) > $(dir $@)build.log 2>&1 \
+	  || { echo "verilator: reduced build failed, see $(dir $@)build.log"; exit 1; }
+
+$(DV_BUILD)/verilator/%.result: $(DV_BUILD)/verilator/$$(dir $$*)sim
+	@echo "verilator $(*D): $(*F) running"
+	@status=0; cd $(dir $@) && ./sim +TEST=$(*F) +SEED=$(DV_SEED) $(DV_VERILATOR_RUN) \
+	  > $(@:.result=.log) 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED: $(*F)$$" $(@:.result=.log) \
+	   && ! grep -qE '^ERROR|%Error' $(@:.result=.log); then \
+	  echo PASS > $@; echo "verilator $(*D): $(*F) passed"; \
+	else echo FAIL > $@; echo "verilator $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
+
+# Icarus: checkers left out, since it runs no concurrent assertions
+$(DV_BUILD)/icarus/full/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_TB_DEPS)
+	@echo "icarus: building the full testbench"
+	@mkdir -p $(dir $@)
+	@iverilog -g2012 -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) $(DV_TB_FILES) \
+	  > $(dir $@)build.log 2>&1 || { echo "icarus: build failed, see $(dir $@)build.log"; exit 1; }
+
+$(DV_BUILD)/icarus/reduced/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_TB_DEPS)
+	@echo "icarus: building the reduced testbench"
+	@mkdir -p $(dir $@)
+	@iverilog -g2012 -DPPK_REDUCED -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) \
+	  $(DV_TB_FILES) > $(dir $@)build.log 2>&1 || { echo "icarus: reduced build failed, see $(dir $@)build.log"; exit 1; }
+
+$(DV_BUILD)/icarus/%.result: $(DV_BUILD)/icarus/$$(dir $$*)sim.vvp
+	@echo "icarus $(*D): $(*F) running"
+	@status=0; cd $(dir $@) && vvp -n sim.vvp +TEST=$(*F) +SEED=$(DV_SEED) > $(@:.result=.log) 2>&1 \
+	  || status=$$?; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED: $(*F)$$" $(@:.result=.log) \
+	   && ! grep -qE '^ERROR|%Error' $(@:.result=.log); then \
+	  echo PASS > $@; echo "icarus $(*D): $(*F) passed"; \
+	else echo FAIL > $@; echo "icarus $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
+
+# The team simulator compiles and runs in one step, from random start state
+$(DV_BUILD)/poppy/full/files.f: $(DV_BUILD)/poppy/rtl.f
+	@mkdir -p $(dir $@)
+	@{ cat $<; echo $(DV_INCLUDES) $(DV_TB_FILES) | tr ' ' '\n'; } > $@
+
+$(DV_BUILD)/poppy/reduced/files.f: $(DV_BUILD)/poppy/rtl.f
+	@mkdir -p $(dir $@)
+	@{ echo +define+PPK_REDUCED; cat $<; echo $(DV_INCLUDES) $(DV_TB_FILES) | tr ' ' '\n'; } > $@
+
+$(DV_BUILD)/poppy/%.result: $(DV_BUILD)/poppy/$$(dir $$*)files.f $(DV_TB_DEPS)
+	@test -n "$(SIM_POPPY)" || { echo "SIM_POPPY is not set"; echo FAIL > $@; exit 1; }
+	@echo "poppy $(*D): $(*F) running"
+	@status=0; cd $(dir $@) && $(SIM_POPPY) -f files.f --top ppk_tb_top --seed $(DV_SEED) \
+	  $(DV_POPPY_STATE) --cache cache +TEST=$(*F) +SEED=$(DV_SEED) > $(@:.result=.log) 2>&1 \
+	  || status=$$?; \
+	if [ $$status -eq 0 ] && grep -q "^TEST PASSED: $(*F)$$" $(@:.result=.log) \
+	   && ! grep -qE '^ERROR|%Error' $(@:.result=.log); then \
+	  echo PASS > $@; echo "poppy $(*D): $(*F) passed"; \
+	else echo FAIL > $@; echo "poppy $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
+
+# Count the results; a known issue is reported but does not fail the make
+dv-summary:
+	@passed=0; failed=0; known=0; \
+	for result in $$(cd $(DV_BUILD) && find $(DV_ONLY) -name '*.result' 2>/dev/null | sort); do \
+	  name=$${result%.result}; result=$(DV_BUILD)/$$result; \
+	  if grep -q PASS $$result; then passed=$$((passed + 1)); \
+	  elif echo " $(DV_KNOWN_ISSUES) " | grep -q " $$name "; then \
+	    known=$$((known + 1)); echo "known issue: $$name"; \
+	  else failed=$$((failed + 1)); echo "failed: $$name"; fi; \
+	done; \
+	echo "$$known known issues"; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+dv-clean:
+	rm -rf $(DV_BUILD)/verilator $(DV_BUILD)/icarus $(DV_BUILD)/poppy

@@ -1,0 +1,377 @@
+// Design review cases
+
+  int job_dummy;
+
+  task automatic test_dr01();
+    ppk_ruleset digits;
+    ppk_ruleset line;
+    tb_cycle_limit = 600000;
+    tb_memory_stress();
+    tb_init(2, 4);
+
+    tb_note("'ab', gap 0 to 4 of digits, 'cd'");
+    digits = new(32'hD201_0001);
+    tb_rule2(digits, 3, LIT_EXACT, "ab", LIT_EXACT, "cd", 0, 4, LINK_AUTO, 0);
+    tb_load(0, digits);
+    scan_text(1, 0, "ab12cd");
+    scan_text(2, 0, "ab1xcd");
+    scan_text(3, 0, "xxab1234cdab12345cd");
+
+    tb_note("a class that excludes a byte of the next literal");
+    line = new(32'hD201_0002);
+    for (int b = 0; b < 256; b++)
+      line.set_byte_class(b, line.byte_class(b) | ((b != 13 && b != 10) ? 16'h0010 : 16'h0));
+    tb_rule2(line, 4, LIT_EXACT, "GET", LIT_EXACT, "x\r\n", 0, 20, LINK_AUTO, 4);
+    tb_load(1, line);
+    scan_text(4, 1, "GET abc x\r\n");
+    scan_text(5, 1, "GET a\nc x\r\n");
+    scan_text(6, 1, "GETx\r\nGET x\r\n");
+    tb_drain(400000, "DR-01 jobs");
+  endtask
+
+  task automatic test_dr02();
+    ppk_ruleset interval_set;
+    ppk_ruleset bitmap_set;
+    string filler;
+    tb_cycle_limit = 600000;
+    tb_memory_stress();
+    tb_init(2, 4);
+
+    interval_set = new(32'hD202_0001);
+    tb_rule2(interval_set, 5, LIT_EXACT, "abc", LIT_EXACT, "xyz", 0, 62, LINK_AUTO, -1);
+    tb_load(0, interval_set);
+    bitmap_set = new(32'hD202_0002);
+    tb_rule2(bitmap_set, 6, LIT_EXACT, "abc", LIT_EXACT, "xyz", 0, 60, LINK_AUTO, -1);
+    tb_load(1, bitmap_set);
+
+    for (int between = 59; between <= 64; between++) begin
+      filler = "";
+      for (int i = 0; i < between; i++) filler = {filler, "-"};
+      tb_note($sformatf("%0d bytes between, both forms", between));
+      scan_text(10 + between, 0, {"abc", filler, "xyz"});
+      scan_text(80 + between, 1, {"abc", filler, "xyz"});
+    end
+    tb_drain(400000, "DR-02 jobs");
+  endtask
+
+  // Many flows through the context cache with slow, reordered write responses
+  task automatic test_dr03();
+    ppk_ruleset rs;
+    int flows = 256;
+    int passes = 4;
+    string text;
+    logic [31:0] misses;
+    tb_cycle_limit = 8000000;
+    tb_memory_stress();
+    u_mem.set_latency(4, 80, 100, 400);
+    tb_init(4, 6);
+
+    rs = tb_signature_set(64, 32'hD203_0001);
+    tb_rule2(rs, 200, LIT_EXACT, "left", LIT_EXACT, "right", 0, 300, LINK_AUTO, -1);
+    tb_load(0, rs);
+
+    for (int pass = 0; pass < passes; pass++) begin
+      tb_note($sformatf("pass %0d over %0d flows", pass, flows));
+      for (int f = 0; f < flows; f++) begin
+        tb_random_payload($urandom_range(300, 16), "abcdefghij ");
+        text = tb_signature(f % 64);
+        tb_plant(text.substr(0, text.len() / 2 - 1), tb_payload_len - text.len() / 2);
+        if (pass > 0) tb_plant(text.substr(text.len() / 2, text.len() - 1), 0);
+        if (f % 3 == 0) tb_plant("right", $urandom_range(tb_payload_len - 5, 0));
+        if (f % 5 == 0) tb_plant("left", tb_payload_len - 4);
+        submit_next(f % 4, 300 + f, 0, pass == 0, 16);
+      end
+    end
+    tb_drain(6000000, "DR-03 jobs");
+    tb_perf(PERF_CTX_MISSES, misses);
+    tb_note($sformatf("context cache misses %0d", misses));
+    if (misses < 32'(flows)) tb_error($sformatf("only %0d context misses over %0d flows", misses, flows));
+  endtask
+
+  task automatic test_dr04();
+    ppk_ruleset get_set;
+    ppk_ruleset ge_set;
+    tb_cycle_limit = 600000;
+    tb_memory_stress();
+    tb_init(2, 4);
+
+    get_set = new(32'hD204_0001);
+    tb_rule2(get_set, 8, LIT_EXACT, "GET ", LIT_APPROX, "abcd", 0, 0, LINK_AUTO, -1);
+    tb_load(0, get_set);
+    ge_set = new(32'hD204_0002);
+    tb_rule2(ge_set, 9, LIT_EXACT, "GE", LIT_APPROX, "abcd", 0, 0, LINK_AUTO, -1);
+    tb_load(1, ge_set);
+
+    scan_text(1, 0, "GET acd");
+    scan_text(2, 0, "GET xabcd");
+    scan_text(3, 0, "GET abcd");
+    scan_text(4, 0, "GETacd");
+    scan_text(5, 1, "GETacd");
+    scan_text(6, 1, "GEabcd");
+    tb_drain(400000, "DR-04 jobs");
+  endtask
+
+  // A job that waits in the window keeps its slot from draining
+  task automatic test_dr06();
+    ppk_ruleset old_set;
+    ppk_ruleset new_set;
+    ppk_ruleset long_set;
+    logic [31:0] data;
+    int waiting;
+    int job;
+    tb_cycle_limit = 3000000;
+    tb_memory_stress();
+    u_mem.set_latency(150, 250, 2, 40);
+    tb_init(2, 4);
+
+    long_set = tb_signature_set(8, 32'hD206_0001);
+    old_set = new(32'hD206_0002);
+    tb_rule1(old_set, 1, LIT_EXACT, "older");
+    new_set = new(32'hD206_0003);
+    tb_rule1(new_set, 2, LIT_EXACT, "newer");
+    tb_load(1, long_set);
+    tb_load(2, old_set);
+
+    tb_note("a long job of the flow on slot 1, then a job for slot 2 behind it");
+    tb_random_payload(48000, "abcdefgh");
+    submit_next(0, 7, 1, 1, 16);
+    tb_random_payload(200, "abcdefgh");
+    tb_plant("older", 50);
+    tb_plant("newer", 100);
+    tb_submit(0, 32'd7, 2, tb_slot_epoch[2], 2, flow_next[7], 16, job);
+    flow_next[7] += tb_payload_len;
+    waiting = int'((tb_job_serial - 1) % JOBS);
+    reg_poll(jr_reg(0, JR_HEAD), 32'hFFFF, 32'h2, 20000, "descriptors fetched", data);
+    wait_cycles(100);
+    if (job_state[waiting] != JOB_PENDING) tb_error("the waiting job finished before RETIRE");
+
+    tb_note("RETIRE slot 2 while its job waits");
+    tb_retire(2);
+    // The slot may go FREE a little before the record reaches memory, so allow for that
+    while (job_state[waiting] == JOB_PENDING) begin
+      reg_read(sl_reg(2, SL_STATE), data);
+      if (data[1:0] != SLOT_DRAINING) begin
+        for (int i = 0; i < 2000 && job_state[waiting] == JOB_PENDING; i++) @(posedge clk);
+        if (job_state[waiting] == JOB_PENDING)
+          tb_error($sformatf("slot 2 state %0d while its job waits", data[1:0]));
+        break;
+      end
+      wait_cycles(50);
+    end
+    tb_drain(2000000, "long job and waiting job");
+    tb_wait_slot(2, SLOT_FREE, 20000, "slot 2 FREE after its job");
+
+    tb_note("reload slot 2 and use it from the same flow");
+    tb_load(2, new_set);
+    tb_random_payload(100, "abcdefgh");
+    tb_plant("older", 10);
+    tb_plant("newer", 60);
+    submit_next(0, 7, 2, 1, 16);
+    tb_drain(200000, "job on the reloaded slot");
+  endtask
+
+  // A malformed job never overtakes an older job of its flow
+  task automatic test_dr07();
+    ppk_ruleset rs;
+    int job;
+    tb_cycle_limit = 3000000;
+    tb_memory_stress();
+    u_mem.set_latency(100, 200, 2, 40);
+    tb_init(2, 5);
+    rs = tb_signature_set(8, 32'hD207_0001);
+    tb_load(0, rs);
+
+    for (int round = 0; round < 3; round++) begin
+      tb_note($sformatf("round %0d: lanes full, then a valid and a malformed job of one flow", round));
+      for (int f = 0; f < 2 * LANES + 2; f++) begin
+        tb_random_payload(6000, "abcdefgh");
+        submit_next(1, 40 + f, 0, round == 0, 16);
+      end
+      tb_random_payload(300, "abcdefgh");
+      tb_plant(tb_signature(3), 100);
+      submit_next(0, 9, 0, round == 0, 16);
+      tb_random_payload(300, "abcdefgh");
+      tb_submit(0, 32'd9, 0, tb_slot_epoch[0] + 1, 0, flow_next[9], 16, job);
+      tb_random_payload(300, "abcdefgh");
+      tb_plant(tb_signature(4), 10);
+      submit_next(0, 9, 0, 0, 16);
+      tb_drain(2000000, "DR-07 round");
+    end
+  endtask
+
+  // Contexts saved before a reset are never trusted
+  task automatic test_dr09();
+    ppk_ruleset rs;
+    logic [31:0] data;
+    logic [63:0] header;
+    logic [31:0] old_generation;
+    tb_cycle_limit = 1000000;
+    tb_memory_stress();
+    tb_init(2, 4);
+    rs = new(32'hD209_0001);
+    tb_rule1(rs, 1, LIT_EXACT, "straddle");
+    tb_rule2(rs, 2, LIT_EXACT, "first", LIT_EXACT, "second", 0, 400, LINK_AUTO, -1);
+    tb_load(0, rs);
+
+    tb_note("flows saved on slot 0, then FLUSH");
+    for (int f = 0; f < 4; f++) begin
+      tb_random_payload(200, "abcdefgh");
+      tb_plant("first", 150);
+      tb_plant("stra", 196);
+      submit_next(0, 60 + f, 0, 1, 16);
+    end
+    tb_drain(200000, "jobs before reset");
+    reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+    reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+    old_generation = tb_generation;
+    header = u_mem.read64(CTX_AREA + 1024 * 60);
+    if (header[0] != 1'b1 || header[63:32] != old_generation)
+      tb_error($sformatf("context of flow 60 after FLUSH has header 0x%016h", header));
+
+    tb_note("reset, reload slot 0, continue the flows");
+    tb_reset(10, 1);
+    tb_init(2, 4);
+    rs = new(32'hD209_0002);
+    tb_rule1(rs, 1, LIT_EXACT, "straddle");
+    tb_rule2(rs, 2, LIT_EXACT, "first", LIT_EXACT, "second", 0, 400, LINK_AUTO, -1);
+    tb_load(0, rs);
+    reg_check(sl_reg(0, SL_STATE), 32'h0102, 32'hFF03, "slot 0 ACTIVE with epoch 1 again");
+    for (int f = 0; f < 4; f++) begin
+      tb_random_payload(100, "abcdefgh");
+      tb_plant("ddle", 0);
+      tb_plant("second", 20);
+      tb_submit(f % 2, 32'(60 + f), 0, tb_slot_epoch[0], 0, flow_next[60 + f], 16, job_dummy);
+    end
+    tb_drain(200000, "jobs after reset");
+  endtask
+
+  // A failed context read keeps the old context and its slot reference
+  task automatic test_dr10();
+    ppk_ruleset rs;
+    logic [31:0] data;
+    logic [63:0] context_addr;
+    int evict = 3 * CTX_CACHE_ENTRIES;
+    int target = 77;
+    tb_cycle_limit = 4000000;
+    tb_memory_stress();
+    tb_init(2, 6);
+    rs = tb_signature_set(8, 32'hD210_0001);
+    tb_load(3, rs);
+    tb_load(4, rs);
+
+    tb_note("save a context for the flow, then push it out of the cache");
+    tb_random_payload(300, "abcdefgh");
+    tb_plant(tb_signature(1), 20);
+    submit_next(0, target, 3, 1, 16);
+    tb_drain(100000, "first job");
+    for (int f = 0; f < evict; f++) begin
+      tb_random_payload(64, "abcdefgh");
+      tb_submit(f % 2, 32'(2000 + f), 4, tb_slot_epoch[4], 1, 32'd0, 4, job_dummy);
+    end
+    tb_drain(1000000, "eviction jobs");
+    reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+    reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+
+    tb_note("context read error on the next job of the flow");
+    context_addr = tb_ctx_base + 1024 * target;
+    u_mem.add_error(context_addr, context_addr + 1024, 0, 2'b10, -1);
+    tb_random_payload(300, "abcdefgh");
+    tb_plant(tb_signature(2), 40);
+    js_mode = EXPECT_DEFER;
+    js_allow = 16'd1 << ST_CTX_ERROR;
+    js_must = 16'd1 << ST_CTX_ERROR;
+    submit_next(0, target, 3, 0, 16);
+    tb_job_defaults();
+    tb_drain(200000, "job with the context read error");
+    u_mem.clear_errors();
+    reg_check(REG_ERR_STATUS, 32'h1 << ERR_CTX_READ, 32'h1 << ERR_CTX_READ, "ERR_STATUS context read error");
+    reg_read(REG_ERR_ADDR_LO, data);
+    if (data < context_addr[31:0] || data >= context_addr[31:0] + 1024)
+      tb_error($sformatf("ERR_ADDR_LO 0x%08h outside the context at 0x%016h", data, context_addr));
+    reg_write(REG_ERR_STATUS, 32'h3F);
+    reg_check(REG_ERR_STATUS, 32'h0, 32'h3F, "ERR_STATUS cleared");
+
+    tb_note("retire the slot: it drains only once the flow is invalidated");
+    tb_retire(3);
+    wait_cycles(2000);
+    reg_check(sl_reg(3, SL_STATE), SLOT_DRAINING, 32'h3, "slot 3 held by the saved context");
+    reg_write(REG_CTX_CMD, CTX_CMD_INVALIDATE | (32'(target) << 8));
+    tb_model_invalidate(32'(target));
+    tb_wait_slot(3, SLOT_FREE, 50000, "slot 3 FREE after INVALIDATE");
+    reg_check(sl_reg(3, SL_COUNT), 32'h0, '1, "SL_COUNT of the free slot");
+  endtask
+
+  // The largest image, and loads the engine must refuse
+  task automatic test_dr13();
+    ppk_ruleset big;
+    ppk_ruleset little;
+    ppk_rule rule;
+    string text;
+    tb_cycle_limit = 4000000;
+    tb_memory_stress();
+    tb_init(2, 4);
+
+    tb_note("building 4,096 rules over 8,192 literals of 8 bytes");
+    big = new(32'hD213_0001);
+    for (int r = 0; r < 4096; r++) begin
+      rule = new(r);
+      rule.add(tb_spread_literal(2 * r, 0));
+      rule.add(tb_spread_literal(2 * r + 1, 16));
+      big.add(rule);
+    end
+    text = big.build();
+    if (text != "") tb_error($sformatf("builder refused the largest ruleset: %s", text));
+    tb_note($sformatf("image %0d bytes, %0d literal words, %0d rule words", big.image_size(),
+                      big.lit_words, big.rule_words));
+    tb_load_regions(0, big, 0, 4096, 0, 8192, LOAD_OK, 1);
+    for (int i = 0; i < 8; i++) begin
+      tb_random_payload(400, "abcdefgh");
+      tb_plant_spread(2 * i * 97, 100);
+      tb_plant_spread(2 * i * 97 + 1, 110);
+      tb_submit(i % 2, 32'(90 + i), 0, tb_slot_epoch[0], 3, 32'(100 + 50 * i), 16, job_dummy);
+    end
+    tb_drain(400000, "jobs on the largest ruleset");
+
+    tb_note("loads that must be refused");
+    little = tb_signature_set(4, 32'hD213_0002);
+    text = little.build();
+    tb_load_regions(1, little, 4000, 64, 8192, 64, LOAD_REGION_OVERLAP, 1);
+    tb_load_regions(1, little, 100, 64, 100, 64, LOAD_REGION_OVERLAP, 1);
+    tb_load_regions(0, little, 0, 64, 8192, 64, LOAD_BUSY, 1);
+    reg_check(sl_reg(0, SL_STATE), SLOT_ACTIVE, 32'h3, "slot 0 still ACTIVE after refused LOAD");
+    tb_retire(0);
+    tb_wait_slot(0, SLOT_FREE, 200000, "largest ruleset retired");
+    tb_load_regions(1, little, 4090, 64, 8192, 64, LOAD_REGION_FIT, 1);
+    tb_load_regions(1, little, 100, 64, 16380, 64, LOAD_REGION_FIT, 1);
+    tb_load_regions(1, little, 0, 0, 8192, 64, LOAD_REGION_FIT, 1);
+    tb_load_bad_image(1, little);
+
+    tb_note("the region the largest ruleset left, then traffic");
+    tb_load_regions(1, little, 4000, 64, 8192, 64, LOAD_OK, 1);
+    for (int i = 0; i < 4; i++) begin
+      tb_random_payload(200, "abcdefgh");
+      tb_plant(tb_signature(i), 50);
+      submit_next(i % 2, 120 + i, 1, 1, 16);
+    end
+    tb_drain(200000, "jobs on the little ruleset");
+  endtask
+
+  // Corrupt the length, then the magic, of a good image
+  task automatic tb_load_bad_image(input int slot, input ppk_ruleset rs);
+    logic [63:0] image;
+    logic [31:0] length;
+    image = IMAGE_AREA + IMAGE_STRIDE * slot;
+    length = 32'(rs.image_size());
+    for (int b = 0; b < rs.image_size() / 32; b++) u_mem.write_word(image + 32 * b, rs.image_beat(b), '1);
+    reg_write(sl_reg(slot, SL_IMAGE_LO), image[31:0]);
+    reg_write(sl_reg(slot, SL_IMAGE_HI), image[63:32]);
+    reg_write(sl_reg(slot, SL_LIT_REGION), 32'd4000 | (32'd64 << 16));
+    reg_write(sl_reg(slot, SL_RULE_REGION), 32'd8192 | (32'd64 << 16));
+    reg_write(sl_reg(slot, SL_IMAGE_LEN), length + 32);
+    reg_write(sl_reg(slot, SL_CMD), SLOT_CMD_LOAD);
+    tb_wait_load(slot, rs, LOAD_BAD_LENGTH, tb_slot_epoch[slot]);
+    reg_write(sl_reg(slot, SL_IMAGE_LEN), length);
+    u_mem.write32(image, 32'h1234_5678);
+    reg_write(sl_reg(slot, SL_CMD), SLOT_CMD_LOAD);
+    tb_wait_load(slot, rs, LOAD_BAD_MAGIC, tb_slot_epoch[slot]);
+  endtask
