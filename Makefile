@@ -7,6 +7,7 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 
 RTL_F := rtl/ppk.f
+RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
@@ -25,7 +26,7 @@ lint-full:
 
 lint-reduced:
 	@echo "lint: Verilator, reduced build"
-	verilator --lint-only -Wall --top-module ppk_top +define+PPK_REDUCED $(LINT_WAIVERS) -f $(RTL_F)
+	verilator --lint-only -Wall --top-module ppk_top $(LINT_WAIVERS) -f $(RTL_REDUCED_F)
 
 lint-slang:
 	@echo "lint: slang, full and reduced builds"
@@ -41,8 +42,25 @@ elab:
 # Unit and top-level tests
 test: unit top
 
+# Proofs at small sizes; a proof that is not decided fails
+formal:
+	@mkdir -p $(BUILD)/formal
+	@echo "formal: slot reference counts"
+	cd formal/refcount && sby -f refcount.sby -d $(BUILD)/formal/refcount
+	@echo "formal: interval merge"
+	cd formal/interval && sby -f interval.sby -d $(BUILD)/formal/interval
+	@echo "formal: dispatcher ordering"
+	cd formal/dispatch && sby -f dispatch.sby --prefix $(BUILD)/formal/dispatch
+
+# Full-size synthesis at the slow corner
+synth:
+	@mkdir -p $(BUILD)/synth
+	@echo "synth: full design, log in $(BUILD)/synth/synth.log"
+	$(SYNTH_RUN) $(RTL_F) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1
+	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth/synth.log
+
 include dv/unit/unit.mk
-include dv/dv.mk
+-include dv/dv.mk
 
 clean:
 	rm -rf $(BUILD)

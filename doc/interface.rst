@@ -764,7 +764,7 @@ Header (beat 0):
    * - [95:64]
      - key, for the index hash and bank placement
    * - [111:96]
-     - number of exact literals (1 to 8,192 including one-byte literals)
+     - number of exact literals (0 to 8,192, one-byte literals included)
    * - [127:112]
      - number of rules, 1 to 4,096
    * - [143:128]

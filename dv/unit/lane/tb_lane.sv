@@ -688,6 +688,22 @@ module tb_lane;
     end
   end
 
+  // Check the slots the lane reports for its table banks
+  int filled_slot[2];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        int expected;
+        expected = (fill_valid && (int'(fill.bank) == bank)) ? int'(fill.slot) : filled_slot[bank];
+        if (banks.valid[bank] && (int'(banks.slot[bank]) != expected)) begin
+          fail($sformatf("bank %0d reports slot %0d, filled with slot %0d", bank,
+                         banks.slot[bank], expected));
+        end
+      end
+      if (fill_valid) filled_slot[int'(fill.bank)] = int'(fill.slot);
+    end
+  end
+
   // Verifier: takes candidates, reads history behind them and holds it
   int   vq_pos   [$];
   int   vq_job   [$];

@@ -1,0 +1,38 @@
+# Unit tests, each run by its own make fragment in its own build folder
+
+UNIT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+UNIT_BUILD ?= $(BUILD)/test/unit
+
+# Name, fragment and target of every unit run
+UNIT_RUNS := \
+  dispatch_verilator:dispatch:dispatch-unit-verilator \
+  dispatch_icarus:dispatch:dispatch-unit-icarus \
+  rsm_verilator:rsm:verilator \
+  rsm_icarus:rsm:icarus \
+  ctx_verilator:ctx:ctx-verilator \
+  verify_verilator:verify:verify-verilator \
+  approx_verilator:approx:approx-verilator \
+  approx_icarus:approx:approx-icarus \
+  track_verilator:track:verilator \
+  track_icarus:track:icarus \
+  lane_verilator:lane:sim-verilator \
+  model_verilator:model:model-test-verilator \
+  model_icarus:model:model-test-icarus
+
+UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
+
+unit: $(UNIT_RESULTS)
+
+# Run one fragment target and keep its verdict
+$(UNIT_BUILD)/%.result:
+	@mkdir -p $(UNIT_BUILD)/$*
+	@run="$(filter $*:%,$(UNIT_RUNS))"; unit=$$(echo $$run | cut -d: -f2); target=$$(echo $$run | cut -d: -f3); \
+	if [ "$$unit" = model ]; then fragment=$(UNIT_ROOT)/dv/model/model.mk; \
+	else fragment=$(UNIT_ROOT)/dv/unit/$$unit/unit.mk; fi; \
+	echo "unit $*: running"; \
+	if cd $(UNIT_BUILD)/$* && $(MAKE) --no-print-directory -f $$fragment $$target \
+	     BUILD=$(UNIT_BUILD)/$* MODEL_BUILD=$(UNIT_BUILD)/$* > run.log 2>&1 \
+	   && ! grep -qE '^(ERROR|FAIL)|%Error' run.log \
+	   && ! grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | grep -qv ' 0 failed'; then \
+	  echo PASS > $@; echo "unit $*: passed"; \
+	else echo FAIL > $@; echo "unit $*: FAILED, see $(UNIT_BUILD)/$*/run.log"; fi

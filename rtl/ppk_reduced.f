@@ -1,0 +1,2 @@
++define+PPK_REDUCED
+-f rtl/ppk.f
