@@ -8,6 +8,6 @@ ELAB_BLACKBOX = --blackbox fakeram7_256x256 --blackbox fakeram7_64x256 \
                 --blackbox fakeregfile_128x64 --blackbox fakeregfile_64x64
 
 SYNTH = gatesyn
-SYNTH_SCRIPT = tools/synth.tcl
+SYNTH_RUN = SYNTH_THREADS=$(JOBS) gatesyn tools/synth.tcl
 PNR_EXE = /usr/local/bin/laypnr
 EQUIV = eqcheck
