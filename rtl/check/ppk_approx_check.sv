@@ -3,19 +3,42 @@
 module ppk_approx_check
   import ppk_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           cand_valid,
-    input logic           cand_ready,
-    input ppk_cand_t      cand,
-    input ppk_watermark_t watermark,
-    input logic           queue_in_valid,
-    input logic           queue_in_ready
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       cand_valid,
+    input logic                       cand_ready,
+    input ppk_cand_t                  cand,
+    input ppk_watermark_t             watermark,
+    input logic                       in_valid,
+    input logic                       in_ready,
+    input logic           [TAG_W-1:0] in_tag,
+    input logic                       in_restart,
+    input logic                       queue_in_valid,
+    input logic                       queue_in_ready
 );
 
   logic             last_valid_q;
   logic [TAG_W-1:0] last_tag_q;
   logic [POS_W-1:0] last_pos_q;
+  logic             in_take;
+  logic             beat_seen_q;
+  logic [TAG_W-1:0] beat_tag_q;
+  logic             new_job;
+
+  // Beats come job after job, and a tag is reused only after its earlier job has sent every
+  // hit, so a restart or a change of tag starts a new job of the beat's tag
+  assign in_take = in_valid && in_ready;
+  assign new_job = in_take && (in_restart || !beat_seen_q || (in_tag != beat_tag_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_seen_q <= 1'b0;
+      beat_tag_q  <= '0;
+    end else if (in_take) begin
+      beat_seen_q <= 1'b1;
+      beat_tag_q  <= in_tag;
+    end
+  end
 
   // Hold a hit until taken
   assert property (@(posedge clk) disable iff (!rst_n) (cand_valid && !cand_ready) |=> cand_valid)
@@ -38,6 +61,8 @@ module ppk_approx_check
       last_valid_q <= 1'b1;
       last_tag_q   <= cand.tag;
       last_pos_q   <= cand.pos;
+    end else if (new_job && (in_tag == last_tag_q)) begin
+      last_valid_q <= 1'b0;
     end
   end
 

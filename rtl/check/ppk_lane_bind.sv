@@ -3,6 +3,9 @@
 bind ppk_lane ppk_lane_check u_lane_check (
     .clk        (clk),
     .rst_n      (rst_n),
+    .job_valid  (dispatch_lane_job_valid),
+    .job_ready  (lane_dispatch_job_ready),
+    .job_tag    (dispatch_all_job.tag),
     .cand_valid (lane_verify_cand_valid),
     .cand_ready (verify_lane_cand_ready),
     .cand       (lane_verify_cand),

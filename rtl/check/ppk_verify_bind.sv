@@ -1,15 +1,16 @@
 // Checker bindings for the verifier and approximate matcher
 
 bind ppk_verify_lane ppk_verify_check u_verify_check (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .cand_valid (lane_verify_cand_valid),
-    .cand_ready (verify_lane_cand_ready),
-    .cand       (lane_verify_cand),
-    .event_valid(verify_track_event_valid),
-    .event_ready(track_verify_event_ready),
-    .events     (verify_track_event),
-    .watermark  (verify_track_watermark)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cand_valid    (lane_verify_cand_valid),
+    .cand_ready    (verify_lane_cand_ready),
+    .cand          (lane_verify_cand),
+    .lane_watermark(lane_verify_watermark),
+    .event_valid   (verify_track_event_valid),
+    .event_ready   (track_verify_event_ready),
+    .events        (verify_track_event),
+    .watermark     (verify_track_watermark)
 );
 
 bind ppk_store_xbar ppk_store_check #(
@@ -35,6 +36,10 @@ bind ppk_approx ppk_approx_check u_approx_check (
     .cand_ready    (approx_cand_ready),
     .cand          (approx_cand),
     .watermark     (approx_watermark),
+    .in_valid      (in_valid),
+    .in_ready      (in_ready),
+    .in_tag        (in_tag),
+    .in_restart    (in_restart),
     .queue_in_valid(queue_in_valid),
     .queue_in_ready(queue_in_ready)
 );

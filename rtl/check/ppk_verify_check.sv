@@ -8,23 +8,58 @@ module ppk_verify_check
     input logic                                  cand_valid,
     input logic                                  cand_ready,
     input ppk_cand_t                             cand,
+    input ppk_watermark_t                        lane_watermark,
     input logic           [EVENTS_PER_CYCLE-1:0] event_valid,
     input logic                                  event_ready,
     input ppk_event_t     [EVENTS_PER_CYCLE-1:0] events,
     input ppk_watermark_t                        watermark
 );
 
-  logic                   event_taken;
-  logic                   last_valid_q;
-  logic       [TAG_W-1:0] last_tag_q;
-  logic       [POS_W-1:0] last_pos_q;
+  logic                       event_taken;
+  logic                       last_valid_q;
+  logic           [TAG_W-1:0] last_tag_q;
+  logic           [POS_W-1:0] last_pos_q;
+  logic                       cand_taken;
+  logic                       cand_seen_q;
+  logic           [TAG_W-1:0] cand_tag_q;
+  logic           [POS_W-1:0] cand_pos_q;
+  logic                       cand_new_job;
+  ppk_watermark_t             lane_last_q;
+  logic                       lane_new_job;
+  ppk_watermark_t             mark_last_q;
+  logic                       mark_restart_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the tag and end position are ordered
-  ppk_event_t             first_event;
+  ppk_event_t                 first_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign event_taken = event_ready && (event_valid != '0);
   assign first_event = events[0];
+  assign cand_taken = cand_valid && cand_ready;
+
+  // A lane sends its jobs one after another and orders each job's items, which its own
+  // checker proves. A tag that comes back or an item below the last one of its tag therefore
+  // starts a new job, and a tag is reused only after its earlier job has completed.
+  assign cand_new_job = cand_taken && cand_seen_q &&
+                        ((cand.tag != cand_tag_q) || (cand.pos < cand_pos_q));
+  assign lane_new_job = (lane_watermark.tag != lane_last_q.tag) ||
+                        (lane_watermark.pos < lane_last_q.pos);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_seen_q <= 1'b0;
+      cand_tag_q  <= '0;
+      cand_pos_q  <= '0;
+      lane_last_q <= '0;
+    end else begin
+      lane_last_q <= lane_watermark;
+      if (cand_taken) begin
+        cand_seen_q <= 1'b1;
+        cand_tag_q  <= cand.tag;
+        cand_pos_q  <= cand.pos;
+      end
+    end
+  end
 
   // Lane side of the item handshake
   assert property (@(posedge clk) disable iff (!rst_n) (cand_valid && !cand_ready) |=> cand_valid)
@@ -64,6 +99,8 @@ module ppk_verify_check
       last_valid_q <= 1'b1;
       last_tag_q   <= first_event.tag;
       last_pos_q   <= first_event.end_pos;
+    end else if (cand_new_job && (cand.tag == last_tag_q)) begin
+      last_valid_q <= 1'b0;
     end
   end
 
@@ -78,11 +115,23 @@ module ppk_verify_check
         (first_event.end_pos >= watermark.pos))
   else $error("watermark passed an unsent event");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
-      watermark.tag
-  ) == watermark.tag) |-> (watermark.pos >= $past(
-      watermark.pos
-  )))
+  // Let the watermark restart once the lane starts a new job of the tag it shows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_last_q    <= '0;
+      mark_restart_q <= 1'b0;
+    end else begin
+      mark_last_q <= watermark;
+      if (lane_new_job && (lane_watermark.tag == watermark.tag)) begin
+        mark_restart_q <= 1'b1;
+      end else if (watermark != mark_last_q) begin
+        mark_restart_q <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!mark_restart_q && (watermark.tag == mark_last_q.tag)) |-> (watermark.pos >= mark_last_q.pos))
   else $error("watermark went back");
 
 endmodule
