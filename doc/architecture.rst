@@ -25,39 +25,50 @@ Units
    * - Module
      - Job
    * - ``ppk_csr``
-     - AXI4-Lite target, every register, doorbells, command pulses
+     - AXI4-Lite target, every register, doorbells, command pulses,
+       performance counters
    * - ``ppk_irq``
      - completion pending bits, coalescing, the eight lines
    * - ``ppk_ring_fetch``, ``ppk_desc_check``
      - weighted round-robin descriptor fetch, descriptor checks, slot
        references at the check
-   * - ``ppk_dispatch``
+   * - ``ppk_dispatch``, ``ppk_dispatch_window``
      - eight-entry windows per ring, flow-busy table, completion entry
        reservation, lane choice, job tags
    * - ``ppk_axi_mgr``
      - read and write arbitration among the clients, AXI IDs, write buffering
    * - ``ppk_dma``
      - payload reads per lane within the run-ahead limit, error status
-   * - ``ppk_ctx_mgr``
+   * - ``ppk_ctx_mgr``, ``ppk_ctx_pick``, ``ppk_ctx_banks``,
+       ``ppk_ctx_fill``, ``ppk_ctx_load``, ``ppk_ctx_save``, ``ppk_ctx_wb``
      - 64-entry context cache, fills, write-backs, lane load and save
        streams, context commands, context slot references
-   * - ``ppk_rsm``
+   * - ``ppk_rsm``, ``ppk_rsm_slots``, ``ppk_rsm_load``, ``ppk_rsm_fill``
      - slot states, epochs, reference counts, image load, resident lane
        tables, lane bank fills
-   * - ``ppk_lane``, ``ppk_lane_input``, ``ppk_history``, ``ppk_decode``,
-       ``ppk_prefilter``
-     - one lane: job queue, aligner and trimmer, history window, decoder and
-       prefilter banks, candidate stream, context assembly, flow switch
+   * - ``ppk_lane``, ``ppk_lane_ctrl``, ``ppk_lane_ctx``,
+       ``ppk_lane_input``, ``ppk_lane_scan``, ``ppk_history``,
+       ``ppk_decode``, ``ppk_prefilter``, ``ppk_lane_cand``,
+       ``ppk_lane_save``
+     - one lane: job queue and table banks, context decisions, aligner and
+       trimmer, decoder and prefilter banks, history window, candidate
+       stream, job end and context save
    * - ``ppk_approx``
      - distance-one matcher of a lane, instantiated by ``ppk_lane``
-   * - ``ppk_verify``, ``ppk_lit_store``, ``ppk_fanout``
+   * - ``ppk_verify``, ``ppk_verify_lane``, ``ppk_verify_read``,
+       ``ppk_lit_store``, ``ppk_store_xbar``, ``ppk_fanout``
      - shared verifier with one in-order pipeline per lane, banked literal
        and rule stores, fanout to component events
-   * - ``ppk_track``
+   * - ``ppk_track`` and ``ppk_track_*``
      - a lane's tracker: entries, gap forms, class tests, anchors, matches
        in end-offset order, entry save and restore
-   * - ``ppk_result``
+   * - ``ppk_result``, ``ppk_result_lane``
      - per-job result packing, match limit, completion records, releases
+
+The tracker of each lane is instantiated by ``ppk_top`` beside its lane, not
+inside it. ``ppk_top`` also holds the reset synchronizer, the error address
+priority and the sums of the per-lane performance events. The cycle budget
+is enforced by the lane's input stage.
 
 Shared primitives sit in ``rtl/prim``: ``ppk_fifo``, ``ppk_skid``,
 ``ppk_rr_arb``, ``ppk_wrr_arb``, ``ppk_ram_sp``, ``ppk_ram_1r1w`` and
@@ -150,17 +161,18 @@ beat 0 (the header) first, then tail, class failure and entry beats by
 index, ``last`` on the final one. It clears the header's ``valid`` when the
 job has FLOW_START, the context is not valid or its generation differs, and
 then sends the header alone. A failed read sends the header alone with
-``error``. The cache entry stays pinned until the job's save request.
+``error``. The cache entry stays pinned until the job's save is committed.
 
 The lane saves with ``lane_ctx_save_req`` (tag, flow, kind) followed, for
 kind ``SAVE_WRITE``, by the context beats in any order with the header last
 (``last``). ``SAVE_DISCARD`` (after a context read error) sends no beats and
 leaves the entry as it was. ``SAVE_DROP`` (FLOW_END) sends no beats and
 invalidates the context. The context manager pulses ``ctx_lane_save_done``
-once the save has been taken into the cache. At the save it compares the old
-header with the new one and sends ``ctx_rsm_ref_dec`` for the old slot and
-``ctx_rsm_ref_inc`` for the new one where they differ or the validity
-changes.
+one cycle after the save has been committed to the cache. At the commit it
+compares the old header with the new one and sends ``ctx_rsm_ref_dec`` for
+the old slot and ``ctx_rsm_ref_inc`` for the new one where the slot numbers
+differ or the liveness changes (valid and of the current generation). An
+INVALIDATE that finds a live context sends ``ctx_rsm_ref_dec`` as well.
 
 Lane, verifier and tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -196,3 +208,633 @@ final beat (which may have no valid byte). On
 ``lane_track_save_req`` the tracker streams its class failure and entry
 beats on ``track_lane_save``, ``last`` on the final one, with the entry count
 and a dropped flag (more entries than ``CTX_MAX_ENTRIES``).
+
+Register block and interrupts
+-----------------------------
+
+``ppk_csr`` keeps every register in flops. The write address and data are
+held in their own registers, in either order, and the write is performed
+once both are held and no response is pending, with the response in the
+next cycle. A read returns its data two cycles after its address is
+accepted. All readies are gated with the synchronized reset.
+
+Address bits [15:12] select the group (global, job ring, completion ring,
+slot), bits [9:6] the ring or slot and bits [5:2] the register. Writes with
+side effects leave as one-cycle pulses: ring ``clear`` (base or size of a
+job ring, which also zeroes the tail), ``resume`` (``JR_ERROR``),
+``csr_all_cring_clear`` (base or size of a completion ring),
+``csr_rsm_slot_cmd`` (``SL_CMD``, carrying a copy of the slot's image and
+region registers), ``csr_ctx_cmd`` (dropped while ``STATUS.CTX_BUSY`` is
+set) and ``csr_irq_cring_clear``.
+
+``RUN_AHEAD`` is handed to the DMA rounded down to 32 bytes and raised to
+256. A new error event wins over a W1C clear of the same ``ERR_STATUS`` bit,
+and ``ERR_ADDR`` is loaded only when the status goes from zero to non-zero.
+When several units fail in one cycle, ``ppk_top`` passes the address of the
+result writer first, then the context manager, the ruleset manager and the
+ring fetch. The performance events of the units are registered once before
+they are added, so every counter lags its event by one cycle. Each counter is
+a saturating 32-bit adder that takes up to 255 per cycle. Counter 0 counts
+only while ``STATUS.ENABLED`` is set, and counter 11 keeps the largest switch
+time that any lane reports.
+
+``ppk_irq`` keeps, per completion ring, the number of records not yet
+signalled (8 bits) and a 16-bit timer that runs while that number is not
+zero. The pending bit is set when ``result_irq_cpl`` brings the count to
+``CR_CTRL`` [15:8] or when the timer reaches ``CR_CTRL`` [31:16], and both
+restart. The pending and mask bits of every ring, and the masked error
+status, are combined onto the line that ``CR_CTRL`` or ``ERR_LINE`` names,
+and ``irq`` is registered. Note that the clear pulse reaches the pending
+bits one cycle after the register write is performed.
+
+Ring fetch and descriptor check
+-------------------------------
+
+``ppk_ring_fetch`` keeps per ring, in flops, the head, the fetch index, the
+number of free window places (its credit, eight after reset), the stopped
+and drain flags, the bursts in flight and the beat count of the burst being
+received. One cycle ahead of selection it works out each ring's next burst,
+the least of four descriptors, the descriptors left to the next 256-byte
+boundary (the ring base need not be aligned), the descriptors available up
+to the tail, those left before the ring wraps and the ring's credit. A ring
+requests when that length is not zero and the ring is enabled, not stopped,
+not draining and not being cleared.
+
+``ppk_wrr_arb`` chooses among the requesting rings, staying on a ring for as
+many grants in a row as its ``JR_CTRL`` weight. A burst is selected at most
+every other cycle, so the plan has always seen the previous selection, and
+only while fewer than 16 bursts are open. The selection is registered and
+turned into a read request on the next cycle, with the ring number as the
+client tag, so a ring's bursts return in order on one AXI ID.
+
+The fetch takes every response beat, because the credits keep a place for
+every selected descriptor. Beats land in two ``ppk_ram_1r1w`` arrays of
+128 × 256 bits, one for the first and one for the second half of each
+descriptor, addressed by {ring, window place}. A burst without an error
+advances ``JR_HEAD`` by its length when its last beat arrives and joins a
+16-entry queue of completed bursts. A burst with any error response stops
+the ring and sets ``JR_ERROR.STOPPED``. The ring's later bursts are then
+dropped as they return and give their credit back, and once none is in
+flight the fetch index is rewound to the head, so ``resume`` fetches again
+from ``JR_HEAD``. The failing address (ring base plus 64 × head) reaches the
+register block two cycles after the last beat.
+
+The queue is read out one descriptor per cycle, both halves at once, into
+``ppk_desc_check``. Its first stage checks the flow ID range and the segment
+use and sums the lengths into 18 bits. Its second stage checks the offset
+against 2^32, reads the slot's state and epoch from ``rsm_all_slot_status``,
+takes the first failing reason in the order of the interface specification
+and builds the ``ppk_job_t``. ``ring_rsm_ref_inc`` pulses in the cycle the
+slot state is sampled, so a RETIRE in that cycle either sees the reference
+or the descriptor fails with SLOT. The dispatcher takes every descriptor,
+and a window place returns to the ring's credit when the dispatcher picks
+its job.
+
+Dispatcher
+----------
+
+Each ring has a ``ppk_dispatch_window`` of eight places held in flops. A
+place keeps the flow, the malformed flag, a busy flag, a mask of the older
+valid places and a mask of the places of the same flow that were present at
+insertion. A descriptor is inserted into the lowest free place, and its body
+(576 bits with padding) is written into one ``ppk_ram_1r1w`` of 128 entries
+addressed by {ring, place}. The window therefore compares only flows.
+
+A place is eligible when it is not busy, no older place of its flow is still
+in the window, its completion ring has an entry free to reserve and, unless
+it is malformed, some lane is ready. The oldest eligible place, found with
+the age masks, is registered as the ring's candidate. The busy flag is set
+at insertion when a job tag holds the flow, set on every place of a flow
+when a job of that flow is picked and cleared when ``result_dispatch_release``
+frees the flow.
+
+Each pick takes one ring by ``ppk_wrr_arb`` with the ``JR_CTRL`` weights and
+needs a free job tag. The tag table (16 tags in flops, each with busy flag,
+flow, lane and lane-job flag) is the flow-busy table. A pick allocates the
+lowest free tag, reserves the completion ring entry (the ring is full when
+the reserved entries ahead of ``CR_HEAD`` reach the ring size minus one),
+pops the window place and reads the body. Picks are at least two cycles
+apart because the registered candidates must see the busy and reservation
+updates of the previous pick, so the dispatcher sustains one job every two
+cycles.
+
+The body is read in the cycle after the pick and registered as the job
+stage, where the fork described under "Dispatch fork" takes place. The lane
+is chosen among the ready lanes. A lane whose two table banks hold or are
+filling the job's slot comes first, then the lane with the fewest jobs
+between dispatch and release, then the lowest index. A malformed job needs
+only the result writer.
+
+AXI manager
+-----------
+
+``ppk_axi_mgr`` registers each read client's request in a ``ppk_skid`` and
+grants one per cycle by round-robin. The AR channel is registered, with the
+ID {client index (2 bits), client tag (4 bits)}, ``arsize`` 5, INCR bursts,
+``arcache`` 4'b0011 and ``arprot`` 0. The manager never splits a burst, so
+every client sizes its reads to stay within a 256-byte block. Read data goes
+through a ``ppk_skid`` and is routed by the ID's client bits, one beat per
+cycle. A client that stalls its beats stalls every read client, which is why
+every client must accept its beats without waiting on the manager port.
+
+Each write client has a request FIFO of four and a data FIFO of 16 beats
+(two full bursts), and a counter of bursts whose last beat is buffered. A
+request is eligible only when its whole burst is in, and the two write
+clients are granted round-robin. A small FIFO records the client of every
+issued AW, so W beats leave in address order, and the B channel is routed
+like the R channel. Both channels sustain one 32-byte beat per cycle.
+
+The client tags are the ring number (ring fetch), the lane (DMA), the fill
+or write-back slot (context manager), zero (ruleset manager) and the job tag
+(result writer).
+
+Payload DMA
+-----------
+
+``ppk_dma`` has, per lane, a job FIFO of ``LANE_QUEUE`` entries holding the
+segments and a sequence number, an open-job FIFO of four entries for jobs
+whose last beat has not been sent, a segment walker, a read info ring of 16
+entries and an output register toward the lane. The walker cuts each
+segment at 256-byte boundaries and keeps one candidate read (the 32-byte
+aligned address, the first and last byte used and the beat count).
+
+One read is issued per cycle, chosen by round-robin among the lanes whose
+candidate fits in the lane's reservation, whose info ring has room, and
+while fewer than 32 reads are outstanding in all. The reservation counts the
+beats requested, plus injected beats, less the beats consumed by the lane
+and the beats dropped. Its limit is ``RUN_AHEAD`` / 32 clamped to 8 to 64
+beats. The lane number is the client tag, so each lane's reads return in
+issue order and the info ring tells which read each beat belongs to. Each
+returned beat is shaped into a ``ppk_payload_t`` with ``first`` and
+``count`` from the read's byte range and ``last`` on the final beat of the
+job's final read.
+
+An error response turns the beat into an empty beat with ``error`` and
+``last``, marks the job's later reads in the info ring as dropped (their
+beats are discarded on return and their reservation given back) and stops
+the walker for that job. ``lane_dma_abort`` stops a job in the same way and
+injects an empty ``last`` beat once the reservation allows it. An abort
+that arrives after the job's last beat has been sent is ignored.
+
+Context manager
+---------------
+
+The cache keeps, per entry in flops, the flow tag and the state flags
+present, pinned, dirty, filling, fill error, write-back busy, write-back
+reading and saving, plus the header fields it needs (valid, generation
+match, slot, number of entry beats) and an 8-bit age. The data sits in
+``ppk_ctx_banks``, eight single-port banks of 256 × 256 bits. Beat i of
+entry e is in bank i mod 8 at row {e, i / 8}, so a stream of consecutive
+beats visits every bank in turn. Each bank serves the fill port outright and
+shares its remaining ports (four save, four load, one write-back) by
+round-robin.
+
+A lookup is accepted when the lookup stage is free. The flow is compared
+with all 64 tags and the result registered, and the decision is taken in
+the next cycle, so the manager takes a new load about every three cycles.
+On a hit the entry is pinned and a load stream is queued for the lane. On a
+miss ``ppk_ctx_pick`` offers a victim among the entries that are not
+pinned, dirty, filling, saving or under write-back, preferring an empty
+entry and then the highest age. The picker is a two-stage tree over eight
+groups of eight, so its choice is two cycles old and is checked again
+before use. Every age counts up, saturating, on each lookup and restarts
+when the entry is used. A miss with no usable victim waits in the lookup
+stage until one appears. Note that the interface specification asks instead
+for such a job to complete with CTX_ERROR.
+
+``ppk_ctx_fill`` has four fill slots. Each issues the context's four
+256-byte reads back to back (client tag = fill slot) and writes every beat
+into the banks as it returns. The header is captured as it passes, and the
+entry's header state is loaded when the 32nd beat arrives. A whole context
+is always read, so an uncached switch costs one read latency.
+
+Each lane has a stream FIFO of ``LANE_QUEUE`` entries in dispatch order and
+a ``ppk_ctx_load`` that starts once the entry's fill has landed. It reads
+the beats in index order into a three-entry output FIFO, sending only the
+header for a job that starts empty or after a fill error, and otherwise the
+header, tail, class failures and the saved entries. Each lane also has a
+``ppk_ctx_save`` with a two-beat FIFO. It writes the beats into the entry
+named by the job's tag as they arrive, waits while a write-back is still
+reading that entry, and commits once the header is in. Commits are granted
+one per cycle by round-robin because the reference ports are single. A
+commit updates the header state, sets the entry dirty and unpins it.
+
+``ppk_ctx_wb`` reads one entry at a time, sending only the beats in use
+(the header alone for an invalid context), into a four-beat data FIFO and
+issues a write request for every 256-byte burst as its first beat is read.
+Eight write-back slots wait for responses (client tag = slot). The entry
+stays present and can be hit while its write-back is in flight, so a miss
+never reads an older copy from memory. Dirty is cleared at the start and set
+again by an error response or a later save. The write-back chooses, in
+order, the target of an INVALIDATE, an entry of a running FLUSH, and, when
+more than 48 entries are dirty, the oldest dirty entry.
+
+FLUSH marks every entry that is dirty, or becomes dirty in that cycle, and
+completes when all of them have been written back. INVALIDATE looks the
+flow up. A hit on an idle entry clears its header valid, sets it dirty,
+releases its slot reference and writes the header back. A hit on a pinned,
+filling or saving entry waits and looks up again. A miss fills the context
+first and then looks up again. While the command runs, loads of that flow
+are held back.
+
+Ruleset manager
+---------------
+
+``ppk_rsm_slots`` holds each slot's state, epoch, 32-bit reference count and
+last error in flops. Up to two increments (ring fetch, context manager) and
+two decrements (context manager, result writer) are applied per slot per
+cycle, saturating at both ends, and a DRAINING slot becomes FREE in the cycle
+its count reaches zero with no increment arriving. A LOAD on a FREE slot
+moves it to LOADING and joins an eight-entry queue, with its regions
+captured, and loads run one at a time.
+
+``ppk_rsm_load`` first checks that the length is a multiple of 32 and lies
+between the smallest and the largest image, and fails with BAD_LENGTH
+without a read otherwise. It then reads the header and checks, in this
+order, magic and version, the counts, the total length, the region fit and
+the overlap with every other slot that is not FREE. A passing image has its
+320 resident table words written (zero past its approximate literals),
+then its literal and rule store words, and the slot becomes ACTIVE with its
+epoch increased. After an error the loader drains the outstanding read data
+before it reports.
+
+Reads are bursts of up to eight beats within a 256-byte block, issued
+against the credit of a 64-beat ``ppk_ram_1r1w`` buffer, with a two-entry
+FIFO behind it to hide the read latency. Besides the counts listed in the
+interface specification, a rule word count of zero and a literal word count
+below the index size fail with BAD_COUNT. Store writes take bank cycles
+that no lane uses.
+
+The resident tables of all slots sit in one single-port RAM of
+8 × 320 words of 256 bits (decoder 64, prefilter 128, approximate 128).
+Bank fills own its port, and table writes of a load take the remaining
+cycles. ``ppk_rsm_fill`` grants one lane's fill request at a time by
+round-robin, decided one cycle ahead so that the ready never follows its own
+valid. It then reads the 320 words one per cycle and broadcasts each as a
+``ppk_table_wr_t`` (bank, table, address, ``last`` on the final word) to that
+lane, which cannot refuse it. A bank fill takes about 320 cycles. The
+manager also hands the verifier each slot's layout (active, key, literal
+base, index size, rule base).
+
+Lane
+----
+
+``ppk_lane`` connects the blocks below. Every block is in flops except the
+input buffer and the decoder and prefilter tables.
+
+Job queue and table banks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ppk_lane_ctrl`` keeps the two queued jobs with an allocation and a retire
+pointer, and two table banks, each with a slot, an epoch and valid and
+filling flags. The oldest job without a bank takes a bank that holds or is
+filling its slot and epoch, or else a bank that no unfinished job uses,
+which it asks ``ppk_rsm_fill`` to fill. A job starts when its context is in
+and folded, its bank is valid, the tracker's two-entry job FIFO has room and
+the input stage is ready. The tracker gets ``TRACK_CLEAR`` when the context
+does not continue, on a gap or on a state reset. The lane also measures the
+switch time for ``PERF[11]`` when the next job's context, bank and payload
+were ready as the previous job ended.
+
+Context load
+~~~~~~~~~~~~
+
+``ppk_lane_ctx`` matches each context beat to its queued job by tag. The
+job continues the flow when the header is valid, without error, of the
+current generation and the job has no FLOW_START. A continuing job scans
+from the next expected offset, unless its own offset is above it (GAP, no
+tail, tracker cleared). A different slot or epoch sets STATE_RESET and
+clears the tracker but keeps the tail, and ``loss_valid`` with the job's
+offset below loss_offset + 66,560 sets STATE_LOSS. A context error sets
+CTX_ERROR and makes the save a ``SAVE_DISCARD``.
+
+Tail beats 1 and 2 are kept per job. Class failure and entry beats go on to
+the tracker through a two-entry FIFO. Once the job's bank holds its slot,
+the tail is folded four bytes per cycle through a flop copy of the decoder's
+folded values, which takes 16 cycles.
+
+Input buffer, aligner and trimmer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ppk_lane_input`` writes every payload beat into a 64 × 256-bit
+``ppk_ram_1r1w`` (2 KiB) and its ``first``, ``count``, ``last`` and
+``error`` into flops. Two staging registers hold the current and next beat,
+with one read in flight, and the stage presents up to four bytes per cycle,
+stitching the end of one beat to the start of the next.
+
+At a job start with a restored tail, the last 32 bytes of the tail are
+replayed four per cycle (at most eight cycles) with their outputs suppressed
+downstream, so the prefilter and approximate states are rebuilt. Payload
+bytes before the scan start are trimmed while the replay runs. Those older
+than the tail are skipped a beat at a time, and those within it are compared
+four per cycle with the tail and counted as mismatches (16 bits,
+saturating). The next job can start in the cycle that the previous one
+presents its last bytes.
+
+The stage counts the job's cycles. When ``CYCLE_BUDGET`` is not zero and is
+reached, the job ends with an empty last beat, the remaining beats up to the
+job's ``last`` are dropped, and ``lane_dma_abort`` pulses if that beat has
+not yet arrived.
+
+Decoder and prefilter
+~~~~~~~~~~~~~~~~~~~~~
+
+``ppk_lane_scan`` is a two-stage pipeline that takes four bytes per cycle.
+The decode stage reads four ``ppk_decode`` entries, one per byte, giving
+each byte's classes, folded value and one-byte literal record. The pair
+hash of each folded byte and the one before it (zero at a restart) indexes
+the prefilter. The shift stage reads four ``ppk_prefilter`` masks and steps
+the 16 bucket states over the valid bytes, giving a bucket mask per
+position.
+
+A single-port RAM serves one read per cycle, so each table keeps one copy
+per byte position in each bank. A write to the bank being scanned blocks the
+lookup for that cycle, which only a fill of the active bank could cause.
+The decode stage writes the history window, and the scan sends class beats
+to the tracker (a four-entry FIFO whose first beat of a job waits until the
+tracker holds the job) and beats to the approximate matcher (a four-entry
+FIFO). Each shift-stage beat with a bucket fire or a one-byte literal
+becomes a candidate group. When any of these sinks is full, the whole
+pipeline stalls.
+
+History window
+~~~~~~~~~~~~~~
+
+``ppk_history`` keeps 256 bytes of raw and 256 bytes of folded history in
+flops, indexed by a 12-bit window index. At a job's first beat the restored
+tail is written at the next 32-byte block and the job's offset between
+stream position and window index is recorded. A verifier read registers the
+nine 8-byte words under the window and aligns them in the next cycle. The
+oldest byte still needed is the older of ``verify_lane_hold_pos`` and the
+lane's own verifier watermark, less 63, and a write that would reach it
+stalls the scan. The window also collects the job's last 64 bytes for the
+saved tail.
+
+Candidate stream
+~~~~~~~~~~~~~~~~
+
+``ppk_lane_cand`` queues candidate groups in an eight-entry FIFO and sends
+one item per cycle, at each position the prefilter item before the one-byte
+item. It merges them with the approximate hits by position and sends an
+item only when neither source can still produce a lower position, using the
+scan progress and the matcher's watermark as bounds. Only the job that the
+tracker is working on sends. The lane watermark is the lowest bound, or the
+scan end once every source has finished the job. A beat whose four
+positions all fire therefore occupies the stream for four to eight cycles.
+
+Job end and context save
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ppk_lane_save`` takes the oldest job once it is scanned and its tracker
+is done. It sends ``lane_track_save_req`` and ``lane_ctx_save_req``
+together, forwards the tracker's class failure and entry beats, then the two
+tail beats and last the header. For ``SAVE_DISCARD`` and ``SAVE_DROP`` it
+consumes the tracker beats without forwarding them. The header carries the
+slot, epoch, generation, next expected offset, tail length and entry count,
+and sets ``loss_valid`` with the job's last offset when the job has
+RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET. Dropped entries add OVERFLOW.
+After ``ctx_lane_save_done`` it sends ``lane_result_done`` and the queue
+place is freed.
+
+Approximate matcher
+-------------------
+
+``ppk_approx`` holds two banks of 64 patterns of 32 bytes with their length,
+nocase flag and fanout in flops, written by the bank fill. A fill clears the
+present flags of its bank, and an info word with a length outside 4 to 32
+leaves the literal disabled. A beat is taken only when the hit queue has
+room for every beat in flight.
+
+Stage A runs four bit-parallel steps per cycle for every literal, after
+"Design of 8-bit Dedicated Microprocessor for Content Matching in NIDPS",
+section 3.2. Each literal keeps four 33-bit state vectors for an exact
+prefix, a prefix with one substitution, one with a deleted pattern byte and
+one with an inserted byte, and a restart loads the start state. The deletion,
+substitution and insertion vectors at bit L give the length mask (L − 1, L,
+L + 1) of each position. Stage B registers the masks, and beats with a hit
+enter a four-entry queue. A serializer sends one hit per cycle as a
+``CAND_APPROX`` candidate, lowest position first and then lowest literal.
+Replayed bytes advance the state but never hit. The watermark is the oldest
+position that may still hold an unsent hit.
+
+Verifier and stores
+-------------------
+
+``ppk_verify`` holds one ``ppk_verify_lane`` per lane and the stores. A lane
+pipeline takes one candidate per cycle and keeps items in order throughout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - intake
+     - candidate and slot layout registered, a history window allocated for
+       a prefilter candidate (eight per lane)
+   * - history
+     - the 64 raw and folded bytes arrive and are kept in the window
+   * - hash
+     - one index row per fired length class (buckets 0 to 3, 4 to 7, 8 to
+       15) and the row after it
+   * - index read
+     - up to six rows on three literal store ports
+   * - tail compare
+     - entries of the right length whose tail matches, the second row only
+       when the first row's entry 0 has ``more``, walked one per cycle
+   * - word read
+     - up to three literal words on two ports for a literal of four bytes or
+       more
+   * - compare
+     - the literal aligned to end at byte 63 and compared with the raw or
+       folded window
+   * - fanout
+     - up to five rule store words on two ports, up to four events per cycle
+
+One-byte and approximate items skip the index and word reads. Each read
+step is a ``ppk_verify_read`` of four items that issues the oldest item's
+reads as the ports are granted and returns items in order. The lane
+watermark is passed on to the tracker once every item taken before it has
+left the fanout. While a candidate is in the intake or history stage its
+position is sent as the hold.
+
+Each store is a ``ppk_store_xbar`` of 16 single-port banks. A word's bank is
+the XOR of the 4-bit groups of its address and its row the address above
+the low four bits, so the words of one row spread over all banks. Each bank
+grants one port by round-robin and serves every port asking for the same
+row in that cycle, and the data returns two cycles after the grant. Load
+writes take a bank only in a cycle that no port requests it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Words
+     - Banks
+     - Read ports
+   * - literal (``ppk_lit_store``)
+     - 4,096 × 256 bits
+     - 16 × 256
+     - 20 (five per lane)
+   * - rule
+     - 16,384 × 256 bits
+     - 16 × 1,024
+     - 8 (two per lane)
+
+Tracker
+-------
+
+``ppk_track`` takes events into a 16-beat FIFO (four events per beat) and
+class beats into a two-entry FIFO, and latches the verifier watermark per
+tag. Its scheduler applies up to four class positions per cycle, in order,
+below the watermark and no more than three positions past the oldest
+unprocessed event, and then issues the group of events that end at the
+oldest position once that position's class failures are in.
+
+Stage A decodes the records of the group, tests the anchors and forms up to
+three starts from the length mask, and looks up, across all entries of the
+current job, the entry of the previous component (link in) and of the own
+component (link out) of the same rule. Stage B runs ``ppk_track_link`` per
+event, which tests the previous entry's ends against each start with the gap
+bounds and the class history. A satisfied last component becomes a match,
+and any other satisfied component inserts its end into its own entry,
+allocating one of four free entries picked in the cycle before.
+
+Each ``ppk_track_entry`` holds a tag, the key of its link out (rule,
+component, form, horizon, class, merge width), the newest end and a 176-bit
+body, used as one run for the counter form, a 72-bit bitmap or four runs for
+the interval form (merged by ``ppk_track_interval``). Positions are kept
+modulo 2^14. An entry drops runs that no event in flight can use and frees
+itself when empty. ``ppk_track_class`` keeps 128 positions of failures per
+class, restored from the context and collected for the save.
+
+``ppk_track_save`` restores entry beats into free entries as they arrive,
+under the job's tag, so the next flow's entries load while the current one
+scans. A beat that finds no free entry is dropped and sets OVERFLOW on that
+job. A new entry is allocated only while at least 34 entries are free (25
+for a restore and nine for the events in flight), otherwise OVERFLOW is set.
+At a job start, entries of tags other than the new job and the one before it
+are dropped. The save streams the four class failure beats and up to 25
+entries and then frees the job's entries. A saved entry beat holds the body
+in bits [175:0], the newest end in [189:176] and the link-out key in
+[235:190], with the rest zero.
+
+Matches go through a 16-entry FIFO in end order, and a group is issued only
+when the FIFO has room for its matches. ``track_lane_done`` is raised after
+the job's last class beat once no event is in flight and the FIFO is empty.
+
+Result writer
+-------------
+
+``ppk_result`` keeps per tag, in flops, the job's ring, cookie, flow,
+reason, result address and limit (the lower of the capacity and
+``MATCH_LIMIT``). Malformed jobs wait in a 16-entry FIFO. Each lane has a
+``ppk_result_lane`` that takes one match per cycle, places four records per
+beat in an eight-beat buffer with write strobes for a partial beat, closes a
+burst at eight beats or a 256-byte boundary, and counts matches past the
+limit without writing them. It queues bursts and completions in a
+four-entry FIFO, and a job end waits for the job's last match.
+
+The writer grants the four lanes and the malformed FIFO by round-robin. The
+next stage reserves the completion ring entry and its phase, the build
+stage forms the address and the record, and the request is registered. Data
+beats follow only for bursts whose request has been taken. The job tag is
+the client tag, so a job's results and its record share one AXI ID. The tag
+and the slot reference are released as the record's request is taken, and a
+tag has at most one record in flight. Outstanding result writes are counted
+per tag. An error response before the record is issued sets RESULT_ERROR,
+and any error sets ``ERR_STATUS`` bit 2, or bit 1 for the record itself.
+
+Primitives
+----------
+
+``ppk_fifo`` is a synchronous FIFO in flops with a count output, whose data
+is not reset. ``ppk_skid`` is a two-entry skid buffer with registered valid
+and ready. ``ppk_rr_arb`` is a round-robin arbiter whose pointer moves past
+the winner on ``advance``, and ``ppk_wrr_arb`` holds a requester for as many
+grants as its weight (0 counts as 1). ``ppk_ram_sp`` is a single-port RAM
+with a registered read and no read-through on a write. ``ppk_ram_1r1w`` has
+one read and one write port, and a read of the address being written
+returns the old data. ``ppk_reset_sync`` asserts at once and releases after
+two clock edges.
+
+With ``PPK_SRAM_MACROS`` defined, ``ppk_ram_sp`` maps an array of more than
+4,096 bits onto 256 × 256 or 64 × 256 single-port macros, and
+``ppk_ram_1r1w`` onto 128 × 64 or 64 × 64 two-port register file macros,
+with a registered row select for the read mux.
+
+Memories
+--------
+
+Sizes are for the full build. The reduced build (``PPK_REDUCED``) has one
+lane, 32 tracker entries and 32 context cache entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Implementation
+   * - descriptor burst buffer
+     - 2 × 128 × 256 bits
+     - ``ppk_ram_1r1w`` macros
+   * - descriptor bodies
+     - 128 × 576 bits
+     - ``ppk_ram_1r1w`` macros
+   * - context cache data
+     - 8 × 256 × 256 bits (64 KiB)
+     - ``ppk_ram_sp`` macros
+   * - image buffer
+     - 64 × 256 bits
+     - ``ppk_ram_1r1w`` macros
+   * - resident slot tables
+     - 2,560 × 256 bits (80 KiB)
+     - ``ppk_ram_sp`` macros
+   * - lane input buffer
+     - 64 × 256 bits per lane
+     - ``ppk_ram_1r1w`` macros
+   * - decoder banks
+     - 2 banks × 4 copies × 64 × 256 bits per lane
+     - ``ppk_ram_sp`` macros
+   * - prefilter banks
+     - 2 banks × 4 copies × 128 × 256 bits per lane
+     - ``ppk_ram_sp`` macros
+   * - history window
+     - 2 × 256 bytes per lane
+     - flops
+   * - approximate patterns
+     - 2 × 64 × 32 bytes per lane, state 64 × 4 × 33 bits
+     - flops
+   * - literal store
+     - 16 × 256 × 256 bits (128 KiB)
+     - ``ppk_ram_sp`` macros
+   * - rule store
+     - 16 × 1,024 × 256 bits (512 KiB)
+     - ``ppk_ram_sp`` macros
+   * - tracker entries
+     - 128 per lane
+     - flops
+
+Smaller state is kept in flops: the dispatcher windows and tag table, the
+context cache tags, the decoder's folded values (2 × 256 bytes per lane),
+the verifier's history windows (8 × 128 bytes per lane), the tracker class
+history (16 × 128 bits per lane) and the result beat buffers.
+
+Verification
+------------
+
+Each unit with its own testbench has a folder in ``dv/unit`` (``dispatch``,
+``rsm``, ``ctx``, ``verify``, ``approx``, ``track`` and ``lane``) with a
+make fragment, and ``dv/unit/unit.mk`` runs them all (``make test`` runs
+these and then the top-level tests). The top-level testbench is in
+``dv/tb``. It drives the register port with host tasks and serves the
+manager port from a memory model with random latency, backpressure,
+reordering across IDs and injected errors. The tests are in ``dv/tests``,
+and ``dv/dv.mk`` lists them with the subsets for the reduced build and the
+runs that are known to fail. The reference model in ``dv/model`` computes
+the match list of every job from the specification by brute force, and its
+scoreboard checks each completion. Assertion checkers in ``rtl/check`` are
+bound to the units for every simulation. The proofs are in ``formal``:
+``formal/dispatch`` proves dispatch order and progress, ``formal/refcount``
+the slot reference counts, and ``formal/interval`` the interval merge, each
+at small sizes. The simulator, synthesis and their commands are described
+in ``tools/README.rst``.
