@@ -609,7 +609,8 @@ records has been reached since the bit last set, or the coalescing time has
 passed since the first record not yet signalled. Line l is asserted while any
 ring whose ``CR_CTRL`` line is l has its pending and mask bits set, or, for
 the line in ``ERR_LINE``, while any ``ERR_STATUS`` bit is set with its mask
-bit. A W1C write in the same cycle as a new setting event leaves the bit set.
+bit. A W1C write takes effect one cycle after its data is accepted, and a
+setting event in the cycle it takes effect leaves the bit set.
 
 Flow contexts
 -------------
@@ -776,8 +777,9 @@ Header (beat 0):
    * - [191:176]
      - number of rule store words in the image
 
-A count outside its range fails with BAD_COUNT, a wrong magic or version
-with BAD_MAGIC.
+A count outside its range, zero rule store words, or fewer literal store
+words than index rows fails with BAD_COUNT, a wrong magic or version with
+BAD_MAGIC.
 
 Decoder table: 256 entries of 8 bytes, entry b for byte value b, four per
 beat, entry b in bits [64(b mod 4)+63:64(b mod 4)] of beat b/4. Bits [15:0]
@@ -894,8 +896,10 @@ forms, a byte that fails the class clips the allowed starts of the entry's
 existing ends to positions at or before that byte, before any end at that
 position or later is added. Either way the result is the definition above.
 
-A tracker table of 128 entries per lane that is full when an entry is needed
-sets OVERFLOW. An overflowing or re-triggered job is not clean, and its later
+Each lane's tracker table has 128 entries (32 in the reduced build). It
+keeps 34 of them (17 in the reduced build) free for the next flow's restored
+entries, so a job that needs an entry while fewer than that are free sets
+OVERFLOW. An overflowing or re-triggered job is not clean, and its later
 jobs carry STATE_LOSS as described under Flow contexts.
 
 Ruleset limits
@@ -970,8 +974,8 @@ Ordering and collisions
   saves are taken, in either order.
 * FLUSH during traffic writes back every context that is dirty when the
   command starts. Contexts that become dirty later are written back later.
-* A W1C write and a new event on the same status bit in one cycle leave the
-  bit set. A ``CR_HEAD`` write and a record write in one cycle are both taken.
+* A W1C write and a new event on the same status bit in the cycle the
+  write takes effect leave the bit set. A ``CR_HEAD`` write and a record write in one cycle are both taken.
 * LOAD of one slot while others scan has no effect on the other slots'
   results.
 * A payload read error on one lane has no effect on other lanes' jobs.
