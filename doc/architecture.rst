@@ -177,6 +177,12 @@ INVALIDATE that finds a live context sends ``ctx_rsm_ref_dec`` as well.
 Lane, verifier and tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+Job tags are reused once a job completes, so every ordering rule below holds
+within a job, and a job begins at its dispatch, not at a change of tag. A
+finished job's watermark can stay visible until the lane starts its next job,
+so a receiver ignores a tag's watermark after that job ends until the value
+changes.
+
 A lane sends the verifier one ``ppk_cand_t`` per cycle at most, in
 non-decreasing position order within a job: prefilter candidates with their
 bucket mask, one-byte literal hits with their decoder fanout, and
