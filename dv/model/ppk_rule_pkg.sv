@@ -604,7 +604,6 @@ package ppk_rule_pkg;
         if (span > max_span) max_span = span;
         entry = re_next[entry];
       end
-      if (exact_count < 1) return "literals per ruleset: no exact literal";
 
       // Count the records of each literal
       for (int r = 0; r < cr_size; r++)

@@ -400,7 +400,11 @@ module tb;
     rule.add(comp);
     set.add(rule);
     set.index_rows_log2 = -1;
-    refuse("approximate literal alone", set, "literals per ruleset");
+    message = set.build();
+    beat = set.image_beat(0);
+    check(message == "" && beat[111:96] == 0 && set.index_rows_log2 == 0 && set.lit_words == 1 &&
+          set.image_beat(set.lit_beat()) == '0, "approximate literal alone, one empty index row",
+          message);
     set = new();
     for (int r = 0; r < 65; r++) begin
       rule = new(r);

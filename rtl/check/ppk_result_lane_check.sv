@@ -20,7 +20,8 @@ module ppk_result_lane_check
     input logic                       track_result_match_valid,
     input ppk_match_t                 track_result_match,
     input logic                       done_valid_q,
-    input ppk_lane_done_t             done_q
+    input ppk_lane_done_t             done_q,
+    input logic                       done_post
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -37,6 +38,9 @@ module ppk_result_lane_check
       last_valid_q <= 1'b1;
       last_tag_q   <= match_q.tag;
       last_pos_q   <= match_q.end_pos;
+    end else if (done_post && (done_q.tag == last_tag_q)) begin
+      // Forget the job at its end, since its tag can come back with a lower stream offset
+      last_valid_q <= 1'b0;
     end
   end
 

@@ -106,7 +106,8 @@ bind ppk_result_lane ppk_result_lane_check #(
     .track_result_match_valid(track_result_match_valid),
     .track_result_match      (track_result_match),
     .done_valid_q            (done_valid_q),
-    .done_q                  (done_q)
+    .done_q                  (done_q),
+    .done_post               (done_post)
 );
 
 bind ppk_result_lane ppk_handshake_check #(

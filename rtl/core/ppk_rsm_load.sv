@@ -309,7 +309,7 @@ module ppk_rsm_load
     logic [REGION_W-1:0] lit_end;
     logic [REGION_W-1:0] rule_end;
     magic_bad = (header_q.magic != IMAGE_MAGIC) || (header_q.version != 32'd1);
-    count_bad = (header_q.literal_count == '0) || (header_q.literal_count > 16'd8192) ||
+    count_bad = (header_q.literal_count > 16'd8192) ||
                 (header_q.rule_count == '0) || (header_q.rule_count > 16'd4096) ||
                 (header_q.approx_count > 16'(APPROX_LITS)) ||
                 (header_q.index_rows_log2 > 16'd11) || (header_q.rule_words == '0) ||
