@@ -1,0 +1,143 @@
+#!/usr/bin/env bash
+# Mutation run
+#
+#   mutants/run.sh [-j jobs] [id ...]
+#
+# MUTANT_BUILD is the build folder, MUTANT_TIMEOUT the wall-clock limit of one mutant in
+# seconds and MUTANT_CI_UNITS the units whose share of the table is in CI.
+
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=$root/mutants/table.tsv
+build=${MUTANT_BUILD:-$(dirname "$root")/build/mutants}
+timeout=${MUTANT_TIMEOUT:-900}
+ci_units=${MUTANT_CI_UNITS:-front memory slots lane verifier tracker}
+jobs=$(nproc)
+
+# Field of one row, by column name
+field() {
+  awk -F'\t' -v id="$1" -v name="$2" \
+    'NR == 1 { for (i = 1; i <= NF; i++) col[$i] = i; next } $1 == id { print $col[name] }' "$table"
+}
+
+# Apply one fault to a copy and run its test
+run_one() {
+  local id=$1 dir=$build/$1 file test started rc result
+  file=$(field "$id" file)
+  test=$(field "$id" test)
+  rm -rf "$dir"
+  mkdir -p "$dir/build"
+  cp -r "$root/rtl" "$root/dv" "$dir/"
+
+  # Find the old line by its text, nearest the drawn line if it occurs twice
+  if ! OLD=$(field "$id" old) NEW=$(field "$id" new) LINE=$(field "$id" line) perl -e '
+      my ($path) = @ARGV;
+      open my $in, "<", $path or die "$path: $!";
+      chomp(my @lines = <$in>);
+      close $in;
+      my $best = 0;
+      for my $number (1 .. @lines) {
+        next unless $lines[$number - 1] eq $ENV{OLD};
+        $best = $number if !$best || abs($number - $ENV{LINE}) < abs($best - $ENV{LINE});
+      }
+      exit 3 unless $best;
+      $lines[$best - 1] = $ENV{NEW};
+      open my $out, ">", $path or die "$path: $!";
+      print $out "$_\n" for @lines;' "$dir/$file"; then
+    echo "gone" > "$dir/result"
+    echo "run: $id gone, old text not found in $file"
+    return
+  fi
+
+  started=$SECONDS
+  set +e
+  # Compile the models with little optimization, since every mutant is built once and runs for
+  # seconds, and the optimized C++ build takes several times longer
+  (cd "$dir" && env -u MFLAGS -u MAKELEVEL -u ROOT BUILD="$dir/build" \
+    MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    timeout "$timeout" bash -c "$test") > "$dir/log.txt" 2>&1
+  rc=$?
+  set -e
+
+  # A build error or a timeout is never a kill
+  if [[ $rc == 124 ]]; then
+    result="timed out"
+  elif ! grep -Eq '^[0-9]+ passed, [0-9]+ failed$|^PASS$|^ *FAIL\b|Verilog \$(finish|stop|fatal)|Assertion failed|^\[[0-9]+\] %(Error|Fatal)' "$dir/log.txt"; then
+    result="not built"
+  elif [[ $rc == 0 ]] && grep -Eq '^[0-9]+ passed, 0 failed$|^PASS$' "$dir/log.txt" &&
+    ! grep -Eq '[1-9][0-9]* failed$|^ *FAIL\b|Assertion failed|%Error|%Fatal' "$dir/log.txt"; then
+    result="survived"
+  else
+    result="killed"
+  fi
+  echo "$result" > "$dir/result"
+  echo "run: $id $result ($file, $((SECONDS - started)) s)"
+}
+
+if [[ ${1:-} == --one ]]; then
+  run_one "$2"
+  exit 0
+fi
+if [[ ${1:-} == -j ]]; then
+  jobs=$2
+  shift 2
+fi
+
+# Pick the rows
+mkdir -p "$build"
+if [[ $# -gt 0 ]]; then
+  ids=("$@")
+else
+  mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
+fi
+
+# Set aside rows whose unit has no test yet
+runnable=()
+waiting=0
+for id in "${ids[@]}"; do
+  if [[ -z $(field "$id" file) ]]; then
+    echo "run: $id is not in the table" >&2
+    exit 2
+  fi
+  if [[ $(field "$id" test) == make* ]]; then
+    runnable+=("$id")
+  else
+    echo "run: $id waiting ($(field "$id" file), $(field "$id" test))"
+    waiting=$((waiting + 1))
+  fi
+done
+
+# Start the slowest builds first
+mapfile -t runnable < <(for id in "${runnable[@]}"; do
+  echo "$(field "$id" test | grep -Eo 'track|ctx|verify|approx|lane|dispatch|rsm' | head -1) $id"
+done | awk '{ print index("track ctx verify approx lane dispatch rsm", $1), $2 }' | sort -n | cut -d' ' -f2)
+
+# Run the mutants side by side
+echo "run: ${#runnable[@]} mutants on $jobs jobs in $build"
+if [[ ${#runnable[@]} -gt 0 ]]; then
+  printf '%s\n' "${runnable[@]}" | xargs -P "$jobs" -I{} "$0" --one {}
+fi
+
+# Count the results
+declare -A count=()
+failing=0
+: > "$build/results.tsv"
+for id in "${runnable[@]}"; do
+  result=$(cat "$build/$id/result")
+  count[$result]=$((${count[$result]:-0} + 1))
+  printf '%s\t%s\n' "$id" "$result" >> "$build/results.tsv"
+  if [[ $result == survived ]]; then
+    status=$(field "$id" status)
+    if [[ $status == equivalent* || $status == waived* ]]; then
+      echo "run: $id survived, accepted as ${status%%:*}"
+    elif [[ " $ci_units " == *" $(field "$id" unit) "* ]]; then
+      echo "run: $id survived in a unit that is in CI"
+      failing=1
+    fi
+  fi
+done
+echo "run: ${count[killed]:-0} killed, ${count[survived]:-0} survived"
+echo "run: ${count[not built]:-0} not built, ${count[timed out]:-0} timed out," \
+  "${count[gone]:-0} gone, $waiting waiting"
+exit $failing
