@@ -11,6 +11,7 @@ bind ppk_track ppk_track_check u_track_check (
     .job_active_q            (job_active_q),
     .cur_tag_q               (cur_tag_q),
     .cur_base_q              (cur_base_q),
+    .cur_next_q              (cur_next_q),
     .advance                 (advance),
     .advance_pos             (advance_pos),
     .mark_limit              (mark_limit),

@@ -14,6 +14,7 @@ module ppk_track_check
     input logic                                   job_active_q,
     input logic               [        TAG_W-1:0] cur_tag_q,
     input logic               [        POS_W-1:0] cur_base_q,
+    input logic               [          POS_W:0] cur_next_q,
     input ppk_track_advance_t                     advance,
     input logic               [        POS_W-1:0] advance_pos,
     input logic               [          POS_W:0] mark_limit,
@@ -48,10 +49,14 @@ module ppk_track_check
 
   // Positions advance strictly, four at most, and only below the watermark
   assert property (@(posedge clk) disable iff (!rst_n)
-    advance.valid |-> ((advance_pos > cur_base_q) && (advance.delta != '0) &&
+    advance.valid |-> (({1'b0, advance_pos} >= cur_next_q) && (advance.delta != '0) &&
                        (advance.delta <= 3'(LANE_BYTES)) &&
                        (POS_W'(advance_pos - cur_base_q) == POS_W'(advance.delta))))
   else $error("positions out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_active_q |-> (cur_next_q[POS_W-1:0] == cur_base_q + POS_W'(1)))
+  else $error("next position out of step with the processed one");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     advance.valid |-> ({1'b0, advance_pos} < mark_limit))

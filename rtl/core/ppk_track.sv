@@ -148,6 +148,11 @@ module ppk_track
   logic               [     JOB_TAGS-1:0]                    mark_passed_q;
   logic               [     JOB_TAGS-1:0]                    mark_stale_q;
   logic                                                      mark_change;
+  logic               [     JOB_TAGS-1:0][        POS_W-1:0] mark_pos_d;
+  logic                                                      event_mark_valid_q;
+  logic                                                      event_mark_new_q;
+  logic               [        TAG_W-1:0]                    event_mark_tag_q;
+  logic               [        POS_W-1:0]                    event_mark_pos_q;
 
   // --------------------------------------------------------------------------
   // Job state
@@ -157,6 +162,7 @@ module ppk_track
   logic               [        TAG_W-1:0]                    prev_tag_q;
   logic                                                      prev_valid_q;
   logic               [        POS_W-1:0]                    cur_base_q;
+  logic               [          POS_W:0]                    cur_next_q;
   logic                                                      last_seen_q;
   logic                                                      retrigger_q;
   logic                                                      overflow_q;
@@ -175,6 +181,7 @@ module ppk_track
   logic               [   LANE_BYTES-1:0]                    byte_apply;
   logic               [   LANE_BYTES-1:0]                    byte_pending;
   logic               [        POS_W-1:0]                    advance_pos;
+  logic               [          POS_W:0]                    advance_next;
   logic                                                      beat_finished;
   ppk_track_advance_t                                        advance;
   logic               [      CLASSES-1:0][   LANE_BYTES-1:0] advance_fail;
@@ -254,6 +261,53 @@ module ppk_track
 
   assign mark_change = (verify_track_watermark != mark_last_q);
 
+  // Note the newest event taken. Events come in end order, so every event below it has been
+  // sent, and the verifier's own mark can trail it while the event FIFO is full.
+  always_ff @(posedge clk or negedge rst_n) begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_event_t item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    if (!rst_n) begin
+      event_mark_valid_q <= 1'b0;
+      event_mark_new_q   <= 1'b0;
+      event_mark_tag_q   <= '0;
+      event_mark_pos_q   <= '0;
+    end else begin
+      event_mark_new_q <= (|verify_track_event_valid) && track_verify_event_ready;
+      if ((|verify_track_event_valid) && track_verify_event_ready) begin
+        event_mark_valid_q <= 1'b1;
+      end else if (done_take && (event_mark_tag_q == cur_tag_q)) begin
+        event_mark_valid_q <= 1'b0;
+      end
+      for (int slot = 0; slot < EVENTS; slot++) begin
+        item = verify_track_event[slot];
+        if (verify_track_event_valid[slot] && track_verify_event_ready) begin
+          event_mark_tag_q <= item.tag;
+          event_mark_pos_q <= item.end_pos;
+        end
+      end
+    end
+  end
+
+  // Take the higher of the two marks for a tag, and clear it when its job ends
+  always_comb begin
+    mark_pos_d = mark_pos_q;
+    if (event_mark_new_q && (event_mark_pos_q > mark_pos_q[event_mark_tag_q])) begin
+      mark_pos_d[event_mark_tag_q] = event_mark_pos_q;
+    end
+    if (mark_change) begin
+      mark_pos_d[verify_track_watermark.tag] = verify_track_watermark.pos;
+      if (event_mark_valid_q && (event_mark_tag_q == verify_track_watermark.tag) &&
+          (event_mark_pos_q > verify_track_watermark.pos)) begin
+        mark_pos_d[verify_track_watermark.tag] = event_mark_pos_q;
+      end
+    end
+    if (done_take) begin
+      mark_pos_d[cur_tag_q] = '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_last_q <= '0;
@@ -262,8 +316,8 @@ module ppk_track
       mark_stale_q <= '0;
     end else begin
       mark_last_q <= verify_track_watermark;
+      mark_pos_q  <= mark_pos_d;
       if (mark_change) begin
-        mark_pos_q[verify_track_watermark.tag] <= verify_track_watermark.pos;
         if (verify_track_watermark.tag != mark_last_q.tag) begin
           if (!mark_stale_q[mark_last_q.tag]) begin
             mark_passed_q[mark_last_q.tag] <= 1'b1;
@@ -274,9 +328,8 @@ module ppk_track
       end
       // Forget a finished job's marks; a verifier still showing its tag will move on later
       if (done_take) begin
-        mark_pos_q[cur_tag_q] <= '0;
         mark_passed_q[cur_tag_q] <= 1'b0;
-        mark_stale_q[cur_tag_q] <= (verify_track_watermark.tag == cur_tag_q);
+        mark_stale_q[cur_tag_q]  <= (verify_track_watermark.tag == cur_tag_q);
       end
     end
   end
@@ -291,21 +344,24 @@ module ppk_track
       (class_head.tag == cur_tag_q);
   assign event_current = group_present && job_active_q && (group_first.tag == cur_tag_q);
 
+  // Compare positions one bit wider, since a job at offset 0 starts below the first byte
   always_comb begin
-    logic [POS_W-1:0] byte_pos;
-    logic             open;
+    logic [POS_W:0] byte_pos;
+    logic           open;
     byte_apply = '0;
     byte_pending = '0;
     advance_pos = cur_base_q;
+    advance_next = cur_next_q;
     open = class_current;
     for (int index = 0; index < LANE_BYTES; index++) begin
-      byte_pos = class_head.pos + POS_W'(index);
-      byte_pending[index] = head_bytes[index] && (byte_pos > cur_base_q);
+      byte_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
+      byte_pending[index] = head_bytes[index] && (byte_pos >= cur_next_q);
       if (byte_pending[index]) begin
-        if (open && ({1'b0, byte_pos} < mark_limit) &&
-            (!event_current || (byte_pos <= group_first.end_pos + POS_W'(AHEAD)))) begin
+        if (open && (byte_pos < mark_limit) && (!event_current ||
+            (byte_pos <= {1'b0, group_first.end_pos} + (POS_W + 1)'(AHEAD)))) begin
           byte_apply[index] = 1'b1;
-          advance_pos = byte_pos;
+          advance_pos = byte_pos[POS_W-1:0];
+          advance_next = byte_pos + (POS_W + 1)'(1);
         end else begin
           open = 1'b0;
         end
@@ -352,7 +408,7 @@ module ppk_track
   assign match_room = (MATCH_CNT_W + 1)'(match_count_q) +
       (MATCH_CNT_W + 1)'(group_b_q ? EVENTS : 0) + (MATCH_CNT_W + 1)'(EVENTS) <=
       (MATCH_CNT_W + 1)'(MATCH_DEPTH);
-  assign issue = event_current && (group_first.end_pos <= cur_base_q) && match_room &&
+  assign issue = event_current && ({1'b0, group_first.end_pos} < cur_next_q) && match_room &&
       !done_valid_q;
 
   // Consume the head beat once its last group is issued
@@ -787,6 +843,7 @@ module ppk_track
       prev_tag_q <= '0;
       prev_valid_q <= 1'b0;
       cur_base_q <= '0;
+      cur_next_q <= '0;
       last_seen_q <= 1'b0;
       retrigger_q <= 1'b0;
       overflow_q <= 1'b0;
@@ -797,6 +854,7 @@ module ppk_track
         job_active_q <= 1'b1;
         cur_tag_q <= lane_track_job.tag;
         cur_base_q <= lane_track_job.start_pos - POS_W'(1);
+        cur_next_q <= {1'b0, lane_track_job.start_pos};
         last_seen_q <= 1'b0;
         retrigger_q <= 1'b0;
         overflow_q <= load_lost_q[lane_track_job.tag] && (lane_track_job.start == TRACK_KEEP);
@@ -804,6 +862,7 @@ module ppk_track
       end else begin
         if (advance.valid) begin
           cur_base_q <= advance_pos;
+          cur_next_q <= advance_next;
         end
         if (beat_finished && class_head.last) begin
           last_seen_q <= 1'b1;

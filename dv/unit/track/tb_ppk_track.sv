@@ -99,6 +99,7 @@ module tb_ppk_track;
   int                                     failed;
   int                                     match_ready_pct;
   int                                     stall_pct;
+  bit                                     mark_lag;
 
   ppk_track #(
       .LANE_INDEX(0)
@@ -423,7 +424,7 @@ module tb_ppk_track;
     next = 0;
     while (next < event_total) begin
       idle_cycles();
-      size = $urandom_range(EVENTS_PER_CYCLE, 1);
+      size = mark_lag ? 1 : $urandom_range(EVENTS_PER_CYCLE, 1);
       verify_track_event_valid = '0;
       for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
         item = '0;
@@ -442,9 +443,11 @@ module tb_ppk_track;
       while (!track_verify_event_ready) @(posedge clk);
       @(negedge clk);
       verify_track_event_valid = '0;
-      verify_track_watermark.tag = TAG_W'(tag);
-      verify_track_watermark.pos = POS_W'(flow_base[flow] +
-                                          ((next < event_total) ? event_end[next] : last + 1));
+      if (!mark_lag) begin
+        verify_track_watermark.tag = TAG_W'(tag);
+        verify_track_watermark.pos = POS_W'(flow_base[flow] +
+                                            ((next < event_total) ? event_end[next] : last + 1));
+      end
     end
     verify_track_watermark.tag = TAG_W'(tag);
     verify_track_watermark.pos = POS_W'(flow_base[flow] + last + 1);
@@ -713,6 +716,39 @@ module tb_ppk_track;
     run_job("events and failures at one position", 9, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
   endtask
 
+  task automatic test_stream_start();
+    for (int form = 0; form < 3; form++) begin
+      rules_clear();
+      rule_add(1);
+      comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+      rule_add(2);
+      comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "cd", 0, 0, 4, form, 1, CLASS_DIGIT);
+      set_flow(0, 0, "ab1cd xab12cd ab123456cd");
+      run_job($sformatf("job at stream offset 0, form %0d", form), 14, TRACK_CLEAR, 0, 0,
+              flow_len[0] - 1, 1, 0, 0);
+    end
+  endtask
+
+  // Hold the watermark back until the last event is taken, so the event FIFO fills
+  task automatic test_lagging_mark();
+    string text;
+    rules_clear();
+    rule_add(1);
+    comp_set(0, "q", 0, 0, 0, 0, 0, 0);
+    rule_add(1);
+    comp_set(0, "qq", 0, 0, 0, 0, 0, 0);
+    rule_add(2);
+    comp_set(0, "q", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "qq", 0, 0, 3, int'(FORM_INTERVAL), 0, 0);
+    text = "";
+    for (int i = 0; i < 40; i++) text = {text, "q"};
+    set_flow(0, 1200, text);
+    mark_lag = 1;
+    run_job("watermark behind the events", 15, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+    mark_lag = 0;
+  endtask
+
   task automatic test_interval_overflow();
     string text;
     rules_clear();
@@ -840,7 +876,7 @@ module tb_ppk_track;
         pick = $urandom_range(4);
         text = {text, alphabet.substr(pick, pick)};
       end
-      set_flow(0, $urandom_range(20000), text);
+      set_flow(0, ($urandom_range(3) == 0) ? 0 : $urandom_range(20000), text);
       run_job($sformatf("random %0d", round), $urandom_range(JOB_TAGS - 1), TRACK_CLEAR, 0, 0,
               flow_len[0] - 1, 1, -1, -1);
     end
@@ -852,6 +888,7 @@ module tb_ppk_track;
     failed = 0;
     match_ready_pct = 70;
     stall_pct = 20;
+    mark_lag = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
@@ -879,6 +916,8 @@ module tb_ppk_track;
     test_digits();
     test_anchors();
     test_same_position();
+    test_stream_start();
+    test_lagging_mark();
     test_interval_overflow();
     test_table_overflow();
     test_save_restore();
