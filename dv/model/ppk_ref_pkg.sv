@@ -597,6 +597,9 @@ package ppk_ref_pkg;
     available = length - trimmed;
     count = scanned < available ? scanned : available;
     result.aborted = count < available;
+
+    // A short scan may stop before the trimmed bytes were read and compared
+    if (result.aborted) dont_care[FLAG_OVERLAP_MISMATCH] = 1;
     history.append(payload, trimmed, count);
     result.scan_lo = int'(scan_lo);
     result.scan_hi = int'(scan_lo + count);
