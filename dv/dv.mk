@@ -12,7 +12,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             stop_idle literal multi_component nocase approx_abcd counter_window split_align \
             lanes_busy wrr_rings dma_error load_while_scan retire_saved gap_overlap \
             match_limit cycle_budget dr01 dr02 dr03 dr04 dr06 dr07 dr09 dr10 dr13 \
-            perf_scan perf_floor perf_switch perf_latency
+            perf_scan perf_floor perf_switch perf_latency hang
 
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
@@ -38,13 +38,8 @@ DV_KNOWN_ISSUES += poppy/full/perf_scan
 DV_KNOWN_ISSUES += poppy/full/multi_component poppy/full/dr01
 # the approximate matcher checker sees a hit position go back
 DV_KNOWN_ISSUES += poppy/full/wrr_rings
-# jobs never complete, as with a run of one-byte literal hits near the start of a flow
-DV_KNOWN_ISSUES += poppy/full/match_limit poppy/full/lanes_busy poppy/full/dma_error
-DV_KNOWN_ISSUES += poppy/full/load_while_scan
-# jobs whose payload fires the prefilter at every position never complete
-DV_KNOWN_ISSUES += poppy/full/perf_floor
-# matches are missed with 256 flows through the context cache
-DV_KNOWN_ISSUES += poppy/full/dr03
+# an overlapping job whose payload read fails reports no OVERLAP_MISMATCH
+DV_KNOWN_ISSUES += poppy/full/dma_error
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

@@ -250,6 +250,7 @@ module ppk_tb_top;
   `include "ppk_test_review.svh"
   `include "ppk_test_traffic.svh"
   `include "ppk_test_perf.svh"
+  `include "ppk_test_hang.svh"
 `endif
 
   task automatic tb_finish();
@@ -313,6 +314,7 @@ module ppk_tb_top;
   `PPK_TEST(perf_floor)
   `PPK_TEST(perf_switch)
   `PPK_TEST(perf_latency)
+  `PPK_TEST(hang)
 `endif
 
   initial begin

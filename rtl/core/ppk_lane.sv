@@ -108,6 +108,7 @@ module ppk_lane
   logic           [           1:0]                        entry_flow_start;
   logic           [           1:0]                        entry_bank;
   logic           [           1:0]                        entry_bank_ready;
+  logic           [           1:0]                        entry_track_turn;
   logic                                                   verify_entry;
   logic                                                   verify_active;
   logic           [           1:0]                        merge_done;
@@ -259,6 +260,7 @@ module ppk_lane
       .entry_flow_start(entry_flow_start),
       .entry_bank      (entry_bank),
       .entry_bank_ready(entry_bank_ready),
+      .entry_track_turn(entry_track_turn),
       .ctx_ready       (ctx_ready),
       .ctx_scan_from   (ctx_scan_from),
       .ctx_tail_len    (ctx_tail_len),
@@ -334,6 +336,7 @@ module ppk_lane
       .entry_flow_start(entry_flow_start),
       .entry_bank      (entry_bank),
       .entry_bank_ready(entry_bank_ready),
+      .entry_track_turn(entry_track_turn),
       .load_valid      (ctx_lane_load_valid),
       .load_ready      (lane_ctx_load_ready),
       .load_beat       (ctx_lane_load),

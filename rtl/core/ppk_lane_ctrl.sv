@@ -36,6 +36,7 @@ module ppk_lane_ctrl
     output logic [1:0]              entry_flow_start,
     output logic [1:0]              entry_bank,
     output logic [1:0]              entry_bank_ready,
+    output logic [1:0]              entry_track_turn,
 
     // Context decisions
     input logic [1:0]               ctx_ready,
@@ -177,6 +178,8 @@ module ppk_lane_ctrl
   logic                                  track_push_ready;
   ppk_track_job_t                        track_in;
 
+  logic             [ 1:0]               track_sent_q;
+  logic                                  track_next_q;
   logic                                  switch_armed_q;
   logic             [15:0]               switch_count_q;
 
@@ -354,6 +357,29 @@ module ppk_lane_ctrl
   );
 
   assign track_job_sent = track_job_valid && track_job_ready;
+
+  // Follow the jobs the tracker has taken, which alternate between the entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_sent_q <= '0;
+      track_next_q <= 1'b0;
+    end else begin
+      if (take) begin
+        track_sent_q[alloc_ptr_q] <= 1'b0;
+      end
+      if (track_job_sent) begin
+        track_sent_q[track_next_q] <= 1'b1;
+        track_next_q <= !track_next_q;
+      end
+    end
+  end
+
+  // Let a job's tracker beats go once the job ahead of it is with the tracker
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      entry_track_turn[index] = track_sent_q[index] || (track_next_q == index[0]);
+    end
+  end
 
   // Job progress
   always_comb begin

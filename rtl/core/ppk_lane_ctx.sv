@@ -18,6 +18,7 @@ module ppk_lane_ctx
     input logic [1:0]              entry_flow_start,
     input logic [1:0]              entry_bank,
     input logic [1:0]              entry_bank_ready,
+    input logic [1:0]              entry_track_turn,
 
     // Context beats from the cache
     input  logic          load_valid,
@@ -66,6 +67,8 @@ module ppk_lane_ctx
   logic                            take;
   logic                            track_push;
   logic                            track_push_ready;
+  logic                            track_out_valid;
+  logic                            track_allowed;
   /* verilator lint_off UNUSEDSIGNAL */
   // Counts, flow and reserved fields of the header do not steer the job
   ppk_ctx_hdr_t                    header;
@@ -105,14 +108,28 @@ module ppk_lane_ctx
       .in_valid (track_push),
       .in_ready (track_push_ready),
       .in_data  (load_beat),
-      .out_valid(track_valid),
-      .out_ready(track_ready),
+      .out_valid(track_out_valid),
+      .out_ready(track_valid && track_ready),
       .out_data (track_beat),
       /* verilator lint_off PINCONNECTEMPTY */
       // Occupancy is not needed, the ready is enough
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // Hold a job's beats until the job ahead of it has gone to the tracker
+  // Taking a job sweeps every entry of another tag than that job and the one before it, so
+  // entries restored earlier for the job after it would be lost.
+  always_comb begin
+    track_allowed = 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      if (entry_valid[index] && (entry_tag[index] == track_beat.tag)) begin
+        track_allowed = entry_track_turn[index];
+      end
+    end
+  end
+
+  assign track_valid = track_out_valid && track_allowed;
 
   // Decide how the job continues the flow
   assign header = load_beat.data;

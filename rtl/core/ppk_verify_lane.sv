@@ -60,7 +60,7 @@ module ppk_verify_lane
   localparam int unsigned HITS = CLASSES_LEN * 2 * ROW_ENTRIES;
   localparam int unsigned HIT_W = $clog2(HITS);
   localparam int unsigned WORDS = 3;
-  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned FLIGHT = 32;
   localparam int unsigned ROW_W = $clog2(MAX_INDEX_ROWS);
 
   typedef struct packed {
@@ -210,12 +210,9 @@ module ppk_verify_lane
   logic                                                 fanout_idle;
 
   // Progress
-  logic             [        SEQ_W-1:0]                 accepted_q;
-  logic             [        SEQ_W-1:0]                 retired_q;
-  logic                                                 mark_valid_q;
-  ppk_watermark_t                                       mark_q;
-  logic             [        SEQ_W-1:0]                 mark_seq_q;
-  logic                                                 mark_release;
+  logic                                                 flight_ready;
+  logic                                                 flight_valid;
+  ppk_watermark_t                                       flight_oldest;
   ppk_watermark_t                                       watermark_q;
 
   // Take an item when intake and windows have room
@@ -225,7 +222,8 @@ module ppk_verify_lane
   assign s2_free = !s2_valid_q || s2_move;
   assign s1_move = s1_valid_q && s2_free;
   assign s1_free = !s1_valid_q || s1_move;
-  assign verify_lane_cand_ready = s1_free && (window_count_q != WIN_COUNT_W'(WINDOWS));
+  assign verify_lane_cand_ready = s1_free && (window_count_q != WIN_COUNT_W'(WINDOWS)) &&
+                                  flight_ready;
   assign accept = lane_verify_cand_valid && verify_lane_cand_ready;
   assign window_alloc = accept && (lane_verify_cand.kind == CAND_PREFILTER);
 
@@ -586,32 +584,37 @@ module ppk_verify_lane
       .fanout_idle             (fanout_idle)
   );
 
-  // Pass a watermark on once every item taken before it has retired
-  assign mark_release = mark_valid_q && (retired_q == mark_seq_q);
+  // Keep the position of every item in flight
+  ppk_fifo #(
+      .WIDTH($bits(ppk_watermark_t)),
+      .DEPTH(FLIGHT)
+  ) u_flight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (accept),
+      .in_ready (flight_ready),
+      .in_data  ({lane_verify_cand.tag, lane_verify_cand.pos}),
+      .out_valid(flight_valid),
+      .out_ready(fanout_retire),
+      .out_data (flight_oldest),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Occupancy is not needed, the ready is enough
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
+  // Pass the lane watermark on, held below the oldest item in flight
+  // The mark must follow each retirement, since a tracker whose event FIFO is full above the
+  // mark takes no more events and the items behind them could never retire.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accepted_q <= '0;
-      retired_q <= '0;
-      mark_valid_q <= 1'b0;
-      mark_q <= '0;
-      mark_seq_q <= '0;
       watermark_q <= '0;
-    end else begin
-      if (accept) begin
-        accepted_q <= accepted_q + 1'b1;
-      end
-      if (fanout_retire) begin
-        retired_q <= retired_q + 1'b1;
-      end
-      if (!mark_valid_q || mark_release) begin
-        mark_valid_q <= 1'b1;
-        mark_q <= lane_verify_watermark;
-        mark_seq_q <= accepted_q + SEQ_W'(accept);
-      end
-      if (mark_release) begin
-        watermark_q <= mark_q;
-      end
+    end else if (!flight_valid) begin
+      watermark_q <= lane_verify_watermark;
+    end else if (flight_oldest.tag == lane_verify_watermark.tag) begin
+      watermark_q.tag <= lane_verify_watermark.tag;
+      watermark_q.pos <= (flight_oldest.pos < lane_verify_watermark.pos) ?
+          flight_oldest.pos : lane_verify_watermark.pos;
     end
   end
 
@@ -620,6 +623,6 @@ module ppk_verify_lane
   // Status
   assign verify_csr_candidate = accept;
   assign verify_csr_confirm = compare_done && confirmed;
-  assign verify_lane_idle = (accepted_q == retired_q) && index_idle && word_idle && fanout_idle;
+  assign verify_lane_idle = !flight_valid && index_idle && word_idle && fanout_idle;
 
 endmodule
