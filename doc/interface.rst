@@ -672,7 +672,9 @@ a miss, and handled as follows:
   leading bytes up to the next expected offset trimmed, sets OVERLAP, and
   counts those trimmed bytes that fall within the history tail and differ
   from it. A job that lies wholly before the next expected offset scans no
-  byte.
+  byte. When a payload read error stops the job, trimmed bytes that were
+  never read are not compared, so OVERLAP_MISMATCH counts only the bytes
+  read before the error.
 * A failed context read sets CTX_ERROR. The job scans from empty state and
   nothing is saved, so the memory copy and the slot reference it holds stay
   as they were.
