@@ -482,7 +482,9 @@ Job ring r completes on completion ring r. A completion ring holds
 engine writes records at ``CR_TAIL`` and keeps at most 2^``CR_SIZE`` − 1
 records that you have not consumed, so a job is dispatched only when its
 completion ring has an entry free to reserve. Advance ``CR_HEAD`` as you
-consume records. The phase bit is 1 for records written on the first pass
+consume records. ``CR_HEAD`` must never pass ``CR_TAIL``; after a write that
+does, the ring's free count is undefined until ``CR_BASE`` or ``CR_SIZE`` is
+written again. The phase bit is 1 for records written on the first pass
 over the ring and flips on each wrap, so you find new records without reading
 ``CR_TAIL`` if you clear the ring memory first. A write of ``CR_BASE`` or
 ``CR_SIZE`` sets ``CR_HEAD`` and ``CR_TAIL`` to zero and the phase to 1; do it

@@ -151,8 +151,9 @@
       reg_write(cr_reg(r, CR_SIZE), 32'h5);
       reg_check(cr_reg(r, CR_SIZE), 32'h5, 32'h1F, $sformatf("CR_SIZE[%0d]", r));
       reg_check(cr_reg(r, CR_TAIL), 32'h1_0000, 32'h1_FFFF, $sformatf("CR_TAIL[%0d] after CR_SIZE", r));
-      reg_write(cr_reg(r, CR_HEAD), 32'h3);
-      reg_check(cr_reg(r, CR_HEAD), 32'h3, 32'hFFFF, $sformatf("CR_HEAD[%0d]", r));
+      // A head may not pass the tail, so the doorbell is written with the tail's value
+      reg_write(cr_reg(r, CR_HEAD), 32'h0);
+      reg_check(cr_reg(r, CR_HEAD), 32'h0, 32'hFFFF, $sformatf("CR_HEAD[%0d]", r));
       reg_write(cr_reg(r, CR_TAIL), 32'h9);
       reg_check(cr_reg(r, CR_TAIL), 32'h1_0000, 32'h1_FFFF, $sformatf("CR_TAIL[%0d] after a write", r));
       value = $urandom();
