@@ -1,7 +1,9 @@
 # Commands of the team's synthesis, layout, simulation and equivalence tools
 
-SIM_POPPY ?= poppy sim
-POPPY_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module ppk_top
+# The team simulator: top, seed, then sources and plusargs
+TEAM_SIM ?= $(abspath tools/team_sim.sh)
+TEAM_SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module ppk_top
+export TEAM_SIM
 
 ELAB = gatesyn lint --rules chip --no-latches
 ELAB_BLACKBOX = --blackbox fakeram7_256x256 --blackbox fakeram7_64x256 \
@@ -11,3 +13,8 @@ SYNTH = gatesyn
 SYNTH_RUN = SYNTH_THREADS=$(JOBS) gatesyn tools/synth.tcl
 PNR_EXE = /usr/local/bin/laypnr
 EQUIV = eqcheck
+
+PNR_JOBS = 3
+PNR_SYNTH = SYNTH_THREADS=$(PNR_JOBS) SYNTH_STAGES=$(PNR_BUILD)/synth/stages nice -n 10 gatesyn tools/synth.tcl
+PNR_LAYOUT = PNR_EXE=$(PNR_EXE) PNR_CORES=$(PNR_JOBS) nice -n 10 tools/pnr.sh layout
+PNR_EQUIV = EQUIV_BLACKBOX="$(ELAB_BLACKBOX)" nice -n 10 tools/pnr.sh equiv
