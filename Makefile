@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test unit top model formal mutants synth pnr clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test unit top model formal mutants synth pnr coverage clean
 
 all: lint elab test
 
@@ -59,8 +59,15 @@ synth:
 	$(SYNTH_RUN) $(RTL_F) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1
 	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth/synth.log
 
+DV_BUILD := $(BUILD)/test/top
+DV_SEED := $(SEED)
+MUTANT_BUILD := $(BUILD)/mutants
+
 include dv/unit/unit.mk
 -include dv/dv.mk
+include dv/coverage.mk
+include mutants/mutants.mk
+-include syn/pnr/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -2,10 +2,10 @@
 
 DV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 DV_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
-DV_BUILD ?= /work/build/tb
+DV_BUILD ?= $(DV_ROOT)/build/test/top
 DV_SEED ?= 1
 DV_JOBS ?= $(shell nproc)
-DV_POPPY_STATE ?= $(POPPY_RANDOM_STATE)
+DV_TEAM_STATE ?= $(TEAM_SIM_RANDOM_STATE)
 
 # Tests of the full build in the team simulator
 DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_traffic \
@@ -26,20 +26,18 @@ DV_TESTS_ICARUS_REDUCED := reg_reset
 
 # Known issues, as simulator/build/test, each with its reason
 DV_KNOWN_ISSUES :=
-# the dispatcher order checker fires after a CR_HEAD doorbell write on an idle ring
-DV_KNOWN_ISSUES += poppy/full/reg_access
 # a flow started at stream offset 0 or 1 loses matches and reports an end offset below zero
-DV_KNOWN_ISSUES += poppy/full/reset_alone poppy/full/gap_overlap
+DV_KNOWN_ISSUES += team/full/reset_alone team/full/gap_overlap
 # lane and verifier checkers fire: watermark, candidate and event positions go back
-DV_KNOWN_ISSUES += poppy/full/literal poppy/reduced/literal poppy/full/stop_idle
-DV_KNOWN_ISSUES += poppy/full/cycle_budget poppy/full/dr06 poppy/full/dr10 poppy/full/perf_switch
-DV_KNOWN_ISSUES += poppy/full/perf_scan
+DV_KNOWN_ISSUES += team/full/literal team/reduced/literal team/full/stop_idle
+DV_KNOWN_ISSUES += team/full/cycle_budget team/full/dr06 team/full/dr10 team/full/perf_switch
+DV_KNOWN_ISSUES += team/full/perf_scan
 # the result lane checker sees matches out of end-offset order
-DV_KNOWN_ISSUES += poppy/full/multi_component poppy/full/dr01
+DV_KNOWN_ISSUES += team/full/multi_component team/full/dr01
 # the approximate matcher checker sees a hit position go back
-DV_KNOWN_ISSUES += poppy/full/wrr_rings
+DV_KNOWN_ISSUES += team/full/wrr_rings
 # an overlapping job whose payload read fails reports no OVERLAP_MISMATCH
-DV_KNOWN_ISSUES += poppy/full/dma_error
+DV_KNOWN_ISSUES += team/full/dma_error
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
@@ -60,20 +58,20 @@ DV_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
                       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 DV_VERILATOR_RUN := +verilator+rand+reset+2 +verilator+seed+$(DV_SEED) +verilator+error+limit+1000
 
-.PHONY: top top-verilator top-icarus top-poppy dv-results dv-summary dv-clean
+.PHONY: top top-verilator top-icarus top-team dv-results dv-summary dv-clean
 
 .SECONDEXPANSION:
 
 top:
 	@rm -f $(DV_BUILD)/*/*/*.result
 	@$(MAKE) --no-print-directory -f $(DV_MK) -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
-	  SIM_POPPY='$(SIM_POPPY)' DV_POPPY_STATE='$(DV_POPPY_STATE)' dv-results
+	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(DV_TEAM_STATE)' dv-results
 	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) dv-summary
 
-top-verilator top-icarus top-poppy:
+top-verilator top-icarus top-team:
 	@rm -f $(DV_BUILD)/$(@:top-%=%)/*/*.result
 	@$(MAKE) --no-print-directory -f $(DV_MK) -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
-	  SIM_POPPY='$(SIM_POPPY)' DV_POPPY_STATE='$(DV_POPPY_STATE)' DV_ONLY=$(@:top-%=%) dv-results
+	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(DV_TEAM_STATE)' DV_ONLY=$(@:top-%=%) dv-results
 	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY=$(@:top-%=%) dv-summary
 
 # Result files, one per simulator, build and test
@@ -81,9 +79,9 @@ DV_RESULTS_VERILATOR := $(DV_TESTS_VERILATOR:%=$(DV_BUILD)/verilator/full/%.resu
                         $(DV_TESTS_VERILATOR_REDUCED:%=$(DV_BUILD)/verilator/reduced/%.result)
 DV_RESULTS_ICARUS := $(DV_TESTS_ICARUS:%=$(DV_BUILD)/icarus/full/%.result) \
                      $(DV_TESTS_ICARUS_REDUCED:%=$(DV_BUILD)/icarus/reduced/%.result)
-DV_RESULTS_POPPY := $(DV_TESTS:%=$(DV_BUILD)/poppy/full/%.result) \
-                    $(DV_TESTS_REDUCED:%=$(DV_BUILD)/poppy/reduced/%.result)
-DV_ONLY ?= verilator icarus poppy
+DV_RESULTS_TEAM := $(DV_TESTS:%=$(DV_BUILD)/team/full/%.result) \
+                    $(DV_TESTS_REDUCED:%=$(DV_BUILD)/team/reduced/%.result)
+DV_ONLY ?= verilator icarus team
 DV_RESULTS := $(foreach sim,$(DV_ONLY),$(DV_RESULTS_$(shell echo $(sim) | tr a-z A-Z)))
 
 dv-results: $(DV_RESULTS)
@@ -148,24 +146,24 @@ $(DV_BUILD)/icarus/%.result: $(DV_BUILD)/icarus/$$(dir $$*)sim.vvp
 	else echo FAIL > $@; echo "icarus $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
 
 # The team simulator compiles and runs in one step, from random start state
-$(DV_BUILD)/poppy/full/files.f: $(DV_BUILD)/poppy/rtl.f
+$(DV_BUILD)/team/full/files.f: $(DV_BUILD)/team/rtl.f
 	@mkdir -p $(dir $@)
 	@{ cat $<; echo $(DV_INCLUDES) $(DV_TB_FILES) | tr ' ' '\n'; } > $@
 
-$(DV_BUILD)/poppy/reduced/files.f: $(DV_BUILD)/poppy/rtl.f
+$(DV_BUILD)/team/reduced/files.f: $(DV_BUILD)/team/rtl.f
 	@mkdir -p $(dir $@)
 	@{ echo +define+PPK_REDUCED; cat $<; echo $(DV_INCLUDES) $(DV_TB_FILES) | tr ' ' '\n'; } > $@
 
-$(DV_BUILD)/poppy/%.result: $(DV_BUILD)/poppy/$$(dir $$*)files.f $(DV_TB_DEPS)
-	@test -n "$(SIM_POPPY)" || { echo "SIM_POPPY is not set"; echo FAIL > $@; exit 1; }
-	@echo "poppy $(*D): $(*F) running"
-	@status=0; cd $(dir $@) && $(SIM_POPPY) -f files.f --top ppk_tb_top --seed $(DV_SEED) \
-	  $(DV_POPPY_STATE) --cache cache +TEST=$(*F) +SEED=$(DV_SEED) > $(@:.result=.log) 2>&1 \
+$(DV_BUILD)/team/%.result: $(DV_BUILD)/team/$$(dir $$*)files.f $(DV_TB_DEPS)
+	@test -n "$(TEAM_SIM)" || { echo "TEAM_SIM is not set"; echo FAIL > $@; exit 1; }
+	@echo "team $(*D): $(*F) running"
+	@status=0; cd $(dir $@) && $(TEAM_SIM) ppk_tb_top $(DV_SEED) -f files.f \
+	  $(DV_TEAM_STATE) +TEST=$(*F) +SEED=$(DV_SEED) > $(@:.result=.log) 2>&1 \
 	  || status=$$?; \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED: $(*F)$$" $(@:.result=.log) \
 	   && ! grep -qE '^ERROR|%Error' $(@:.result=.log); then \
-	  echo PASS > $@; echo "poppy $(*D): $(*F) passed"; \
-	else echo FAIL > $@; echo "poppy $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
+	  echo PASS > $@; echo "team $(*D): $(*F) passed"; \
+	else echo FAIL > $@; echo "team $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
 
 # Count the results; a known issue is reported but does not fail the make
 dv-summary:
@@ -182,4 +180,4 @@ dv-summary:
 	test $$failed -eq 0
 
 dv-clean:
-	rm -rf $(DV_BUILD)/verilator $(DV_BUILD)/icarus $(DV_BUILD)/poppy
+	rm -rf $(DV_BUILD)/verilator $(DV_BUILD)/icarus $(DV_BUILD)/team

@@ -31,6 +31,6 @@ model-test-icarus:
 # The simulator command comes from the tools include
 model-test-sim:
 	@mkdir -p $(MODEL_BUILD)
-	@test -n "$(SIM_POPPY)" || { echo "SIM_POPPY is not set"; exit 1; }
-	cd $(MODEL_BUILD) && $(SIM_POPPY) $(abspath $(MODEL_SOURCES)) --top tb --seed $(MODEL_SEED) | tee sim.log
+	@test -n "$(TEAM_SIM)" || { echo "TEAM_SIM is not set"; exit 1; }
+	cd $(MODEL_BUILD) && $(TEAM_SIM) tb $(MODEL_SEED) $(abspath $(MODEL_SOURCES)) | tee sim.log
 	@$(call model_check,$(MODEL_BUILD)/sim.log)

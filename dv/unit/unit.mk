@@ -13,6 +13,10 @@ UNIT_RUNS := \
   verify_verilator:verify:verify-verilator \
   approx_verilator:approx:approx-verilator \
   approx_icarus:approx:approx-icarus \
+  approx_team:approx:approx-sim \
+  verify_team:verify:verify-sim \
+  lane_team:lane:sim-team \
+  model_team:model:model-test-sim \
   track_verilator:track:verilator \
   track_icarus:track:icarus \
   lane_verilator:lane:sim-verilator \

@@ -1,8 +1,9 @@
 # Lane unit test, run from a build folder:
-#   make -f <repo>/dv/unit/lane/unit.mk [sim-verilator|sim-icarus|sim-poppy|lint] SEED=n
+#   make -f <repo>/dv/unit/lane/unit.mk [sim-verilator|sim-icarus|sim-team|lint] SEED=n
 
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 SEED ?= 1
+VERILATOR_COVERAGE ?=
 
 # The approximate matcher is part of the lane
 APPROX := $(REPO)/rtl/core/ppk_approx.sv
@@ -36,9 +37,9 @@ CHECK := \
 
 TB := $(REPO)/dv/unit/lane/tb_lane.sv
 
-.PHONY: all lint sim-verilator sim-icarus sim-poppy
+.PHONY: all lint sim-verilator sim-icarus sim-team
 
-all: lint sim-verilator sim-icarus sim-poppy
+all: lint sim-verilator sim-icarus sim-team
 
 lint:
 	@echo "lint: lane RTL"
@@ -46,7 +47,7 @@ lint:
 
 obj_lane/Vtb_lane: $(RTL) $(CHECK) $(TB)
 	@echo "build: Verilator with assertions"
-	verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 \
 	  --top-module tb_lane -Mdir obj_lane $(RTL) $(CHECK) $(TB) >verilator_build.log 2>&1 \
 	  || (tail -30 verilator_build.log; exit 1)
 
@@ -62,7 +63,7 @@ sim-icarus: $(RTL) $(TB)
 	vvp -n tb_lane.vvp +seed=$(SEED) | tee sim_icarus.log
 	@grep -q "^PASS" sim_icarus.log
 
-sim-poppy: $(RTL) $(CHECK) $(TB)
-	@echo "run: Poppy, seed $(SEED)"
-	poppy sim $(RTL) $(CHECK) $(TB) --top tb_lane --seed $(SEED) +seed=$(SEED) | tee sim_poppy.log
-	@grep -q "^PASS" sim_poppy.log
+sim-team: $(RTL) $(CHECK) $(TB)
+	@echo "run: team simulator, seed $(SEED)"
+	$(TEAM_SIM) tb_lane $(SEED) $(RTL) $(CHECK) $(TB) +seed=$(SEED) | tee sim_team.log
+	@grep -q "^PASS" sim_team.log

@@ -1,9 +1,10 @@
-# Tracker unit test, run from /work/build/track
-#   make -f /work/main/dv/unit/track/unit.mk [verilator|icarus|poppy] [SEED=n]
+# Tracker unit test, run from a build folder
+#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|lint] [SEED=n]
 
 ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(abspath $(ROOT)/../build/track)
 SEED  ?= 1
+VERILATOR_COVERAGE ?=
 DEFS  ?= -DPPK_REDUCED
 
 RTL := $(ROOT)/rtl/core/ppk_pkg.sv \
@@ -22,7 +23,7 @@ CHECK := $(ROOT)/rtl/check/ppk_handshake_check.sv \
 
 TB := $(ROOT)/dv/unit/track/tb_ppk_track.sv
 
-.PHONY: all lint verilator icarus poppy clean
+.PHONY: all lint verilator icarus team clean
 
 all: lint verilator icarus
 
@@ -32,7 +33,7 @@ lint:
 	  --top-module ppk_track
 
 $(BUILD)/obj_dir/Vtb_ppk_track: $(RTL) $(CHECK) $(TB)
-	verilator --binary --assert --timing $(DEFS) -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --timing $(DEFS) -Wno-fatal -Wno-lint -Wno-style \
 	  --Mdir $(BUILD)/obj_dir --top-module tb_ppk_track $(RTL) $(CHECK) $(TB)
 
 verilator: $(BUILD)/obj_dir/Vtb_ppk_track

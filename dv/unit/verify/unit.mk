@@ -1,6 +1,7 @@
 # Verifier unit test, run from the build folder: make -f <repo>/dv/unit/verify/unit.mk
 ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 SEED ?= 1
+VERILATOR_COVERAGE ?=
 RTL := $(ROOT)/rtl/core/ppk_pkg.sv $(ROOT)/rtl/prim/ppk_fifo.sv $(ROOT)/rtl/prim/ppk_rr_arb.sv \
        $(ROOT)/rtl/prim/ppk_ram_sp.sv $(ROOT)/rtl/core/ppk_store_xbar.sv \
        $(ROOT)/rtl/core/ppk_lit_store.sv $(ROOT)/rtl/core/ppk_verify_read.sv \
@@ -12,7 +13,7 @@ TB := $(ROOT)/dv/unit/verify/tb_verify.sv
 
 .PHONY: verify-verilator verify-icarus verify-sim
 verify-verilator:
-	verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_verify \
+	verilator --binary $(VERILATOR_COVERAGE) --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_verify \
 	  $(RTL) $(CHECK) $(TB) -Mdir verify_obj -o tb
 	./verify_obj/tb +seed=$(SEED)
 
@@ -22,4 +23,4 @@ verify-icarus:
 
 verify-sim:
 	printf '%s\n' $(RTL) $(CHECK) > verify.f
-	poppy sim -f verify.f $(TB) --top tb_verify --seed $(SEED)
+	$(TEAM_SIM) tb_verify $(SEED) -f verify.f $(TB)
