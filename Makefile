@@ -39,8 +39,12 @@ elab:
 	$(ELAB) --top ppk_top -f $(RTL_F)
 	$(ELAB) --top ppk_top -D PPK_REDUCED -f $(RTL_F)
 
-# Unit and top-level tests
-test: unit top
+# Unit and top-level tests, one closing count for both
+test:
+	@rm -f $(DV_BUILD)/*/*/*.result $(DV_BUILD)/unit/*.result
+	@$(MAKE) --no-print-directory -k -j$(JOBS) unit dv-results
+	@$(MAKE) --no-print-directory dv-summary DV_ONLY="unit verilator icarus team" \
+	  DV_KNOWN_ISSUES="$(DV_KNOWN_ISSUES) $(UNIT_KNOWN_ISSUES)"
 
 # Proofs at small sizes; a proof that is not decided fails
 formal:
@@ -59,7 +63,8 @@ synth:
 	$(SYNTH_RUN) $(RTL_F) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1
 	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth/synth.log
 
-DV_BUILD := $(BUILD)/test/top
+DV_BUILD := $(BUILD)/test
+UNIT_BUILD := $(BUILD)/test/unit
 DV_SEED := $(SEED)
 MUTANT_BUILD := $(BUILD)/mutants
 

@@ -26,18 +26,6 @@ DV_TESTS_ICARUS_REDUCED := reg_reset
 
 # Known issues, as simulator/build/test, each with its reason
 DV_KNOWN_ISSUES :=
-# a flow started at stream offset 0 or 1 loses matches and reports an end offset below zero
-DV_KNOWN_ISSUES += team/full/reset_alone team/full/gap_overlap
-# lane and verifier checkers fire: watermark, candidate and event positions go back
-DV_KNOWN_ISSUES += team/full/literal team/reduced/literal team/full/stop_idle
-DV_KNOWN_ISSUES += team/full/cycle_budget team/full/dr06 team/full/dr10 team/full/perf_switch
-DV_KNOWN_ISSUES += team/full/perf_scan
-# the result lane checker sees matches out of end-offset order
-DV_KNOWN_ISSUES += team/full/multi_component team/full/dr01
-# the approximate matcher checker sees a hit position go back
-DV_KNOWN_ISSUES += team/full/wrr_rings
-# an overlapping job whose payload read fails reports no OVERLAP_MISMATCH
-DV_KNOWN_ISSUES += team/full/dma_error
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

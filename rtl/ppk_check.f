@@ -1,5 +1,6 @@
 rtl/check/ppk_approx_check.sv
 rtl/check/ppk_axi_mgr_check.sv
+rtl/check/ppk_cover.sv
 rtl/check/ppk_csr_check.sv
 rtl/check/ppk_ctx_check.sv
 rtl/check/ppk_dispatch_check.sv
@@ -20,6 +21,7 @@ rtl/check/ppk_rsm_slots_check.sv
 rtl/check/ppk_store_check.sv
 rtl/check/ppk_track_check.sv
 rtl/check/ppk_verify_check.sv
+rtl/check/ppk_cover_bind.sv
 rtl/check/ppk_dispatch_order_bind.sv
 rtl/check/ppk_front_bind.sv
 rtl/check/ppk_lane_bind.sv

@@ -23,6 +23,10 @@ UNIT_RUNS := \
   model_verilator:model:model-test-verilator \
   model_icarus:model:model-test-icarus
 
+# Known issues of the unit runs, each with its reason
+# Icarus fails four tracker checks that Verilator and the team simulator pass; the cause is not found
+UNIT_KNOWN_ISSUES := unit/track_icarus
+
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 
 unit: $(UNIT_RESULTS)

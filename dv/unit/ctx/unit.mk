@@ -6,6 +6,7 @@
 CTX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(abspath $(CTX_ROOT)/../build/memory)
 SEED ?= 1
+VERILATOR_COVERAGE ?=
 
 CTX_RTL := \
   $(CTX_ROOT)/rtl/core/ppk_pkg.sv \
@@ -40,7 +41,7 @@ ctx: ctx-verilator ctx-icarus
 ctx-verilator:
 	@mkdir -p $(BUILD)/ctx_verilator
 	@echo "ctx: building in Verilator"
-	verilator --binary --assert --timing -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --timing -j 0 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_ppk_ctx_mgr -Mdir $(BUILD)/ctx_verilator -o tb_ppk_ctx_mgr \
 	  $(CTX_RTL) $(CTX_CHECK) $(CTX_TB) > $(BUILD)/ctx_verilator/build.txt 2>&1 || \
 	  (cat $(BUILD)/ctx_verilator/build.txt; exit 1)

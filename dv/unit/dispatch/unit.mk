@@ -4,6 +4,7 @@
 DISPATCH_UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 DISPATCH_ROOT := $(abspath $(DISPATCH_UNIT_DIR)/../../..)
 DISPATCH_SEED ?= 1
+VERILATOR_COVERAGE ?=
 
 DISPATCH_RTL := \
 	$(DISPATCH_ROOT)/rtl/core/ppk_pkg.sv \
@@ -29,7 +30,7 @@ dispatch-unit: dispatch-unit-verilator dispatch-unit-icarus
 
 # Verilator with the bound checkers and assertions on
 dispatch-unit-verilator:
-	verilator --binary --assert --timescale 1ns/1ps -Wno-SYNCASYNCNET \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --timescale 1ns/1ps -Wno-SYNCASYNCNET \
 		--top-module tb_ppk_dispatch -Mdir dispatch_verilator -o tb_ppk_dispatch \
 		$(DISPATCH_RTL) $(DISPATCH_CHECKS) $(DISPATCH_TB)
 	./dispatch_verilator/tb_ppk_dispatch +verilator+seed+$(DISPATCH_SEED)
