@@ -4,7 +4,7 @@
 #   make mutants MUTANT_IDS="M07 M21"   the named rows
 
 MUTANT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-MUTANT_BUILD ?= $(abspath $(MUTANT_DIR)/../../build/mutants)
+MUTANT_BUILD ?= $(abspath $(MUTANT_DIR)/../build/mutants)
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_TIMEOUT ?= 900
 MUTANT_IDS ?=
@@ -13,3 +13,27 @@ MUTANT_IDS ?=
 mutants:
 	MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
 	  $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS) $(MUTANT_IDS)
+
+# Equivalence proofs of the rows marked equivalent, one eqy run a row
+#
+#   make mutants-equiv                  every proof in mutants/equiv
+#   make mutants-equiv EQUIV_IDS=M21    the named rows
+
+EQUIV_IDS ?= $(notdir $(wildcard $(MUTANT_DIR)/equiv/M*))
+EQUIV_BUILD = $(BUILD)/mutants/equiv
+EQUIV_JOBS ?= $(shell nproc)
+
+.PHONY: mutants-equiv $(addprefix mutants-equiv-,$(EQUIV_IDS))
+mutants-equiv: $(addprefix mutants-equiv-,$(EQUIV_IDS))
+
+# Prove each row against a copy of the RTL taken at the start, so both sides see one version
+$(addprefix mutants-equiv-,$(EQUIV_IDS)): mutants-equiv-%:
+	@echo "equiv: $*, work folder $(EQUIV_BUILD)/$*"
+	rm -rf $(EQUIV_BUILD)/$*
+	mkdir -p $(EQUIV_BUILD)/$*/gold
+	cp -r $(MUTANT_DIR)/../rtl $(EQUIV_BUILD)/$*/gold/
+	$(MUTANT_DIR)/run.sh --apply $* $(EQUIV_BUILD)/$*/gate
+	cd $(EQUIV_BUILD)/$* && eqy -j $(EQUIV_JOBS) -f $(MUTANT_DIR)/equiv/$*/$*.eqy -d work > eqy.log 2>&1 || \
+	  { tail -n 20 $(EQUIV_BUILD)/$*/eqy.log; echo "equiv: $* not proved"; exit 1; }
+	@grep -q "DONE (PASS" $(EQUIV_BUILD)/$*/eqy.log || { echo "equiv: $* not proved"; exit 1; }
+	@echo "equiv: $* proved"

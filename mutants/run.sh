@@ -2,6 +2,7 @@
 # Mutation run
 #
 #   mutants/run.sh [-j jobs] [id ...]
+#   mutants/run.sh --apply id folder
 #
 # MUTANT_BUILD is the build folder, MUTANT_TIMEOUT the wall-clock limit of one mutant in
 # seconds and MUTANT_CI_UNITS the units whose share of the table is in CI.
@@ -21,17 +22,12 @@ field() {
     'NR == 1 { for (i = 1; i <= NF; i++) col[$i] = i; next } $1 == id { print $col[name] }' "$table"
 }
 
-# Apply one fault to a copy and run its test
-run_one() {
-  local id=$1 dir=$build/$1 file test started rc result
-  file=$(field "$id" file)
-  test=$(field "$id" test)
-  rm -rf "$dir"
-  mkdir -p "$dir/build"
-  cp -r "$root/rtl" "$root/dv" "$dir/"
+# Apply one row to a copy of a file, by text
+apply_one() {
+  local id=$1 path=$2
 
   # Find the old line by its text, nearest the drawn line if it occurs twice
-  if ! OLD=$(field "$id" old) NEW=$(field "$id" new) LINE=$(field "$id" line) perl -e '
+  OLD=$(field "$id" old) NEW=$(field "$id" new) LINE=$(field "$id" line) perl -e '
       my ($path) = @ARGV;
       open my $in, "<", $path or die "$path: $!";
       chomp(my @lines = <$in>);
@@ -44,7 +40,19 @@ run_one() {
       exit 3 unless $best;
       $lines[$best - 1] = $ENV{NEW};
       open my $out, ">", $path or die "$path: $!";
-      print $out "$_\n" for @lines;' "$dir/$file"; then
+      print $out "$_\n" for @lines;' "$path"
+}
+
+# Apply one fault to a copy and run its test
+run_one() {
+  local id=$1 dir=$build/$1 file test started rc result
+  file=$(field "$id" file)
+  test=$(field "$id" test)
+  rm -rf "$dir"
+  mkdir -p "$dir/build"
+  cp -r "$root/rtl" "$root/dv" "$dir/"
+
+  if ! apply_one "$id" "$dir/$file"; then
     echo "gone" > "$dir/result"
     echo "run: $id gone, old text not found in $file"
     return
@@ -75,6 +83,18 @@ run_one() {
   echo "run: $id $result ($file, $((SECONDS - started)) s)"
 }
 
+# Copy the RTL to a folder with one row applied, for an equivalence proof
+if [[ ${1:-} == --apply ]]; then
+  rm -rf "$3/rtl"
+  mkdir -p "$3"
+  cp -r "$root/rtl" "$3/"
+  if ! apply_one "$2" "$3/$(field "$2" file)"; then
+    echo "run: $2 gone, old text not found in $(field "$2" file)" >&2
+    exit 3
+  fi
+  echo "run: $2 applied in $3/$(field "$2" file)"
+  exit 0
+fi
 if [[ ${1:-} == --one ]]; then
   run_one "$2"
   exit 0
