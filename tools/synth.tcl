@@ -48,7 +48,12 @@ set_thread_count $::env(SYNTH_THREADS)
 link_design ppk_top
 read_sdc syn/constraints.sdc
 
-synthesize
+# Keep the inner stages when an equivalence check follows
+if {[info exists ::env(SYNTH_STAGES)]} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 file mkdir $out_dir
 write_netlist $out_dir/ppk_top.v
 
