@@ -1,0 +1,46 @@
+# Layout of the reduced build on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = ppk_top
+export DESIGN_NICKNAME = ppk_top_reduced
+
+# Netlist and constraints
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(DESIGN_DIR)/../constraints.sdc
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+# The macros take about 70% of the synthesized area, so the standard cells
+# fill about a third of the rest of the core at this utilization.
+export CORE_UTILIZATION = 60
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+
+# Reset timing before placement
+export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_untimed.tcl
+export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timed.tcl
+
+# Run time on about a million cells
+# Global placement is not timing driven and repair stops after the worst 5%
+# of the failing endpoints, to keep the layout near an hour at this size.
+export GPL_TIMING_DRIVEN = 0
+export TNS_END_PERCENT = 5
+export SKIP_LAST_GASP = 1
+
+# Slack at each corner
+export POST_CTS_TCL = $(DESIGN_DIR)/corner_slack.tcl
+export POST_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/corner_slack.tcl
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_slack.tcl
