@@ -109,7 +109,7 @@ tracker and lane fixes of this release, and has not been rerun since.
 |---|---|
 | Scan rate, lane floor, flow switches and completion latency miss their targets | Measured as above; the lane's per-job overhead and the verifier's work per position have not been tuned yet |
 | The design misses 2,780 ps at the slow corner by about 1.6 ns | The tracker's entry update across four positions and four events is one stage; it needs another pipeline stage |
-| `make pnr` has not completed a layout | The reduced build is about 990,000 cells and misses timing in synthesis, see the row above |
+| `make pnr` has not completed a layout | On the reduced build (990,315 cells, 154 macros, 60% utilization) global routing failed on congestion beside the verifier's store macros; after clock tree synthesis the slow corner missed setup by 907 ps on the tracker and hold was met at both corners. No routed netlist, so no router DRC count and no equivalence check |
 | Store banks are not keyed by the image key | Only the index hash is keyed; the bank is a fixed fold of the word address, so the exposure of the design review's DR-14 case is larger than specified |
 | A context miss with every cache entry pinned or failing its write-back waits | The specification asks for a CTX_ERROR completion instead; a memory that keeps failing write-backs can hold a job |
 | The dispatcher dispatches at most one job every two cycles | The specification of the unit rate is one job per cycle; the rates needed by the scan targets are far lower |
