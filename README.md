@@ -92,10 +92,10 @@ step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 11 cycles | `make test` |
 | Uncached flow switch (test `perf_switch`, upper bound seen at the ports) | at most 230 cycles | 253 cycles or less | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 177 worst, 147 mean | `make test` |
-| Top-level and unit runs | all pass | 48 runs of the top-level tests and 17 unit runs pass; one unit run is a known issue | `make test` |
+| Top-level and unit runs | all pass | 65 runs pass; one more, the tracker unit test in Icarus, is a known issue | `make test` |
 | Line and branch coverage of the RTL | 90% | 97.5% lines, 95.5% branches | `make coverage COV_TOP=1` |
 | Cover points | all hit | 9 of 28 | `make coverage COV_TOP=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 12 killed, 3 equivalent, 2 waived, 13 waiting | `make mutants` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 12 killed, 1 proved equivalent, 2 equivalent by argument only, 2 waived, 13 waiting | `make mutants`, `make mutants-equiv` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof, depth 12 | `make formal` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 4.92 million cells, worst slack −1,598 ps (tracker) | `make synth` |
@@ -116,7 +116,7 @@ tracker and lane fixes of this release, and has not been rerun since.
 | The tracker unit test fails four checks in Icarus | Verilator and the simulator pass the same test; the cause is not found (run `unit/track_icarus`) |
 | The verifier unit test is not run in Icarus, the lane unit test neither | The verifier testbench crashes Icarus at time zero, and the lane test runs past 20 minutes in Icarus |
 | 19 of the 28 cover points are not hit | The coverage run uses the unit tests and the Verilator smoke tests only |
-| 13 mutants wait for a catching test, 3 equivalent mutants are argued but not proved | Their units have no unit test, and the top-level tests are not yet wired into the mutation runner |
+| 13 mutants wait for a catching test, and M27 and M28 are equivalent by argument but not proved | The waiting rows' units have no unit test and the top-level tests are not yet wired into the mutation runner; eqy did not decide M27 and M28 in the time tried, so the runner accepts them on their written argument |
 | A queued approximate hit reads its fanout from a bank that may have been refilled | A narrow hazard when a lane's shadow bank is refilled before its hit queue drains |
 | A literal made of zero bytes can match the zero bytes that the history returns before a flow's restart point | The history window does not mark bytes before the restart point |
 | No directed test yet for the design review's DR-17, DR-18 and DR-21 cases, or a hitless replacement at the largest sizes | The scoreboard and the tracker unit test cover parts of them |
