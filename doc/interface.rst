@@ -213,6 +213,18 @@ Global registers
      - 0
      - Performance counters, n = 0 to 11; a write of any value clears the
        counter
+   * - 0x0100 + 0x40l + 4k
+     - ``LANE_PERF[l][k]``
+     - RW
+     - 0
+     - Cycles that lane l spent in state k, k = 0 to 8; a write of any
+       value clears the counter
+   * - 0x0200 + 4k
+     - ``CHAN_PERF[k]``
+     - RW
+     - 0
+     - Data beats of the manager port by source, k = 0 to 5; a write of any
+       value clears the counter
 
 The performance counters count, in order: cycles since ENABLED, jobs
 completed, bytes scanned, prefilter candidates, verifier confirms, component
@@ -222,6 +234,50 @@ jobs, and the largest cached flow switch seen (cycles between the last byte of
 one job and the first byte of the next in one lane, where the next job's
 payload and context were present when the first job ended). Counters saturate
 at 0xFFFFFFFF except counter 11, which holds a maximum.
+
+Each lane counts every cycle since ENABLED in exactly one of nine states,
+taken in this order of priority:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - State
+     - The lane in that cycle
+   * - 0
+     - scan
+     - presents at least one payload byte to its decoder
+   * - 1
+     - replay
+     - replays the restored history tail of the next flow
+   * - 2
+     - idle
+     - has no job in its queue
+   * - 3
+     - payload
+     - has a job whose next bytes are not yet in its input buffer
+   * - 4
+     - context
+     - waits for the job's context or saved tracker entries
+   * - 5
+     - bank
+     - waits for the job's ruleset tables to be filled into its bank
+   * - 6
+     - end
+     - has scanned the job's last byte and waits for the tracker to finish
+       or for the context save to be taken before the next job can start
+   * - 7
+     - verifier
+     - is held by the verifier or by the history window
+   * - 8
+     - tracker
+     - is held by the tracker
+
+The nine counters of a lane add up to ``PERF[0]`` when all were cleared
+together. ``CHAN_PERF`` counts accepted data beats of the manager port: read
+beats of descriptor fetch (0), payload (1), contexts (2) and ruleset images
+(3), and write beats of context write-backs (4) and of results and completion
+records (5). All of these counters saturate at 0xFFFFFFFF.
 
 Job ring registers
 ~~~~~~~~~~~~~~~~~~

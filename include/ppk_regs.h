@@ -24,6 +24,8 @@
 #define PPK_ERR_ADDR_LO        0x003Cu
 #define PPK_ERR_ADDR_HI        0x0040u
 #define PPK_PERF(n)            (0x0080u + 4u * (n))
+#define PPK_LANE_PERF(l, k)    (0x0100u + 0x40u * (l) + 4u * (k))
+#define PPK_CHAN_PERF(k)       (0x0200u + 4u * (k))
 
 #define PPK_ID_VALUE           0x50504B01u
 #define PPK_CTRL_STOP          (1u << 0)
@@ -57,6 +59,29 @@ enum ppk_perf {
   PPK_PERF_LANE_STALLS = 9,
   PPK_PERF_MALFORMED = 10,
   PPK_PERF_SWITCH_MAX = 11
+};
+
+/* Lane states counted by PPK_LANE_PERF */
+enum ppk_lane_state {
+  PPK_LANE_SCAN = 0,
+  PPK_LANE_REPLAY = 1,
+  PPK_LANE_IDLE = 2,
+  PPK_LANE_PAYLOAD = 3,
+  PPK_LANE_CONTEXT = 4,
+  PPK_LANE_BANK = 5,
+  PPK_LANE_END = 6,
+  PPK_LANE_VERIFIER = 7,
+  PPK_LANE_TRACKER = 8
+};
+
+/* Manager port beats counted by PPK_CHAN_PERF */
+enum ppk_chan {
+  PPK_CHAN_RD_DESC = 0,
+  PPK_CHAN_RD_PAYLOAD = 1,
+  PPK_CHAN_RD_CTX = 2,
+  PPK_CHAN_RD_IMAGE = 3,
+  PPK_CHAN_WR_CTX = 4,
+  PPK_CHAN_WR_RESULT = 5
 };
 
 /* Job rings, r = 0 to 15 */
