@@ -1004,8 +1004,11 @@ rates are stated for rulesets within them.
 The work one position can cause is bounded by these limits: one index row
 read per fired length class and at most one more for a full row, one or two
 literal words per tail hit, and at most 8 component records per literal, with
-at most 16 component events per position in total. The image builder refuses
-a ruleset where more than 16 component records can fire at one position.
+at most 12 component events per position in total. The image builder refuses
+a ruleset where more than 12 component records can fire at one position. The
+tracker takes four events a cycle, so a position costs it at most three
+cycles, and every other stage of a lane is held to the same three cycles by
+these limits. That leaves one cycle in four for bubbles at the lane floor.
 
 The index hash and the bank placement of literal words and component records
 are keyed by the image key, so payload cannot aim every lane's reads at one

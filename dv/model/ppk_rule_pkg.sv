@@ -17,7 +17,7 @@ package ppk_rule_pkg;
   localparam int MAX_GAP = 4095;
   localparam int MAX_ANCHOR = 65535;
   localparam int MAX_BITMAP_HORIZON = 63;
-  localparam int MAX_EVENTS_PER_POS = 16;
+  localparam int MAX_EVENTS_PER_POS = 12;
   localparam int MAX_ROWS_LOG2 = 11;
   localparam int LIT_STORE_WORDS = 4096;
   localparam int RULE_STORE_WORDS = 16384;
