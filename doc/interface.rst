@@ -1064,8 +1064,10 @@ Performance targets
    * - flow switch
      - at most 8 cycles cached, 230 not cached
      - ``PERF[11]`` for the cached case; for the uncached case, cycles from
-       dispatch to the first byte scanned with the context read at 180
-       cycles' latency
+       dispatch to the first byte scanned with the context and payload read
+       at 180 cycles' latency. For a job of one payload beat on a lane that
+       was idle, these are the lane's ``LANE_PERF`` cycles in the payload,
+       context, bank and replay states
    * - completion latency
      - at most 96 cycles after the last payload beat
      - Cycles from the last payload read beat of a job to its completion
