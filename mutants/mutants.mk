@@ -12,6 +12,7 @@ MUTANT_IDS ?=
 .PHONY: mutants
 mutants:
 	MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(TEAM_SIM_RANDOM_STATE)' \
 	  $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS) $(MUTANT_IDS)
 
 # Equivalence proofs of the rows marked equivalent, one eqy run a row

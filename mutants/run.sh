@@ -5,7 +5,9 @@
 #   mutants/run.sh --apply id folder
 #
 # MUTANT_BUILD is the build folder, MUTANT_TIMEOUT the wall-clock limit of one mutant in
-# seconds and MUTANT_CI_UNITS the units whose share of the table is in CI.
+# seconds and MUTANT_CI_UNITS the units whose share of the table is in CI. A test that
+# runs dv/dv.mk is a top-level test in the simulator, which needs TEAM_SIM and
+# DV_TEAM_STATE from the environment (mutants.mk passes both).
 
 set -euo pipefail
 
@@ -43,6 +45,17 @@ apply_one() {
       print $out "$_\n" for @lines;' "$path"
 }
 
+# A top-level run counts as built once every test log shows the testbench's start line
+top_started() {
+  local log logs=0
+  for log in "$1"/build/test/top/*/*/*.log; do
+    [[ -e $log ]] || continue
+    logs=$((logs + 1))
+    grep -Eq '^[a-z0-9_]+: seed [0-9]+$' "$log" || return 1
+  done
+  [[ $logs -gt 0 ]]
+}
+
 # Apply one fault to a copy and run its test
 run_one() {
   local id=$1 dir=$build/$1 file test started rc result
@@ -71,6 +84,8 @@ run_one() {
   # A build error or a timeout is never a kill
   if [[ $rc == 124 ]]; then
     result="timed out"
+  elif [[ $test == *dv/dv.mk* ]] && ! top_started "$dir"; then
+    result="not built"
   elif ! grep -Eq '^[0-9]+ passed, [0-9]+ failed$|^PASS$|^ *FAIL\b|Verilog \$(finish|stop|fatal)|Assertion failed|^\[[0-9]+\] %(Error|Fatal)' "$dir/log.txt"; then
     result="not built"
   elif [[ $rc == 0 ]] && grep -Eq '^[0-9]+ passed, 0 failed$|^PASS$' "$dir/log.txt" &&
@@ -130,8 +145,8 @@ done
 
 # Start the slowest builds first
 mapfile -t runnable < <(for id in "${runnable[@]}"; do
-  echo "$(field "$id" test | grep -Eo 'track|ctx|verify|approx|lane|dispatch|rsm' | head -1) $id"
-done | awk '{ print index("track ctx verify approx lane dispatch rsm", $1), $2 }' | sort -n | cut -d' ' -f2)
+  echo "$(field "$id" test | grep -Eo 'track|ctx|verify|approx|lane|dispatch|rsm|dv\.mk' | head -1) $id"
+done | awk '{ print index("track ctx verify approx lane dispatch rsm dv.mk", $1), $2 }' | sort -n | cut -d' ' -f2)
 
 # Run the mutants side by side
 echo "run: ${#runnable[@]} mutants on $jobs jobs in $build"
