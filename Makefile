@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test unit top model formal mutants synth pnr coverage clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal mutants synth pnr coverage clean
 
 all: lint elab test
 
@@ -41,10 +41,14 @@ elab:
 
 # Unit and top-level tests, one closing count for both
 test:
-	@rm -f $(DV_BUILD)/*/*/*.result $(DV_BUILD)/unit/*.result
+	@rm -f $(DV_RESULTS) $(UNIT_RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) unit dv-results
 	@$(MAKE) --no-print-directory dv-summary DV_ONLY="unit verilator icarus team" \
 	  DV_KNOWN_ISSUES="$(DV_KNOWN_ISSUES) $(UNIT_KNOWN_ISSUES)"
+
+# Every top-level test in Verilator and Icarus, beside make test's smoke subsets
+test-all:
+	@$(MAKE) --no-print-directory -f dv/dv.mk DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) DV_JOBS=$(JOBS) top-all
 
 # Proofs at small sizes; a proof that is not decided fails
 formal:

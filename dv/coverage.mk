@@ -6,16 +6,18 @@ COV_SEED ?= $(SEED)
 COV_JOBS ?= $(JOBS)
 COV_TARGET ?= 90
 COV_WAIVERS := $(COV_ROOT)/dv/coverage_waivers.txt
-COV_FLAGS := --coverage-line --coverage-user
 
-# The top-level build alone takes about ten minutes, so its smoke tests run only with COV_TOP=1
+# The top-level tests run only with COV_TOP=1, because the full model is a long build
 COV_TOP ?= 0
-COV_TOP_TESTS ?= $(DV_TESTS_VERILATOR)
+COV_TOP_TESTS ?= $(DV_ALL_VERILATOR)
+COV_TOP_REDUCED ?= $(DV_TESTS_VERILATOR_REDUCED)
 
-# Unit and fragment target of every unit testbench
-COV_UNITS := dispatch:dispatch-unit-verilator rsm:verilator ctx:ctx-verilator \
-             verify:verify-verilator approx:approx-verilator track:verilator lane:sim-verilator
+# Unit and unit run of every unit testbench in Verilator
+COV_UNITS := dispatch:dispatch_verilator rsm:rsm_verilator ctx:ctx_verilator \
+             verify:verify_verilator approx:approx_verilator track:track_verilator \
+             lane:lane_verilator
 COV_UNIT_NAMES := $(foreach unit,$(COV_UNITS),$(word 1,$(subst :, ,$(unit))))
+COV_UNIT_RUNS := $(foreach unit,$(COV_UNITS),$(word 2,$(subst :, ,$(unit))))
 COV_UNIT_DATA := $(COV_UNIT_NAMES:%=$(COV_BUILD)/unit/%/coverage.dat)
 
 .PHONY: coverage coverage-tools coverage-units coverage-top coverage-report
@@ -25,7 +27,7 @@ coverage:
 	@start=$$(date +%s); \
 	for step in tools units top report; do \
 	  $(MAKE) --no-print-directory -C $(COV_ROOT) BUILD=$(BUILD) COV_BUILD=$(COV_BUILD) \
-	    COV_TOP=$(COV_TOP) coverage-$$step || exit 1; \
+	    COV_TOP=$(COV_TOP) COV_REUSE=$(COV_REUSE) coverage-$$step || exit 1; \
 	done; \
 	echo "coverage: finished in $$(( $$(date +%s) - start )) s"
 
@@ -35,47 +37,49 @@ coverage-tools:
 	  command -v $$tool > /dev/null || { echo "coverage: $$tool not found"; exit 1; }; \
 	done
 
-# Build and run the unit testbenches side by side
+# Run the unit testbenches side by side through make unit, which keeps their data, and
+# copy each run's data and verdict. COV_REUSE=1 keeps runs already made by make test.
 coverage-units:
 	@rm -rf $(COV_BUILD)/unit
-	@$(MAKE) --no-print-directory -C $(COV_ROOT) -j$(COV_JOBS) BUILD=$(BUILD) \
-	  COV_BUILD=$(COV_BUILD) $(COV_UNIT_DATA)
+	@$(if $(filter 1,$(COV_REUSE)),,rm -f $(COV_UNIT_RUNS:%=$(UNIT_BUILD)/%.result))
+	@$(MAKE) --no-print-directory -C $(COV_ROOT) -k -j$(COV_JOBS) BUILD=$(BUILD) \
+	  $(COV_UNIT_RUNS:%=$(UNIT_BUILD)/%.result) || true
+	@status=0; for unit in $(COV_UNITS); do \
+	  name=$${unit%%:*}; run=$${unit#*:}; mkdir -p $(COV_BUILD)/unit/$$name; \
+	  if [ ! -s $(UNIT_BUILD)/$$run/coverage.dat ]; then \
+	    echo "coverage: $$name unit left no data, see $(UNIT_BUILD)/$$run/run.log"; status=1; continue; \
+	  fi; \
+	  cp $(UNIT_BUILD)/$$run/coverage.dat $(COV_BUILD)/unit/$$name/; \
+	  cp $(UNIT_BUILD)/$$run.result $(COV_BUILD)/unit/$$name/test.result; \
+	  find $(UNIT_BUILD)/$$run -name '*__ver.d' -exec cp {} $(COV_BUILD)/unit/$$name/ \; ; \
+	  if grep -q PASS $(UNIT_BUILD)/$$run.result; then echo "coverage: $$name unit done"; \
+	  else echo "coverage: $$name unit done, its test FAILED, see $(UNIT_BUILD)/$$run/run.log"; fi; \
+	done; exit $$status
 
-# A testbench that reports failures still leaves its data, which is kept and the failure shown
-$(COV_BUILD)/unit/%/coverage.dat:
-	@mkdir -p $(@D)
-	@echo "coverage: $* unit building and running"
-	@target=$(word 2,$(subst :, ,$(filter $*:%,$(COV_UNITS)))); \
-	status=0; cd $(@D) && $(MAKE) --no-print-directory -f $(COV_ROOT)/dv/unit/$*/unit.mk $$target \
-	  BUILD=$(@D) SEED=$(COV_SEED) DISPATCH_SEED=$(COV_SEED) VERILATOR_COVERAGE='$(COV_FLAGS)' \
-	  > run.log 2>&1 || status=$$?; \
-	if [ ! -s coverage.dat ]; then \
-	  echo "coverage: $* unit left no data, see $(@D)/run.log"; exit 1; \
-	elif [ $$status -ne 0 ] || grep -qE '^(ERROR|FAIL)|%Error' run.log; then \
-	  echo "coverage: $* unit done, its test FAILED, see $(@D)/run.log"; echo FAIL > test.result; \
-	else echo "coverage: $* unit done"; echo PASS > test.result; fi
-
-# Add coverage flags to the top-level Verilator build through a second makefile. Every test
-# writes its own data file, because the tests run side by side in one folder.
+# Run the top-level tests in the Verilator model of make test, which writes coverage data
+# on every run, and copy each test's data and verdict
 coverage-top:
 ifeq ($(COV_TOP),1)
-	@mkdir -p $(COV_BUILD)/top
-	@rm -f $(COV_BUILD)/top/verilator/full/*.result
-	@find $(COV_BUILD)/top/verilator/full -maxdepth 1 -name "*.dat" -delete 2>/dev/null || true
-	@printf '%s\n' 'DV_VERILATOR_FLAGS += $(COV_FLAGS)' 'COV_RUN_BASE := $$(DV_VERILATOR_RUN)' \
-	  'DV_VERILATOR_RUN = $$(COV_RUN_BASE) +verilator+coverage+file+$$(*F).dat' > $(COV_BUILD)/top/coverage.mk
-	@echo "coverage: top-level smoke tests $(COV_TOP_TESTS), full build"
-	@$(MAKE) --no-print-directory -f $(COV_ROOT)/dv/dv.mk -f $(COV_BUILD)/top/coverage.mk \
-	  -j$(COV_JOBS) DV_BUILD=$(COV_BUILD)/top DV_SEED=$(COV_SEED) DV_JOBS=$(COV_JOBS) DV_ONLY=verilator \
-	  DV_TESTS_VERILATOR='$(COV_TOP_TESTS)' DV_TESTS_VERILATOR_REDUCED= dv-results
-	@ls $(COV_BUILD)/top/verilator/full/*.dat > /dev/null 2>&1 \
-	  || { echo "coverage: top-level tests left no data"; exit 1; }
+	@rm -rf $(COV_BUILD)/top && mkdir -p $(COV_BUILD)/top
+	@echo "coverage: top-level tests in Verilator, $(words $(COV_TOP_TESTS)) full and $(words $(COV_TOP_REDUCED)) reduced"
+	@$(MAKE) --no-print-directory -f $(COV_ROOT)/dv/dv.mk -k -j$(COV_JOBS) DV_BUILD=$(DV_BUILD) \
+	  DV_SEED=$(COV_SEED) DV_JOBS=$(COV_JOBS) DV_ONLY=verilator DV_TESTS_VERILATOR='$(COV_TOP_TESTS)' \
+	  DV_TESTS_VERILATOR_REDUCED='$(COV_TOP_REDUCED)' dv-results || true
+	@status=0; for run in $(COV_TOP_TESTS:%=full/%) $(COV_TOP_REDUCED:%=reduced/%); do \
+	  name=$$(echo $$run | tr / _); \
+	  if [ ! -s $(DV_BUILD)/verilator/$$run.dat ]; then \
+	    echo "coverage: top-level $$run left no data, see $(DV_BUILD)/verilator/$$run.log"; status=1; continue; \
+	  fi; \
+	  cp $(DV_BUILD)/verilator/$$run.dat $(COV_BUILD)/top/$$name.dat; \
+	  cp $(DV_BUILD)/verilator/$$run.result $(COV_BUILD)/top/$$name.result; \
+	done; \
+	find $(DV_BUILD)/verilator -name '*__ver.d' -exec cp {} $(COV_BUILD)/top/ \; ; exit $$status
 else
 	@echo "coverage: top-level tests skipped, set COV_TOP=1 to add them"
 endif
 
 # Merge, apply the waivers and report against the target
-COV_TOP_DATA := $(if $(filter 1,$(COV_TOP)),$(wildcard $(COV_BUILD)/top/verilator/full/*.dat))
+COV_TOP_DATA = $(if $(filter 1,$(COV_TOP)),$(wildcard $(COV_BUILD)/top/*.dat))
 
 coverage-report:
 	@echo "coverage: merging"
@@ -84,4 +88,4 @@ coverage-report:
 	@python3 $(COV_ROOT)/dv/coverage_report.py --root $(COV_ROOT) --work $(COV_BUILD)/report \
 	  --waivers $(COV_WAIVERS) --target $(COV_TARGET) --rtl $(COV_ROOT)/rtl/ppk.f \
 	  $(foreach unit,$(COV_UNIT_NAMES),--run $(unit)=$(COV_BUILD)/unit/$(unit)) \
-	  $(if $(COV_TOP_DATA),--run top=$(COV_BUILD)/top/verilator/full)
+	  $(if $(COV_TOP_DATA),--run top=$(COV_BUILD)/top)

@@ -17,12 +17,18 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
 
-# Verilator and Icarus simulate the full build at under a hundred cycles a second, so
-# they run smoke subsets
+# Smoke subsets of Verilator and Icarus in make test; make test-all runs all of DV_TESTS
 DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
 DV_TESTS_VERILATOR_REDUCED := reg_reset approx_abcd
 DV_TESTS_ICARUS := reg_reset reset_first_cycle malformed
 DV_TESTS_ICARUS_REDUCED := reg_reset
+
+# Tests of DV_TESTS that one simulator cannot run, left out of make test-all with the
+# reason given here
+DV_SKIP_VERILATOR :=
+DV_SKIP_ICARUS :=
+DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
+DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
 # Known issues, as simulator/build/test, each with its reason
 DV_KNOWN_ISSUES :=
@@ -39,14 +45,22 @@ DV_RTL_DEPS := $(wildcard $(DV_ROOT)/rtl/core/*.sv $(DV_ROOT)/rtl/prim/*.sv $(DV
                           $(DV_ROOT)/rtl/*.f)
 DV_INCLUDES := +incdir+$(DV_ROOT)/dv/tb +incdir+$(DV_ROOT)/dv/tests
 
-# The full model is a few hundred megabytes of C++, which takes over an hour to compile
-# with optimization, so it is compiled without
+# Compile the full model with optimization in pieces the C++ compiler can take. Merged
+# conditions and unrolled loops leave a few functions of megabytes each, which split no
+# further and take the optimizer far longer than the rest of the model.
+DV_VERILATOR_SPEED := -fno-merge-cond --unroll-count 4 --output-split 20000 --output-split-cfuncs 3000 \
+                      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Every Verilator run also writes line, branch and cover point data, so that the coverage
+# step reuses the model and the runs of the tests
+DV_COVERAGE_FLAGS := --coverage-line --coverage-user
 DV_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                       --x-initial unique --x-assign unique --top-module ppk_tb_top \
-                      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-DV_VERILATOR_RUN := +verilator+rand+reset+2 +verilator+seed+$(DV_SEED) +verilator+error+limit+1000
+                      $(DV_COVERAGE_FLAGS) $(DV_VERILATOR_SPEED)
+DV_VERILATOR_RUN = +verilator+rand+reset+2 +verilator+seed+$(DV_SEED) +verilator+error+limit+1000 \
+                   +verilator+coverage+file+$(*F).dat
 
-.PHONY: top top-verilator top-icarus top-team dv-results dv-summary dv-clean
+.PHONY: top top-all top-verilator top-icarus top-team dv-results dv-summary dv-clean
 
 .SECONDEXPANSION:
 
@@ -61,6 +75,17 @@ top-verilator top-icarus top-team:
 	@$(MAKE) --no-print-directory -f $(DV_MK) -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
 	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(DV_TEAM_STATE)' DV_ONLY=$(@:top-%=%) dv-results
 	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY=$(@:top-%=%) dv-summary
+
+# Every test of DV_TESTS in Verilator and Icarus; results already newer than their model
+# are kept
+top-all:
+	@$(MAKE) --no-print-directory -f $(DV_MK) -k -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
+	  DV_ONLY="verilator icarus" DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' \
+	  DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' dv-results
+	@for test in $(DV_SKIP_VERILATOR); do echo "skipped: verilator/full/$$test, see DV_SKIP_VERILATOR"; done
+	@for test in $(DV_SKIP_ICARUS); do echo "skipped: icarus/full/$$test, see DV_SKIP_ICARUS"; done
+	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY="verilator icarus" \
+	  DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' dv-summary
 
 # Result files, one per simulator, build and test
 DV_RESULTS_VERILATOR := $(DV_TESTS_VERILATOR:%=$(DV_BUILD)/verilator/full/%.result) \
@@ -153,12 +178,16 @@ $(DV_BUILD)/team/%.result: $(DV_BUILD)/team/$$(dir $$*)files.f $(DV_TB_DEPS)
 	  echo PASS > $@; echo "team $(*D): $(*F) passed"; \
 	else echo FAIL > $@; echo "team $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
 
-# Count the results; a known issue is reported but does not fail the make
+# Count the results; a known issue is reported but does not fail the make,
+# and a missing result fails
+DV_SUMMARY_FILES = $(DV_RESULTS) $(if $(filter unit,$(DV_ONLY)),$(UNIT_RESULTS))
+
 dv-summary:
 	@passed=0; failed=0; known=0; \
-	for result in $$(cd $(DV_BUILD) && find $(DV_ONLY) -name '*.result' 2>/dev/null | sort); do \
-	  name=$${result%.result}; result=$(DV_BUILD)/$$result; \
-	  if grep -q PASS $$result; then passed=$$((passed + 1)); \
+	for result in $(sort $(DV_SUMMARY_FILES)); do \
+	  name=$${result%.result}; name=$${name#$(DV_BUILD)/}; \
+	  if [ ! -f $$result ]; then failed=$$((failed + 1)); echo "failed: $$name (no result)"; \
+	  elif grep -q PASS $$result; then passed=$$((passed + 1)); \
 	  elif echo " $(DV_KNOWN_ISSUES) " | grep -q " $$name "; then \
 	    known=$$((known + 1)); echo "known issue: $$name"; \
 	  else failed=$$((failed + 1)); echo "failed: $$name"; fi; \

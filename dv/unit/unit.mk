@@ -29,6 +29,9 @@ UNIT_KNOWN_ISSUES := unit/track_icarus
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 
+# Verilator runs keep line, branch and cover point data, which the coverage step reuses
+UNIT_COVERAGE := --coverage-line --coverage-user
+
 unit: $(UNIT_RESULTS)
 
 # Run one fragment target and keep its verdict
@@ -38,8 +41,10 @@ $(UNIT_BUILD)/%.result:
 	if [ "$$unit" = model ]; then fragment=$(UNIT_ROOT)/dv/model/model.mk; \
 	else fragment=$(UNIT_ROOT)/dv/unit/$$unit/unit.mk; fi; \
 	echo "unit $*: running"; \
-	if cd $(UNIT_BUILD)/$* && $(MAKE) --no-print-directory -f $$fragment $$target \
-	     BUILD=$(UNIT_BUILD)/$* MODEL_BUILD=$(UNIT_BUILD)/$* > run.log 2>&1 \
+	case $* in *_verilator) coverage='$(UNIT_COVERAGE)';; *) coverage=;; esac; \
+	if cd $(UNIT_BUILD)/$* && rm -f coverage.dat && $(MAKE) --no-print-directory -f $$fragment $$target \
+	     BUILD=$(UNIT_BUILD)/$* MODEL_BUILD=$(UNIT_BUILD)/$* SEED=$(SEED) DISPATCH_SEED=$(SEED) \
+	     VERILATOR_COVERAGE="$$coverage" > run.log 2>&1 \
 	   && ! grep -qE '^(ERROR|FAIL)|%Error' run.log \
 	   && ! grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | grep -qv ' 0 failed'; then \
 	  echo PASS > $@; echo "unit $*: passed"; \
