@@ -3,6 +3,7 @@
 # The team simulator: top, seed, then sources and plusargs
 TEAM_SIM ?= $(abspath tools/team_sim.sh)
 TEAM_SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module ppk_top
+TEAM_SIM_FIRST_ERROR = --stop-after-errors 1
 export TEAM_SIM
 
 ELAB = gatesyn lint --rules chip --no-latches
