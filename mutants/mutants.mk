@@ -1,4 +1,4 @@
-# Mutation run, included by the top Makefile
+# Mutation run, included by the top Makefile. A top-level run ends at its first error.
 #
 #   make mutants                        every row, one mutant a job
 #   make mutants MUTANT_IDS="M07 M21"   the named rows
@@ -12,7 +12,7 @@ MUTANT_IDS ?=
 .PHONY: mutants
 mutants:
 	MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
-	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(TEAM_SIM_RANDOM_STATE)' \
+	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(TEAM_SIM_RANDOM_STATE) $(TEAM_SIM_FIRST_ERROR)' \
 	  $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS) $(MUTANT_IDS)
 
 # Equivalence proofs of the rows marked equivalent, one eqy run a row
