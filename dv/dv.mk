@@ -47,8 +47,9 @@ DV_INCLUDES := +incdir+$(DV_ROOT)/dv/tb +incdir+$(DV_ROOT)/dv/tests
 
 # Compile the full model with optimization in pieces the C++ compiler can take. Merged
 # conditions and unrolled loops leave a few functions of megabytes each, which split no
-# further and take the optimizer far longer than the rest of the model.
-DV_VERILATOR_SPEED := -fno-merge-cond --unroll-count 4 --output-split 20000 --output-split-cfuncs 3000 \
+# further and take the optimizer far longer than the rest of the model. With -j Verilator
+# also joins the files into one per build job unless output groups are turned off.
+DV_VERILATOR_SPEED := -fno-merge-cond --unroll-count 4 --output-split 20000 --output-split-cfuncs 3000 --output-groups 0 \
                       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Every Verilator run also writes line, branch and cover point data, so that the coverage
