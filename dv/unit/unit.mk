@@ -11,6 +11,7 @@ UNIT_RUNS := \
   rsm_icarus:rsm:icarus \
   ctx_verilator:ctx:ctx-verilator \
   verify_verilator:verify:verify-verilator \
+  verify_icarus:verify:verify-icarus \
   approx_verilator:approx:approx-verilator \
   approx_icarus:approx:approx-icarus \
   approx_team:approx:approx-sim \
