@@ -77,15 +77,19 @@ top-verilator top-icarus top-team:
 	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(DV_TEAM_STATE)' DV_ONLY=$(@:top-%=%) dv-results
 	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY=$(@:top-%=%) dv-summary
 
-# Every test of DV_TESTS in Verilator and Icarus; results already newer than their model
-# are kept
+# Every test of DV_TESTS in Verilator and Icarus, or in the simulators named by
+# DV_ALL_SIMS; results already newer than their model are kept
+DV_ALL_SIMS ?= verilator icarus
+
 top-all:
 	@$(MAKE) --no-print-directory -f $(DV_MK) -k -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
-	  DV_ONLY="verilator icarus" DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' \
+	  DV_ONLY="$(DV_ALL_SIMS)" DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' \
 	  DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' dv-results
-	@for test in $(DV_SKIP_VERILATOR); do echo "skipped: verilator/full/$$test, see DV_SKIP_VERILATOR"; done
-	@for test in $(DV_SKIP_ICARUS); do echo "skipped: icarus/full/$$test, see DV_SKIP_ICARUS"; done
-	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY="verilator icarus" \
+	@for test in $(if $(filter verilator,$(DV_ALL_SIMS)),$(DV_SKIP_VERILATOR)); do \
+	  echo "skipped: verilator/full/$$test, see DV_SKIP_VERILATOR"; done
+	@for test in $(if $(filter icarus,$(DV_ALL_SIMS)),$(DV_SKIP_ICARUS)); do \
+	  echo "skipped: icarus/full/$$test, see DV_SKIP_ICARUS"; done
+	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY="$(DV_ALL_SIMS)" \
 	  DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' dv-summary
 
 # Result files, one per simulator, build and test
