@@ -7,9 +7,15 @@ COV_JOBS ?= $(JOBS)
 COV_TARGET ?= 90
 COV_WAIVERS := $(COV_ROOT)/dv/coverage_waivers.txt
 
-# The top-level tests run only with COV_TOP=1, because the full model is a long build
+# The top-level tests run only with COV_TOP=1 (the Verilator smoke subsets of make test)
+# or COV_TOP=all (every test of make test-all), because the full model is a long build
+# and Verilator runs it at a few hundred cycles a second
 COV_TOP ?= 0
+ifeq ($(COV_TOP),all)
 COV_TOP_TESTS ?= $(DV_ALL_VERILATOR)
+else
+COV_TOP_TESTS ?= $(DV_TESTS_VERILATOR)
+endif
 COV_TOP_REDUCED ?= $(DV_TESTS_VERILATOR_REDUCED)
 
 # Unit and unit run of every unit testbench in Verilator
@@ -59,7 +65,7 @@ coverage-units:
 # Run the top-level tests in the Verilator model of make test, which writes coverage data
 # on every run, and copy each test's data and verdict
 coverage-top:
-ifeq ($(COV_TOP),1)
+ifneq ($(filter 1 all,$(COV_TOP)),)
 	@rm -rf $(COV_BUILD)/top && mkdir -p $(COV_BUILD)/top
 	@echo "coverage: top-level tests in Verilator, $(words $(COV_TOP_TESTS)) full and $(words $(COV_TOP_REDUCED)) reduced"
 	@$(MAKE) --no-print-directory -f $(COV_ROOT)/dv/dv.mk -k -j$(COV_JOBS) DV_BUILD=$(DV_BUILD) \
@@ -75,11 +81,11 @@ ifeq ($(COV_TOP),1)
 	done; \
 	find $(DV_BUILD)/verilator -name '*__ver.d' -exec cp {} $(COV_BUILD)/top/ \; ; exit $$status
 else
-	@echo "coverage: top-level tests skipped, set COV_TOP=1 to add them"
+	@echo "coverage: top-level tests skipped, set COV_TOP=1 (smoke subsets) or COV_TOP=all to add them"
 endif
 
 # Merge, apply the waivers and report against the target
-COV_TOP_DATA = $(if $(filter 1,$(COV_TOP)),$(wildcard $(COV_BUILD)/top/*.dat))
+COV_TOP_DATA = $(if $(filter 1 all,$(COV_TOP)),$(wildcard $(COV_BUILD)/top/*.dat))
 
 coverage-report:
 	@echo "coverage: merging"
