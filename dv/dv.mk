@@ -26,7 +26,12 @@ DV_TESTS_ICARUS_REDUCED := reg_reset
 # Tests of DV_TESTS that one simulator cannot run, left out of make test-all with the
 # reason given here
 DV_SKIP_VERILATOR :=
-DV_SKIP_ICARUS :=
+
+# Icarus fails code generation of the whole testbench with the reference model, without a
+# location (a size limit, not a construct), so under Icarus the testbench leaves out the
+# model and every test that needs it and reports "no test named" for them
+DV_ICARUS_NO_MODEL := reg_reset reg_access reset_first_cycle reset_alone malformed
+DV_SKIP_ICARUS := $(filter-out $(DV_ICARUS_NO_MODEL),$(DV_TESTS))
 DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
 DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
