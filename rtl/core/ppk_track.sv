@@ -645,7 +645,9 @@ module ppk_track
   // ==========================================================================
   // Entry table
 
-  assign clear_valid = job_take;
+  // Decode the start here, not in the entry's port list, where Icarus reads the enum
+  // comparison as unknown and the clear is lost
+  assign clear_valid = job_take && (lane_track_job.start == TRACK_CLEAR);
 
   for (genvar index = 0; index < TRACK_ENTRIES; index++) begin : g_entry
     ppk_track_entry u_entry (
@@ -658,7 +660,7 @@ module ppk_track
         .insert       (insert),
         .load_valid   (entry_load[index]),
         .load_entry   (load_entry),
-        .clear_valid  (clear_valid && (lane_track_job.start == TRACK_CLEAR)),
+        .clear_valid  (clear_valid),
         .clear_tag    (lane_track_job.tag),
         .release_valid(release_mask[index] || sweep_mask[index]),
         .entry        (entries[index]),
