@@ -47,7 +47,7 @@ module ppk_track
   localparam int unsigned EVENTS = EVENTS_PER_CYCLE;
   localparam int unsigned EVENT_BEAT_W = EVENTS * (1 + $bits(ppk_event_t));
   localparam int unsigned CLASS_BEAT_W = $bits(ppk_class_beat_t);
-  localparam int unsigned MATCH_DEPTH = 16;
+  localparam int unsigned MATCH_DEPTH = 24;
   localparam int unsigned EVENT_BEATS = 16;
   localparam int unsigned MATCH_PTR_W = $clog2(MATCH_DEPTH);
   localparam int unsigned MATCH_CNT_W = $clog2(MATCH_DEPTH + 1);
@@ -185,36 +185,82 @@ module ppk_track
   logic                                                      beat_finished;
   ppk_track_advance_t                                        advance;
   logic               [      CLASSES-1:0][   LANE_BYTES-1:0] advance_fail;
+  ppk_track_advance_t                                        advance_q;
+  logic               [      CLASSES-1:0][   LANE_BYTES-1:0] advance_fail_q;
+  logic               [        POS_W-1:0]                    track_pos_q;
   logic                                                      issue;
   logic                                                      match_room;
 
   // --------------------------------------------------------------------------
   // Pipeline
 
-  ppk_track_slot_t    [       EVENTS-1:0]                    slot_a;
-  ppk_track_slot_t    [       EVENTS-1:0]                    slot_b_q;
-  logic                                                      group_b_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] look_hit_a;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] place_hit_a;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] look_hit_b_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] place_hit_b_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] look_hit_b;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0] place_hit_b;
-  ppk_track_entry_t   [       EVENTS-1:0]                    look_entry;
-  logic               [       EVENTS-1:0]                    satisfied;
-  logic               [       EVENTS-1:0][              3:0] end_age;
-  logic               [       EVENTS-1:0]                    cap_valid;
-  logic               [       EVENTS-1:0][       POSM_W-1:0] cap;
-  logic               [       EVENTS-1:0]                    want_match;
-  logic               [       EVENTS-1:0]                    want_insert;
-  logic               [       EVENTS-1:0]                    want_alloc;
-  logic               [       EVENTS-1:0]                    alloc_ok;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0] alloc_index;
-  logic                                                      alloc_denied;
-  ppk_track_insert_t  [       EVENTS-1:0]                    insert;
-  logic               [       EVENTS-1:0]                    alloc_made_q;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0] alloc_index_q;
-  logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0] alloc_key_q;
+  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_a;
+  logic               [  MATCH_CNT_W-1:0]                                 last_a;
+  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_b_q;
+  logic                                                                   group_b_q;
+  logic               [  MATCH_CNT_W-1:0]                                 last_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              look_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              look_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              look_hit_b;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_b;
+  ppk_track_entry_t   [       EVENTS-1:0]                                 look_entry;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_b;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_b;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_b;
+  logic               [       EVENTS-1:0][     BITMAP_W-1:0]              hist_in_b;
+  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_c_q;
+  logic                                                                   group_c_q;
+  logic               [  MATCH_CNT_W-1:0]                                 last_c_q;
+  ppk_track_entry_t   [       EVENTS-1:0]                                 entry_c_q;
+  logic               [       POSM_W-1:0]                                 pos_c_q;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_c_q;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_c_q;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_c_q;
+  logic               [       EVENTS-1:0][     BITMAP_W-1:0]              hist_in_c_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_c_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_c;
+  logic               [       EVENTS-1:0][     FORWARDS-1:0]              forward_valid;
+  logic               [       EVENTS-1:0][     FORWARDS-1:0][ AGE_W-1:0] forward_age;
+  logic               [       EVENTS-1:0]                                 satisfied;
+  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_d_q;
+  logic                                                                   group_d_q;
+  logic               [  MATCH_CNT_W-1:0]                                 last_d_q;
+  logic               [       EVENTS-1:0]                                 satisfied_d_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_d_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_d;
+  logic               [       EVENTS-1:0]                                 place_found;
+  logic               [       EVENTS-1:0][        AGE_W-1:0]              end_age;
+  logic               [       EVENTS-1:0]                                 cap_valid;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]              cap;
+  logic               [       EVENTS-1:0]                                 want_match;
+  logic               [       EVENTS-1:0]                                 want_insert;
+  logic               [       EVENTS-1:0]                                 want_alloc;
+  logic               [       EVENTS-1:0]                                 alloc_ok;
+  logic               [       EVENTS-1:0][      ENTRY_W-1:0]              alloc_index;
+  logic                                                                   alloc_denied;
+  ppk_track_insert_t  [       EVENTS-1:0]                                 insert;
+  logic               [       EVENTS-1:0]                                 alloc_made_q;
+  logic               [       EVENTS-1:0][      ENTRY_W-1:0]              alloc_index_q;
+  logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0]              alloc_key_q;
+  logic               [       EVENTS-1:0]                                 forward_valid_q;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]              forward_end_q;
+
+  // Point a one-hot at an entry allocated last cycle under the key
+  function automatic logic [TRACK_ENTRIES-1:0] take_alloc(
+      input logic [TRACK_ENTRIES-1:0] row, input logic [RULE_W+COMP_W-1:0] key,
+      input logic [EVENTS-1:0] made, input logic [EVENTS-1:0][RULE_W+COMP_W-1:0] made_key,
+      input logic [EVENTS-1:0][ENTRY_W-1:0] made_index);
+    logic [TRACK_ENTRIES-1:0] result;
+    result = row;
+    for (int other = 0; other < EVENTS; other++) begin
+      if (made[other] && (made_key[other] == key)) begin
+        result = TRACK_ENTRIES'(1) << made_index[other];
+      end
+    end
+    return result;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Entries
@@ -405,9 +451,24 @@ module ppk_track
     advance.fail_first = fail_first;
   end
 
-  assign match_room = (MATCH_CNT_W + 1)'(match_count_q) +
-      (MATCH_CNT_W + 1)'(group_b_q ? EVENTS : 0) + (MATCH_CNT_W + 1)'(EVENTS) <=
-      (MATCH_CNT_W + 1)'(MATCH_DEPTH);
+  // Register the advance, so the entries and the history apply it a cycle after the
+  // scheduler; the applied position trails the scheduler's by that cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance_q <= '0;
+      advance_fail_q <= '0;
+      track_pos_q <= '0;
+    end else begin
+      advance_q <= advance;
+      advance_fail_q <= advance_fail;
+      track_pos_q <= cur_base_q;
+    end
+  end
+
+  // Keep room for every last component in flight and a whole new group
+  assign match_room = (MATCH_CNT_W + 2)'(match_count_q) + (MATCH_CNT_W + 2)'(last_b_q) +
+      (MATCH_CNT_W + 2)'(last_c_q) + (MATCH_CNT_W + 2)'(last_d_q) +
+      (MATCH_CNT_W + 2)'(EVENTS) <= (MATCH_CNT_W + 2)'(MATCH_DEPTH);
   assign issue = event_current && ({1'b0, group_first.end_pos} < cur_next_q) && match_room &&
       !done_valid_q;
 
@@ -501,12 +562,27 @@ module ppk_track
     end
   end
 
+  // Count the group's last components, the matches it may push
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    last_a = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_a[slot];
+      last_a = last_a + MATCH_CNT_W'(one.valid && one.last);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_b_q <= 1'b0;
+      last_b_q  <= '0;
       slot_b_q  <= '0;
     end else begin
       group_b_q <= issue;
+      last_b_q  <= last_a;
       if (issue || group_b_q) begin
         slot_b_q <= slot_a;
       end
@@ -521,9 +597,9 @@ module ppk_track
   end
 
   // ==========================================================================
-  // Stage B: test, match and insert
+  // Stage B: read the link-in entry, with the position and history of this cycle
 
-  // Add entries allocated last cycle, which the lookup could not see
+  // Drop entries freed since the lookup and add those allocated last cycle
   always_comb begin
     // Whole-record copy, so only some fields are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -531,17 +607,14 @@ module ppk_track
     /* verilator lint_on UNUSEDSIGNAL */
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_b_q[slot];
-      look_hit_b[slot] = look_hit_b_q[slot] & entry_valid;
-      place_hit_b[slot] = place_hit_b_q[slot] & entry_valid;
-      for (int other = 0; other < EVENTS; other++) begin
-        if (alloc_made_q[other] && (one.comp != '0) &&
-            (alloc_key_q[other] == {one.rule, one.comp - COMP_W'(1)})) begin
-          look_hit_b[slot] = TRACK_ENTRIES'(1) << alloc_index_q[other];
-        end
-        if (alloc_made_q[other] && (alloc_key_q[other] == {one.rule, one.comp})) begin
-          place_hit_b[slot] = TRACK_ENTRIES'(1) << alloc_index_q[other];
-        end
+      look_hit_b[slot] = '0;
+      if (one.comp != '0) begin
+        look_hit_b[slot] = take_alloc(look_hit_b_q[slot] & entry_valid,
+                                      {one.rule, one.comp - COMP_W'(1)}, alloc_made_q, alloc_key_q,
+                                      alloc_index_q);
       end
+      place_hit_b[slot] = take_alloc(place_hit_b_q[slot] & entry_valid, {one.rule, one.comp},
+                                     alloc_made_q, alloc_key_q, alloc_index_q);
     end
   end
 
@@ -557,22 +630,167 @@ module ppk_track
           held = held | entries[index];
         end
       end
+      held.tag = '0;
+      held.key = '0;
+      held.newest = '0;
       look_entry[slot] = held;
+    end
+  end
+
+  // Place each start's window of usable ends, as distances from the applied position
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    logic [HIST_W-1:0] row;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [POSM_W-1:0] event_age;
+    logic [STARTS-1:0][POSM_W-1:0] start_row;
+    logic [STARTS-1:0][POSM_W-1:0] near_row;
+    logic [STARTS-1:0][POSM_W-1:0] far_row;
+    logic [STARTS-1:0][LIT_LEN_W-1:0] back;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_b_q[slot];
+      back = one.start_back;
+      event_age = POSM_W'(track_pos_q) - one.end_pos;
+      for (int start = 0; start < STARTS; start++) begin
+        start_row[start] = event_age + POSM_W'(back[start]);
+        near_row[start] = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_min);
+        far_row[start] = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_max);
+      end
+      start_age_b[slot] = start_row;
+      near_age_b[slot] = near_row;
+      far_age_b[slot] = far_row;
+      row = hist[one.class_id];
+      hist_in_b[slot] = row[BITMAP_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_c_q <= 1'b0;
+      last_c_q  <= '0;
+    end else begin
+      group_c_q <= group_b_q;
+      last_c_q  <= last_b_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_b_q) begin
+      slot_c_q <= slot_b_q;
+      entry_c_q <= look_entry;
+      pos_c_q <= POSM_W'(track_pos_q);
+      start_age_c_q <= start_age_b;
+      near_age_c_q <= near_age_b;
+      far_age_c_q <= far_age_b;
+      hist_in_c_q <= hist_in_b;
+      place_hit_c_q <= place_hit_b;
+    end
+  end
+
+  // ==========================================================================
+  // Stage C: test the link, with the inserts that the snapshot does not hold yet
+
+  // Take the group in stage D now and the one in stage D last cycle
+  always_comb begin
+    // Whole-record copies, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    ppk_track_slot_t other;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [RULE_W+COMP_W-1:0] look_key;
+    logic [FORWARDS-1:0] valid_row;
+    logic [FORWARDS-1:0][AGE_W-1:0] age_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_c_q[slot];
+      look_key = {one.rule, one.comp - COMP_W'(1)};
+      for (int source = 0; source < EVENTS; source++) begin
+        other = slot_d_q[source];
+        valid_row[source] = group_d_q && satisfied_d_q[source] && !other.last &&
+            (one.comp != '0) && ({other.rule, other.comp} == look_key);
+        age_row[source] = AGE_W'(pos_c_q - other.end_pos);
+        valid_row[EVENTS+source] = forward_valid_q[source] && (one.comp != '0) &&
+            (alloc_key_q[source] == look_key);
+        age_row[EVENTS+source] = AGE_W'(pos_c_q - forward_end_q[source]);
+      end
+      forward_valid[slot] = valid_row;
+      forward_age[slot] = age_row;
+      place_hit_c[slot] = take_alloc(place_hit_c_q[slot], {one.rule, one.comp}, alloc_made_q,
+                                     alloc_key_q, alloc_index_q);
     end
   end
 
   for (genvar slot = 0; slot < EVENTS; slot++) begin : g_link
     ppk_track_link u_link (
-        .slot          (slot_b_q[slot]),
-        .entry         (look_entry[slot]),
-        .cur_pos       (POSM_W'(cur_base_q)),
-        .class_in_fail (hist[slot_b_q[slot].class_id]),
-        .class_out_fail(hist[slot_b_q[slot].out_key.class_id]),
-        .satisfied     (satisfied[slot]),
-        .end_age       (end_age[slot]),
-        .cap_valid     (cap_valid[slot]),
-        .cap           (cap[slot])
+        .slot         (slot_c_q[slot]),
+        .entry        (entry_c_q[slot]),
+        .cur_pos      (pos_c_q),
+        .start_age    (start_age_c_q[slot]),
+        .near_age     (near_age_c_q[slot]),
+        .far_age      (far_age_c_q[slot]),
+        .class_in_fail(hist_in_c_q[slot]),
+        .forward_valid(forward_valid[slot]),
+        .forward_age  (forward_age[slot]),
+        .satisfied    (satisfied[slot])
     );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_d_q <= 1'b0;
+      last_d_q  <= '0;
+    end else begin
+      group_d_q <= group_c_q;
+      last_d_q  <= last_c_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_c_q) begin
+      slot_d_q <= slot_c_q;
+      satisfied_d_q <= satisfied;
+      place_hit_d_q <= place_hit_c;
+    end
+  end
+
+  // ==========================================================================
+  // Stage D: match, allocate and insert
+
+  // Drop entries freed since stage B and add those allocated last cycle
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_d_q[slot];
+      place_hit_d[slot] = take_alloc(place_hit_d_q[slot] & entry_valid, {one.rule, one.comp},
+                                     alloc_made_q, alloc_key_q, alloc_index_q);
+      place_found[slot] = |place_hit_d[slot];
+      end_age[slot] = AGE_W'(POSM_W'(track_pos_q) - one.end_pos);
+    end
+  end
+
+  // Find the first failing byte of the outgoing link after each end, up to this position
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    logic [HIST_W-1:0] row;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_d_q[slot];
+      row = hist[one.out_key.class_id];
+      cap_valid[slot] = 1'b0;
+      cap[slot] = '0;
+      for (int age = 0; age < (1 << AGE_W); age++) begin
+        if ((AGE_W'(age) < end_age[slot]) && one.out_key.class_en && row[age]) begin
+          cap_valid[slot] = 1'b1;
+          cap[slot] = POSM_W'(track_pos_q) - POSM_W'(age);
+        end
+      end
+    end
   end
 
   // Give new entries the free candidates in slot order
@@ -586,10 +804,10 @@ module ppk_track
     rank = 0;
     alloc_denied = 1'b0;
     for (int slot = 0; slot < EVENTS; slot++) begin
-      one = slot_b_q[slot];
-      want_match[slot] = group_b_q && satisfied[slot] && one.last;
-      want_insert[slot] = group_b_q && satisfied[slot] && !one.last;
-      want_alloc[slot] = want_insert[slot] && (place_hit_b[slot] == '0);
+      one = slot_d_q[slot];
+      want_match[slot] = group_d_q && satisfied_d_q[slot] && one.last;
+      want_insert[slot] = group_d_q && satisfied_d_q[slot] && !one.last;
+      want_alloc[slot] = want_insert[slot] && !place_found[slot];
       alloc_ok[slot] = 1'b0;
       alloc_index[slot] = cand_index_q[rank[EVENT_W-1:0]];
       if (want_alloc[slot]) begin
@@ -613,7 +831,7 @@ module ppk_track
     logic [       EVENTS-1:0] hit_row;
     for (int index = 0; index < TRACK_ENTRIES; index++) begin
       for (int slot = 0; slot < EVENTS; slot++) begin
-        place_row = place_hit_b[slot];
+        place_row = place_hit_d[slot];
         hit_row[slot] = want_insert[slot] && (want_alloc[slot] ?
             (alloc_ok[slot] && (alloc_index[slot] == ENTRY_W'(index))) : place_row[index]);
       end
@@ -625,8 +843,10 @@ module ppk_track
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_made_q <= '0;
+      forward_valid_q <= '0;
     end else begin
       alloc_made_q <= want_alloc & alloc_ok;
+      forward_valid_q <= want_insert;
     end
   end
 
@@ -636,9 +856,10 @@ module ppk_track
     ppk_track_slot_t one;
     /* verilator lint_on UNUSEDSIGNAL */
     for (int slot = 0; slot < EVENTS; slot++) begin
-      one = slot_b_q[slot];
+      one = slot_d_q[slot];
       alloc_index_q[slot] <= alloc_index[slot];
       alloc_key_q[slot]   <= {one.rule, one.comp};
+      forward_end_q[slot] <= one.end_pos;
     end
   end
 
@@ -654,8 +875,8 @@ module ppk_track
         .clk          (clk),
         .rst_n        (rst_n),
         .cur_tag      (cur_tag_q),
-        .cur_pos      (POSM_W'(cur_base_q)),
-        .advance      (advance),
+        .cur_pos      (POSM_W'(track_pos_q)),
+        .advance      (advance_q),
         .insert_hit   (entry_insert_hit[index]),
         .insert       (insert),
         .load_valid   (entry_load[index]),
@@ -735,9 +956,9 @@ module ppk_track
   ppk_track_class u_class (
       .clk            (clk),
       .rst_n          (rst_n),
-      .advance_valid  (advance.valid),
-      .advance_delta  (advance.delta),
-      .advance_fail   (advance_fail),
+      .advance_valid  (advance_q.valid),
+      .advance_delta  (advance_q.delta),
+      .advance_fail   (advance_fail_q),
       .start_valid    (job_take),
       .start_tag      (lane_track_job.tag),
       .capture_valid  (done_set),
@@ -794,14 +1015,25 @@ module ppk_track
 
   assign match_pop = track_result_match_valid && result_track_match_ready;
 
+  // Step a FIFO pointer, which wraps at a depth that is not a power of two
+  function automatic logic [MATCH_PTR_W-1:0] match_step(input logic [MATCH_PTR_W-1:0] pointer,
+                                                         input logic [MATCH_CNT_W-1:0] count);
+    logic [MATCH_PTR_W:0] sum;
+    sum = (MATCH_PTR_W + 1)'(pointer) + (MATCH_PTR_W + 1)'(count);
+    if (sum >= (MATCH_PTR_W + 1)'(MATCH_DEPTH)) begin
+      sum = sum - (MATCH_PTR_W + 1)'(MATCH_DEPTH);
+    end
+    return MATCH_PTR_W'(sum);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       match_write_q <= '0;
       match_read_q  <= '0;
       match_count_q <= '0;
     end else begin
-      match_write_q <= match_write_q + MATCH_PTR_W'(match_pushes);
-      match_read_q  <= match_read_q + MATCH_PTR_W'(match_pop);
+      match_write_q <= match_step(match_write_q, match_pushes);
+      match_read_q  <= match_step(match_read_q, MATCH_CNT_W'(match_pop));
       match_count_q <= match_count_q + match_pushes - MATCH_CNT_W'(match_pop);
     end
   end
@@ -815,13 +1047,13 @@ module ppk_track
     ppk_match_t                        found;
     place = match_write_q;
     for (int slot = 0; slot < EVENTS; slot++) begin
-      one = slot_b_q[slot];
+      one = slot_d_q[slot];
       found.tag = cur_tag_q;
       found.rule = one.rule;
-      found.end_pos = cur_base_q - POS_W'(end_age[slot]);
+      found.end_pos = track_pos_q - POS_W'(end_age[slot]);
       if (want_match[slot]) begin
         match_q[place] <= found;
-        place = place + MATCH_PTR_W'(1);
+        place = match_step(place, MATCH_CNT_W'(1));
       end
     end
   end
@@ -834,8 +1066,8 @@ module ppk_track
 
   assign track_lane_job_ready = !job_active_q;
   assign job_take = lane_track_job_valid && track_lane_job_ready;
-  assign done_set = job_active_q && last_seen_q && !done_valid_q && !group_b_q &&
-      !event_current && (match_count_q == '0);
+  assign done_set = job_active_q && last_seen_q && !done_valid_q && !group_b_q && !group_c_q &&
+      !group_d_q && !advance_q.valid && !event_current && (match_count_q == '0);
   assign done_take = done_valid_q && lane_track_done_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -872,7 +1104,7 @@ module ppk_track
         if (|entry_retrigger) begin
           retrigger_q <= 1'b1;
         end
-        if ((|entry_overflow) || (group_b_q && alloc_denied)) begin
+        if ((|entry_overflow) || (group_d_q && alloc_denied)) begin
           overflow_q <= 1'b1;
         end
       end
@@ -903,6 +1135,7 @@ module ppk_track
   assign track_lane_done_valid = done_valid_q;
 
   assign track_csr_idle = !job_active_q && !save_busy && !event_fifo_valid &&
-      !class_fifo_valid && !group_b_q && (match_count_q == '0);
+      !class_fifo_valid && !group_b_q && !group_c_q && !group_d_q && !advance_q.valid &&
+      (match_count_q == '0);
 
 endmodule

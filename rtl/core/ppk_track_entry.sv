@@ -105,12 +105,14 @@ module ppk_track_entry
       .overflow   (merge_overflow)
   );
 
-  // Keep the counter's end while it is live
+  // Keep the counter's end while it is live. The insert trails the processed position, so
+  // the cap can lie after the new end, where it wraps negative and must not count.
   assign counter_run = span_base[0];
   assign counter_age = insert_mux.end_pos - counter_run.last;
   assign counter_cap_age = insert_mux.end_pos - counter_run.cap;
   assign counter_live = counter_run.valid && (counter_age <= POSM_W'(key.horizon)) &&
-      !(counter_run.cap_valid && (counter_cap_age > POSM_W'(REACH)));
+      !(counter_run.cap_valid && !counter_cap_age[POSM_W-1] &&
+        (counter_cap_age > POSM_W'(REACH)));
 
   always_comb begin
     counter_new.valid = 1'b1;

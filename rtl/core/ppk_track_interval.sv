@@ -39,11 +39,12 @@ module ppk_track_interval
   assign merge = newest.valid && (!newest.cap_valid || cap_later) &&
       (newest_gap <= POSM_W'(merge_width) + POSM_W'(1));
 
-  // Check whether the oldest run can still serve a later start
+  // Check whether the oldest run can still serve a later start; a cap after the end wraps
+  // negative and kills nothing
   assign oldest_age = end_pos - oldest.last;
   assign oldest_cap_age = end_pos - oldest.cap;
   assign oldest_live = oldest.valid && (oldest_age <= POSM_W'(horizon)) &&
-      !(oldest.cap_valid && (oldest_cap_age > POSM_W'(REACH)));
+      !(oldest.cap_valid && !oldest_cap_age[POSM_W-1] && (oldest_cap_age > POSM_W'(REACH)));
 
   always_comb begin
     extended = newest;

@@ -18,6 +18,11 @@ package ppk_track_pkg;
   // Positions a class beat may run ahead of the oldest unprocessed event
   localparam int unsigned AHEAD = 3;
 
+  // Starts of one event, inserts forwarded to the test stage, and the width of a recent age
+  localparam int unsigned STARTS = 3;
+  localparam int unsigned FORWARDS = 2 * EVENTS_PER_CYCLE;
+  localparam int unsigned AGE_W = 4;
+
   // Largest distance from the oldest event in flight to the processed position
   localparam int unsigned SLACK = 8;
 

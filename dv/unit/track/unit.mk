@@ -41,6 +41,7 @@ verilator: $(BUILD)/obj_dir/Vtb_ppk_track
 	@grep -q " 0 failed" $(BUILD)/verilator.log
 
 $(BUILD)/tb.vvp: $(RTL) $(TB)
+	rm -f $@
 	iverilog -g2012 $(DEFS) -o $@ -s tb_ppk_track $(RTL) $(TB) 2>&1 | grep -v "sorry: constant selects" || true
 	@test -f $@
 
