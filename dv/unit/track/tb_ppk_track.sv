@@ -17,6 +17,9 @@ module tb_ppk_track;
   localparam int CLASS_LINE = 1;
   localparam int CLASS_LOWER = 2;
   localparam int CLASS_NOT_C = 3;
+  localparam int CLASS_NOT_X = 6;
+  localparam int CLASS_NOT_Y = 9;
+  localparam int CLASS_NOT_W = 14;
 
   logic                                   clk;
   logic                                   rst_n;
@@ -149,6 +152,9 @@ module tb_ppk_track;
     bits[CLASS_LINE] = (value != 8'h0d) && (value != 8'h0a);
     bits[CLASS_LOWER] = (value >= "a") && (value <= "z");
     bits[CLASS_NOT_C] = (value != "c");
+    bits[CLASS_NOT_X] = (value != "x");
+    bits[CLASS_NOT_Y] = (value != "y");
+    bits[CLASS_NOT_W] = (value != "w");
     return bits;
   endfunction
 
@@ -763,28 +769,31 @@ module tb_ppk_track;
     run_job("fifth interval overflows", 11, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 0, 0, 1);
   endtask
 
+  // Keep to eight events a position, within the ruleset limit of twelve
   task automatic test_table_overflow();
     int    rules;
     string text;
     string letters;
+    string lower;
     letters = "ABCDEFGHIJKLMNOP";
+    lower = "abcdefghijklmnop";
     rules = TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE - 4;
     text = "..";
-    text = {text, "ABCDEFGHIJKLMNOP"};
-    text = {text, "..zz"};
+    text = {text, letters};
+    text = {text, "..", lower};
     set_flow(0, 1100, text);
     rules_clear();
     for (int rule = 0; rule < rules; rule++) begin
       rule_add(2);
       comp_set(0, letters.substr(rule / 8, rule / 8), 0, 0, 0, 0, 0, 0);
-      comp_set(1, "zz", 0, 0, 100, int'(FORM_INTERVAL), 0, 0);
+      comp_set(1, lower.substr(rule / 8, rule / 8), 0, 0, 100, int'(FORM_INTERVAL), 0, 0);
     end
     run_job("table within capacity", 12, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
     rules_clear();
     for (int rule = 0; rule < TRACK_ENTRIES; rule++) begin
       rule_add(2);
       comp_set(0, letters.substr(rule / 8, rule / 8), 0, 0, 0, 0, 0, 0);
-      comp_set(1, "zz", 0, 0, 100, int'(FORM_INTERVAL), 0, 0);
+      comp_set(1, lower.substr(rule / 8, rule / 8), 0, 0, 100, int'(FORM_INTERVAL), 0, 0);
     end
     run_job("table overflow", 13, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 0, 0, 1);
   endtask
@@ -836,6 +845,107 @@ module tb_ppk_track;
     join
     save_job(3);
     check("entries released after the saves", 1);
+  endtask
+
+  // Groups issued in consecutive cycles, each needing the ends of the one or two before it
+  task automatic test_back_to_back();
+    string text;
+    int    saved_stall;
+    int    saved_ready;
+    rules_clear();
+    rule_add(3);
+    comp_set(0, "a", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "b", 0, 0, 0, int'(FORM_BITMAP), 0, 0);
+    comp_set(2, "c", 0, 0, 0, int'(FORM_INTERVAL), 0, 0);
+    rule_add(2);
+    comp_set(0, "a", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "c", 0, 1, 1, int'(FORM_INTERVAL), 0, 0);
+    rule_add(2);
+    comp_set(0, "b", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "a", 0, 0, 2, int'(FORM_BITMAP), 1, CLASS_NOT_C);
+    rule_add(3);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "c", 0, 0, 0, int'(FORM_INTERVAL), 1, CLASS_LOWER);
+    comp_set(2, "a", 0, 0, 1, int'(FORM_COUNTER), 0, 0);
+    rule_add(2);
+    comp_set(0, "c", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "b", 0, 0, 3, int'(FORM_INTERVAL), 1, CLASS_NOT_C);
+    text = "abcabcacbabca bcbacab cabcbbacabcab";
+    set_flow(0, 2000, text);
+    saved_stall = stall_pct;
+    saved_ready = match_ready_pct;
+    stall_pct = 0;
+    match_ready_pct = 100;
+    run_job("back-to-back groups, no stalls", 16, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+    stall_pct = saved_stall;
+    match_ready_pct = saved_ready;
+    run_job("back-to-back groups, random stalls", 16, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+  endtask
+
+  // Inserts in flight into an entry whose last end leaves it in one of the cycles before
+  task automatic test_expiry_in_flight();
+    string text;
+    int    saved_stall;
+    saved_stall = stall_pct;
+    stall_pct = 0;
+    for (int form = 1; form < 3; form++) begin
+      for (int space = 66; space < 78; space++) begin
+        rules_clear();
+        rule_add(2);
+        comp_set(0, "q", 0, 0, 0, 0, 0, 0);
+        comp_set(1, "z", 0, 0, (form == 1) ? 60 : 24, form, 0, 0);
+        text = "q";
+        for (int i = 0; i < space - ((form == 1) ? 0 : 42); i++) text = {text, "."};
+        text = {text, "q.z"};
+        set_flow(0, 2100 + space, text);
+        run_job($sformatf("insert while the entry expires, form %0d, %0d apart", form, space), 17,
+                TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+      end
+    end
+    stall_pct = saved_stall;
+  endtask
+
+  // Class failures of four class groups saved mid-gap and restored into the next job
+  task automatic test_class_groups();
+    string text_a;
+    string text_b;
+    int    want;
+    int    have;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_NOT_X);
+    rule_add(2);
+    comp_set(0, "ef", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "gh", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_NOT_Y);
+    rule_add(2);
+    comp_set(0, "ij", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "kl", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_NOT_W);
+    rule_add(2);
+    comp_set(0, "mn", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "op", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_LINE);
+    rule_add(2);
+    comp_set(0, "AB", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_NOT_Y);
+    rule_add(2);
+    comp_set(0, "EF", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "kl", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_LINE);
+    text_a = "ab.x.ef.y.ij.w.mn.\n.AB.x.EF.w..";
+    text_b = "..cd..gh..kl..op..";
+    set_flow(0, 3000, {text_a, text_b});
+    run_job("class groups before the save", 18, TRACK_CLEAR, 0, 0, text_a.len() - 1, 1, 0, 0);
+    save_job(18);
+    restore_job(19);
+    run_job("class groups after the restore", 19, TRACK_KEEP, 0, text_a.len(), flow_len[0] - 1, 1, 0,
+            0);
+    for (int rule = 0; rule < rule_count; rule++) begin
+      want = 0;
+      have = 0;
+      for (int i = 0; i < expect_total; i++) want += (expect_rule[i] == rule);
+      for (int i = 0; i < got_total; i++) have += (got_rule[i] == rule);
+      check($sformatf("restored class %0d: %0d of %0d matches", link_class[rule][1], have, want),
+            have == want);
+    end
   endtask
 
   task automatic test_random(input int rounds);
@@ -921,6 +1031,9 @@ module tb_ppk_track;
     test_interval_overflow();
     test_table_overflow();
     test_save_restore();
+    test_back_to_back();
+    test_expiry_in_flight();
+    test_class_groups();
     test_random(20);
     repeat (20) @(negedge clk);
     check("idle at the end", track_csr_idle);

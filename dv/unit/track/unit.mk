@@ -1,11 +1,12 @@
 # Tracker unit test, run from a build folder
-#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|lint] [SEED=n]
+#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|team|lint] [SEED=n]
 
 ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(abspath $(ROOT)/../build/track)
 SEED  ?= 1
 VERILATOR_COVERAGE ?=
 DEFS  ?= -DPPK_REDUCED
+TEAM_SIM ?= $(ROOT)/tools/team_sim.sh
 
 RTL := $(ROOT)/rtl/core/ppk_pkg.sv \
        $(ROOT)/rtl/core/ppk_track_pkg.sv \
@@ -48,6 +49,13 @@ $(BUILD)/tb.vvp: $(RTL) $(TB)
 icarus: $(BUILD)/tb.vvp
 	vvp -n $(BUILD)/tb.vvp +seed=$(SEED) | tee $(BUILD)/icarus.log
 	@grep -q " 0 failed" $(BUILD)/icarus.log
+
+team:
+	mkdir -p $(BUILD)
+	printf '%s\n' $(RTL) $(CHECK) > $(BUILD)/track.f
+	cd $(BUILD) && $(TEAM_SIM) tb_ppk_track $(SEED) $(DEFS) -f track.f $(TB) +seed=$(SEED) \
+	  | tee $(BUILD)/team.log
+	@grep -q " 0 failed" $(BUILD)/team.log
 
 clean:
 	rm -rf $(BUILD)/obj_dir $(BUILD)/tb.vvp $(BUILD)/*.log
