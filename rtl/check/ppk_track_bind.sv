@@ -15,7 +15,13 @@ bind ppk_track ppk_track_check u_track_check (
     .advance                 (advance),
     .advance_pos             (advance_pos),
     .mark_limit              (mark_limit),
-    .entries                 (entries)
+    .entries                 (entries),
+    .track_pos_q             (track_pos_q),
+    .group_d_q               (group_d_q),
+    .slot_d_q                (slot_d_q),
+    .entry_insert_hit        (entry_insert_hit),
+    .entry_load              (entry_load),
+    .insert                  (insert)
 );
 
 bind ppk_track ppk_handshake_check #(

@@ -18,12 +18,26 @@ module ppk_track_check
     input ppk_track_advance_t                     advance,
     input logic               [        POS_W-1:0] advance_pos,
     input logic               [          POS_W:0] mark_limit,
-    input ppk_track_entry_t   [TRACK_ENTRIES-1:0] entries
+    input ppk_track_entry_t   [TRACK_ENTRIES-1:0] entries,
+    input logic               [        POS_W-1:0] track_pos_q,
+    input logic                                   group_d_q,
+    input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0] slot_d_q,
+    input logic [TRACK_ENTRIES-1:0][EVENTS_PER_CYCLE-1:0] entry_insert_hit,
+    input logic               [TRACK_ENTRIES-1:0] entry_load,
+    input ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0] insert
 );
 
   logic             seen_q;
   logic [POS_W-1:0] last_end_q;
   logic             duplicate;
+  logic             stale_end;
+  logic             load_clash;
+  logic             wrong_write;
+  logic [TRACK_ENTRIES-1:0] written;
+  logic [TRACK_ENTRIES-1:0] written_q;
+  logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key;
+  logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key_q;
+  logic [TAG_W-1:0] written_tag_q;
 
   // Remember the last match end of the running job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -64,6 +78,68 @@ module ppk_track_check
 
   assert property (@(posedge clk) disable iff (!rst_n) advance.valid |-> job_active_q)
   else $error("position processed without a job");
+
+  // Ends in the update stage are recent enough for the four-bit ages
+  always_comb begin
+    ppk_track_slot_t one;
+    stale_end = 1'b0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_d_q[slot];
+      if (group_d_q && one.valid && (POSM_W'(POSM_W'(track_pos_q) - one.end_pos) >= POSM_W'(16))) begin
+        stale_end = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !stale_end)
+  else $error("end too old for the update stage");
+
+  // Every entry the update stage writes holds the job's tag and the event's key afterwards
+  always_comb begin
+    ppk_track_insert_t request;
+    load_clash = 1'b0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      written[index] = |entry_insert_hit[index];
+      written_key[index] = '0;
+      for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+        request = insert[slot];
+        if (entry_insert_hit[index][slot]) begin
+          written_key[index] = {request.key.rule, request.key.comp};
+        end
+      end
+      if (written[index] && entry_load[index]) begin
+        load_clash = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else begin
+      written_q <= written;
+      written_key_q <= written_key;
+      written_tag_q <= cur_tag_q;
+    end
+  end
+
+  always_comb begin
+    ppk_track_entry_t held;
+    wrong_write = 1'b0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      held = entries[index];
+      if (written_q[index] && !(held.valid && (held.tag == written_tag_q) &&
+                                ({held.key.rule, held.key.comp} == written_key_q[index]))) begin
+        wrong_write = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !load_clash)
+  else $error("restore and insert in one entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !wrong_write)
+  else $error("entry written with another key or tag");
 
   // No two live entries share a key and a tag
   always_comb begin

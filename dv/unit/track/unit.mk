@@ -56,6 +56,7 @@ team:
 	cd $(BUILD) && $(TEAM_SIM) tb_ppk_track $(SEED) $(DEFS) -f track.f $(TB) +seed=$(SEED) \
 	  | tee $(BUILD)/team.log
 	@grep -q " 0 failed" $(BUILD)/team.log
+	@! grep -q "^ERROR" $(BUILD)/team.log
 
 clean:
 	rm -rf $(BUILD)/obj_dir $(BUILD)/tb.vvp $(BUILD)/*.log
