@@ -694,24 +694,66 @@ class beats into a two-entry FIFO, and latches the verifier watermark per
 tag. Its scheduler applies up to four class positions per cycle, in order,
 below the watermark and no more than three positions past the oldest
 unprocessed event, and then issues the group of events that end at the
-oldest position once that position's class failures are in.
+oldest position once that position's class failures are in. The scheduler's
+advance (positions, failing bytes per class) is registered, and the entries
+and the class history apply it one cycle later. A second position register
+holds the position they have applied, and every age below is counted from
+it.
 
-Stage A decodes the records of the group, tests the anchors and forms up to
-three starts from the length mask, and looks up, across all entries of the
-current job, the entry of the previous component (link in) and of the own
-component (link out) of the same rule. Stage B runs ``ppk_track_link`` per
-event, which tests the previous entry's ends against each start with the gap
-bounds and the class history. A satisfied last component becomes a match,
-and any other satisfied component inserts its end into its own entry,
-allocating one of four free entries picked in the cycle before.
+A group passes four stages, one per cycle, and a new group can enter every
+cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A, issue
+     - decode the records, test the anchors, form up to three starts from
+       the length mask, and look up, across all entries of the current job,
+       the entry of the previous component (link in) and of the own
+       component (link out) of the same rule
+   * - B, read
+     - read the link-in entry, and take the applied position and the
+       link-in class history of this cycle with it; form the start, nearest
+       and farthest end ages of each start
+   * - C, test
+     - ``ppk_track_link`` tests the entry's ends, and the ends still on their
+       way into it, against each start with the gap bounds and the class
+       history
+   * - D, update
+     - a satisfied last component becomes a match, and any other satisfied
+       component inserts its end into its own entry, allocating one of four
+       free entries picked in the cycle before; the end's age and the first
+       failing byte of the link-out class after it are formed here from the
+       history up to this cycle
+
+The test in stage C sees the entry as it was in stage B, so it misses the
+ends that the groups one and two cycles ahead are still writing. Those ends
+(rule, component and end of each event of the group in stage D and of the
+group in stage D a cycle before) are forwarded to stage C and tested one by
+one against the history, which gives the same answer as the entry would on
+a clean job. An end at a position never serves an event at the same
+position, so groups of one position need nothing from each other.
+
+The lookup in stage A misses entries allocated while the group is in
+flight, so stages B, C and D each take over the entries allocated in the
+cycle before them under their keys. Stages B and D also drop an entry that
+has freed itself since the lookup. A freed entry is picked as a candidate
+(for an allocation or a restore) one cycle later and written one cycle
+after that, so it cannot carry another key before stage D sees it freed. No
+group waits on another.
 
 Each ``ppk_track_entry`` holds a tag, the key of its link out (rule,
 component, form, horizon, class, merge width), the newest end and a 176-bit
 body, used as one run for the counter form, a 72-bit bitmap or four runs for
 the interval form (merged by ``ppk_track_interval``). Positions are kept
 modulo 2^14. An entry drops runs that no event in flight can use and frees
-itself when empty. ``ppk_track_class`` keeps 128 positions of failures per
-class, restored from the context and collected for the save.
+itself when empty. Because an insert trails the applied position, a run can
+already carry a failing byte after the new end, and such a cap never makes
+the run dead for the counter's re-trigger test or the interval overflow
+test. ``ppk_track_class`` keeps 128 positions of failures per class,
+restored from the context and collected for the save.
 
 ``ppk_track_save`` restores entry beats into free entries as they arrive,
 under the job's tag, so the next flow's entries load while the current one
@@ -724,9 +766,14 @@ entries and then frees the job's entries. A saved entry beat holds the body
 in bits [175:0], the newest end in [189:176] and the link-out key in
 [235:190], with the rest zero.
 
-Matches go through a 16-entry FIFO in end order, and a group is issued only
-when the FIFO has room for its matches. ``track_lane_done`` is raised after
-the job's last class beat once no event is in flight and the FIFO is empty.
+Matches go through a 24-entry FIFO in end order. A group is issued only
+when the FIFO has room for the last components of the groups in stages B to
+D and four more. ``track_lane_done`` is raised after the job's last class
+beat once the registered advance is applied, no event is in flight and the
+FIFO is empty. A match enters the FIFO four cycles after its group is
+issued, two more than with a single update stage, so the job end, the
+completion record, the save and the start of the tracker's next job come up
+to two cycles later.
 
 Result writer
 -------------
