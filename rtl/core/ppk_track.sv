@@ -232,6 +232,8 @@ module ppk_track
   logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_d;
   logic               [       EVENTS-1:0]                                 place_found;
   logic               [       EVENTS-1:0][        AGE_W-1:0]              end_age;
+  logic               [       POSM_W-1:0]                                 group_end_d;
+  logic               [        AGE_W-1:0]                                 group_age_d;
   logic               [       EVENTS-1:0]                                 cap_valid;
   logic               [       EVENTS-1:0][       POSM_W-1:0]              cap;
   logic               [       EVENTS-1:0]                                 want_match;
@@ -768,7 +770,25 @@ module ppk_track
       place_hit_d[slot] = take_alloc(place_hit_d_q[slot] & entry_valid, {one.rule, one.comp},
                                      alloc_made_q, alloc_key_q, alloc_index_q);
       place_found[slot] = |place_hit_d[slot];
-      end_age[slot] = AGE_W'(POSM_W'(track_pos_q) - one.end_pos);
+    end
+  end
+
+  // Take the group's end, which all its events share, and its age
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    group_end_d = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_d_q[slot];
+      if (one.valid) begin
+        group_end_d = group_end_d | one.end_pos;
+      end
+    end
+    group_age_d = AGE_W'(POSM_W'(track_pos_q) - group_end_d);
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      end_age[slot] = group_age_d;
     end
   end
 
@@ -818,8 +838,6 @@ module ppk_track
       end
       request.alloc = want_alloc[slot];
       request.key = one.out_key;
-      request.end_pos = one.end_pos;
-      request.end_age = end_age[slot];
       request.cap_valid = cap_valid[slot];
       request.cap = cap[slot];
       insert[slot] = request;
@@ -879,6 +897,8 @@ module ppk_track
         .advance      (advance_q),
         .insert_hit   (entry_insert_hit[index]),
         .insert       (insert),
+        .insert_end   (group_end_d),
+        .insert_age   (group_age_d),
         .load_valid   (entry_load[index]),
         .load_entry   (load_entry),
         .clear_valid  (clear_valid),

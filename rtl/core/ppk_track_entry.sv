@@ -11,6 +11,8 @@ module ppk_track_entry
     input  ppk_track_advance_t                        advance,
     input  logic               [EVENTS_PER_CYCLE-1:0] insert_hit,
     input  ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0] insert,
+    input  logic               [          POSM_W-1:0] insert_end,
+    input  logic               [           AGE_W-1:0] insert_age,
     input  logic                                      load_valid,
     input  ppk_track_entry_t                          load_entry,
     input  logic                                      clear_valid,
@@ -32,9 +34,13 @@ module ppk_track_entry
   logic                                         current;
   logic                                         step;
   logic                                         insert_sel;
+  logic                                         alloc;
+  ppk_track_key_t                               stored;
   ppk_track_insert_t                            insert_mux;
   ppk_track_key_t                               key;
   ppk_track_span_t   [   SPANS-1:0]             span_base;
+  ppk_track_span_t   [   SPANS-1:0]             span_fresh;
+  logic              [BITMAP_W-1:0]             bitmap_base;
   ppk_track_span_t   [   SPANS-1:0]             span_merged;
   ppk_track_span_t   [   SPANS-1:0]             span_next;
   logic              [BITMAP_W-1:0]             bitmap_next;
@@ -69,7 +75,12 @@ module ppk_track_entry
     end
   end
 
-  assign key = (insert_sel && insert_mux.alloc) ? insert_mux.key : entry_q.key;
+  // Do the arithmetic on the stored key and body, which are early, and let the late insert
+  // select and allocation only steer the muxes at the end. An allocated entry starts empty,
+  // so none of that arithmetic matters for it.
+  assign alloc = insert_sel && insert_mux.alloc;
+  assign stored = entry_q.key;
+  assign key = alloc ? insert_mux.key : stored;
   assign fail_any = advance.fail_any;
   assign fail_first = advance.fail_first;
   assign class_id = key.class_id;
@@ -80,11 +91,11 @@ module ppk_track_entry
   always_comb begin
     ppk_track_span_t run;
     run = '0;
-    span_base = (insert_sel && insert_mux.alloc) ? '0 : entry_q.body;
-    if (step && (key.form != FORM_BITMAP)) begin
+    span_base = entry_q.body;
+    if (step && (stored.form != FORM_BITMAP)) begin
       for (int index = 0; index < SPANS; index++) begin
         run = span_base[index];
-        if ((POSM_W'(cur_pos - run.last) > POSM_W'(key.horizon) + POSM_W'(SLACK)) ||
+        if ((POSM_W'(cur_pos - run.last) > POSM_W'(stored.horizon) + POSM_W'(SLACK)) ||
             (run.cap_valid && (POSM_W'(cur_pos - run.cap) > POSM_W'(REACH + SLACK)))) begin
           run.valid = 1'b0;
         end
@@ -96,9 +107,9 @@ module ppk_track_entry
   // Merge a new end into the intervals
   ppk_track_interval u_interval (
       .span_in    (span_base),
-      .merge_width(key.merge_width),
-      .horizon    (key.horizon),
-      .end_pos    (insert_mux.end_pos),
+      .merge_width(stored.merge_width),
+      .horizon    (stored.horizon),
+      .end_pos    (insert_end),
       .cap_valid  (insert_mux.cap_valid),
       .cap        (insert_mux.cap),
       .span_out   (span_merged),
@@ -108,9 +119,9 @@ module ppk_track_entry
   // Keep the counter's end while it is live. The insert trails the processed position, so
   // the cap can lie after the new end, where it wraps negative and must not count.
   assign counter_run = span_base[0];
-  assign counter_age = insert_mux.end_pos - counter_run.last;
-  assign counter_cap_age = insert_mux.end_pos - counter_run.cap;
-  assign counter_live = counter_run.valid && (counter_age <= POSM_W'(key.horizon)) &&
+  assign counter_age = insert_end - counter_run.last;
+  assign counter_cap_age = insert_end - counter_run.cap;
+  assign counter_live = counter_run.valid && (counter_age <= POSM_W'(stored.horizon)) &&
       !(counter_run.cap_valid && !counter_cap_age[POSM_W-1] &&
         (counter_cap_age > POSM_W'(REACH)));
 
@@ -118,9 +129,15 @@ module ppk_track_entry
     counter_new.valid = 1'b1;
     counter_new.cap_valid = insert_mux.cap_valid;
     counter_new.cap = insert_mux.cap;
-    counter_new.last = insert_mux.end_pos;
-    counter_new.first = insert_mux.end_pos;
+    counter_new.last = insert_end;
+    counter_new.first = insert_end;
+    span_fresh = '0;
+    span_fresh[0] = counter_new;
   end
+
+  // Slide the bitmap with the position
+  assign bitmap_base = step ? (BITMAP_W'(entry_q.body[BITMAP_W-1:0]) << advance.delta) :
+      BITMAP_W'(entry_q.body[BITMAP_W-1:0]);
 
   // Update the body for the form
   always_comb begin
@@ -129,31 +146,28 @@ module ppk_track_entry
     span_next = span_base;
     retrigger = 1'b0;
     overflow = 1'b0;
-    bitmap_next = BITMAP_W'(entry_q.body[BITMAP_W-1:0]);
-    if (insert_sel && insert_mux.alloc) begin
-      bitmap_next = '0;
-    end
-    if (step) begin
-      bitmap_next = bitmap_next << advance.delta;
-    end
+    bitmap_next = alloc ? '0 : bitmap_base;
     case (key.form)
       FORM_BITMAP: begin
         if (insert_sel) begin
-          bitmap_next[7'(insert_mux.end_age)+7'(advance.valid?advance.delta : 3'd0)] = 1'b1;
+          bitmap_next[7'(insert_age)+7'(advance.valid?advance.delta : 3'd0)] = 1'b1;
         end
       end
       FORM_COUNTER: begin
-        if (insert_sel) begin
+        if (alloc) begin
+          span_next = span_fresh;
+        end else if (insert_sel) begin
           if (counter_live) begin
             retrigger = 1'b1;
           end else begin
-            span_next = '0;
-            span_next[0] = counter_new;
+            span_next = span_fresh;
           end
         end
       end
       default: begin
-        if (insert_sel) begin
+        if (alloc) begin
+          span_next = span_fresh;
+        end else if (insert_sel) begin
           span_next = span_merged;
           overflow  = merge_overflow;
         end
@@ -161,7 +175,7 @@ module ppk_track_entry
     endcase
 
     // Cap open runs at the first failing byte of this cycle
-    if (class_fail && (current || (insert_sel && insert_mux.alloc))) begin
+    if (class_fail && (current || alloc)) begin
       for (int index = 0; index < SPANS; index++) begin
         run = span_next[index];
         if (run.valid && !run.cap_valid) begin
@@ -206,7 +220,7 @@ module ppk_track_entry
       entry_d.tag = cur_tag;
       entry_d.key = key;
       if (insert_sel && !retrigger) begin
-        entry_d.newest = insert_mux.end_pos;
+        entry_d.newest = insert_end;
       end
       entry_d.body = span_next;
       if (key.form == FORM_BITMAP) begin

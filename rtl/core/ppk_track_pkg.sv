@@ -65,12 +65,10 @@ package ppk_track_pkg;
     logic [BODY_W-1:0] body;
   } ppk_track_entry_t;
 
-  // Insert of one end into an entry, from the test stage
+  // Insert of one end into an entry, from the update stage; the end itself is the group's
   typedef struct packed {
     logic              alloc;
     ppk_track_key_t    key;
-    logic [POSM_W-1:0] end_pos;
-    logic [3:0]        end_age;
     logic              cap_valid;
     logic [POSM_W-1:0] cap;
   } ppk_track_insert_t;

@@ -796,6 +796,9 @@ module tb_ppk_track;
       comp_set(1, lower.substr(rule / 8, rule / 8), 0, 0, 100, int'(FORM_INTERVAL), 0, 0);
     end
     run_job("table overflow", 13, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 0, 0, 1);
+
+    // Free the full table with the job's save, as the lane does, so later jobs start with room
+    save_job(13);
   endtask
 
   task automatic test_save_restore();
