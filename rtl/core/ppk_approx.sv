@@ -39,12 +39,13 @@ module ppk_approx
   localparam int unsigned STEP_W = $clog2(LANE_BYTES);
   localparam int unsigned DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned LENGTH_W = $clog2(APPROX_MAX_LEN);
 
   typedef struct packed {
     logic [FANOUT_CNT_W-1:0] fanout_cnt;
     logic [REC_W-1:0]        fanout_rec;
     logic                    nocase;
-    logic [5:0]              len_m1;
+    logic [LENGTH_W-1:0]        len_m1;
   } info_t;
 
   typedef struct packed {
@@ -155,11 +156,8 @@ module ppk_approx
     end
 
     for (genvar lit = 0; lit < LITS; lit++) begin : g_lit
-      logic pattern_write;
       logic info_write;
 
-      assign pattern_write = write_approx && (table_wr.bank == 1'(bank)) &&
-                             (table_wr.addr[6:0] == 7'(2 * lit));
       assign info_write = write_approx && (table_wr.bank == 1'(bank)) &&
                           (table_wr.addr[6:0] == 7'(2 * lit + 1));
 
@@ -172,14 +170,23 @@ module ppk_approx
           present_q[bank][lit] <= 1'b0;
         end
       end
+    end
+  end
 
-      always_ff @(posedge clk) begin
-        if (pattern_write) begin
+  // Write patterns and fanout fields from one block, one word per beat
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < BANKS_LOCAL; bank++) begin
+      for (int lit = 0; lit < LITS; lit++) begin
+        if (write_approx && (table_wr.bank == 1'(bank)) && (table_wr.addr[6:0] == 7'(2 * lit))) begin
           pattern_q[bank][lit] <= table_wr.data;
         end
-        if (info_write) begin
+        if (write_approx && (table_wr.bank == 1'(bank)) &&
+            (table_wr.addr[6:0] == 7'(2 * lit + 1))) begin
           info_q[bank][lit] <= {
-            write_info.fanout_cnt, write_info.fanout_rec, write_info.nocase, write_info.len_m1
+            write_info.fanout_cnt,
+            write_info.fanout_rec,
+            write_info.nocase,
+            LENGTH_W'(write_info.len_m1)
           };
         end
       end
@@ -219,7 +226,7 @@ module ppk_approx
     // Fanout fields are read when a hit is sent
     info_t                             info;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic  [                 5:0]      length_m1;
+    logic  [           LENGTH_W-1:0]      length_m1;
     logic                              nocase;
     logic                              enabled;
     logic  [      LANE_BYTES-1:0][2:0] lit_masks;
@@ -240,15 +247,16 @@ module ppk_approx
       logic   [BITS-1:0] step_deletion;
       logic   [BITS-1:0] step_insertion;
       logic   [BITS-1:0] match;
+      logic   [BITS-2:0] end_insertion;
+      logic   [BITS-2:0] end_substitution;
+      logic   [BITS-2:0] end_deletion;
       logic   [     7:0] value;
-      logic   [     5:0] length;
       state_t            start;
       start = a_restart_q ? STATE_START : state_q[lit];
       exact = start.exact;
       substitution = start.substitution;
       deletion = start.deletion;
       insertion = start.insertion;
-      length = length_m1 + 1'b1;
       lit_masks = '0;
       for (int index = 0; index < LANE_BYTES; index++) begin
         value = nocase ? a_folded_q[index] : a_bytes_q[index];
@@ -260,13 +268,16 @@ module ppk_approx
         step_substitution = ((substitution << 1) & match) | (exact << 1) | BITS'(1);
         step_deletion = (step_exact << 1) | ((deletion << 1) & match);
         step_insertion = exact | ((insertion << 1) & match);
+        end_insertion = step_insertion[BITS-1:1];
+        end_substitution = step_substitution[BITS-1:1];
+        end_deletion = step_deletion[BITS-1:1];
         if (a_byte_valid_q[index]) begin
           exact = step_exact;
           substitution = step_substitution;
           deletion = step_deletion;
           insertion = step_insertion;
-          lit_masks[index] = {step_insertion[length], step_substitution[length],
-                              step_deletion[length]} & {3{enabled && !a_replay_q}};
+          lit_masks[index] = {end_insertion[length_m1], end_substitution[length_m1],
+                              end_deletion[length_m1]} & {3{enabled && !a_replay_q}};
         end
       end
       state_next[lit] = enabled ? {exact, substitution, deletion, insertion} : STATE_START;

@@ -66,6 +66,7 @@ module ppk_lane_input
   localparam int unsigned COUNT_W = $clog2(INPUT_BUFFER_BEATS + 1);
   localparam int unsigned CURSOR_W = $clog2(WORD_BYTES + 1);
   localparam int unsigned TAIL_INDEX_W = $clog2(TAIL_BYTES);
+  localparam int unsigned BYTE_W = $clog2(WORD_BYTES);
 
   typedef struct packed {
     logic [4:0] first;
@@ -155,8 +156,8 @@ module ppk_lane_input
 
   logic           [  AXI_DATA_W-1:0]      cur_data;
   logic           [  AXI_DATA_W-1:0]      next_data;
-  logic           [    CURSOR_W-1:0]      cur_start;
-  logic           [    CURSOR_W-1:0]      next_start;
+  logic           [      BYTE_W-1:0]      cur_start;
+  logic           [      BYTE_W-1:0]      next_start;
   logic           [    CURSOR_W-1:0]      cur_left;
   logic           [    CURSOR_W-1:0]      next_left;
   logic           [       POS_W-1:0]      scan_gap;
@@ -235,9 +236,9 @@ module ppk_lane_input
   assign payload_waiting = (buffered_q != '0) || inflight_q || next_q.valid;
 
   assign cur_data = cur_q.data;
-  assign cur_start = cur_q.start;
+  assign cur_start = BYTE_W'(cur_q.start);
   assign next_data = next_q.data;
-  assign next_start = next_q.start;
+  assign next_start = BYTE_W'(next_q.start);
 
   // Bytes left in the staged beats
   assign cur_left = cur_q.valid ? (cur_q.stop - cur_q.start) : '0;
@@ -338,9 +339,9 @@ module ppk_lane_input
           emit_pos = trimming ? scan_from_q : pos_q;
           for (int offset = 0; offset < LANE_BYTES; offset++) begin
             if (CURSOR_W'(offset) < cur_left) begin
-              emit_bytes[offset] = cur_data[8*(cur_start+CURSOR_W'(offset))+:8];
+              emit_bytes[offset] = cur_data[8*BYTE_W'(cur_start+CURSOR_W'(offset))+:8];
             end else begin
-              emit_bytes[offset] = next_data[8*(next_start+CURSOR_W'(offset)-cur_left)+:8];
+              emit_bytes[offset] = next_data[8*BYTE_W'(next_start+CURSOR_W'(offset)-cur_left)+:8];
             end
           end
           if (emit_last) begin
@@ -394,7 +395,7 @@ module ppk_lane_input
         end
         for (int offset = 0; offset < LANE_BYTES; offset++) begin
           if (CURSOR_W'(offset) < cur_take) begin
-            if (cur_data[8*(cur_start+CURSOR_W'(offset))+:8] !=
+            if (cur_data[8*BYTE_W'(cur_start+CURSOR_W'(offset))+:8] !=
                 run_tail[TAIL_INDEX_W'(TAIL_BYTES - scan_gap + POS_W'(offset))]) begin
               trim_mismatch = trim_mismatch + 1'b1;
             end

@@ -86,6 +86,7 @@ module ppk_lane_scan
 
   localparam int unsigned CLASS_FIFO_DEPTH = 4;
   localparam int unsigned APPROX_FIFO_DEPTH = 4;
+  localparam int unsigned POSITION_W = $clog2(LANE_BYTES);
 
   typedef struct packed {
     logic                       entry;
@@ -230,7 +231,7 @@ module ppk_lane_scan
     if (!rst_n) begin
       previous_folded_q <= '0;
     end else if (advance && decode_valid_q && (decode_q.count != '0)) begin
-      previous_folded_q <= folded[decode_q.count-1'b1];
+      previous_folded_q <= folded[POSITION_W'(decode_q.count-1'b1)];
     end
   end
 
