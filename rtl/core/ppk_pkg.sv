@@ -186,6 +186,20 @@ package ppk_pkg;
     PERF_SWITCH_MAX = 4'd11
   } ppk_perf_e;
 
+  // Lane states counted by LANE_PERF, in priority order
+  localparam int unsigned LANE_STATES = 9;
+  typedef enum logic [3:0] {
+    LANE_SCAN = 4'd0,
+    LANE_REPLAY = 4'd1,
+    LANE_IDLE = 4'd2,
+    LANE_PAYLOAD = 4'd3,
+    LANE_CONTEXT = 4'd4,
+    LANE_BANK = 4'd5,
+    LANE_END = 4'd6,
+    LANE_VERIFIER = 4'd7,
+    LANE_TRACKER = 4'd8
+  } ppk_lane_state_e;
+
   // Slot states and commands
   typedef enum logic [1:0] {
     SLOT_FREE = 2'd0,
