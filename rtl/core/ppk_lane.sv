@@ -59,6 +59,7 @@ module ppk_lane
     input  logic           [       POS_W-1:0] verify_lane_hist_pos,
     output logic           [TAIL_BYTES*8-1:0] lane_verify_hist_data,
     output logic           [TAIL_BYTES*8-1:0] lane_verify_hist_folded,
+    output logic           [   LIT_LEN_W-1:0] lane_verify_hist_len,
     input  logic                              verify_lane_hold_valid,
     input  logic           [       POS_W-1:0] verify_lane_hold_pos,
 
@@ -94,7 +95,8 @@ module ppk_lane
     output logic [15:0] lane_csr_switch_cycles,
     output logic        lane_csr_stall,
     output logic [ 2:0] lane_csr_bytes,
-    output logic        lane_csr_idle
+    output logic        lane_csr_idle,
+    output ppk_lane_state_e lane_csr_state
 );
 
   // Queue and entry state
@@ -152,6 +154,11 @@ module ppk_lane
   logic                                                   run_entry;
   logic           [           2:0]                        perf_bytes;
   logic                                                   perf_first_byte;
+  logic                                                   perf_scan;
+  logic                                                   perf_replay;
+  logic                                                   perf_running;
+  logic                                                   perf_staged;
+  logic                                                   perf_hold_tracker;
 
   // Presented bytes
   logic                                                   beat_valid;
@@ -200,6 +207,7 @@ module ppk_lane
   logic                                                   approx_cand_ready;
   ppk_cand_t                                              approx_cand;
   ppk_watermark_t                                         approx_watermark;
+  logic           [           1:0]                        approx_bank_busy;
 
   // Candidate groups and progress
   logic                                                   item_valid;
@@ -245,6 +253,7 @@ module ppk_lane
       .dispatch_ready  (lane_dispatch_job_ready),
       .dispatch_job    (dispatch_all_job),
       .banks           (lane_dispatch_banks),
+      .approx_busy     (approx_bank_busy),
       .fill_valid      (lane_rsm_fill_req_valid),
       .fill_ready      (rsm_lane_fill_req_ready),
       .fill            (lane_rsm_fill_req),
@@ -289,6 +298,12 @@ module ppk_lane
       .payload_waiting (payload_waiting),
       .perf_bytes      (perf_bytes),
       .perf_first_byte (perf_first_byte),
+      .perf_scan       (perf_scan),
+      .perf_replay     (perf_replay),
+      .perf_running    (perf_running),
+      .perf_staged     (perf_staged),
+      .perf_held       (beat_valid && !beat_ready),
+      .perf_hold_tracker(perf_hold_tracker),
       .track_job_valid (lane_track_job_valid),
       .track_job_ready (track_lane_job_ready),
       .track_job       (lane_track_job),
@@ -318,7 +333,8 @@ module ppk_lane
       .switch_valid    (lane_csr_switch_valid),
       .switch_cycles   (lane_csr_switch_cycles),
       .stall           (lane_csr_stall),
-      .idle            (queue_idle)
+      .idle            (queue_idle),
+      .state           (lane_csr_state)
   );
 
   // Context load
@@ -401,7 +417,11 @@ module ppk_lane
       .end_error      (end_error),
       .end_budget     (end_budget),
       .perf_bytes     (perf_bytes),
-      .perf_first_byte(perf_first_byte)
+      .perf_first_byte(perf_first_byte),
+      .perf_scan      (perf_scan),
+      .perf_replay    (perf_replay),
+      .perf_running   (perf_running),
+      .perf_staged    (perf_staged)
   );
 
   // Decode and prefilter pipeline
@@ -467,7 +487,8 @@ module ppk_lane
       .progress_entry    (progress_entry),
       .progress_end      (progress_end),
       .progress_last     (progress_last),
-      .pipe_busy         (pipe_busy)
+      .pipe_busy         (pipe_busy),
+      .hold_tracker      (perf_hold_tracker)
   );
 
   // History window
@@ -496,6 +517,7 @@ module ppk_lane
       .hist_pos         (verify_lane_hist_pos),
       .hist_data        (lane_verify_hist_data),
       .hist_folded      (lane_verify_hist_folded),
+      .hist_len         (lane_verify_hist_len),
       .hold_valid       (verify_lane_hold_valid),
       .hold_pos         (verify_lane_hold_pos),
       .mark_pos         (lane_verify_watermark.pos)
@@ -521,7 +543,8 @@ module ppk_lane
       .approx_cand_valid(approx_cand_valid),
       .approx_cand_ready(approx_cand_ready),
       .approx_cand      (approx_cand),
-      .approx_watermark (approx_watermark)
+      .approx_watermark (approx_watermark),
+      .bank_busy        (approx_bank_busy)
   );
 
   // Candidate stream

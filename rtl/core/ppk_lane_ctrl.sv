@@ -14,6 +14,7 @@ module ppk_lane_ctrl
     input  ppk_job_t        dispatch_job,
     /* verilator lint_on UNUSEDSIGNAL */
     output ppk_lane_banks_t banks,
+    input  logic [1:0]      approx_busy,
 
     // Bank fills
     output logic          fill_valid,
@@ -71,6 +72,12 @@ module ppk_lane_ctrl
     input logic             payload_waiting,
     input logic [      2:0] perf_bytes,
     input logic             perf_first_byte,
+    input logic             perf_scan,
+    input logic             perf_replay,
+    input logic             perf_running,
+    input logic             perf_staged,
+    input logic             perf_held,
+    input logic             perf_hold_tracker,
 
     // Tracker job and done
     output logic            track_job_valid,
@@ -110,8 +117,9 @@ module ppk_lane_ctrl
     // Performance
     output logic        switch_valid,
     output logic [15:0] switch_cycles,
-    output logic        stall,
-    output logic        idle
+    output logic            stall,
+    output logic            idle,
+    output ppk_lane_state_e state
 );
 
   localparam int unsigned TRACK_JOB_DEPTH = 2;
@@ -183,6 +191,10 @@ module ppk_lane_ctrl
   logic                                  switch_armed_q;
   logic             [15:0]               switch_count_q;
 
+  logic                                  waiting;
+  ppk_lane_state_e                       state_next;
+  ppk_lane_state_e                       state_q;
+
   always_comb begin
     job_in.tag = dispatch_job.tag;
     job_in.flow_id = dispatch_job.flow_id;
@@ -250,7 +262,7 @@ module ppk_lane_ctrl
       bank_match[bank] = (bank_valid_q[bank] || bank_filling_q[bank]) &&
                          (bank_slot_q[bank] == job_q[assign_entry].slot) &&
                          (bank_epoch_q[bank] == job_q[assign_entry].epoch);
-      bank_busy[bank] = bank_filling_q[bank];
+      bank_busy[bank] = bank_filling_q[bank] || approx_busy[bank];
       for (int index = 0; index < 2; index++) begin
         if (valid_q[index] && assigned_q[index] && (job_bank_q[index] == bank[0]) &&
             (!started_q[index] || !merge_done[index])) begin
@@ -480,6 +492,47 @@ module ppk_lane_ctrl
 
   assign switch_valid = perf_first_byte && switch_armed_q;
   assign switch_cycles = switch_count_q;
+
+  // Lane state, in the order of priority of the counters
+  assign waiting = valid_q[start_entry] && !started_q[start_entry];
+
+  always_comb begin
+    if (perf_scan) begin
+      state_next = LANE_SCAN;
+    end else if (perf_replay) begin
+      state_next = LANE_REPLAY;
+    end else if (count_q == '0) begin
+      state_next = LANE_IDLE;
+    end else if (perf_running && perf_held && perf_hold_tracker) begin
+      state_next = LANE_TRACKER;
+    end else if (perf_running && perf_held) begin
+      state_next = LANE_VERIFIER;
+    end else if (perf_running) begin
+      state_next = LANE_PAYLOAD;
+    end else if (waiting && !payload_waiting && !perf_staged) begin
+      state_next = LANE_PAYLOAD;
+    end else if (waiting && !ctx_ready[start_entry]) begin
+      state_next = LANE_CONTEXT;
+    end else if (waiting && !entry_bank_ready[start_entry]) begin
+      state_next = LANE_BANK;
+    end else if (waiting && !track_push_ready) begin
+      state_next = LANE_TRACKER;
+    end else if (waiting) begin
+      state_next = LANE_PAYLOAD;
+    end else begin
+      state_next = LANE_END;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= LANE_IDLE;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  assign state = state_q;
 
   // Stall and idle
   assign stall = ((valid_q & ~scanned_q) != '0) && (perf_bytes == '0);

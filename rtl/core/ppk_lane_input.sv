@@ -59,7 +59,11 @@ module ppk_lane_input
 
     // Performance
     output logic [2:0] perf_bytes,
-    output logic       perf_first_byte
+    output logic       perf_first_byte,
+    output logic       perf_scan,
+    output logic       perf_replay,
+    output logic       perf_running,
+    output logic       perf_staged
 );
 
   localparam int unsigned PTR_W = $clog2(INPUT_BUFFER_BEATS);
@@ -555,6 +559,12 @@ module ppk_lane_input
   end
 
   assign run_entry = entry_q;
+
+  // Lane state hints
+  assign perf_scan = emit && !emit_replay && (emit_count != '0);
+  assign perf_replay = emit && emit_replay;
+  assign perf_running = (state_q != RUN_IDLE);
+  assign perf_staged = cur_q.valid;
 
   // Present the bytes
   always_ff @(posedge clk or negedge rst_n) begin

@@ -81,7 +81,8 @@ module ppk_lane_scan
     output logic [POS_W-1:0] progress_end,
     output logic             progress_last,
 
-    output logic pipe_busy
+    output logic pipe_busy,
+    output logic hold_tracker
 );
 
   localparam int unsigned CLASS_FIFO_DEPTH = 4;
@@ -262,6 +263,7 @@ module ppk_lane_scan
   assign shift_stall = shift_valid_q && shift_has_item && !item_ready;
   assign advance = !decode_stall && !shift_stall && !(beat_valid && decode_blocked);
   assign beat_ready = advance;
+  assign hold_tracker = decode_valid_q && class_push && !class_push_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -186,7 +186,7 @@ package ppk_pkg;
     PERF_SWITCH_MAX = 4'd11
   } ppk_perf_e;
 
-  // Lane states counted by LANE_PERF, in priority order
+  // Lane states counted by LANE_PERF
   localparam int unsigned LANE_STATES = 9;
   typedef enum logic [3:0] {
     LANE_SCAN = 4'd0,

@@ -184,6 +184,7 @@ module ppk_top
   logic              [LANES-1:0][POS_W-1:0] verify_lane_hist_pos;
   logic              [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_data;
   logic              [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_folded;
+  logic              [LANES-1:0][LIT_LEN_W-1:0] lane_verify_hist_len;
   logic              [LANES-1:0]     verify_lane_hold_valid;
   logic              [LANES-1:0][POS_W-1:0] verify_lane_hold_pos;
   logic              [LANES-1:0][EVENTS_PER_CYCLE-1:0] verify_track_event_valid;
@@ -616,6 +617,7 @@ module ppk_top
     .verify_lane_hist_pos     (verify_lane_hist_pos),
     .lane_verify_hist_data    (lane_verify_hist_data),
     .lane_verify_hist_folded  (lane_verify_hist_folded),
+    .lane_verify_hist_len     (lane_verify_hist_len),
     .verify_lane_hold_valid   (verify_lane_hold_valid),
     .verify_lane_hold_pos     (verify_lane_hold_pos),
     .verify_track_event_valid (verify_track_event_valid),
@@ -679,6 +681,7 @@ module ppk_top
       .verify_lane_hist_pos     (verify_lane_hist_pos[lane]),
       .lane_verify_hist_data    (lane_verify_hist_data[lane]),
       .lane_verify_hist_folded  (lane_verify_hist_folded[lane]),
+      .lane_verify_hist_len     (lane_verify_hist_len[lane]),
       .verify_lane_hold_valid   (verify_lane_hold_valid[lane]),
       .verify_lane_hold_pos     (verify_lane_hold_pos[lane]),
       .lane_track_job_valid     (lane_track_job_valid[lane]),
@@ -708,7 +711,11 @@ module ppk_top
       .lane_csr_switch_cycles   (lane_switch_cycles[lane]),
       .lane_csr_stall           (lane_csr_stall[lane]),
       .lane_csr_bytes           (lane_csr_bytes[lane]),
-      .lane_csr_idle            (lane_csr_idle[lane])
+      .lane_csr_idle            (lane_csr_idle[lane]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The register block takes the lane state once it counts it
+      .lane_csr_state           ()
+      /* verilator lint_on PINCONNECTEMPTY */
     );
 
     ppk_track #(
