@@ -27,7 +27,10 @@ module ppk_approx
     output logic           approx_cand_valid,
     input  logic           approx_cand_ready,
     output ppk_cand_t      approx_cand,
-    output ppk_watermark_t approx_watermark
+    output ppk_watermark_t approx_watermark,
+
+    // Banks that queued hits still read
+    output logic [1:0] bank_busy
 );
 
   localparam int unsigned LITS = APPROX_LITS;
@@ -128,6 +131,8 @@ module ppk_approx
   ppk_approx_info_t                                       write_info;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                   write_present;
+
+  logic             [     BANKS_LOCAL-1:0][COUNT_W-1:0] queued_q;
 
   // Progress
   logic             [           TAG_W-1:0]                last_tag_q;
@@ -411,5 +416,27 @@ module ppk_approx
   end
 
   assign approx_watermark = watermark_q;
+
+  // Count queued beats per bank, since the serializer reads fanout fields at the head.
+  // A refill of such a bank must wait, or a hit would carry another slot's fanout.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS_LOCAL; bank++) begin
+        queued_q[bank] <= queued_q[bank] +
+                          COUNT_W'(queue_in_valid && (b_beat_q.bank == 1'(bank))) -
+                          COUNT_W'(queue_out_ready && (queue_head.bank == 1'(bank)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS_LOCAL; bank++) begin
+      bank_busy[bank] = (queued_q[bank] != '0) ||
+                        (a_valid_q && (a_bank_q == 1'(bank))) ||
+                        (b_valid_q && b_hit_q && (b_beat_q.bank == 1'(bank)));
+    end
+  end
 
 endmodule
