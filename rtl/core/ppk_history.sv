@@ -35,6 +35,7 @@ module ppk_history
     input  logic [       POS_W-1:0] hist_pos,
     output logic [TAIL_BYTES*8-1:0] hist_data,
     output logic [TAIL_BYTES*8-1:0] hist_folded,
+    output logic [   LIT_LEN_W-1:0] hist_len,
     input  logic                    hold_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Protection works on window indices, the low position bits are enough
@@ -265,6 +266,9 @@ module ppk_history
       read_count_q <= read_count;
     end
   end
+
+  // Tell the verifier how many bytes end at the read position since the restart point
+  assign hist_len = LIT_LEN_W'(read_count_q);
 
   // Align the window and clear bytes before the restart point
   always_comb begin

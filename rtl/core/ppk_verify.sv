@@ -21,6 +21,7 @@ module ppk_verify
     output logic           [LANES-1:0][       POS_W-1:0] verify_lane_hist_pos,
     input  logic           [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_data,
     input  logic           [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_folded,
+    input  logic           [LANES-1:0][   LIT_LEN_W-1:0] lane_verify_hist_len,
     output logic           [LANES-1:0]                   verify_lane_hold_valid,
     output logic           [LANES-1:0][       POS_W-1:0] verify_lane_hold_pos,
 
@@ -79,6 +80,7 @@ module ppk_verify
         .verify_lane_hist_pos    (verify_lane_hist_pos[lane]),
         .lane_verify_hist_data   (lane_verify_hist_data[lane]),
         .lane_verify_hist_folded (lane_verify_hist_folded[lane]),
+        .lane_verify_hist_len    (lane_verify_hist_len[lane]),
         .verify_lane_hold_valid  (verify_lane_hold_valid[lane]),
         .verify_lane_hold_pos    (verify_lane_hold_pos[lane]),
         .lit_req_valid           (lane_lit_req_valid[lane]),

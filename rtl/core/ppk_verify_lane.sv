@@ -24,6 +24,7 @@ module ppk_verify_lane
     output logic [       POS_W-1:0] verify_lane_hist_pos,
     input  logic [TAIL_BYTES*8-1:0] lane_verify_hist_data,
     input  logic [TAIL_BYTES*8-1:0] lane_verify_hist_folded,
+    input  logic [   LIT_LEN_W-1:0] lane_verify_hist_len,
     output logic                    verify_lane_hold_valid,
     output logic [       POS_W-1:0] verify_lane_hold_pos,
 
@@ -139,6 +140,7 @@ module ppk_verify_lane
   // History windows of candidates in flight
   logic             [ TAIL_BYTES*8-1:0]                 window_raw_q       [WINDOWS];
   logic             [ TAIL_BYTES*8-1:0]                 window_fold_q      [WINDOWS];
+  logic             [    LIT_LEN_W-1:0]                 window_len_q       [WINDOWS];
   logic             [        WIN_W-1:0]                 window_head_q;
   logic             [        WIN_W-1:0]                 window_tail_q;
   logic             [  WIN_COUNT_W-1:0]                 window_count_q;
@@ -199,6 +201,7 @@ module ppk_verify_lane
   logic             [   TAIL_BYTES-1:0]                 byte_match;
   logic                                                 literal_equal;
   logic                                                 confirmed;
+  logic                                                 within_history;
   logic                                                 has_records;
   logic                                                 forward;
   logic                                                 compare_done;
@@ -306,6 +309,7 @@ module ppk_verify_lane
     if (s2_arrive_q) begin
       window_raw_q[s2_window_q]  <= lane_verify_hist_data;
       window_fold_q[s2_window_q] <= lane_verify_hist_folded;
+      window_len_q[s2_window_q]  <= lane_verify_hist_len;
     end
   end
 
@@ -550,7 +554,10 @@ module ppk_verify_lane
   end
 
   assign literal_equal = &byte_match;
-  assign confirmed = compare_item_q.lookup && (!compare_item_q.long_literal || literal_equal);
+  // Refuse a literal that reaches back past the flow's restart point, whose bytes read as zero
+  assign within_history = (compare_item_q.lit_len <= window_len_q[compare_item_q.window]);
+  assign confirmed = compare_item_q.lookup && within_history &&
+                     (!compare_item_q.long_literal || literal_equal);
   assign has_records = compare_item_q.direct || confirmed;
   assign forward = has_records || compare_item_q.last;
   assign compare_done = compare_valid_q && (!forward || fanout_in_ready);

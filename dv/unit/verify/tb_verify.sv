@@ -27,6 +27,7 @@ module tb_verify;
   logic             [LANES-1:0][           POS_W-1:0] hist_pos;
   logic             [LANES-1:0][    TAIL_BYTES*8-1:0] hist_data;
   logic             [LANES-1:0][    TAIL_BYTES*8-1:0] hist_folded;
+  logic             [LANES-1:0][       LIT_LEN_W-1:0] hist_len;
   logic             [LANES-1:0]                       hold_valid;
   logic             [LANES-1:0][           POS_W-1:0] hold_pos;
   logic             [LANES-1:0][EVENTS_PER_CYCLE-1:0] event_valid;
@@ -53,6 +54,7 @@ module tb_verify;
       .verify_lane_hist_pos     (hist_pos),
       .lane_verify_hist_data    (hist_data),
       .lane_verify_hist_folded  (hist_folded),
+      .lane_verify_hist_len     (hist_len),
       .verify_lane_hold_valid   (hold_valid),
       .verify_lane_hold_pos     (hold_pos),
       .verify_track_event_valid (event_valid),
@@ -363,6 +365,14 @@ module tb_verify;
       for (int index = 0; index < TAIL_BYTES; index++) begin
         hist_data[lane][8*index+:8] <= byte_at(lane, longint'(hist_pos[lane]) - 63 + index);
         hist_folded[lane][8*index+:8] <= fold(byte_at(lane, longint'(hist_pos[lane]) - 63 + index));
+      end
+      // Valid bytes end at the read position and start at the payload base
+      if (longint'(hist_pos[lane]) < BASE) begin
+        hist_len[lane] <= '0;
+      end else if (longint'(hist_pos[lane]) - BASE + 1 > TAIL_BYTES) begin
+        hist_len[lane] <= LIT_LEN_W'(TAIL_BYTES);
+      end else begin
+        hist_len[lane] <= LIT_LEN_W'(longint'(hist_pos[lane]) - BASE + 1);
       end
     end
 
