@@ -27,6 +27,7 @@ module tb_approx;
   logic                                 cand_ready;
   ppk_cand_t                            cand;
   ppk_watermark_t                       watermark;
+  logic           [           1:0]      bank_busy;
 
   ppk_approx u_dut (
       .clk              (clk),
@@ -47,7 +48,8 @@ module tb_approx;
       .approx_cand_valid(cand_valid),
       .approx_cand_ready(cand_ready),
       .approx_cand      (cand),
-      .approx_watermark (watermark)
+      .approx_watermark (watermark),
+      .bank_busy        (bank_busy)
   );
 
   initial clk = 1'b0;
@@ -70,6 +72,11 @@ module tb_approx;
   int unsigned       passed;
   int unsigned       failed;
   int unsigned       seed;
+  int unsigned       fanout_base;
+  logic              feed_done;
+  logic              busy_seen;
+  int unsigned       refill_cycle;
+  int unsigned       cycle;
 
   function automatic logic [7:0] fold(input logic [7:0] value);
     return ((value >= 8'h41) && (value <= 8'h5A)) ? value + 8'h20 : value;
@@ -135,7 +142,7 @@ module tb_approx;
     word = '0;
     word[5:0] = 6'(lit_len[lit] - 1);
     word[6] = lit_nocase[lit];
-    word[31:16] = 16'(100 + 8 * lit);
+    word[31:16] = 16'(fanout_base + 8 * lit);
     word[35:32] = 4'(1 + lit % 8);
     table_wr.addr <= 8'(2 * lit + 1);
     table_wr.data <= word;
@@ -173,7 +180,7 @@ module tb_approx;
             hit.slot = SLOT_W'(5);
             hit.pos = POS_W'(BASE + index);
             hit.kind = CAND_APPROX;
-            hit.fanout_rec = REC_W'(100 + 8 * lit);
+            hit.fanout_rec = REC_W'(fanout_base + 8 * lit);
             hit.fanout_cnt = FANOUT_CNT_W'(1 + lit % 8);
             hit.lit_len = LIT_LEN_W'(lit_len[lit]);
             hit.len_mask = mask;
@@ -186,6 +193,7 @@ module tb_approx;
   endtask
 
   always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
     cand_ready <= ($urandom % 100) >= backpressure;
     if (cand_valid && cand_ready) begin
       received[received_count] <= cand;
@@ -232,6 +240,7 @@ module tb_approx;
       end
     end
     in_valid <= 1'b0;
+    feed_done = 1'b1;
     for (int wait_cycles = 0; wait_cycles < 20000; wait_cycles++) begin
       @(posedge clk);
       if ((received_count == expected_count) && !cand_valid &&
@@ -300,6 +309,9 @@ module tb_approx;
     in_restart = 1'b0;
     in_replay = 1'b0;
     backpressure = 0;
+    fanout_base = 100;
+    feed_done = 1'b0;
+    cycle = 0;
     passed = 0;
     failed = 0;
     received_count = 0;
@@ -372,6 +384,52 @@ module tb_approx;
     set_text("zzabczzabzz");
     expected_count = 0;
     run_text(TAG_W'(2), "three-byte literal gives no hit");
+
+    $display("test: a bank refill right behind queued hits");
+    lit_count = 2;
+    lit_len[0] = 4;
+    lit_nocase[0] = 1'b0;
+    lit_bytes[0][0] = "a";
+    lit_bytes[0][1] = "b";
+    lit_bytes[0][2] = "c";
+    lit_bytes[0][3] = "d";
+    lit_len[1] = 5;
+    lit_nocase[1] = 1'b1;
+    lit_bytes[1][0] = "w";
+    lit_bytes[1][1] = "x";
+    lit_bytes[1][2] = "y";
+    lit_bytes[1][3] = "z";
+    lit_bytes[1][4] = "q";
+    fanout_base = 100;
+    load_patterns(0);
+    active_bank = 1'b0;
+    set_text("zzabcdzzWXYZQzabxdzzwxzqzzaxcdzzwxyqzzabcd");
+    build_expected(TAG_W'(4));
+    backpressure = 95;
+    busy_seen = 1'b0;
+    refill_cycle = 0;
+    feed_done = 1'b0;
+    fork
+      run_text(TAG_W'(4), "hits queued ahead of a refill keep their fanout");
+      begin
+        // Refill as the lane does, in the cycle after the bank stops being busy
+        wait (feed_done);
+        @(posedge clk);
+        busy_seen = bank_busy[0];
+        while (bank_busy[0]) @(posedge clk);
+        refill_cycle = cycle;
+        fanout_base = 400;
+        load_patterns(0);
+      end
+    join
+    if (busy_seen && (refill_cycle != 0)) begin
+      passed++;
+      $display("  pass  bank busy while hits were queued, refill at cycle %0d", refill_cycle);
+    end else begin
+      failed++;
+      $display("  FAIL  bank not busy with hits queued");
+    end
+    backpressure = 0;
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
