@@ -13,6 +13,8 @@ module tb_lane;
   localparam int STREAM = 65536;
   localparam int CLEAN_SPAN = 66560;
   localparam int FIRST_RANDOM = 15;
+  localparam int AX_LITS = 6;
+  localparam int AX_SLOTS = 3;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -53,6 +55,7 @@ module tb_lane;
   logic            [     31:0] hist_pos;
   logic            [    511:0] hist_data;
   logic            [    511:0] hist_folded;
+  logic            [      6:0] hist_len;
   logic                        hold_valid;
   logic            [     31:0] hold_pos;
   logic                        tjob_valid;
@@ -81,6 +84,7 @@ module tb_lane;
   logic                        stall;
   logic            [      2:0] perf_bytes;
   logic                        idle;
+  ppk_lane_state_e             lane_state;
 
   ppk_lane #(
       .LANE_INDEX(0)
@@ -120,6 +124,7 @@ module tb_lane;
       .verify_lane_hist_pos     (hist_pos),
       .lane_verify_hist_data    (hist_data),
       .lane_verify_hist_folded  (hist_folded),
+      .lane_verify_hist_len     (hist_len),
       .verify_lane_hold_valid   (hold_valid),
       .verify_lane_hold_pos     (hold_pos),
       .lane_track_job_valid     (tjob_valid),
@@ -149,12 +154,18 @@ module tb_lane;
       .lane_csr_switch_cycles   (switch_cycles),
       .lane_csr_stall           (stall),
       .lane_csr_bytes           (perf_bytes),
-      .lane_csr_idle            (idle)
+      .lane_csr_idle            (idle),
+      .lane_csr_state           (lane_state)
   );
 
   // Ruleset tables, per slot, built from the table formats
   logic [ 63:0] decode_table            [   SLOTS] [    256];
   logic [127:0] prefilter_table         [   SLOTS] [    256];
+
+  // Approximate literals of the first slots, the sparse slot has none
+  int           ax_len                  [   SLOTS] [AX_LITS];
+  logic         ax_nocase               [   SLOTS] [AX_LITS];
+  logic [  7:0] ax_bytes                [   SLOTS] [AX_LITS] [APPROX_MAX_LEN];
 
   // Flow reference state
   logic [  7:0] flow_bytes              [   FLOWS] [ STREAM];
@@ -210,6 +221,10 @@ module tb_lane;
   logic         got_tjob                [    JOBS];
   int           got_tjob_pos            [    JOBS];
   int           got_tjob_start          [    JOBS];
+  logic [  2:0] got_ax                  [    JOBS] [MAX_LEN] [AX_LITS];
+  int           ax_hits = 0;
+  int           last_cand_job = -1;
+  int           last_cand_pos = 0;
 
   int           errors = 0;
   int           switch_worst = 0;
@@ -238,6 +253,12 @@ module tb_lane;
     return entry[23:16];
   endfunction
 
+  // Flow view of a job, as the reference scans it
+  logic [ 7:0] view_bytes[STREAM + MAX_LEN];
+  logic [15:0] view_fire [         MAX_LEN];
+  logic        view_ob   [         MAX_LEN];
+  logic [15:0] view_class[         MAX_LEN];
+
   // Build a ruleset per slot
   task automatic build_tables();
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -259,15 +280,85 @@ module tb_lane;
         end
         prefilter_table[slot][value] = mask;
       end
+      for (int lit = 0; lit < AX_LITS; lit++) begin
+        ax_len[slot][lit] = (slot < AX_SLOTS) ? 4 + pick(9) : 0;
+        ax_nocase[slot][lit] = (pick(3) == 0);
+        for (int index = 0; index < APPROX_MAX_LEN; index++) begin
+          logic [7:0] value;
+          value = 8'($urandom);
+          if (ax_nocase[slot][lit] && (value >= 65) && (value <= 90)) value = value + 8'd32;
+          ax_bytes[slot][lit][index] = value;
+        end
+      end
     end
   endtask
 
-  // Reference prefilter over a flow view, returns the fire mask at each position
-  logic [ 7:0] view_bytes[STREAM + MAX_LEN];
-  logic [15:0] view_fire [         MAX_LEN];
-  logic        view_ob   [         MAX_LEN];
-  logic [15:0] view_class[         MAX_LEN];
+  // Approximate table words: the pattern, then its length, case flag and fanout
+  function automatic logic [255:0] approx_word(input int slot, input int address);
+    logic [255:0] word;
+    int lit;
+    word = '0;
+    lit  = address / 2;
+    if ((lit < AX_LITS) && (ax_len[slot][lit] != 0)) begin
+      if (address % 2 == 0) begin
+        for (int index = 0; index < ax_len[slot][lit]; index++) begin
+          word[8*index+:8] = ax_bytes[slot][lit][index];
+        end
+      end else begin
+        word[5:0] = 6'(ax_len[slot][lit] - 1);
+        word[6] = ax_nocase[slot][lit];
+        word[31:16] = 16'(2000 + 16 * slot + lit);
+        word[35:32] = 4'(1 + lit % 8);
+      end
+    end
+    return word;
+  endfunction
 
+  // Replayed tail bytes of a job start, as the lane chooses them for the slot
+  function automatic int replay_bytes(input int slot);
+    return 32;
+  endfunction
+
+  // Edit distance at most one between the view from first to last and an approximate literal
+  function automatic logic within_one(input int slot, input int lit, input int first,
+                                      input int last);
+    int length;
+    int pattern_length;
+    int text_index;
+    int pattern_index;
+    int edits;
+    logic [7:0] value;
+    length = last - first + 1;
+    pattern_length = ax_len[slot][lit];
+    if ((length < pattern_length - 1) || (length > pattern_length + 1)) return 1'b0;
+    text_index = 0;
+    pattern_index = 0;
+    edits = 0;
+    if (length == pattern_length) begin
+      for (int index = 0; index < length; index++) begin
+        value = view_bytes[first+index];
+        if (ax_nocase[slot][lit]) value = folded_of(slot, value);
+        if (value != ax_bytes[slot][lit][index]) edits++;
+      end
+      return edits <= 1;
+    end
+    while ((text_index < length) && (pattern_index < pattern_length)) begin
+      value = view_bytes[first+text_index];
+      if (ax_nocase[slot][lit]) value = folded_of(slot, value);
+      if (value == ax_bytes[slot][lit][pattern_index]) begin
+        text_index++;
+        pattern_index++;
+      end else begin
+        edits++;
+        if (length > pattern_length) text_index++;
+        else pattern_index++;
+      end
+    end
+    edits += (length - text_index) + (pattern_length - pattern_index);
+    return edits <= 1;
+  endfunction
+
+  // Reference prefilter over a flow view, returns the fire mask at each position
   task automatic run_model(input int j, input int restart_at, input int scan_from, input int stop);
     logic [7:0] state[16];
     logic [7:0] previous;
@@ -420,6 +511,35 @@ module tb_lane;
            exp_scan_from[j],
            exp_clear[j]
            ));
+    end
+
+    // Compare approximate hits with every edit-distance-one match inside the replayed history
+    begin
+      int slot;
+      int first_ok;
+      int replayed;
+      slot = job_slot[j];
+      replayed = (exp_tail_len[j] > replay_bytes(slot)) ? replay_bytes(slot) : exp_tail_len[j];
+      first_ok = exp_scan_from[j] - replayed;
+      for (int i = 0; i < scanned; i++) begin
+        for (int lit = 0; lit < AX_LITS; lit++) begin
+          logic [2:0] mask;
+          mask = '0;
+          if (ax_len[slot][lit] != 0) begin
+            for (int delta = -1; delta <= 1; delta++) begin
+              int first;
+              first = exp_scan_from[j] + i - (ax_len[slot][lit] + delta) + 1;
+              if ((first >= first_ok) && within_one(slot, lit, first, exp_scan_from[j] + i)) begin
+                mask[delta+1] = 1'b1;
+              end
+            end
+          end
+          if (got_ax[j][i][lit] != mask) begin
+            fail($sformatf("job %0d pos %0d literal %0d approximate mask %b, expected %b", j,
+                           exp_scan_from[j] + i, lit, got_ax[j][i][lit], mask));
+          end
+        end
+      end
     end
 
     // Commit the job to the flow unless its context was not saved
@@ -663,20 +783,24 @@ module tb_lane;
         bank = fill.bank;
         @(posedge clk);
         fill_ready <= 1'b0;
-        for (int beat = 0; beat < 192; beat++) begin
+        for (int beat = 0; beat < 320; beat++) begin
           ppk_table_wr_t wr;
           wr = '0;
           wr.bank = bank;
-          wr.last = (beat == 191);
+          wr.last = (beat == 319);
           if (beat < 64) begin
             wr.table_id = TABLE_DECODE;
             wr.addr = 8'(beat);
             for (int e = 0; e < 4; e++) table_data[64*e+:64] = decode_table[slot][4*beat+e];
-          end else begin
+          end else if (beat < 192) begin
             wr.table_id = TABLE_PREFILTER;
             wr.addr = 8'(beat - 64);
             for (int e = 0; e < 2; e++)
             table_data[128*e+:128] = prefilter_table[slot][2*(beat-64)+e];
+          end else begin
+            wr.table_id = TABLE_APPROX;
+            wr.addr = 8'(beat - 192);
+            table_data = approx_word(slot, beat - 192);
           end
           wr.data = table_data;
           table_wr <= wr;
@@ -724,6 +848,21 @@ module tb_lane;
         end else if (cand.kind == CAND_PREFILTER) begin
           if ((got_pf[j][i] != '0) || (cand.buckets == '0)) fail("bad prefilter item");
           got_pf[j][i] = cand.buckets;
+        end else if (cand.kind == CAND_APPROX) begin
+          int slot;
+          int lit;
+          slot = job_slot[j];
+          lit  = int'(cand.fanout_rec) - 2000 - 16 * slot;
+          ax_hits++;
+          if ((lit < 0) || (lit >= AX_LITS) || (ax_len[slot][lit] == 0)) begin
+            fail($sformatf("approximate hit of job %0d at %0d with record %0d", j, cand.pos,
+                           cand.fanout_rec));
+          end else begin
+            if ((got_ax[j][i][lit] != '0) || (cand.len_mask == '0)) fail("repeated approximate hit");
+            got_ax[j][i][lit] = cand.len_mask;
+            if ((cand.lit_len != 7'(ax_len[slot][lit])) || (cand.fanout_cnt != 4'(1 + lit % 8)))
+              fail($sformatf("approximate hit of job %0d at %0d has wrong fields", j, cand.pos));
+          end
         end else if (cand.kind == CAND_ONE_BYTE) begin
           logic [63:0] entry;
           entry = decode_table[job_slot[j]][job_bytes[j][int'(cand.pos)-job_offset[j]]];
@@ -734,6 +873,13 @@ module tb_lane;
           end
         end
         if (cand.tag != mark.tag) fail("candidate of a job other than the watermark's");
+        // Items of one job leave in position order, approximate hits included
+        if ((j == last_cand_job) && (int'(cand.pos) < last_cand_pos)) begin
+          fail($sformatf("candidate at %0d after one at %0d, kind %0d", cand.pos, last_cand_pos,
+                         cand.kind));
+        end
+        last_cand_job = j;
+        last_cand_pos = int'(cand.pos);
         vq_pos.push_back(int'(cand.pos));
         vq_job.push_back(j);
       end
@@ -747,6 +893,15 @@ module tb_lane;
         f = job_flow[j];
         p = read_pos[1];
         hist_checks++;
+        begin
+          int valid;
+          valid = (p < exp_restart_at[j]) ? 0 : ((p - exp_restart_at[j] + 1 > 64) ? 64 :
+                                                 p - exp_restart_at[j] + 1);
+          if (int'(hist_len) != valid) begin
+            fail($sformatf("history of job %0d at %0d has %0d valid bytes, expected %0d", j, p,
+                           hist_len, valid));
+          end
+        end
         for (int k = 0; k < 64; k++) begin
           int q;
           logic [7:0] raw;
@@ -1061,6 +1216,19 @@ module tb_lane;
     end
   end
 
+  // Lane state: exactly one of nine, and scan exactly when bytes are counted
+  int state_cycles[LANE_STATES];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(lane_state) >= LANE_STATES) fail($sformatf("lane state %0d", lane_state));
+      else state_cycles[int'(lane_state)]++;
+      if ((lane_state == LANE_SCAN) != (perf_bytes != '0)) begin
+        fail($sformatf("lane state %0d with %0d bytes counted", lane_state, perf_bytes));
+      end
+    end
+  end
+
   // Flow switch reports
   int scan_job = -1;
   int scan_previous = -1;
@@ -1094,6 +1262,46 @@ module tb_lane;
     job_ctx_error[j] = 1'b0;
     job_budget[j] = 0;
     for (int i = 0; i < MAX_LEN; i++) job_bytes[j][i] = 8'($urandom);
+    if (slot < AX_SLOTS) plant_approx(j, slot);
+  endtask
+
+  // Plant approximate literals, exact or with one edit, some across the job's ends
+  task automatic plant_approx(input int j, input int slot);
+    for (int copy = 0; copy < 1 + job_len[j] / 48; copy++) begin
+      int lit;
+      int at;
+      int edit;
+      int length;
+      logic [7:0] planted[APPROX_MAX_LEN + 1];
+      lit = pick(AX_LITS);
+      length = ax_len[slot][lit];
+      for (int index = 0; index < length; index++) begin
+        planted[index] = ax_bytes[slot][lit][index];
+        if (ax_nocase[slot][lit] && (planted[index] >= 97) && (planted[index] <= 122) &&
+            (pick(2) == 0)) begin
+          planted[index] = planted[index] - 8'd32;
+        end
+      end
+      edit = pick(4);
+      if (edit == 1) begin
+        planted[pick(length)] = 8'($urandom);
+      end else if (edit == 2) begin
+        int gone;
+        gone = pick(length);
+        for (int index = gone; index < length - 1; index++) planted[index] = planted[index+1];
+        length--;
+      end else if (edit == 3) begin
+        int extra;
+        extra = pick(length + 1);
+        for (int index = length; index > extra; index--) planted[index] = planted[index-1];
+        planted[extra] = 8'($urandom);
+        length++;
+      end
+      at = pick(MAX_LEN + length) - length;
+      for (int index = 0; index < length; index++) begin
+        if ((at + index >= 0) && (at + index < MAX_LEN)) job_bytes[j][at+index] = planted[index];
+      end
+    end
   endtask
 
   initial begin
@@ -1144,8 +1352,10 @@ module tb_lane;
         got_ob[j][i] = 0;
         got_class[j][i] = '0;
         got_class_n[j][i] = 0;
+        for (int lit = 0; lit < AX_LITS; lit++) got_ax[j][i][lit] = '0;
       end
     end
+    for (int k = 0; k < LANE_STATES; k++) state_cycles[k] = 0;
     build_tables();
 
     // Directed jobs: start, continue, overlap with changed bytes, gap, state reset, DMA
@@ -1243,6 +1453,11 @@ module tb_lane;
     if (!idle) fail("lane not idle at the end");
     $display("jobs %0d, candidates %0d, history reads %0d, switch reports %0d", completed,
              cand_count, hist_checks, switch_reports);
+    $display("approximate hits %0d", ax_hits);
+    if (ax_hits == 0) fail("no approximate hit seen");
+    $display("lane states: scan %0d replay %0d idle %0d payload %0d context %0d bank %0d end %0d verifier %0d tracker %0d",
+             state_cycles[0], state_cycles[1], state_cycles[2], state_cycles[3], state_cycles[4],
+             state_cycles[5], state_cycles[6], state_cycles[7], state_cycles[8]);
     $display("measured: worst cached flow switch on sparse jobs %0d cycles, target 8", switch_worst);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
