@@ -3,23 +3,24 @@
 module ppk_axi_mgr_check
   import ppk_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  arvalid,
-    input logic                  arready,
-    input logic [  AXI_ID_W-1:0] arid,
-    input logic [AXI_ADDR_W-1:0] araddr,
-    input logic [           7:0] arlen,
-    input logic                  awvalid,
-    input logic                  awready,
-    input logic [  AXI_ID_W-1:0] awid,
-    input logic [AXI_ADDR_W-1:0] awaddr,
-    input logic [           7:0] awlen,
-    input logic                  wvalid,
-    input logic                  wready,
-    input logic                  wlast,
-    input logic                  rready,
-    input logic                  bready
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            arvalid,
+    input logic                            arready,
+    input logic           [  AXI_ID_W-1:0] arid,
+    input logic           [AXI_ADDR_W-1:0] araddr,
+    input logic           [           7:0] arlen,
+    input logic                            awvalid,
+    input logic                            awready,
+    input logic           [  AXI_ID_W-1:0] awid,
+    input logic           [AXI_ADDR_W-1:0] awaddr,
+    input logic           [           7:0] awlen,
+    input logic                            wvalid,
+    input logic                            wready,
+    input logic                            wlast,
+    input logic                            rready,
+    input logic                            bready,
+    input ppk_chan_beat_t                  chan_beat
 );
 
   localparam int unsigned BURST_BYTES_MAX = 256;
@@ -64,6 +65,14 @@ module ppk_axi_mgr_check
     awvalid |-> (awaddr[4:0] == '0) &&
                 ((32'(awaddr[7:0]) + (32'(awlen) + 1) * WORD_BYTES) <= BURST_BYTES_MAX))
   else $error("write burst crosses a 256-byte boundary or is unaligned");
+
+  // Mark at most one beat a channel each cycle
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      chan_beat.rd
+  ) && $onehot0(
+      chan_beat.wr
+  ))
+  else $error("more than one data beat marked on one channel");
 
   // Keep every output quiet in reset
   assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready)

@@ -1,23 +1,24 @@
 // Checker bindings for the memory units
 
 bind ppk_axi_mgr ppk_axi_mgr_check u_axi_mgr_check (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .arvalid(m_axi_arvalid),
-    .arready(m_axi_arready),
-    .arid   (m_axi_arid),
-    .araddr (m_axi_araddr),
-    .arlen  (m_axi_arlen),
-    .awvalid(m_axi_awvalid),
-    .awready(m_axi_awready),
-    .awid   (m_axi_awid),
-    .awaddr (m_axi_awaddr),
-    .awlen  (m_axi_awlen),
-    .wvalid (m_axi_wvalid),
-    .wready (m_axi_wready),
-    .wlast  (m_axi_wlast),
-    .rready (m_axi_rready),
-    .bready (m_axi_bready)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .arvalid  (m_axi_arvalid),
+    .arready  (m_axi_arready),
+    .arid     (m_axi_arid),
+    .araddr   (m_axi_araddr),
+    .arlen    (m_axi_arlen),
+    .awvalid  (m_axi_awvalid),
+    .awready  (m_axi_awready),
+    .awid     (m_axi_awid),
+    .awaddr   (m_axi_awaddr),
+    .awlen    (m_axi_awlen),
+    .wvalid   (m_axi_wvalid),
+    .wready   (m_axi_wready),
+    .wlast    (m_axi_wlast),
+    .rready   (m_axi_rready),
+    .bready   (m_axi_bready),
+    .chan_beat(axi_csr_chan_beat)
 );
 
 bind ppk_dma ppk_dma_check #(

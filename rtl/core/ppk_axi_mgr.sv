@@ -15,16 +15,17 @@ module ppk_axi_mgr
     output ppk_rd_resp_t                  axi_client_rd_resp,
 
     // Write clients
-    input  logic         [WR_CLIENTS-1:0] client_axi_wr_req_valid,
-    output logic         [WR_CLIENTS-1:0] axi_client_wr_req_ready,
-    input  ppk_wr_req_t  [WR_CLIENTS-1:0] client_axi_wr_req,
-    input  logic         [WR_CLIENTS-1:0] client_axi_wr_data_valid,
-    output logic         [WR_CLIENTS-1:0] axi_client_wr_data_ready,
-    input  ppk_wr_data_t [WR_CLIENTS-1:0] client_axi_wr_data,
-    output logic         [WR_CLIENTS-1:0] axi_client_wr_resp_valid,
-    input  logic         [WR_CLIENTS-1:0] client_axi_wr_resp_ready,
-    output ppk_wr_resp_t                  axi_client_wr_resp,
-    output logic                          axi_csr_idle,
+    input  logic           [WR_CLIENTS-1:0] client_axi_wr_req_valid,
+    output logic           [WR_CLIENTS-1:0] axi_client_wr_req_ready,
+    input  ppk_wr_req_t    [WR_CLIENTS-1:0] client_axi_wr_req,
+    input  logic           [WR_CLIENTS-1:0] client_axi_wr_data_valid,
+    output logic           [WR_CLIENTS-1:0] axi_client_wr_data_ready,
+    input  ppk_wr_data_t   [WR_CLIENTS-1:0] client_axi_wr_data,
+    output logic           [WR_CLIENTS-1:0] axi_client_wr_resp_valid,
+    input  logic           [WR_CLIENTS-1:0] client_axi_wr_resp_ready,
+    output ppk_wr_resp_t                    axi_client_wr_resp,
+    output logic                            axi_csr_idle,
+    output ppk_chan_beat_t                  axi_csr_chan_beat,
 
     // Memory port
     output logic                  m_axi_awvalid,
@@ -149,6 +150,8 @@ module ppk_axi_mgr
   ppk_wr_data_t                                                                 w_source;
   logic                                                                         wvalid_q;
   ppk_wr_data_t                                                                 w_q;
+  wr_client_index_t                                                             w_client_q;
+  ppk_chan_beat_t                                                               chan_beat_q;
 
   logic                                                                         b_in_ready;
   logic                                                                         b_out_valid;
@@ -410,6 +413,7 @@ module ppk_axi_mgr
   always_ff @(posedge clk) begin
     if (w_load) begin
       w_q <= w_source;
+      w_client_q <= order_head;
     end
   end
 
@@ -456,6 +460,23 @@ module ppk_axi_mgr
       wr_outstanding_q <= aw_fire ? wr_outstanding_q + 1'b1 : wr_outstanding_q - 1'b1;
     end
   end
+
+  // Mark accepted data beats by client
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_beat_q <= '0;
+    end else begin
+      chan_beat_q <= '0;
+      if (m_axi_rvalid && m_axi_rready) begin
+        chan_beat_q.rd[r_in_beat.client] <= 1'b1;
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        chan_beat_q.wr[w_client_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign axi_csr_chan_beat = chan_beat_q;
 
   // Report idle
   always_comb begin

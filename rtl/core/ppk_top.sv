@@ -131,6 +131,10 @@ module ppk_top
   logic              [WR_CLIENTS-1:0] client_axi_wr_resp_ready;
   ppk_wr_resp_t                       axi_client_wr_resp;
   logic                               axi_csr_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Beat counts wait for the CHAN_PERF counters of the register block
+  ppk_chan_beat_t                     axi_csr_chan_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Payload
   logic              [LANES-1:0]     dma_lane_payload_valid;
@@ -433,6 +437,7 @@ module ppk_top
     .client_axi_wr_resp_ready(client_axi_wr_resp_ready),
     .axi_client_wr_resp      (axi_client_wr_resp),
     .axi_csr_idle            (axi_csr_idle),
+    .axi_csr_chan_beat       (axi_csr_chan_beat),
     .m_axi_awvalid           (m_axi_awvalid),
     .m_axi_awready           (m_axi_awready),
     .m_axi_awid              (m_axi_awid),
