@@ -11,6 +11,7 @@ rtl/core/ppk_approx.sv
 rtl/core/ppk_axi_mgr.sv
 rtl/core/ppk_csr.sv
 rtl/core/ppk_ctx_banks.sv
+rtl/core/ppk_ctx_cmd.sv
 rtl/core/ppk_ctx_fill.sv
 rtl/core/ppk_ctx_load.sv
 rtl/core/ppk_ctx_mgr.sv

@@ -79,16 +79,6 @@ module ppk_ctx_mgr
     LOOKUP_INVALIDATE = 2'd1
   } ppk_ctx_lookup_e;
 
-  typedef enum logic [2:0] {
-    CMD_IDLE = 3'd0,
-    CMD_FLUSH = 3'd1,
-    CMD_INV_START = 3'd2,
-    CMD_INV_LOOKUP = 3'd3,
-    CMD_INV_WAIT = 3'd4,
-    CMD_INV_FILL = 3'd5,
-    CMD_INV_WB = 3'd6
-  } ppk_ctx_cmd_state_e;
-
   typedef struct packed {
     entry_index_t     entry;
     logic [TAG_W-1:0] tag;
@@ -96,147 +86,141 @@ module ppk_ctx_mgr
   } ppk_ctx_stream_t;
 
   // Entry state, tags in flops
-  logic               [   ENTRIES-1:0]                    present_q;
-  logic               [   ENTRIES-1:0][       FLOW_W-1:0] flow_q;
-  logic               [   ENTRIES-1:0]                    pinned_q;
-  logic               [   ENTRIES-1:0]                    dirty_q;
-  logic               [   ENTRIES-1:0]                    filling_q;
-  logic               [   ENTRIES-1:0]                    fill_error_q;
-  logic               [   ENTRIES-1:0]                    wb_busy_q;
-  logic               [   ENTRIES-1:0]                    wb_reading_q;
-  logic               [   ENTRIES-1:0]                    saving_q;
-  logic               [   ENTRIES-1:0]                    hdr_valid_q;
-  logic               [   ENTRIES-1:0]                    hdr_gen_ok_q;
-  logic               [   ENTRIES-1:0][       SLOT_W-1:0] hdr_slot_q;
-  logic               [   ENTRIES-1:0][ENTRY_BEATS_W-1:0] entry_beats_q;
-  logic               [   ENTRIES-1:0][        AGE_W-1:0] age_q;
-  logic               [   ENTRIES-1:0]                    flush_todo_q;
-  logic               [   ENTRIES-1:0]                    flush_wait_q;
-  logic               [   ENTRIES-1:0]                    live;
-  logic               [   ENTRIES-1:0]                    victim_ok;
-  logic               [   ENTRIES-1:0]                    wb_ok;
-  logic               [   ENTRIES-1:0]                    flush_ok;
-  entry_index_t       [  JOB_TAGS-1:0]                    pin_entry_q;
+  logic            [   ENTRIES-1:0]                    present_q;
+  logic            [   ENTRIES-1:0][       FLOW_W-1:0] flow_q;
+  logic            [   ENTRIES-1:0]                    pinned_q;
+  logic            [   ENTRIES-1:0]                    dirty_q;
+  logic            [   ENTRIES-1:0]                    filling_q;
+  logic            [   ENTRIES-1:0]                    fill_error_q;
+  logic            [   ENTRIES-1:0]                    wb_busy_q;
+  logic            [   ENTRIES-1:0]                    wb_reading_q;
+  logic            [   ENTRIES-1:0]                    saving_q;
+  logic            [   ENTRIES-1:0]                    hdr_valid_q;
+  logic            [   ENTRIES-1:0]                    hdr_gen_ok_q;
+  logic            [   ENTRIES-1:0][       SLOT_W-1:0] hdr_slot_q;
+  logic            [   ENTRIES-1:0][ENTRY_BEATS_W-1:0] entry_beats_q;
+  logic            [   ENTRIES-1:0][        AGE_W-1:0] age_q;
+  logic            [   ENTRIES-1:0]                    live;
+  logic            [   ENTRIES-1:0]                    victim_ok;
+  logic            [   ENTRIES-1:0]                    wb_ok;
+  entry_index_t    [  JOB_TAGS-1:0]                    pin_entry_q;
 
   // Lookup
-  logic                                                   lookup_valid_q;
-  ppk_ctx_lookup_e                                        lookup_kind_q;
-  logic               [     TAG_W-1:0]                    lookup_tag_q;
-  logic               [    LANE_W-1:0]                    lookup_lane_q;
-  logic               [    FLOW_W-1:0]                    lookup_flow_q;
-  logic                                                   lookup_flow_start_q;
-  logic               [   ENTRIES-1:0]                    hit_q;
-  logic                                                   hit_fresh_q;
-  logic                                                   hit_any;
-  entry_index_t                                           hit_entry;
-  logic                                                   dispatch_fire;
-  logic                                                   cmd_lookup_fire;
-  logic                                                   lookup_start;
-  logic                                                   lookup_done;
-  logic                                                   tag_change;
-  logic                                                   decide;
-  logic                                                   stream_ready;
+  logic                                                lookup_valid_q;
+  ppk_ctx_lookup_e                                     lookup_kind_q;
+  logic            [     TAG_W-1:0]                    lookup_tag_q;
+  logic            [    LANE_W-1:0]                    lookup_lane_q;
+  logic            [    FLOW_W-1:0]                    lookup_flow_q;
+  logic                                                lookup_flow_start_q;
+  logic            [   ENTRIES-1:0]                    hit_q;
+  logic                                                hit_fresh_q;
+  logic                                                hit_any;
+  entry_index_t                                        hit_entry;
+  logic                                                dispatch_fire;
+  logic                                                cmd_lookup_fire;
+  logic                                                lookup_start;
+  logic                                                lookup_done;
+  logic                                                tag_change;
+  logic                                                decide;
+  logic                                                stream_ready;
 
-  logic                                                   victim_valid;
-  entry_index_t                                           victim_entry;
-  logic                                                   victim_usable;
-  logic                                                   wb_pick_valid;
-  entry_index_t                                           wb_pick_entry;
-  logic               [   ENTRIES-1:0][          AGE_W:0] victim_key;
+  logic                                                victim_valid;
+  entry_index_t                                        victim_entry;
+  logic                                                victim_usable;
+  logic                                                wb_pick_valid;
+  entry_index_t                                        wb_pick_entry;
+  logic            [   ENTRIES-1:0][          AGE_W:0] victim_key;
 
   // Events on entries
-  logic                                                   pin_fire;
-  logic                                                   alloc_fire;
-  entry_index_t                                           alloc_entry;
-  logic                                                   alloc_by_cmd;
-  logic                                                   mark_fire;
-  logic                                                   age_tick;
-  logic                                                   hit_pulse;
-  logic                                                   miss_pulse;
+  logic                                                pin_fire;
+  logic                                                alloc_fire;
+  entry_index_t                                        alloc_entry;
+  logic                                                alloc_by_cmd;
+  logic                                                mark_fire;
+  logic                                                age_tick;
+  logic                                                hit_pulse;
+  logic                                                miss_pulse;
 
   // Fill engine
-  logic                                                   fill_alloc_ready;
-  logic                                                   fill_done_valid;
-  entry_index_t                                           fill_done_entry;
-  logic                                                   fill_done_error;
-  ppk_ctx_hdr_t                                           fill_done_header;
-  logic               [AXI_ADDR_W-1:0]                    fill_done_addr;
-  logic                                                   fill_idle;
+  logic                                                fill_alloc_ready;
+  logic                                                fill_done_valid;
+  entry_index_t                                        fill_done_entry;
+  logic                                                fill_done_error;
+  ppk_ctx_hdr_t                                        fill_done_header;
+  logic            [AXI_ADDR_W-1:0]                    fill_done_addr;
+  logic                                                fill_idle;
 
   // Write-back engine
-  logic                                                   wb_start_valid;
-  logic                                                   wb_start_ready;
-  logic                                                   wb_start_fire;
-  entry_index_t                                           wb_start_entry;
-  logic                                                   wb_read_done_valid;
-  entry_index_t                                           wb_read_done_entry;
-  logic                                                   wb_done_valid;
-  entry_index_t                                           wb_done_entry;
-  logic                                                   wb_done_error;
-  logic               [AXI_ADDR_W-1:0]                    wb_done_addr;
-  logic                                                   wb_idle;
-  logic               [   ENTRIES-1:0]                    flush_ready_q;
-  logic                                                   flush_pick_valid;
-  entry_index_t                                           flush_pick_entry;
-  logic               [     ENTRY_W:0]                    dirty_count_q;
-  logic                                                   pressure_q;
+  logic                                                wb_start_valid;
+  logic                                                wb_start_ready;
+  logic                                                wb_start_fire;
+  entry_index_t                                        wb_start_entry;
+  logic                                                wb_read_done_valid;
+  entry_index_t                                        wb_read_done_entry;
+  logic                                                wb_done_valid;
+  entry_index_t                                        wb_done_entry;
+  logic                                                wb_done_error;
+  logic            [AXI_ADDR_W-1:0]                    wb_done_addr;
+  logic                                                wb_idle;
+  logic            [     ENTRY_W:0]                    dirty_count_q;
+  logic                                                pressure_q;
 
   // Bank ports
-  logic               [     PORTS-1:0]                    port_valid;
-  logic               [     PORTS-1:0]                    port_write;
-  logic               [     PORTS-1:0][       BANK_W-1:0] port_bank;
-  logic               [     PORTS-1:0][  BANK_ADDR_W-1:0] port_addr;
-  logic               [     PORTS-1:0][       WORD_W-1:0] port_data;
-  logic               [     PORTS-1:0]                    port_grant;
-  logic               [     BANKS-1:0][       WORD_W-1:0] bank_read_data;
+  logic            [     PORTS-1:0]                    port_valid;
+  logic            [     PORTS-1:0]                    port_write;
+  logic            [     PORTS-1:0][       BANK_W-1:0] port_bank;
+  logic            [     PORTS-1:0][  BANK_ADDR_W-1:0] port_addr;
+  logic            [     PORTS-1:0][       WORD_W-1:0] port_data;
+  logic            [     PORTS-1:0]                    port_grant;
+  logic            [     BANKS-1:0][       WORD_W-1:0] bank_read_data;
 
   // Lane streams and saves
-  logic               [     LANES-1:0]                    stream_push;
-  logic               [     LANES-1:0]                    stream_in_ready;
-  logic               [     LANES-1:0]                    stream_valid;
-  logic               [     LANES-1:0]                    stream_pop;
-  ppk_ctx_stream_t    [     LANES-1:0]                    stream_head;
-  ppk_ctx_stream_t                                        stream_in;
-  logic               [     LANES-1:0]                    load_idle;
-  logic               [     LANES-1:0]                    save_accept;
-  entry_index_t       [     LANES-1:0]                    save_entry;
-  logic               [     LANES-1:0]                    save_idle;
-  logic               [     LANES-1:0]                    commit_valid;
-  logic               [     LANES-1:0]                    commit_grant;
-  ppk_save_kind_e     [     LANES-1:0]                    commit_kind;
-  ppk_ctx_hdr_t       [     LANES-1:0]                    commit_header;
-  logic                                                   commit_fire;
-  entry_index_t                                           commit_entry;
-  ppk_save_kind_e                                         commit_kind_sel;
-  ppk_ctx_hdr_t                                           commit_header_sel;
-  logic                                                   commit_new_live;
-  logic                                                   commit_old_live;
-  logic                                                   commit_inc;
-  logic                                                   commit_dec;
-  logic                                                   mark_dec;
+  logic            [     LANES-1:0]                    stream_push;
+  logic            [     LANES-1:0]                    stream_in_ready;
+  logic            [     LANES-1:0]                    stream_valid;
+  logic            [     LANES-1:0]                    stream_pop;
+  ppk_ctx_stream_t [     LANES-1:0]                    stream_head;
+  ppk_ctx_stream_t                                     stream_in;
+  logic            [     LANES-1:0]                    load_idle;
+  logic            [     LANES-1:0]                    save_accept;
+  entry_index_t    [     LANES-1:0]                    save_entry;
+  logic            [     LANES-1:0]                    save_idle;
+  logic            [     LANES-1:0]                    commit_valid;
+  logic            [     LANES-1:0]                    commit_grant;
+  ppk_save_kind_e  [     LANES-1:0]                    commit_kind;
+  ppk_ctx_hdr_t    [     LANES-1:0]                    commit_header;
+  logic                                                commit_fire;
+  entry_index_t                                        commit_entry;
+  ppk_save_kind_e                                      commit_kind_sel;
+  ppk_ctx_hdr_t                                        commit_header_sel;
+  logic                                                commit_new_live;
+  logic                                                commit_old_live;
+  logic                                                commit_inc;
+  logic                                                commit_dec;
+  logic                                                mark_dec;
 
   // Commands
-  ppk_ctx_cmd_state_e                                     cmd_state_q;
-  logic               [    FLOW_W-1:0]                    cmd_flow_q;
-  entry_index_t                                           cmd_entry_q;
-  logic                                                   cmd_wb_started_q;
-  logic                                                   cmd_accept;
-  logic                                                   cmd_unpin;
-  logic                                                   cmd_free;
-  logic                                                   cmd_inv_active;
-  logic               [   ENTRIES-1:0]                    wb_start_mask;
-  logic               [   ENTRIES-1:0]                    wb_done_mask;
-  logic               [   ENTRIES-1:0]                    dirty_set_mask;
+  logic            [    FLOW_W-1:0]                    cmd_flow;
+  entry_index_t                                        cmd_entry;
+  logic                                                cmd_hold_flow;
+  logic                                                cmd_hold_all;
+  logic                                                cmd_unpin;
+  logic                                                cmd_free;
+  logic                                                cmd_idle;
+  logic                                                cmd_wb_valid;
+  logic                                                flush_wb_valid;
+  entry_index_t                                        cmd_wb_entry;
+  logic            [   ENTRIES-1:0]                    dirty_set_mask;
 
   // Registered outputs
-  ppk_slot_ref_t                                          ref_inc_q;
-  ppk_slot_ref_t                                          ref_dec_q;
-  logic               [     LANES-1:0]                    save_done_q;
-  logic                                                   read_error_q;
-  logic                                                   write_error_q;
-  logic               [AXI_ADDR_W-1:0]                    error_addr_q;
-  logic                                                   hit_q_pulse;
-  logic                                                   miss_q_pulse;
+  ppk_slot_ref_t                                       ref_inc_q;
+  ppk_slot_ref_t                                       ref_dec_q;
+  logic            [     LANES-1:0]                    save_done_q;
+  logic                                                read_error_q;
+  logic                                                write_error_q;
+  logic            [AXI_ADDR_W-1:0]                    error_addr_q;
+  logic                                                hit_q_pulse;
+  logic                                                miss_q_pulse;
 
   // Derive per-entry eligibility
   always_comb begin
@@ -246,8 +230,6 @@ module ppk_ctx_mgr
                          !filling_q[entry] && !saving_q[entry];
       wb_ok[entry] = present_q[entry] && dirty_q[entry] && !pinned_q[entry] &&
                      !wb_busy_q[entry] && !saving_q[entry] && !filling_q[entry];
-      flush_ok[entry] = flush_todo_q[entry] && dirty_q[entry] && !wb_busy_q[entry] &&
-                        !saving_q[entry] && !filling_q[entry];
       victim_key[entry] = {!present_q[entry], age_q[entry]};
     end
   end
@@ -278,14 +260,9 @@ module ppk_ctx_mgr
   );
 
   // Accept a load when the lookup stage is free
-  assign cmd_inv_active = (cmd_state_q == CMD_INV_START) || (cmd_state_q == CMD_INV_LOOKUP) ||
-                          (cmd_state_q == CMD_INV_WAIT) || (cmd_state_q == CMD_INV_FILL) ||
-                          (cmd_state_q == CMD_INV_WB);
-  assign ctx_dispatch_load_ready = !lookup_valid_q && (cmd_state_q != CMD_INV_START) &&
-                                   !(cmd_inv_active &&
-                                     (dispatch_all_job.flow_id == cmd_flow_q));
+  assign ctx_dispatch_load_ready = !lookup_valid_q && !cmd_hold_all &&
+                                   !(cmd_hold_flow && (dispatch_all_job.flow_id == cmd_flow));
   assign dispatch_fire = dispatch_ctx_load_valid && ctx_dispatch_load_ready;
-  assign cmd_lookup_fire = !lookup_valid_q && (cmd_state_q == CMD_INV_START);
   assign lookup_start = dispatch_fire || cmd_lookup_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -301,7 +278,7 @@ module ppk_ctx_mgr
   always_ff @(posedge clk) begin
     if (cmd_lookup_fire) begin
       lookup_kind_q <= LOOKUP_INVALIDATE;
-      lookup_flow_q <= cmd_flow_q;
+      lookup_flow_q <= cmd_flow;
       lookup_flow_start_q <= 1'b0;
     end else if (dispatch_fire) begin
       lookup_kind_q <= LOOKUP_LOAD;
@@ -447,37 +424,20 @@ module ppk_ctx_mgr
   // Choose what to write back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_ready_q <= '0;
       dirty_count_q <= '0;
       pressure_q <= 1'b0;
     end else begin
-      flush_ready_q <= flush_ok;
       dirty_count_q <= (ENTRY_W + 1)'($countones(dirty_q | wb_busy_q));
       pressure_q <= (dirty_count_q > (ENTRY_W + 1)'(DIRTY_LIMIT));
     end
   end
 
   always_comb begin
-    flush_pick_valid = 1'b0;
-    flush_pick_entry = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (flush_ready_q[entry]) begin
-        flush_pick_valid = 1'b1;
-        flush_pick_entry = entry_index_t'(entry);
-      end
-    end
-  end
-
-  always_comb begin
     wb_start_valid = 1'b0;
     wb_start_entry = '0;
-    if ((cmd_state_q == CMD_INV_WB) && !cmd_wb_started_q && dirty_q[cmd_entry_q] &&
-        !wb_busy_q[cmd_entry_q] && !saving_q[cmd_entry_q] && !filling_q[cmd_entry_q]) begin
+    if (cmd_wb_valid || flush_wb_valid) begin
       wb_start_valid = 1'b1;
-      wb_start_entry = cmd_entry_q;
-    end else if (flush_pick_valid && flush_ok[flush_pick_entry]) begin
-      wb_start_valid = 1'b1;
-      wb_start_entry = flush_pick_entry;
+      wb_start_entry = cmd_wb_entry;
     end else if (pressure_q && wb_pick_valid && wb_ok[wb_pick_entry]) begin
       wb_start_valid = 1'b1;
       wb_start_entry = wb_pick_entry;
@@ -709,91 +669,50 @@ module ppk_ctx_mgr
   assign ctx_lane_save_done = save_done_q;
 
   // Run context commands
-  assign cmd_accept = csr_ctx_cmd.valid && (cmd_state_q == CMD_IDLE) &&
-                      (csr_ctx_cmd.cmd != CTX_CMD_NONE);
-  assign cmd_unpin = (cmd_state_q == CMD_INV_FILL) && fill_done_valid &&
-                     (fill_done_entry == cmd_entry_q) && !fill_done_error;
-  assign cmd_free = (cmd_state_q == CMD_INV_FILL) && fill_done_valid &&
-                    (fill_done_entry == cmd_entry_q) && fill_done_error;
+  ppk_ctx_cmd #(
+      .ENTRIES(ENTRIES)
+  ) u_cmd (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_ctx_cmd       (csr_ctx_cmd),
+      .ctx_csr_cmd_busy  (ctx_csr_cmd_busy),
+      .entry_pinned      (pinned_q),
+      .entry_dirty       (dirty_q),
+      .entry_filling     (filling_q),
+      .entry_saving      (saving_q),
+      .entry_wb_busy     (wb_busy_q),
+      .entry_dirty_set   (dirty_set_mask),
+      .lookup_busy       (lookup_valid_q),
+      .lookup_done       (lookup_done),
+      .lookup_mark       (mark_fire),
+      .lookup_alloc      (alloc_fire),
+      .lookup_hit_entry  (hit_entry),
+      .lookup_alloc_entry(alloc_entry),
+      .cmd_lookup_valid  (cmd_lookup_fire),
+      .cmd_flow          (cmd_flow),
+      .cmd_hold_flow     (cmd_hold_flow),
+      .cmd_hold_all      (cmd_hold_all),
+      .fill_done_valid   (fill_done_valid),
+      .fill_done_entry   (fill_done_entry),
+      .fill_done_error   (fill_done_error),
+      .wb_start_fire     (wb_start_fire),
+      .wb_start_entry    (wb_start_entry),
+      .wb_done_valid     (wb_done_valid),
+      .wb_done_entry     (wb_done_entry),
+      .cmd_wb_valid      (cmd_wb_valid),
+      .flush_wb_valid    (flush_wb_valid),
+      .cmd_wb_entry      (cmd_wb_entry),
+      .cmd_unpin         (cmd_unpin),
+      .cmd_free          (cmd_free),
+      .cmd_entry         (cmd_entry),
+      .cmd_idle          (cmd_idle)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_state_q <= CMD_IDLE;
-      cmd_flow_q <= '0;
-      cmd_entry_q <= '0;
-      cmd_wb_started_q <= 1'b0;
-    end else begin
-      case (cmd_state_q)
-        CMD_IDLE: begin
-          if (cmd_accept) begin
-            cmd_flow_q <= csr_ctx_cmd.flow_id;
-            if (csr_ctx_cmd.cmd == CTX_CMD_FLUSH) begin
-              cmd_state_q <= CMD_FLUSH;
-            end else begin
-              cmd_state_q <= CMD_INV_START;
-            end
-          end
-        end
-        CMD_FLUSH: begin
-          if ((flush_todo_q == '0) && (flush_wait_q == '0)) begin
-            cmd_state_q <= CMD_IDLE;
-          end
-        end
-        CMD_INV_START: begin
-          if (cmd_lookup_fire) begin
-            cmd_state_q <= CMD_INV_LOOKUP;
-          end
-        end
-        CMD_INV_LOOKUP: begin
-          if (lookup_done) begin
-            cmd_wb_started_q <= 1'b0;
-            if (mark_fire) begin
-              cmd_entry_q <= hit_entry;
-              cmd_state_q <= CMD_INV_WB;
-            end else if (alloc_fire) begin
-              cmd_entry_q <= alloc_entry;
-              cmd_state_q <= CMD_INV_FILL;
-            end else begin
-              cmd_entry_q <= hit_entry;
-              cmd_state_q <= CMD_INV_WAIT;
-            end
-          end
-        end
-        CMD_INV_WAIT: begin
-          if (!pinned_q[cmd_entry_q] && !saving_q[cmd_entry_q] && !filling_q[cmd_entry_q]) begin
-            cmd_state_q <= CMD_INV_START;
-          end
-        end
-        CMD_INV_FILL: begin
-          if (cmd_unpin) begin
-            cmd_state_q <= CMD_INV_START;
-          end else if (cmd_free) begin
-            cmd_state_q <= CMD_IDLE;
-          end
-        end
-        CMD_INV_WB: begin
-          if (wb_start_fire && (wb_start_entry == cmd_entry_q)) begin
-            cmd_wb_started_q <= 1'b1;
-          end
-          if (cmd_wb_started_q && wb_done_valid && (wb_done_entry == cmd_entry_q)) begin
-            cmd_state_q <= CMD_IDLE;
-          end
-        end
-        default: begin
-          cmd_state_q <= CMD_IDLE;
-        end
-      endcase
-    end
-  end
-
-  assign ctx_csr_cmd_busy = (cmd_state_q != CMD_IDLE);
-
-  // Mark this cycle's write-back and dirty events per entry
+  // Mark this cycle's dirty events per entry
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      wb_start_mask[entry] = wb_start_fire && (wb_start_entry == entry_index_t'(entry));
-      wb_done_mask[entry] = wb_done_valid && (wb_done_entry == entry_index_t'(entry));
-      dirty_set_mask[entry] = (wb_done_mask[entry] && wb_done_error) ||
+      dirty_set_mask[entry] = (wb_done_valid && (wb_done_entry == entry_index_t'(entry)) &&
+                               wb_done_error) ||
                               (mark_fire && (hit_entry == entry_index_t'(entry))) ||
                               (commit_fire && (commit_entry == entry_index_t'(entry)) &&
                                ((commit_kind_sel == SAVE_WRITE) ||
@@ -817,8 +736,6 @@ module ppk_ctx_mgr
       hdr_slot_q <= '0;
       entry_beats_q <= '0;
       age_q <= '0;
-      flush_todo_q <= '0;
-      flush_wait_q <= '0;
       flow_q <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -863,10 +780,10 @@ module ppk_ctx_mgr
         end
 
         // Command releases
-        if (cmd_unpin && (cmd_entry_q == entry_index_t'(entry))) begin
+        if (cmd_unpin && (cmd_entry == entry_index_t'(entry))) begin
           pinned_q[entry] <= 1'b0;
         end
-        if (cmd_free && (cmd_entry_q == entry_index_t'(entry))) begin
+        if (cmd_free && (cmd_entry == entry_index_t'(entry))) begin
           present_q[entry] <= 1'b0;
           pinned_q[entry] <= 1'b0;
           fill_error_q[entry] <= 1'b0;
@@ -912,27 +829,16 @@ module ppk_ctx_mgr
           wb_busy_q[entry] <= 1'b1;
           wb_reading_q[entry] <= 1'b1;
           dirty_q[entry] <= 1'b0;
-          if (flush_todo_q[entry]) begin
-            flush_todo_q[entry] <= 1'b0;
-            flush_wait_q[entry] <= 1'b1;
-          end
         end
         if (wb_read_done_valid && (wb_read_done_entry == entry_index_t'(entry))) begin
           wb_reading_q[entry] <= 1'b0;
         end
         if (wb_done_valid && (wb_done_entry == entry_index_t'(entry))) begin
           wb_busy_q[entry] <= 1'b0;
-          flush_wait_q[entry] <= 1'b0;
           if (wb_done_error) begin
             dirty_q[entry] <= 1'b1;
           end
         end
-      end
-
-      // Flush takes every entry dirty or on its way out after this cycle
-      if (cmd_accept && (csr_ctx_cmd.cmd == CTX_CMD_FLUSH)) begin
-        flush_todo_q <= (dirty_q & ~wb_start_mask) | dirty_set_mask;
-        flush_wait_q <= (wb_busy_q & ~wb_done_mask) | wb_start_mask;
       end
     end
   end
@@ -971,7 +877,7 @@ module ppk_ctx_mgr
   assign ctx_csr_hit = hit_q_pulse;
   assign ctx_csr_miss = miss_q_pulse;
 
-  assign ctx_csr_idle = !lookup_valid_q && (cmd_state_q == CMD_IDLE) && fill_idle && wb_idle &&
+  assign ctx_csr_idle = !lookup_valid_q && cmd_idle && fill_idle && wb_idle &&
                         (pinned_q == '0) && (stream_valid == '0) && (load_idle == '1) &&
                         (save_idle == '1);
 

@@ -13,6 +13,7 @@ CTX_RTL := \
   $(wildcard $(CTX_ROOT)/rtl/prim/*.sv) \
   $(CTX_ROOT)/rtl/core/ppk_ctx_banks.sv \
   $(CTX_ROOT)/rtl/core/ppk_ctx_pick.sv \
+  $(CTX_ROOT)/rtl/core/ppk_ctx_cmd.sv \
   $(CTX_ROOT)/rtl/core/ppk_ctx_fill.sv \
   $(CTX_ROOT)/rtl/core/ppk_ctx_wb.sv \
   $(CTX_ROOT)/rtl/core/ppk_ctx_load.sv \
@@ -41,7 +42,7 @@ ctx: ctx-verilator ctx-icarus
 ctx-verilator:
 	@mkdir -p $(BUILD)/ctx_verilator
 	@echo "ctx: building in Verilator"
-	verilator --binary $(VERILATOR_COVERAGE) --assert --timing -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_ppk_ctx_mgr -Mdir $(BUILD)/ctx_verilator -o tb_ppk_ctx_mgr \
 	  $(CTX_RTL) $(CTX_CHECK) $(CTX_TB) > $(BUILD)/ctx_verilator/build.txt 2>&1 || \
 	  (cat $(BUILD)/ctx_verilator/build.txt; exit 1)
