@@ -57,7 +57,7 @@ module ppk_ctx_fill
   logic         [          FILL_SLOTS-1:0][CTX_BEAT_W-1:0] beat_q;
   logic         [          FILL_SLOTS-1:0]                 error_q;
   ppk_ctx_hdr_t [          FILL_SLOTS-1:0]                 header_q;
-  logic         [          FILL_SLOTS-1:0][AXI_ADDR_W-1:0] addr_q;
+  logic         [          FILL_SLOTS-1:0][    FLOW_W-1:0] flow_q;
 
   slot_index_t                                             free_slot;
   logic                                                    free_any;
@@ -83,7 +83,7 @@ module ppk_ctx_fill
   logic         [             ENTRY_W-1:0]                 done_entry_q;
   logic                                                    done_error_q;
   ppk_ctx_hdr_t                                            done_header_q;
-  logic         [          AXI_ADDR_W-1:0]                 done_addr_q;
+  logic         [              FLOW_W-1:0]                 done_flow_q;
 
   // Find a free slot
   always_comb begin
@@ -137,9 +137,10 @@ module ppk_ctx_fill
 
   always_ff @(posedge clk) begin
     if (req_load) begin
-      req_q.addr <= addr_q[issue_slot] | (AXI_ADDR_W'(burst_q) << BURST_SHIFT);
-      req_q.len  <= 8'(BURST_BEATS - 1);
-      req_q.tag  <= CLIENT_TAG_W'(issue_slot);
+      req_q.addr <= (ctx_base + (AXI_ADDR_W'(flow_q[issue_slot]) << CTX_SHIFT)) |
+                    (AXI_ADDR_W'(burst_q) << BURST_SHIFT);
+      req_q.len <= 8'(BURST_BEATS - 1);
+      req_q.tag <= CLIENT_TAG_W'(issue_slot);
     end
   end
 
@@ -186,7 +187,7 @@ module ppk_ctx_fill
   always_ff @(posedge clk) begin
     if (alloc_fire) begin
       entry_q[free_slot] <= alloc_entry;
-      addr_q[free_slot]  <= ctx_base + (AXI_ADDR_W'(alloc_flow) << CTX_SHIFT);
+      flow_q[free_slot]  <= alloc_flow;
     end
     if (resp_fire && (resp_beat == CTX_BEAT_W'(CTX_HDR_BEAT))) begin
       header_q[resp_slot] <= axi_fill_rd_resp.data;
@@ -207,7 +208,7 @@ module ppk_ctx_fill
       done_entry_q  <= entry_q[resp_slot];
       done_error_q  <= error_q[resp_slot] || resp_error;
       done_header_q <= header_q[resp_slot];
-      done_addr_q   <= addr_q[resp_slot];
+      done_flow_q   <= flow_q[resp_slot];
     end
   end
 
@@ -215,7 +216,7 @@ module ppk_ctx_fill
   assign fill_done_entry = done_entry_q;
   assign fill_done_error = done_error_q;
   assign fill_done_header = done_header_q;
-  assign fill_done_addr = done_addr_q;
+  assign fill_done_addr = ctx_base + (AXI_ADDR_W'(done_flow_q) << CTX_SHIFT);
   assign fill_idle = (busy_q == '0) && !req_valid_q && !done_valid_q;
 
   /* verilator lint_off UNUSEDSIGNAL */

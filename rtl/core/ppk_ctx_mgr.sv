@@ -220,7 +220,17 @@ module ppk_ctx_mgr
   logic                                                write_error_q;
   logic            [AXI_ADDR_W-1:0]                    error_addr_q;
   logic                                                hit_q_pulse;
+  logic            [AXI_ADDR_W-1:0]                    ctx_base_q;
   logic                                                miss_q_pulse;
+
+  // Keep the context base in a flop, away from the address adders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_base_q <= '0;
+    end else begin
+      ctx_base_q <= csr_all_cfg.ctx_base;
+    end
+  end
 
   // Derive per-entry eligibility
   always_comb begin
@@ -396,7 +406,7 @@ module ppk_ctx_mgr
   ) u_fill (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .ctx_base              (csr_all_cfg.ctx_base),
+      .ctx_base              (ctx_base_q),
       .alloc_valid           (alloc_fire),
       .alloc_ready           (fill_alloc_ready),
       .alloc_entry           (alloc_entry),
@@ -452,7 +462,7 @@ module ppk_ctx_mgr
   ) u_wb (
       .clk(clk),
       .rst_n(rst_n),
-      .ctx_base(csr_all_cfg.ctx_base),
+      .ctx_base(ctx_base_q),
       .start_valid(wb_start_valid),
       .start_ready(wb_start_ready),
       .start_entry(wb_start_entry),

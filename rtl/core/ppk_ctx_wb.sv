@@ -63,50 +63,51 @@ module ppk_ctx_wb
   typedef logic [SLOT_INDEX_W-1:0] slot_index_t;
 
   // Slots wait for the responses of their bursts
-  logic         [            WB_SLOTS-1:0]                 busy_q;
-  logic         [            WB_SLOTS-1:0][   ENTRY_W-1:0] slot_entry_q;
-  logic         [            WB_SLOTS-1:0][  BURSTS_W-1:0] bursts_q;
-  logic         [            WB_SLOTS-1:0]                 error_q;
-  logic         [            WB_SLOTS-1:0][AXI_ADDR_W-1:0] slot_addr_q;
-  slot_index_t                                             free_slot;
-  logic                                                    free_any;
-  logic                                                    start_fire;
+  logic         [            WB_SLOTS-1:0]               busy_q;
+  logic         [            WB_SLOTS-1:0][ ENTRY_W-1:0] slot_entry_q;
+  logic         [            WB_SLOTS-1:0][BURSTS_W-1:0] bursts_q;
+  logic         [            WB_SLOTS-1:0]               error_q;
+  logic         [            WB_SLOTS-1:0][  FLOW_W-1:0] slot_flow_q;
+  slot_index_t                                           free_slot;
+  logic                                                  free_any;
+  logic                                                  start_fire;
 
   // Reader state
-  logic                                                    active_q;
-  logic         [             ENTRY_W-1:0]                 entry_q;
-  slot_index_t                                             slot_q;
-  logic         [             COUNT_W-1:0]                 beat_q;
-  logic         [             COUNT_W-1:0]                 beats_q;
-  logic                                                    clear_valid_q;
-  logic         [          AXI_ADDR_W-1:0]                 addr_q;
-  logic                                                    burst_start;
-  logic                                                    beat_last;
-  logic                                                    read_fire;
-  logic                                                    inflight_q;
-  logic         [              BANK_W-1:0]                 inflight_bank_q;
-  logic                                                    inflight_last_q;
-  logic                                                    inflight_clear_q;
-  logic                                                    read_done_q;
-  logic         [             ENTRY_W-1:0]                 read_done_entry_q;
+  logic                                                  active_q;
+  logic         [             ENTRY_W-1:0]               entry_q;
+  slot_index_t                                           slot_q;
+  logic         [             COUNT_W-1:0]               beat_q;
+  logic         [             COUNT_W-1:0]               beats_q;
+  logic                                                  clear_valid_q;
+  logic         [              FLOW_W-1:0]               flow_q;
+  logic         [          AXI_ADDR_W-1:0]               addr;
+  logic                                                  burst_start;
+  logic                                                  beat_last;
+  logic                                                  read_fire;
+  logic                                                  inflight_q;
+  logic         [              BANK_W-1:0]               inflight_bank_q;
+  logic                                                  inflight_last_q;
+  logic                                                  inflight_clear_q;
+  logic                                                  read_done_q;
+  logic         [             ENTRY_W-1:0]               read_done_entry_q;
 
-  logic                                                    data_push;
-  logic                                                    data_in_ready;
-  ppk_wr_data_t                                            data_in;
-  logic         [$clog2(DATA_DEPTH+1)-1:0]                 data_count;
-  logic                                                    req_push;
-  logic                                                    req_in_ready;
-  ppk_wr_req_t                                             req_in;
-  logic         [ $clog2(REQ_DEPTH+1)-1:0]                 req_count;
-  logic         [             COUNT_W-1:0]                 beats_left;
+  logic                                                  data_push;
+  logic                                                  data_in_ready;
+  ppk_wr_data_t                                          data_in;
+  logic         [$clog2(DATA_DEPTH+1)-1:0]               data_count;
+  logic                                                  req_push;
+  logic                                                  req_in_ready;
+  ppk_wr_req_t                                           req_in;
+  logic         [ $clog2(REQ_DEPTH+1)-1:0]               req_count;
+  logic         [             COUNT_W-1:0]               beats_left;
 
-  logic                                                    resp_fire;
-  slot_index_t                                             resp_slot;
-  logic                                                    resp_final;
-  logic                                                    done_valid_q;
-  logic         [             ENTRY_W-1:0]                 done_entry_q;
-  logic                                                    done_error_q;
-  logic         [          AXI_ADDR_W-1:0]                 done_addr_q;
+  logic                                                  resp_fire;
+  slot_index_t                                           resp_slot;
+  logic                                                  resp_final;
+  logic                                                  done_valid_q;
+  logic         [             ENTRY_W-1:0]               done_entry_q;
+  logic                                                  done_error_q;
+  logic         [              FLOW_W-1:0]               done_flow_q;
 
   // Find a free slot
   always_comb begin
@@ -156,7 +157,7 @@ module ppk_ctx_wb
       beat_q <= '0;
       beats_q <= start_beats;
       clear_valid_q <= start_clear_valid;
-      addr_q <= ctx_base + (AXI_ADDR_W'(start_flow) << CTX_SHIFT);
+      flow_q <= start_flow;
     end else if (read_fire) begin
       beat_q <= beat_q + 1'b1;
     end
@@ -176,7 +177,8 @@ module ppk_ctx_wb
   // Request each burst as its first beat is read
   assign beats_left = beats_q - beat_q;
   assign req_push = read_fire && burst_start;
-  assign req_in.addr = addr_q | (AXI_ADDR_W'(beat_q[CTX_BEAT_W-1:BURST_BEAT_W]) << BURST_SHIFT);
+  assign addr = ctx_base + (AXI_ADDR_W'(flow_q) << CTX_SHIFT);
+  assign req_in.addr = addr | (AXI_ADDR_W'(beat_q[CTX_BEAT_W-1:BURST_BEAT_W]) << BURST_SHIFT);
   assign req_in.len = (beats_left > COUNT_W'(BURST_BEATS)) ? 8'(BURST_BEATS - 1) :
                                                              8'(beats_left - 1'b1);
   assign req_in.tag = CLIENT_TAG_W'(slot_q);
@@ -254,7 +256,7 @@ module ppk_ctx_wb
   always_ff @(posedge clk) begin
     if (start_fire) begin
       slot_entry_q[free_slot] <= start_entry;
-      slot_addr_q[free_slot]  <= ctx_base + (AXI_ADDR_W'(start_flow) << CTX_SHIFT);
+      slot_flow_q[free_slot]  <= start_flow;
     end
   end
 
@@ -270,14 +272,14 @@ module ppk_ctx_wb
     if (resp_final) begin
       done_entry_q <= slot_entry_q[resp_slot];
       done_error_q <= error_q[resp_slot] || (axi_wb_wr_resp.resp != AXI_RESP_OKAY);
-      done_addr_q  <= slot_addr_q[resp_slot];
+      done_flow_q  <= slot_flow_q[resp_slot];
     end
   end
 
   assign wb_done_valid = done_valid_q;
   assign wb_done_entry = done_entry_q;
   assign wb_done_error = done_error_q;
-  assign wb_done_addr = done_addr_q;
+  assign wb_done_addr = ctx_base + (AXI_ADDR_W'(done_flow_q) << CTX_SHIFT);
   assign wb_idle = !active_q && (busy_q == '0) && !inflight_q && !wb_axi_wr_data_valid &&
                    !wb_axi_wr_req_valid && !done_valid_q;
 
