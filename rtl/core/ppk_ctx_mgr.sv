@@ -81,6 +81,7 @@ module ppk_ctx_mgr
 
   typedef struct packed {
     entry_index_t     entry;
+    logic             none;
     logic [TAG_W-1:0] tag;
     logic             flow_start;
   } ppk_ctx_stream_t;
@@ -104,6 +105,10 @@ module ppk_ctx_mgr
   logic            [   ENTRIES-1:0]                    victim_ok;
   logic            [   ENTRIES-1:0]                    wb_ok;
   entry_index_t    [  JOB_TAGS-1:0]                    pin_entry_q;
+  logic            [  JOB_TAGS-1:0]                    pin_none_q;
+  logic            [   ENTRIES-1:0]                    wb_failed_q;
+  logic                                                no_victim;
+  logic                                                refuse_fire;
 
   // Lookup
   logic                                                lookup_valid_q;
@@ -130,6 +135,7 @@ module ppk_ctx_mgr
   logic                                                wb_pick_valid;
   entry_index_t                                        wb_pick_entry;
   logic            [   ENTRIES-1:0][          AGE_W:0] victim_key;
+  logic            [   ENTRIES-1:0][          AGE_W:0] wb_key;
 
   // Events on entries
   logic                                                pin_fire;
@@ -184,6 +190,8 @@ module ppk_ctx_mgr
   logic            [     LANES-1:0]                    load_idle;
   logic            [     LANES-1:0]                    save_accept;
   entry_index_t    [     LANES-1:0]                    save_entry;
+  logic            [     LANES-1:0]                    save_none;
+  logic                                                commit_apply;
   logic            [     LANES-1:0]                    save_idle;
   logic            [     LANES-1:0]                    commit_valid;
   logic            [     LANES-1:0]                    commit_grant;
@@ -241,10 +249,15 @@ module ppk_ctx_mgr
       wb_ok[entry] = present_q[entry] && dirty_q[entry] && !pinned_q[entry] &&
                      !wb_busy_q[entry] && !saving_q[entry] && !filling_q[entry];
       victim_key[entry] = {!present_q[entry], age_q[entry]};
+      wb_key[entry] = {!wb_failed_q[entry], age_q[entry]};
     end
   end
 
-  // Pick the victim and the write-back candidate in the background
+  // Find no entry that can ever be a victim
+  assign no_victim = &(pinned_q | (wb_failed_q & (dirty_q | wb_busy_q)));
+
+  // Pick the victim and the write-back candidate in the background. The write-back
+  // prefers entries that have not failed yet, so that every dirty entry gets tried.
   ppk_ctx_pick #(
       .ENTRIES(ENTRIES),
       .KEY_W  (AGE_W + 1)
@@ -259,12 +272,12 @@ module ppk_ctx_mgr
 
   ppk_ctx_pick #(
       .ENTRIES(ENTRIES),
-      .KEY_W  (AGE_W)
+      .KEY_W  (AGE_W + 1)
   ) u_wb_pick (
       .clk       (clk),
       .rst_n     (rst_n),
       .candidate (wb_ok),
-      .key       (age_q),
+      .key       (wb_key),
       .best_valid(wb_pick_valid),
       .best_index(wb_pick_entry)
   );
@@ -342,6 +355,7 @@ module ppk_ctx_mgr
     alloc_by_cmd = 1'b0;
     mark_fire = 1'b0;
     mark_dec = 1'b0;
+    refuse_fire = 1'b0;
     lookup_done = 1'b0;
     age_tick = 1'b0;
     hit_pulse = 1'b0;
@@ -360,6 +374,10 @@ module ppk_ctx_mgr
           lookup_done = 1'b1;
           age_tick = 1'b1;
           miss_pulse = 1'b1;
+        end else if (no_victim && stream_ready) begin
+          refuse_fire = 1'b1;
+          lookup_done = 1'b1;
+          miss_pulse  = 1'b1;
         end
       end else begin
         if (hit_any) begin
@@ -383,19 +401,21 @@ module ppk_ctx_mgr
 
   // Queue each lane's load streams in dispatch order
   assign stream_in.entry = hit_any ? hit_entry : victim_entry;
+  assign stream_in.none = refuse_fire;
   assign stream_in.tag = lookup_tag_q;
   assign stream_in.flow_start = lookup_flow_start_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      stream_push[lane] = (pin_fire || (alloc_fire && !alloc_by_cmd)) &&
+      stream_push[lane] = (pin_fire || (alloc_fire && !alloc_by_cmd) || refuse_fire) &&
                           (lookup_lane_q == LANE_W'(lane));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pin_fire || (alloc_fire && !alloc_by_cmd)) begin
+    if (pin_fire || (alloc_fire && !alloc_by_cmd) || refuse_fire) begin
       pin_entry_q[lookup_tag_q] <= stream_in.entry;
+      pin_none_q[lookup_tag_q]  <= refuse_fire;
     end
   end
 
@@ -539,8 +559,8 @@ module ppk_ctx_mgr
     // Start the stream once the fill has landed
     assign stream_head[lane] = stream_entry;
     assign stream_pop[lane] = stream_valid[lane] && load_start_ready &&
-                              !filling_q[stream_entry.entry];
-    assign start_error = fill_error_q[stream_entry.entry];
+                              (stream_entry.none || !filling_q[stream_entry.entry]);
+    assign start_error = stream_entry.none || fill_error_q[stream_entry.entry];
     assign start_alone = stream_entry.flow_start || !live[stream_entry.entry];
 
     ppk_ctx_load #(
@@ -585,8 +605,10 @@ module ppk_ctx_mgr
         .ctx_lane_save_ready    (ctx_lane_save_ready[lane]),
         .lane_ctx_save          (lane_ctx_save[lane]),
         .req_entry              (pin_entry_q[lane_ctx_save_req[lane].tag]),
+        .req_none               (pin_none_q[lane_ctx_save_req[lane].tag]),
         .save_accept            (save_accept[lane]),
         .save_entry             (save_entry[lane]),
+        .save_none              (save_none[lane]),
         .entry_blocked          (wb_reading_q[save_entry[lane]]),
         .save_bank_valid        (port_valid[SAVE_PORT+lane]),
         .save_bank_index        (port_bank[SAVE_PORT+lane]),
@@ -624,11 +646,13 @@ module ppk_ctx_mgr
 
   always_comb begin
     commit_entry = '0;
+    commit_apply = 1'b0;
     commit_kind_sel = SAVE_DISCARD;
     commit_header_sel = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (commit_grant[lane]) begin
         commit_entry = save_entry[lane];
+        commit_apply = !save_none[lane];
         commit_kind_sel = ppk_save_kind_e'(commit_kind[lane]);
         commit_header_sel = commit_header[lane];
       end
@@ -643,7 +667,7 @@ module ppk_ctx_mgr
   always_comb begin
     commit_inc = 1'b0;
     commit_dec = 1'b0;
-    if (commit_fire) begin
+    if (commit_apply) begin
       case (commit_kind_sel)
         SAVE_WRITE: begin
           commit_inc = commit_new_live && (!commit_old_live ||
@@ -724,7 +748,7 @@ module ppk_ctx_mgr
       dirty_set_mask[entry] = (wb_done_valid && (wb_done_entry == entry_index_t'(entry)) &&
                                wb_done_error) ||
                               (mark_fire && (hit_entry == entry_index_t'(entry))) ||
-                              (commit_fire && (commit_entry == entry_index_t'(entry)) &&
+                              (commit_apply && (commit_entry == entry_index_t'(entry)) &&
                                ((commit_kind_sel == SAVE_WRITE) ||
                                 (commit_kind_sel == SAVE_DROP)));
     end
@@ -747,6 +771,7 @@ module ppk_ctx_mgr
       entry_beats_q <= '0;
       age_q <= '0;
       flow_q <= '0;
+      wb_failed_q <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         // Age every entry on each load, restart on use
@@ -765,6 +790,7 @@ module ppk_ctx_mgr
           hdr_valid_q[entry] <= 1'b0;
           hdr_gen_ok_q[entry] <= 1'b0;
           age_q[entry] <= '0;
+          wb_failed_q[entry] <= 1'b0;
         end
 
         // Hit pins the entry
@@ -801,14 +827,14 @@ module ppk_ctx_mgr
 
         // Save in progress
         for (int lane = 0; lane < LANES; lane++) begin
-          if (save_accept[lane] &&
+          if (save_accept[lane] && !pin_none_q[lane_ctx_save_req[lane].tag] &&
               (pin_entry_q[lane_ctx_save_req[lane].tag] == entry_index_t'(entry))) begin
             saving_q[entry] <= 1'b1;
           end
         end
 
         // Save committed
-        if (commit_fire && (commit_entry == entry_index_t'(entry))) begin
+        if (commit_apply && (commit_entry == entry_index_t'(entry))) begin
           saving_q[entry] <= 1'b0;
           pinned_q[entry] <= 1'b0;
           age_q[entry] <= '0;
@@ -843,8 +869,11 @@ module ppk_ctx_mgr
         if (wb_read_done_valid && (wb_read_done_entry == entry_index_t'(entry))) begin
           wb_reading_q[entry] <= 1'b0;
         end
+
+        // Remember a failed write-back
         if (wb_done_valid && (wb_done_entry == entry_index_t'(entry))) begin
-          wb_busy_q[entry] <= 1'b0;
+          wb_busy_q[entry]   <= 1'b0;
+          wb_failed_q[entry] <= wb_done_error;
           if (wb_done_error) begin
             dirty_q[entry] <= 1'b1;
           end

@@ -22,8 +22,10 @@ module ppk_ctx_save
 
     // Entry of the job, and whether a write-back is still reading it
     input  logic [ENTRY_W-1:0] req_entry,
+    input  logic               req_none,
     output logic               save_accept,
     output logic [ENTRY_W-1:0] save_entry,
+    output logic               save_none,
     input  logic               entry_blocked,
 
     // Bank writes
@@ -46,6 +48,7 @@ module ppk_ctx_save
   logic                                      active_q;
   ppk_save_kind_e                            kind_q;
   logic           [             ENTRY_W-1:0] entry_q;
+  logic                                      none_q;
   logic                                      header_done_q;
   ppk_ctx_hdr_t                              header_q;
   logic                                      beat_valid;
@@ -56,6 +59,7 @@ module ppk_ctx_save
   assign ctx_lane_save_req_ready = !active_q;
   assign save_accept = lane_ctx_save_req_valid && !active_q;
   assign save_entry = entry_q;
+  assign save_none = none_q;
 
   // Hold beats until the request names the entry
   ppk_fifo #(
@@ -100,8 +104,9 @@ module ppk_ctx_save
 
   always_ff @(posedge clk) begin
     if (save_accept) begin
-      kind_q  <= lane_ctx_save_req.kind;
+      kind_q  <= req_none ? SAVE_DISCARD : lane_ctx_save_req.kind;
       entry_q <= req_entry;
+      none_q  <= req_none;
     end
     if (beat_pop && beat_head.last) begin
       header_q <= beat_head.data;

@@ -41,6 +41,7 @@ module ctx_memory
   bit                            read_error        [     FLOWS];
   bit                            read_error_seen   [     FLOWS];
   int                            write_error_count [     FLOWS];
+  bit                            fail_all_writes;
   int                            write_errors_sent;
   int                            read_errors_sent;
   int                            protocol_errors;
@@ -83,6 +84,7 @@ module ctx_memory
     write_errors_sent = 0;
     read_errors_sent = 0;
     protocol_errors = 0;
+    fail_all_writes = 1'b0;
     for (int flow = 0; flow < FLOWS; flow ++) begin
       read_error[flow] = 1'b0;
       read_error_seen[flow] = 1'b0;
@@ -311,7 +313,10 @@ module ctx_memory
           wr_resp_valid <= 1'b1;
           wr_resp.tag   <= CLIENT_TAG_W'(wb_tag[slot]);
           wr_resp.resp  <= AXI_RESP_OKAY;
-          if ((offset[9:8] == 2'd0) && (write_error_count[flow] > 0)) begin
+          if (fail_all_writes) begin
+            wr_resp.resp <= AXI_RESP_SLVERR;
+            write_errors_sent++;
+          end else if ((offset[9:8] == 2'd0) && (write_error_count[flow] > 0)) begin
             wr_resp.resp <= AXI_RESP_SLVERR;
             write_error_count[flow]--;
             write_errors_sent++;

@@ -100,6 +100,8 @@ module tb_ppk_ctx_mgr;
   int                             loads_alone;
   int                             loads_full;
   logic          [    WORD_W-1:0] snapshot_ctx            [   FLOWS] [CTX_BEATS];
+  bit                             refusal_allowed;
+  int                             refusals;
 
   ppk_ctx_mgr u_dut (
       .clk                    (clk),
@@ -576,6 +578,10 @@ module tb_ppk_ctx_mgr;
         end
         error_expected = u_mem.read_error_seen[job_item.flow];
         u_mem.read_error_seen[job_item.flow] = 1'b0;
+        if (refusal_allowed && got_beats[lane][0].error && !error_expected) begin
+          error_expected = 1'b1;
+          refusals++;
+        end
         check_load(lane, job_item, count, error_expected);
 
         // Build the saved state
@@ -701,6 +707,8 @@ module tb_ppk_ctx_mgr;
 
     passed = 0;
     failed = 0;
+    refusals = 0;
+    refusal_allowed = 1'b0;
     jobs_done = 0;
     read_error_pulses = 0;
     write_error_pulses = 0;
@@ -819,6 +827,31 @@ module tb_ppk_ctx_mgr;
     u_mem.write_error_count[FLOW_WRITE_ERROR] = 0;
     check_refs("write-back error");
     report("write-back error");
+
+    // A miss with every entry dirty and failing its write-back completes with an error
+    $display("test: miss with no victim");
+    refusals = 0;
+    refusal_allowed = 1'b1;
+    u_mem.fail_all_writes = 1'b1;
+    for (int flow = 0; (flow < TRAFFIC_FLOWS) && (refusals == 0); flow++) begin
+      tb_job_t job_item;
+      int      cycles;
+      job_item = '0;
+      job_item.flow = 8'(flow);
+      start_job(flow % LANES, job_item);
+      cycles = 0;
+      while (!lanes_empty() && (cycles < IDLE_TIMEOUT)) begin
+        @(negedge clk);
+        cycles++;
+      end
+      check(cycles < IDLE_TIMEOUT, $sformatf("job on flow %0d ends while write-backs fail", flow));
+    end
+    check(refusals == 1, "a miss with no victim ends with the context error");
+    refusal_allowed = 1'b0;
+    u_mem.fail_all_writes = 1'b0;
+    wait_idle("no victim");
+    check_refs("no victim");
+    report("no victim");
 
     // Slot references at saves
     $display("test: slot references");
