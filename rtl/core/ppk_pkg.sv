@@ -114,6 +114,13 @@ package ppk_pkg;
   localparam int unsigned WR_CTX = 0;
   localparam int unsigned WR_RESULT = 1;
 
+  // Manager port beats by client, bit k counted by CHAN_PERF[k]
+  localparam int unsigned CHAN_COUNTERS = RD_CLIENTS + WR_CLIENTS;
+  typedef struct packed {
+    logic [WR_CLIENTS-1:0] wr;
+    logic [RD_CLIENTS-1:0] rd;
+  } ppk_chan_beat_t;
+
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;
   localparam logic [15:0] REG_CTRL = 16'h0004;
@@ -134,6 +141,8 @@ package ppk_pkg;
   localparam logic [15:0] REG_ERR_ADDR_HI = 16'h0040;
   localparam logic [15:0] REG_PERF_BASE = 16'h0080;
   localparam int unsigned PERF_COUNTERS = 12;
+  localparam logic [15:0] REG_LANE_PERF_BASE = 16'h0100;
+  localparam logic [15:0] REG_CHAN_PERF_BASE = 16'h0200;
 
   localparam logic [15:0] REG_JRING_BASE = 16'h1000;
   localparam logic [15:0] REG_CRING_BASE = 16'h2000;
@@ -185,6 +194,20 @@ package ppk_pkg;
     PERF_MALFORMED = 4'd10,
     PERF_SWITCH_MAX = 4'd11
   } ppk_perf_e;
+
+  // Lane states counted by LANE_PERF
+  localparam int unsigned LANE_STATES = 9;
+  typedef enum logic [3:0] {
+    LANE_SCAN = 4'd0,
+    LANE_REPLAY = 4'd1,
+    LANE_IDLE = 4'd2,
+    LANE_PAYLOAD = 4'd3,
+    LANE_CONTEXT = 4'd4,
+    LANE_BANK = 4'd5,
+    LANE_END = 4'd6,
+    LANE_VERIFIER = 4'd7,
+    LANE_TRACKER = 4'd8
+  } ppk_lane_state_e;
 
   // Slot states and commands
   typedef enum logic [1:0] {
