@@ -3,20 +3,21 @@
 module ppk_csr_check
   import ppk_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            s_axil_awready,
-    input logic                            s_axil_wready,
-    input logic                            s_axil_arready,
-    input logic                            s_axil_bvalid,
-    input logic                            s_axil_bready,
-    input logic          [            1:0] s_axil_bresp,
-    input logic                            s_axil_rvalid,
-    input logic                            s_axil_rready,
-    input logic          [AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic          [      RINGS-1:0] csr_all_cring_clear,
-    input ppk_slot_cmd_t                   csr_rsm_slot_cmd,
-    input ppk_ctx_cmd_t                    csr_ctx_cmd
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              s_axil_awready,
+    input logic                              s_axil_wready,
+    input logic                              s_axil_arready,
+    input logic                              s_axil_bvalid,
+    input logic                              s_axil_bready,
+    input logic            [            1:0] s_axil_bresp,
+    input logic                              s_axil_rvalid,
+    input logic                              s_axil_rready,
+    input logic            [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic            [      RINGS-1:0] csr_all_cring_clear,
+    input ppk_slot_cmd_t                     csr_rsm_slot_cmd,
+    input ppk_ctx_cmd_t                      csr_ctx_cmd,
+    input ppk_lane_state_e [      LANES-1:0] lane_csr_state
 );
 
   // Only the valid bits of the commands are checked
@@ -62,5 +63,11 @@ module ppk_csr_check
   assert property (@(posedge clk) disable iff (!rst_n)
     (csr_all_cring_clear != '0) |=> (csr_all_cring_clear == '0))
   else $error("completion ring clear longer than a cycle");
+
+  // Every lane is in one of the counted states
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_state
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(lane_csr_state[lane]) < LANE_STATES)
+    else $error("lane %0d reports state %0d", lane, lane_csr_state[lane]);
+  end
 
 endmodule

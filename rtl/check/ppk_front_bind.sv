@@ -14,7 +14,8 @@ bind ppk_csr ppk_csr_check u_csr_check (
     .s_axil_rdata       (s_axil_rdata),
     .csr_all_cring_clear(csr_all_cring_clear),
     .csr_rsm_slot_cmd   (csr_rsm_slot_cmd),
-    .csr_ctx_cmd        (csr_ctx_cmd)
+    .csr_ctx_cmd        (csr_ctx_cmd),
+    .lane_csr_state     (lane_csr_state)
 );
 
 bind ppk_irq ppk_irq_check u_irq_check (

@@ -44,6 +44,8 @@ module ppk_csr
     input  logic              [PERF_COUNTERS-1:0][7:0] all_csr_perf_add,
     input  logic                                       lane_csr_switch_valid,
     input  logic              [             15:0]      lane_csr_switch_cycles,
+    input  ppk_lane_state_e   [        LANES-1:0]      lane_csr_state,
+    input  ppk_chan_beat_t                             axi_csr_chan_beat,
     input  logic                                       all_csr_idle
 );
 
@@ -57,86 +59,94 @@ module ppk_csr
   localparam logic [31:0] RUN_AHEAD_MIN = 32'd256;
 
   // Write channel state
-  logic                                    aw_held_q;
-  logic          [  AXIL_ADDR_W-1:0]       aw_addr_q;
-  logic                                    w_held_q;
-  logic          [       DATA_W-1:0]       w_data_q;
-  logic                                    b_valid_q;
-  logic                                    write_fire;
+  logic                                                       aw_held_q;
+  logic            [  AXIL_ADDR_W-1:0]                        aw_addr_q;
+  logic                                                       w_held_q;
+  logic            [       DATA_W-1:0]                        w_data_q;
+  logic                                                       b_valid_q;
+  logic                                                       write_fire;
 
   // Read channel state
-  logic                                    ar_held_q;
-  logic          [  AXIL_ADDR_W-1:0]       ar_addr_q;
-  logic                                    r_valid_q;
-  logic          [       DATA_W-1:0]       r_data_q;
-  logic          [       DATA_W-1:0]       read_data;
+  logic                                                       ar_held_q;
+  logic            [  AXIL_ADDR_W-1:0]                        ar_addr_q;
+  logic                                                       r_valid_q;
+  logic            [       DATA_W-1:0]                        r_data_q;
+  logic            [       DATA_W-1:0]                        read_data;
 
   // Write decode
-  logic          [              3:0]       write_group;
-  logic          [      INDEX_W-1:0]       write_index;
-  logic          [              5:0]       write_offset;
-  logic          [              7:0]       write_global_offset;
-  logic                                    write_global;
-  logic          [        RINGS-1:0]       write_jring;
-  logic          [        RINGS-1:0]       write_cring;
-  logic          [        SLOTS-1:0]       write_slot;
+  logic            [              3:0]                        write_group;
+  logic            [      INDEX_W-1:0]                        write_index;
+  logic            [              5:0]                        write_offset;
+  logic            [              7:0]                        write_global_offset;
+  logic                                                       write_global;
+  logic            [        RINGS-1:0]                        write_jring;
+  logic            [        RINGS-1:0]                        write_cring;
+  logic            [        SLOTS-1:0]                        write_slot;
 
   // Global registers
-  logic                                    stop_q;
-  logic                                    enabled_q;
-  logic          [             31:0]       generation_q;
-  logic          [            31:10]       ctx_base_lo_q;
-  logic          [             31:0]       ctx_base_hi_q;
-  logic          [             31:0]       match_limit_q;
-  logic          [             31:0]       cycle_budget_q;
-  logic          [             31:0]       run_ahead_q;
-  logic          [        RINGS-1:0]       cring_irq_mask_q;
-  logic          [     ERR_BITS-1:0]       err_status_q;
-  logic          [     ERR_BITS-1:0]       err_mask_q;
-  logic          [              2:0]       err_line_q;
-  logic          [   AXI_ADDR_W-1:0]       err_addr_q;
-  logic          [     ERR_BITS-1:0]       err_clear;
-  logic          [     ERR_BITS-1:0]       err_kept;
-  ppk_ctx_cmd_t                            ctx_cmd_q;
-  logic                                    ctx_busy;
-  logic          [             31:0]       run_ahead_floor;
+  logic                                                       stop_q;
+  logic                                                       enabled_q;
+  logic            [             31:0]                        generation_q;
+  logic            [            31:10]                        ctx_base_lo_q;
+  logic            [             31:0]                        ctx_base_hi_q;
+  logic            [             31:0]                        match_limit_q;
+  logic            [             31:0]                        cycle_budget_q;
+  logic            [             31:0]                        run_ahead_q;
+  logic            [        RINGS-1:0]                        cring_irq_mask_q;
+  logic            [     ERR_BITS-1:0]                        err_status_q;
+  logic            [     ERR_BITS-1:0]                        err_mask_q;
+  logic            [              2:0]                        err_line_q;
+  logic            [   AXI_ADDR_W-1:0]                        err_addr_q;
+  logic            [     ERR_BITS-1:0]                        err_clear;
+  logic            [     ERR_BITS-1:0]                        err_kept;
+  ppk_ctx_cmd_t                                               ctx_cmd_q;
+  logic                                                       ctx_busy;
+  logic            [             31:0]                        run_ahead_floor;
 
   // Performance counters
-  logic          [PERF_COUNTERS-1:0][31:0] perf_q;
-  logic          [PERF_COUNTERS-1:0][ 7:0] perf_add_q;
-  logic                                    switch_valid_q;
-  logic          [             15:0]       switch_cycles_q;
+  logic            [PERF_COUNTERS-1:0][           31:0]       perf_q;
+  logic            [PERF_COUNTERS-1:0][            7:0]       perf_add_q;
+  logic                                                       switch_valid_q;
+  logic            [             15:0]                        switch_cycles_q;
+
+  // Lane state and manager port counters
+  logic            [        LANES-1:0][LANE_STATES-1:0][31:0] lane_perf_q;
+  ppk_lane_state_e [        LANES-1:0]                        lane_state_q;
+  logic            [CHAN_COUNTERS-1:0][           31:0]       chan_perf_q;
+  ppk_chan_beat_t                                             chan_beat_q;
+  logic                                                       write_lane_perf;
+  logic                                                       write_chan_perf;
 
   // Job ring registers
-  logic          [        RINGS-1:0][31:6] jr_base_lo_q;
-  logic          [        RINGS-1:0][31:0] jr_base_hi_q;
-  logic          [        RINGS-1:0][ 4:0] jr_size_q;
-  logic          [        RINGS-1:0][15:0] jr_tail_q;
-  logic          [        RINGS-1:0]       jr_enable_q;
-  logic          [        RINGS-1:0][ 7:0] jr_weight_q;
-  logic          [        RINGS-1:0]       jr_clear_q;
-  logic          [        RINGS-1:0]       jr_resume_q;
+  logic            [        RINGS-1:0][           31:6]       jr_base_lo_q;
+  logic            [        RINGS-1:0][           31:0]       jr_base_hi_q;
+  logic            [        RINGS-1:0][            4:0]       jr_size_q;
+  logic            [        RINGS-1:0][           15:0]       jr_tail_q;
+  logic            [        RINGS-1:0]                        jr_enable_q;
+  logic            [        RINGS-1:0][            7:0]       jr_weight_q;
+  logic            [        RINGS-1:0]                        jr_clear_q;
+  logic            [        RINGS-1:0]                        jr_resume_q;
 
   // Completion ring registers
-  logic          [        RINGS-1:0][31:5] cr_base_lo_q;
-  logic          [        RINGS-1:0][31:0] cr_base_hi_q;
-  logic          [        RINGS-1:0][ 4:0] cr_size_q;
-  logic          [        RINGS-1:0][15:0] cr_head_q;
-  logic          [        RINGS-1:0][31:0] cr_ctrl_q;
-  logic          [        RINGS-1:0]       cr_clear_q;
-  logic          [        RINGS-1:0]       cring_irq_clear_q;
+  logic            [        RINGS-1:0][           31:5]       cr_base_lo_q;
+  logic            [        RINGS-1:0][           31:0]       cr_base_hi_q;
+  logic            [        RINGS-1:0][            4:0]       cr_size_q;
+  logic            [        RINGS-1:0][           15:0]       cr_head_q;
+  logic            [        RINGS-1:0][           31:0]       cr_ctrl_q;
+  logic            [        RINGS-1:0]                        cr_clear_q;
+  logic            [        RINGS-1:0]                        cring_irq_clear_q;
 
   // Slot registers
-  logic          [        SLOTS-1:0][31:5] sl_image_lo_q;
-  logic          [        SLOTS-1:0][31:0] sl_image_hi_q;
-  logic          [        SLOTS-1:0][31:0] sl_image_len_q;
-  logic          [        SLOTS-1:0][31:0] sl_lit_region_q;
-  logic          [        SLOTS-1:0][31:0] sl_rule_region_q;
-  ppk_slot_cmd_t                           slot_cmd_q;
+  logic            [        SLOTS-1:0][           31:5]       sl_image_lo_q;
+  logic            [        SLOTS-1:0][           31:0]       sl_image_hi_q;
+  logic            [        SLOTS-1:0][           31:0]       sl_image_len_q;
+  logic            [        SLOTS-1:0][           31:0]       sl_lit_region_q;
+  logic            [        SLOTS-1:0][           31:0]       sl_rule_region_q;
+  ppk_slot_cmd_t                                              slot_cmd_q;
 
   // Protection bits, strobes and the low address bits carry no meaning here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    unused_inputs;
+  logic                                                       unused_inputs;
   assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, aw_addr_q[1:0],
                            ar_addr_q[1:0], perf_add_q[PERF_SWITCH]};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -189,6 +199,10 @@ module ppk_csr
   assign write_offset = {aw_addr_q[5:2], 2'b00};
   assign write_global_offset = {aw_addr_q[7:2], 2'b00};
   assign write_global = write_fire && (write_group == GROUP_GLOBAL) && (aw_addr_q[11:8] == '0);
+  assign write_lane_perf = write_fire && (write_group == GROUP_GLOBAL) &&
+      (aw_addr_q[11:8] == REG_LANE_PERF_BASE[11:8]);
+  assign write_chan_perf = write_fire && (write_group == GROUP_GLOBAL) &&
+      (aw_addr_q[11:8] == REG_CHAN_PERF_BASE[11:8]) && (aw_addr_q[7:5] == '0);
 
   always_comb begin
     write_jring = '0;
@@ -274,10 +288,16 @@ module ppk_csr
       perf_add_q <= '0;
       switch_valid_q <= 1'b0;
       switch_cycles_q <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_state_q[lane] <= LANE_IDLE;
+      end
+      chan_beat_q <= '0;
     end else begin
       perf_add_q <= all_csr_perf_add;
       switch_valid_q <= lane_csr_switch_valid;
       switch_cycles_q <= lane_csr_switch_cycles;
+      lane_state_q <= lane_csr_state;
+      chan_beat_q <= axi_csr_chan_beat;
     end
   end
 
@@ -313,6 +333,49 @@ module ppk_csr
         end else if (write_counter || (increment != '0)) begin
           perf_q[counter] <= sum[32] ? '1 : sum[31:0];
         end
+      end
+    end
+  end
+
+  // Count lane state cycles while enabled, as counter 0 does, so that a lane's nine
+  // counters add up to it
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_perf
+    for (genvar state = 0; state < LANE_STATES; state++) begin : g_state
+      logic write_counter;
+      logic count;
+
+      assign write_counter = write_lane_perf && (aw_addr_q[7:6] == 2'(lane)) &&
+          (aw_addr_q[5:2] == 4'(state));
+      assign count = enabled_q && (lane_state_q[lane] == ppk_lane_state_e'(state)) &&
+          (lane_perf_q[lane][state] != '1);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_perf_q[lane][state] <= '0;
+        end else if (write_counter) begin
+          lane_perf_q[lane][state] <= '0;
+        end else if (count) begin
+          lane_perf_q[lane][state] <= lane_perf_q[lane][state] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count manager port beats by client
+  for (genvar chan = 0; chan < CHAN_COUNTERS; chan++) begin : g_chan_perf
+    logic write_counter;
+    logic count;
+
+    assign write_counter = write_chan_perf && (aw_addr_q[4:2] == 3'(chan));
+    assign count = chan_beat_q[chan] && (chan_perf_q[chan] != '1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chan_perf_q[chan] <= '0;
+      end else if (write_counter) begin
+        chan_perf_q[chan] <= '0;
+      end else if (count) begin
+        chan_perf_q[chan] <= chan_perf_q[chan] + 1'b1;
       end
     end
   end
@@ -466,12 +529,18 @@ module ppk_csr
     logic             [        5:0] offset;
     logic             [        7:0] global_offset;
     ppk_slot_status_t               slot_status;
+    logic             [        1:0] perf_lane;
+    logic             [        3:0] perf_state;
+    logic             [        2:0] perf_chan;
     group = ar_addr_q[15:12];
     index = ar_addr_q[6+:INDEX_W];
     slot = index[SLOT_W-1:0];
     offset = {ar_addr_q[5:2], 2'b00};
     global_offset = {ar_addr_q[7:2], 2'b00};
     slot_status = rsm_all_slot_status[slot];
+    perf_lane = ar_addr_q[7:6];
+    perf_state = ar_addr_q[5:2];
+    perf_chan = ar_addr_q[4:2];
     read_data = '0;
     case (group)
       GROUP_GLOBAL: begin
@@ -500,6 +569,14 @@ module ppk_csr
               end
             end
           endcase
+        end
+        if ((ar_addr_q[11:8] == REG_LANE_PERF_BASE[11:8]) && (32'(perf_lane) < LANES) &&
+            (32'(perf_state) < LANE_STATES)) begin
+          read_data = lane_perf_q[LANE_W'(perf_lane)][perf_state];
+        end
+        if ((ar_addr_q[11:8] == REG_CHAN_PERF_BASE[11:8]) && (ar_addr_q[7:5] == '0) &&
+            (32'(perf_chan) < CHAN_COUNTERS)) begin
+          read_data = chan_perf_q[perf_chan];
         end
       end
       GROUP_JRING: begin

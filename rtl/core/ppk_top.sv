@@ -88,6 +88,8 @@ module ppk_top
   logic              [PERF_COUNTERS-1:0][7:0] all_csr_perf_add;
   logic                              lane_csr_switch_valid;
   logic              [15:0]          lane_csr_switch_cycles;
+  ppk_lane_state_e   [LANES-1:0]     lane_csr_state;
+  ppk_chan_beat_t                    axi_csr_chan_beat;
   logic                              all_csr_idle;
 
   // Descriptor fetch and dispatch
@@ -349,8 +351,16 @@ module ppk_top
     .all_csr_perf_add       (all_csr_perf_add),
     .lane_csr_switch_valid  (lane_csr_switch_valid),
     .lane_csr_switch_cycles (lane_csr_switch_cycles),
+    .lane_csr_state         (lane_csr_state),
+    .axi_csr_chan_beat      (axi_csr_chan_beat),
     .all_csr_idle           (all_csr_idle)
   );
+
+  // Hold the state and beat counters still until the lanes and the manager port drive them
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_state
+    assign lane_csr_state[lane] = LANE_IDLE;
+  end
+  assign axi_csr_chan_beat = '0;
 
   ppk_irq u_irq (
     .clk                  (clk),
