@@ -28,8 +28,8 @@ module ppk_dispatch_order_check
     input logic           [JOB_TAGS-1:0][FLOW_W-1:0] tag_flow_q
 );
 
-  // A ring holds its window and one job each in the read and job stages
-  localparam int unsigned SHADOW = WINDOW + 2;
+  // A ring holds its window, one job in the read stage and two in the job buffer
+  localparam int unsigned SHADOW = WINDOW + 3;
   localparam int unsigned COUNT_W = $clog2(SHADOW + 1) + 1;
   localparam int unsigned RESERVE_W = RING_SIZE_LOG2_MAX + 2;
   localparam int unsigned AGE_W = $clog2(PROMPT + 2);

@@ -55,13 +55,15 @@ module ppk_dispatch
   logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_mask;
   logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_outstanding;
   logic     [   RINGS-1:0]                    cring_free;
+  logic     [   RINGS-1:0]                    cring_free_two;
+  logic     [   RINGS-1:0]                    cring_free_next;
 
   // Pick
+  logic     [   RINGS-1:0]                    request;
   logic     [   RINGS-1:0]                    grant;
   logic     [   RINGS-1:0][              7:0] weight;
   logic                                       pick_allowed;
   logic                                       pick;
-  logic                                       pick_gap_q;
   logic     [  RING_W-1:0]                    pick_ring;
   logic     [ INDEX_W-1:0]                    pick_index;
   logic     [  FLOW_W-1:0]                    pick_flow;
@@ -85,10 +87,10 @@ module ppk_dispatch
   logic                                       read_valid_q;
   logic     [   TAG_W-1:0]                    read_tag_q;
   logic                                       read_free;
-  logic                                       job_valid_q;
+  ppk_job_t                                   read_job;
+  logic                                       job_in_ready;
+  logic                                       job_valid;
   ppk_job_t                                   job_q;
-  logic     [   TAG_W-1:0]                    job_tag_q;
-  logic                                       job_free;
 
   // Fork
   logic     [   LANES-1:0][        BANKS-1:0] bank_match;
@@ -135,6 +137,9 @@ module ppk_dispatch
     assign cring_outstanding[ring] = (reserve_tail_q[ring] - csr_all_cring_cfg[ring].head) &
         cring_mask[ring];
     assign cring_free[ring] = (cring_outstanding[ring] != cring_mask[ring]);
+    assign cring_free_two[ring] = cring_free[ring] &&
+        (cring_outstanding[ring] != (cring_mask[ring] - 1'b1));
+    assign cring_free_next[ring] = (pick && grant[ring]) ? cring_free_two[ring] : cring_free[ring];
     assign weight[ring] = csr_ring_jring_cfg[ring].weight;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -162,7 +167,7 @@ module ppk_dispatch
         .taken_flow      (taken_flow_q),
         .freed_valid     (freed_valid_q),
         .freed_flow      (freed_flow_q),
-        .cring_free      (cring_free[ring]),
+        .cring_free      (cring_free_next[ring]),
         .lane_ready      (lane_ready_any),
         .candidate_valid (candidate_valid[ring]),
         .candidate_index (candidate_index[ring]),
@@ -186,10 +191,11 @@ module ppk_dispatch
       .write_data(body_write_data)
   );
 
-  // Pick a ring and its oldest eligible job; picks are two cycles apart so that every window
-  // candidate has seen the busy table and reservation updates of the pick before
-  assign job_free  = !job_valid_q || fire;
-  assign read_free = !read_valid_q || job_free;
+  // Pick a ring and its oldest eligible job, one per cycle. A candidate registered in the
+  // cycle of the last pick has not seen that pick's flow, so candidates of that flow are
+  // refused here; the picked place and its completion entry are taken out of the windows'
+  // next candidates in the pick cycle itself.
+  assign read_free = !read_valid_q || job_in_ready;
 
   always_comb begin
     free_tag = '0;
@@ -200,7 +206,12 @@ module ppk_dispatch
     end
   end
 
-  assign pick_allowed = !pick_gap_q && read_free && (tag_busy_q != '1);
+  assign pick_allowed = read_free && (tag_busy_q != '1);
+
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_request
+    assign request[ring] = candidate_valid[ring] &&
+        !(taken_valid_q && (candidate_flow[ring] == taken_flow_q));
+  end
 
   ppk_wrr_arb #(
       .N       (RINGS),
@@ -208,7 +219,7 @@ module ppk_dispatch
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(candidate_valid),
+      .request(request),
       .weight (weight),
       .advance(pick_allowed),
       .grant  (grant)
@@ -231,7 +242,6 @@ module ppk_dispatch
   // Tags, flows and lanes in use
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_gap_q <= 1'b0;
       window_pop_q <= '0;
       tag_busy_q <= '0;
       tag_flow_q <= '0;
@@ -242,8 +252,7 @@ module ppk_dispatch
       freed_valid_q <= 1'b0;
       freed_flow_q <= '0;
     end else begin
-      pick_gap_q <= pick;
-      window_pop_q <= pick ? grant : '0;
+      window_pop_q  <= pick ? grant : '0;
       taken_valid_q <= pick;
       freed_valid_q <= result_dispatch_release_valid;
       if (pick) begin
@@ -257,8 +266,8 @@ module ppk_dispatch
         freed_flow_q <= tag_flow_q[result_dispatch_release_tag];
       end
       if (fire) begin
-        tag_lane_q[job_tag_q] <= chosen_lane;
-        tag_lane_job_q[job_tag_q] <= !job_q.malformed;
+        tag_lane_q[job_q.tag] <= chosen_lane;
+        tag_lane_job_q[job_q.tag] <= !job_q.malformed;
       end
     end
   end
@@ -281,34 +290,39 @@ module ppk_dispatch
     end
   end
 
-  // Body read and job stage
+  // Body read; the read data holds while the job buffer is full, since no pick reads again
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
-      read_tag_q <= '0;
-      job_valid_q <= 1'b0;
-      job_tag_q <= '0;
+      read_tag_q   <= '0;
     end else begin
       if (pick) begin
         read_valid_q <= 1'b1;
         read_tag_q   <= free_tag;
-      end else if (job_free) begin
+      end else if (job_in_ready) begin
         read_valid_q <= 1'b0;
-      end
-      if (read_valid_q && job_free) begin
-        job_valid_q <= 1'b1;
-        job_tag_q   <= read_tag_q;
-      end else if (fire) begin
-        job_valid_q <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_valid_q && job_free) begin
-      job_q <= ppk_job_t'(body_read_data[JOB_W-1:0]);
-    end
+  always_comb begin
+    read_job = ppk_job_t'(body_read_data[JOB_W-1:0]);
+    read_job.tag = read_tag_q;
   end
+
+  // Buffer two jobs before the fork, so that no fork ready reaches the pick
+  ppk_skid #(
+      .WIDTH(JOB_W)
+  ) u_job (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_valid_q),
+      .in_ready (job_in_ready),
+      .in_data  (read_job),
+      .out_valid(job_valid),
+      .out_ready(fire),
+      .out_data (job_q)
+  );
 
   // Find the lanes that hold the job's slot
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_banks
@@ -342,12 +356,11 @@ module ppk_dispatch
   end
 
   // Fork: every valid is raised together and only with every ready high
-  assign fire = job_valid_q && result_dispatch_job_ready &&
+  assign fire = job_valid && result_dispatch_job_ready &&
       (job_q.malformed || (dma_dispatch_job_ready && ctx_dispatch_load_ready && lane_found));
 
   always_comb begin
     dispatch_all_job = job_q;
-    dispatch_all_job.tag = job_tag_q;
     dispatch_all_job.lane = job_q.malformed ? '0 : chosen_lane;
   end
 
@@ -367,7 +380,7 @@ module ppk_dispatch
     if (!rst_n) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= (window_empty == '1) && (tag_busy_q == '0) && !read_valid_q && !job_valid_q &&
+      idle_q <= (window_empty == '1) && (tag_busy_q == '0) && !read_valid_q && !job_valid &&
           !ring_dispatch_desc_valid;
     end
   end

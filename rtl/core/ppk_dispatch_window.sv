@@ -62,14 +62,16 @@ module ppk_dispatch_window
   assign insert_onehot = insert_valid ? (WINDOW'(1) << insert_index) : '0;
   assign pick_onehot   = pick_valid ? (WINDOW'(1) << candidate_index_q) : '0;
 
-  // Compare every entry with the new, the taken and the freed flow
+  // Compare every entry with the new, the taken and the freed flow; the place picked in this
+  // cycle is no candidate for the next
   for (genvar entry = 0; entry < WINDOW; entry++) begin : g_compare
     assign insert_match[entry] = valid_q[entry] && (flow_q[entry] == insert_flow);
     assign taken_match[entry] = taken_valid && valid_q[entry] && (flow_q[entry] == taken_flow);
     assign freed_match[entry] = freed_valid && valid_q[entry] && (flow_q[entry] == freed_flow);
 
     // An entry waits for its flow's job in flight and for every older entry of its flow
-    assign eligible[entry] = valid_q[entry] && !busy_q[entry] && !taken_match[entry] &&
+    assign eligible[entry] = valid_q[entry] && !pick_onehot[entry] && !busy_q[entry] &&
+        !taken_match[entry] &&
         ((same_flow_q[entry] & valid_q) == '0) && cring_free &&
         (malformed_q[entry] || lane_ready);
     assign oldest[entry] = eligible[entry] && ((older_q[entry] & eligible) == '0);

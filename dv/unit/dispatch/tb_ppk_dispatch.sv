@@ -555,6 +555,10 @@ module tb_ppk_dispatch;
     int unsigned total;
     reset_dut();
     $display("test weighted round-robin, weights 3 and 1");
+
+    // Hold the fork to about half the feed rate, so that both windows stay full and the
+    // arbiter, not the descriptor feed, sets the shares
+    port_ready_percent = 50;
     ring_weight[4] = 8'd3;
     ring_weight[9] = 8'd1;
     for (int index = 0; index < 150; index++) begin
@@ -573,6 +577,36 @@ module tb_ppk_dispatch;
     finish_test("weights");
   endtask
 
+  // One job per cycle: every window full of jobs of distinct flows, then every port opened
+  task automatic test_rate();
+    int unsigned id;
+    int unsigned first;
+    int unsigned last;
+    int unsigned jobs;
+    reset_dut();
+    $display("test one job per cycle from full windows");
+    jobs = RINGS * WINDOW;
+    port_ready_percent = 0;
+    for (int index = 0; index < jobs; index++) begin
+      submit(index % RINGS, index, index % 2 == 1, id);
+    end
+    repeat (jobs + 20) @(posedge clk);
+    check(dispatched_total == 0, "jobs dispatched with every port closed");
+    port_ready_percent = 100;
+    while (dispatched_total == 0) begin
+      @(posedge clk);
+    end
+    first = cycle;
+    while (dispatched_total < jobs) begin
+      @(posedge clk);
+    end
+    last = cycle;
+    $display("  %0d jobs in %0d cycles", jobs, last - first + 1);
+    check(last - first + 1 <= jobs + jobs / 8, "fewer than one job per cycle");
+    run_to_end(20000);
+    finish_test("rate");
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -584,6 +618,7 @@ module tb_ppk_dispatch;
     test_weights();
     test_random(1500, 48);
     test_random(1500, 6);
+    test_rate();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("dispatcher unit test failed");

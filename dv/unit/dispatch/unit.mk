@@ -11,6 +11,7 @@ DISPATCH_RTL := \
 	$(DISPATCH_ROOT)/rtl/prim/ppk_rr_arb.sv \
 	$(DISPATCH_ROOT)/rtl/prim/ppk_wrr_arb.sv \
 	$(DISPATCH_ROOT)/rtl/prim/ppk_ram_1r1w.sv \
+	$(DISPATCH_ROOT)/rtl/prim/ppk_skid.sv \
 	$(DISPATCH_ROOT)/rtl/core/ppk_dispatch_window.sv \
 	$(DISPATCH_ROOT)/rtl/core/ppk_dispatch.sv
 
