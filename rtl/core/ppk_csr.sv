@@ -325,12 +325,15 @@ module ppk_csr
 
       // Count cycles only while enabled
       assign increment = ((counter == PERF_CYCLES) && !enabled_q) ? 8'd0 : perf_add_q[counter];
-      assign sum = (write_counter ? 33'd0 : {1'b0, perf_q[counter]}) + 33'(increment);
+      assign sum = {1'b0, perf_q[counter]} + 33'(increment);
 
+      // Select the clear after the adder, so that the write decode stays off the carry chain
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           perf_q[counter] <= '0;
-        end else if (write_counter || (increment != '0)) begin
+        end else if (write_counter) begin
+          perf_q[counter] <= 32'(increment);
+        end else if (increment != '0) begin
           perf_q[counter] <= sum[32] ? '1 : sum[31:0];
         end
       end
@@ -353,7 +356,7 @@ module ppk_csr
         if (!rst_n) begin
           lane_perf_q[lane][state] <= '0;
         end else if (write_counter) begin
-          lane_perf_q[lane][state] <= '0;
+          lane_perf_q[lane][state] <= 32'(count);
         end else if (count) begin
           lane_perf_q[lane][state] <= lane_perf_q[lane][state] + 1'b1;
         end
@@ -373,7 +376,7 @@ module ppk_csr
       if (!rst_n) begin
         chan_perf_q[chan] <= '0;
       end else if (write_counter) begin
-        chan_perf_q[chan] <= '0;
+        chan_perf_q[chan] <= 32'(count);
       end else if (count) begin
         chan_perf_q[chan] <= chan_perf_q[chan] + 1'b1;
       end
