@@ -5,38 +5,45 @@ module ppk_result_check
 (
     // A checker watches only the fields it needs
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      dispatch_result_job_valid,
-    input logic                      result_dispatch_job_ready,
-    input ppk_job_t                  dispatch_all_job,
-    input logic                      result_dispatch_release_valid,
-    input logic          [TAG_W-1:0] result_dispatch_release_tag,
-    input ppk_slot_ref_t             result_rsm_ref_dec,
-    input logic                      result_axi_wr_req_valid,
-    input logic                      axi_result_wr_req_ready,
-    input ppk_wr_req_t               result_axi_wr_req,
-    input logic                      result_axi_wr_data_valid,
-    input logic                      axi_result_wr_data_ready,
-    input ppk_wr_data_t              result_axi_wr_data,
-    input logic                      axi_result_wr_resp_valid,
-    input ppk_wr_resp_t              axi_result_wr_resp,
-    input logic                      malformed_in_ready,
-    input logic                      result_csr_idle
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    dispatch_result_job_valid,
+    input logic                                    result_dispatch_job_ready,
+    input ppk_job_t                                dispatch_all_job,
+    input logic                                    result_dispatch_release_valid,
+    input logic          [   TAG_W-1:0]            result_dispatch_release_tag,
+    input ppk_slot_ref_t                           result_rsm_ref_dec,
+    input logic                                    result_axi_wr_req_valid,
+    input logic                                    axi_result_wr_req_ready,
+    input ppk_wr_req_t                             result_axi_wr_req,
+    input logic                                    result_axi_wr_data_valid,
+    input logic                                    axi_result_wr_data_ready,
+    input ppk_wr_data_t                            result_axi_wr_data,
+    input logic                                    axi_result_wr_resp_valid,
+    input ppk_wr_resp_t                            axi_result_wr_resp,
+    input logic                                    malformed_in_ready,
+    input logic                                    result_csr_idle,
+    input logic          [   LANES-1:0]            lane_result_saved_valid,
+    input logic          [   LANES-1:0][TAG_W-1:0] lane_result_saved_tag,
+    input logic          [JOB_TAGS-1:0]            saved_q,
+    input logic          [JOB_TAGS-1:0]            release_pending
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic [JOB_TAGS-1:0]       held_q;
-  logic [JOB_TAGS-1:0]       malformed_q;
-  logic [JOB_TAGS-1:0][15:0] writes_q;
-  logic [        15:0]       beats_owed_q;
-  logic [         7:0][ 7:0] burst_len_q;
-  logic [         2:0]       burst_head_q;
-  logic [         2:0]       burst_tail_q;
-  logic [         7:0]       burst_beat_q;
-  logic                      job_accept;
-  logic                      req_accept;
-  logic                      data_accept;
+  localparam int unsigned WAIT_W = $clog2(JOB_TAGS + 2);
+
+  logic [JOB_TAGS-1:0]             held_q;
+  logic [JOB_TAGS-1:0]             malformed_q;
+  logic [JOB_TAGS-1:0][      15:0] writes_q;
+  logic [        15:0]             beats_owed_q;
+  logic [         7:0][       7:0] burst_len_q;
+  logic [         2:0]             burst_head_q;
+  logic [         2:0]             burst_tail_q;
+  logic [         7:0]             burst_beat_q;
+  logic                            job_accept;
+  logic                            req_accept;
+  logic                            data_accept;
+  logic [JOB_TAGS-1:0][WAIT_W-1:0] pending_wait_q;
 
   assign job_accept  = dispatch_result_job_valid && result_dispatch_job_ready;
   assign req_accept  = result_axi_wr_req_valid && axi_result_wr_req_ready;
@@ -74,6 +81,40 @@ module ppk_result_check
     (result_dispatch_release_valid && !malformed_q[result_dispatch_release_tag]) |->
     result_rsm_ref_dec.valid)
   else $error("scanned job released without its slot reference");
+
+  // A save is reported once, for a scanned job that is held
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_saved
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lane_result_saved_valid[lane] |->
+      held_q[lane_result_saved_tag[lane]] && !malformed_q[lane_result_saved_tag[lane]] &&
+      !saved_q[lane_result_saved_tag[lane]])
+    else
+      $error(
+          "lane %0d reported a save for tag %0d twice or for no scanned job",
+          lane,
+          lane_result_saved_tag[lane]
+      );
+  end
+
+  // A tag whose record is issued and whose save is taken is released within JOB_TAGS cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_wait_q <= '0;
+    end else begin
+      for (int tag = 0; tag < JOB_TAGS; tag++) begin
+        if (release_pending[tag] && (pending_wait_q[tag] != '1)) begin
+          pending_wait_q[tag] <= pending_wait_q[tag] + 1'b1;
+        end else if (!release_pending[tag]) begin
+          pending_wait_q[tag] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar tag = 0; tag < JOB_TAGS; tag++) begin : g_pending
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_wait_q[tag]) <= JOB_TAGS)
+    else $error("tag %0d waited over %0d cycles for its release", tag, JOB_TAGS);
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) result_csr_idle |-> (held_q == '0))
   else $error("idle while a job is held");

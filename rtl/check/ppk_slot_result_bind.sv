@@ -67,7 +67,11 @@ bind ppk_result ppk_result_check u_result_check (
     .axi_result_wr_resp_valid     (axi_result_wr_resp_valid),
     .axi_result_wr_resp           (axi_result_wr_resp),
     .malformed_in_ready           (malformed_in_ready),
-    .result_csr_idle              (result_csr_idle)
+    .result_csr_idle              (result_csr_idle),
+    .lane_result_saved_valid      (lane_result_saved_valid),
+    .lane_result_saved_tag        (lane_result_saved_tag),
+    .saved_q                      (saved_q),
+    .release_pending              (release_pending)
 );
 
 bind ppk_result ppk_handshake_check #(

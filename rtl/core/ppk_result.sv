@@ -31,6 +31,10 @@ module ppk_result
     output logic           [LANES-1:0] result_lane_done_ready,
     input  ppk_lane_done_t [LANES-1:0] lane_result_done,
 
+    // Context saves taken, per lane
+    input logic [LANES-1:0]            lane_result_saved_valid,
+    input logic [LANES-1:0][TAG_W-1:0] lane_result_saved_tag,
+
     // Memory writes
     output logic         result_axi_wr_req_valid,
     input  logic         axi_result_wr_req_ready,
@@ -156,7 +160,7 @@ module ppk_result
   logic                                                     ring_move;
   logic                                                     build_valid_q;
   issue_t                                                   build_entry_q;
-  logic         [            RING_W-1:0]                    build_ring_q;
+  logic         [        AXI_ADDR_W-1:0]                    build_base_q;
   logic         [                  15:0]                    build_tail_q;
   logic                                                     build_phase_q;
   logic                                                     build_move;
@@ -207,6 +211,14 @@ module ppk_result
   logic                                                     cpl_error_q;
   logic                                                     result_error_q;
   logic         [        AXI_ADDR_W-1:0]                    error_addr_q;
+
+  // Releases, once the record is issued and the context save taken
+  logic         [          JOB_TAGS-1:0]                    record_done_q;
+  logic         [          JOB_TAGS-1:0]                    saved_q;
+  logic         [          JOB_TAGS-1:0]                    release_pending;
+  logic         [             TAG_W-1:0]                    release_next;
+  logic                                                     release_valid_q;
+  logic         [             TAG_W-1:0]                    release_tag_q;
 
   // Accept jobs; the dispatcher owns the tags, so there is always room
   assign result_dispatch_job_ready = job_ready_q;
@@ -438,16 +450,16 @@ module ppk_result
   always_ff @(posedge clk) begin
     if (ring_move) begin
       build_entry_q <= ring_entry_q;
-      build_ring_q  <= ring_select;
+      build_base_q  <= csr_all_cring_cfg[ring_select].base;
       build_tail_q  <= ring_tail_q[ring_select];
       build_phase_q <= ring_phase_q[ring_select];
     end
   end
 
-  // Build the request and the completion record
+  // Build the request and the completion record; the ring base was taken in the ring stage
+  // to keep its read mux off the address adder
   assign build_move = build_valid_q && req_free && data_job_in_ready;
-  assign build_addr = build_entry_q.cpl ?
-                      (csr_all_cring_cfg[build_ring_q].base + AXI_ADDR_W'({build_tail_q, 5'd0})) :
+  assign build_addr = build_entry_q.cpl ? (build_base_q + AXI_ADDR_W'({build_tail_q, 5'd0})) :
                       {build_entry_q.beat_addr, 5'd0};
 
   always_comb begin
@@ -514,11 +526,51 @@ module ppk_result
       .count    (data_job_count)
   );
 
-  // Release the tag and the slot as the record's request is taken
-  assign result_dispatch_release_valid = req_accept && req_cpl_q;
-  assign result_dispatch_release_tag = TAG_W'(req_q.tag);
-  assign result_rsm_ref_dec.valid = req_accept && req_cpl_q && !job_malformed_q[req_q.tag];
-  assign result_rsm_ref_dec.slot = job_slot_q[req_q.tag];
+  // Join the record and the save per tag. Several joins can close in one cycle, so the lowest
+  // pending tag is released each cycle.
+  assign release_pending = record_done_q & saved_q;
+
+  always_comb begin
+    release_next = '0;
+    for (int tag = JOB_TAGS - 1; tag >= 0; tag--) begin
+      if (release_pending[tag]) begin
+        release_next = TAG_W'(tag);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_done_q <= '0;
+      saved_q <= '0;
+      release_valid_q <= 1'b0;
+      release_tag_q <= '0;
+    end else begin
+      release_valid_q <= (release_pending != '0);
+      if (release_pending != '0) begin
+        release_tag_q <= release_next;
+        record_done_q[release_next] <= 1'b0;
+        saved_q[release_next] <= 1'b0;
+      end
+      if (req_accept && req_cpl_q) begin
+        record_done_q[req_q.tag] <= 1'b1;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_result_saved_valid[lane]) begin
+          saved_q[lane_result_saved_tag[lane]] <= 1'b1;
+        end
+      end
+      if (job_accept && dispatch_all_job.malformed) begin
+        saved_q[dispatch_all_job.tag] <= 1'b1;
+      end
+    end
+  end
+
+  // Release the tag, the flow and the slot together
+  assign result_dispatch_release_valid = release_valid_q;
+  assign result_dispatch_release_tag = release_tag_q;
+  assign result_rsm_ref_dec.valid = release_valid_q && !job_malformed_q[release_tag_q];
+  assign result_rsm_ref_dec.slot = job_slot_q[release_tag_q];
   assign result_csr_job_done = req_accept && req_cpl_q;
   assign result_csr_malformed = req_accept && req_cpl_q && job_malformed_q[req_q.tag];
 
@@ -679,6 +731,7 @@ module ppk_result
   end
 
   assign result_csr_idle = (job_valid_q == '0) && (cpl_out_q == '0) && !resp_valid_q &&
-                           (results_old_q == '0);
+                           (results_old_q == '0) && (record_done_q == '0) && (saved_q == '0) &&
+                           !release_valid_q;
 
 endmodule

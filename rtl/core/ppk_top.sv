@@ -226,6 +226,8 @@ module ppk_top
   logic              [LANES-1:0]     lane_result_done_valid;
   logic              [LANES-1:0]     result_lane_done_ready;
   ppk_lane_done_t    [LANES-1:0]     lane_result_done;
+  logic              [LANES-1:0]     lane_result_saved_valid;
+  logic              [LANES-1:0][TAG_W-1:0] lane_result_saved_tag;
   logic                              result_irq_cpl_valid;
   logic              [RING_W-1:0]    result_irq_cpl_ring;
   logic                              result_csr_cpl_error;
@@ -355,6 +357,14 @@ module ppk_top
     .axi_csr_chan_beat      (axi_csr_chan_beat),
     .all_csr_idle           (all_csr_idle)
   );
+
+  // Take a lane job's save as done with its end report, which the lane sends only after the
+  // save, until the lanes report the save apart
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_saved
+    assign lane_result_saved_valid[lane] = lane_result_done_valid[lane] &&
+                                           result_lane_done_ready[lane];
+    assign lane_result_saved_tag[lane] = lane_result_done[lane].tag;
+  end
 
   // Hold the state and beat counters still until the lanes and the manager port drive them
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_state
@@ -588,6 +598,8 @@ module ppk_top
     .lane_result_done_valid       (lane_result_done_valid),
     .result_lane_done_ready       (result_lane_done_ready),
     .lane_result_done             (lane_result_done),
+    .lane_result_saved_valid      (lane_result_saved_valid),
+    .lane_result_saved_tag        (lane_result_saved_tag),
     .result_axi_wr_req_valid      (client_axi_wr_req_valid[WR_RESULT]),
     .axi_result_wr_req_ready      (axi_client_wr_req_ready[WR_RESULT]),
     .result_axi_wr_req            (client_axi_wr_req[WR_RESULT]),
