@@ -23,8 +23,8 @@ progress: depth 26
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -DPPK_FORMAL ppk_pkg.sv ppk_rr_arb.sv ppk_wrr_arb.sv ppk_ram_1r1w.sv ppk_dispatch_window.sv ppk_dispatch.sv ppk_dispatch_formal.sv --top ppk_dispatch_formal
-progress: read_slang -DPPK_FORMAL -DPPK_PROGRESS ppk_pkg.sv ppk_rr_arb.sv ppk_wrr_arb.sv ppk_ram_1r1w.sv ppk_dispatch_window.sv ppk_dispatch.sv ppk_dispatch_formal.sv --top ppk_dispatch_formal
+prove: read_slang -DPPK_FORMAL ppk_pkg.sv ppk_rr_arb.sv ppk_wrr_arb.sv ppk_ram_1r1w.sv ppk_skid.sv ppk_dispatch_window.sv ppk_dispatch.sv ppk_dispatch_formal.sv --top ppk_dispatch_formal
+progress: read_slang -DPPK_FORMAL -DPPK_PROGRESS ppk_pkg.sv ppk_rr_arb.sv ppk_wrr_arb.sv ppk_ram_1r1w.sv ppk_skid.sv ppk_dispatch_window.sv ppk_dispatch.sv ppk_dispatch_formal.sv --top ppk_dispatch_formal
 prep -top ppk_dispatch_formal
 flatten
 memory_map
@@ -36,6 +36,7 @@ opt_clean -purge
 ../../rtl/prim/ppk_rr_arb.sv
 ../../rtl/prim/ppk_wrr_arb.sv
 ../../rtl/prim/ppk_ram_1r1w.sv
+../../rtl/prim/ppk_skid.sv
 ../../rtl/core/ppk_dispatch_window.sv
 ../../rtl/core/ppk_dispatch.sv
 ppk_dispatch_formal.sv

@@ -356,17 +356,19 @@ module ppk_dispatch_formal
   logic     [   RINGS-1:0][CRING_INDEX_W-1:0]         outstanding;
   ppk_job_t                                           read_job;
   ppk_job_t                                           held_job;
+  ppk_job_t                                           spare_job;
   logic     [JOB_TAGS-1:0]                            tag_busy;
   logic     [JOB_TAGS-1:0][  FLOW_W-1:0]              tag_flow;
   logic                                               read_valid;
   logic     [   TAG_W-1:0]                            read_tag;
   logic                                               job_valid;
   logic     [   TAG_W-1:0]                            job_tag;
+  logic                                               spare_valid;
+  logic     [   TAG_W-1:0]                            spare_tag;
   logic                                               taken_valid;
   logic     [  FLOW_W-1:0]                            taken_flow;
   logic                                               freed_valid;
   logic     [  FLOW_W-1:0]                            freed_flow;
-  logic                                               pick_gap;
 
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_view
     assign entry_valid[ring] = u_dut.g_ring[ring].u_window.valid_q;
@@ -387,19 +389,21 @@ module ppk_dispatch_formal
     end
   end
 
-  assign read_job = ppk_job_t'(u_dut.body_read_data[JOB_W-1:0]);
-  assign held_job = u_dut.job_q;
+  assign read_job = u_dut.read_job;
+  assign held_job = u_dut.u_job.main_data_q;
+  assign spare_job = u_dut.u_job.spare_data_q;
   assign tag_busy = u_dut.tag_busy_q;
   assign tag_flow = u_dut.tag_flow_q;
   assign read_valid = u_dut.read_valid_q;
   assign read_tag = u_dut.read_tag_q;
-  assign job_valid = u_dut.job_valid_q;
-  assign job_tag = u_dut.job_tag_q;
+  assign job_valid = u_dut.u_job.main_valid_q;
+  assign job_tag = held_job.tag;
+  assign spare_valid = u_dut.u_job.spare_valid_q;
+  assign spare_tag = spare_job.tag;
   assign taken_valid = u_dut.taken_valid_q;
   assign taken_flow = u_dut.taken_flow_q;
   assign freed_valid = u_dut.freed_valid_q;
   assign freed_flow = u_dut.freed_flow_q;
-  assign pick_gap = u_dut.pick_gap_q;
 
   // Helper invariants close the induction. The progress task assumes them because the prove
   // task proves them for every environment that the progress task allows.
@@ -420,13 +424,18 @@ module ppk_dispatch_formal
       first_live_count = '0;
       second_live_count = '0;
 
-      // Tags in the read stage, the job stage or in flight
+      // Tags in the read stage, the job buffer or in flight
+      `PPK_LEMMA (!spare_valid || job_valid);
       `PPK_LEMMA (!(read_valid && job_valid && (read_tag == job_tag)));
+      `PPK_LEMMA (!(read_valid && spare_valid && (read_tag == spare_tag)));
+      `PPK_LEMMA (!(spare_valid && (spare_tag == job_tag)));
       `PPK_LEMMA (!(read_valid && live_q[read_tag]));
       `PPK_LEMMA (!(job_valid && live_q[job_tag]));
+      `PPK_LEMMA (!(spare_valid && live_q[spare_tag]));
       for (int tag = 0; tag < JOB_TAGS; tag++) begin
         `PPK_LEMMA (tag_busy[tag] == ((read_valid && (read_tag == TAG_W'(tag))) ||
-                                      (job_valid && (job_tag == TAG_W'(tag))) || live_q[tag]));
+                                      (job_valid && (job_tag == TAG_W'(tag))) ||
+                                      (spare_valid && (spare_tag == TAG_W'(tag))) || live_q[tag]));
         if (live_q[tag]) begin
           `PPK_LEMMA (tag_flow[tag] == live_flow_q[tag]);
           first_live_count = first_live_count + COUNT_W'(live_first_q[tag]);
@@ -445,6 +454,9 @@ module ppk_dispatch_formal
       if (job_valid) begin
         `PPK_LEMMA (tag_flow[job_tag] == held_job.flow_id);
       end
+      if (spare_valid) begin
+        `PPK_LEMMA (tag_flow[spare_tag] == spare_job.flow_id);
+      end
 
       // Only the modelled flows are present
       for (int tag = 0; tag < JOB_TAGS; tag++) begin
@@ -458,6 +470,9 @@ module ppk_dispatch_formal
       if (job_valid) begin
         `PPK_LEMMA (held_job.flow_id < FLOW_W'(FLOWS));
       end
+      if (spare_valid) begin
+        `PPK_LEMMA (spare_job.flow_id < FLOW_W'(FLOWS));
+      end
 
 `ifdef PPK_PROGRESS
       // Weights of one leave the arbiter nothing to hold
@@ -466,11 +481,10 @@ module ppk_dispatch_formal
 `endif
 
       // The pick of the last cycle
-      `PPK_LEMMA (pick_gap == taken_valid);
-      `PPK_LEMMA (pick_gap == (window_pop != '0));
+      `PPK_LEMMA (taken_valid == (window_pop != '0));
       `PPK_LEMMA ((window_pop & (window_pop - 1'b1)) == '0);
       `PPK_LEMMA ((u_dut.u_arb.hold_q & (u_dut.u_arb.hold_q - 1'b1)) == '0);
-      if (pick_gap) begin
+      if (taken_valid) begin
         `PPK_LEMMA (read_valid && (taken_flow == read_job.flow_id));
       end
 
@@ -524,7 +538,9 @@ module ppk_dispatch_formal
           flow_used = COUNT_W'(read_valid && (read_job.ring == RING_W'(ring)) &&
                                (read_job.flow_id == FLOW_W'(flow))) +
               COUNT_W'(job_valid && (held_job.ring == RING_W'(ring)) &&
-                       (held_job.flow_id == FLOW_W'(flow)));
+                       (held_job.flow_id == FLOW_W'(flow))) +
+              COUNT_W'(spare_valid && (spare_job.ring == RING_W'(ring)) &&
+                       (spare_job.flow_id == FLOW_W'(flow)));
           for (int entry = 0; entry < WINDOW; entry++) begin
             flow_used = flow_used + COUNT_W'(entry_valid[ring][entry] &&
                                              (entry_flow[ring][entry] == FLOW_W'(flow)));
@@ -534,7 +550,8 @@ module ppk_dispatch_formal
 
         // Jobs picked and not released
         in_flight = COUNT_W'(read_valid && (read_job.ring == RING_W'(ring))) +
-            COUNT_W'(job_valid && (held_job.ring == RING_W'(ring)));
+            COUNT_W'(job_valid && (held_job.ring == RING_W'(ring))) +
+            COUNT_W'(spare_valid && (spare_job.ring == RING_W'(ring)));
         `PPK_LEMMA (window_used_q[ring] == used + COUNT_W'(window_pop[ring]));
         `PPK_LEMMA (pending_q[ring] == used + in_flight);
         for (int tag = 0; tag < JOB_TAGS; tag++) begin
@@ -554,8 +571,8 @@ module ppk_dispatch_formal
         `PPK_LEMMA ((reserved_q[ring] + COUNT_W'(window_pop[ring])) ==
                     (unread_q[ring] + in_flight));
 
-        // The registered candidate is still the oldest eligible job of its flow
-        if (candidate_valid[ring] && !pick_gap) begin
+        // A registered candidate not of the flow picked last is still eligible
+        if (candidate_valid[ring] && !(taken_valid && (candidate_flow[ring] == taken_flow))) begin
           `PPK_LEMMA (entry_valid[ring][candidate_index[ring]]);
           `PPK_LEMMA (candidate_flow[ring] == entry_flow[ring][candidate_index[ring]]);
           `PPK_LEMMA ((entry_same_flow[ring][candidate_index[ring]] & entry_valid[ring]) == '0);
@@ -605,6 +622,16 @@ module ppk_dispatch_formal
           `PPK_LEMMA ((held_job.ring == watch_ring_q) && (held_job.flow_id == watch_flow_q));
         end
         if (held_job.cookie[1]) begin
+          `PPK_LEMMA (first_done_q);
+        end
+      end
+      if (spare_valid) begin
+        first_count = first_count + COUNT_W'(spare_job.cookie[0]);
+        second_count = second_count + COUNT_W'(spare_job.cookie[1]);
+        if (spare_job.cookie[0] || spare_job.cookie[1]) begin
+          `PPK_LEMMA ((spare_job.ring == watch_ring_q) && (spare_job.flow_id == watch_flow_q));
+        end
+        if (spare_job.cookie[1]) begin
           `PPK_LEMMA (first_done_q);
         end
       end
