@@ -100,25 +100,34 @@ malformed job goes to the result writer alone. The lane index is
 Job completion and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A lane job ends in this order:
+A lane job ends in two branches that run in parallel once the tracker is
+done:
 
 1. The tracker has processed every position of the job and every match it
    found has been accepted by the result writer; it then raises
    ``track_lane_done`` with its flags (RETRIGGER, OVERFLOW).
-2. The lane saves the context (``lane_ctx_save_req`` and beats) and waits for
-   ``ctx_lane_save_done``.
-3. The lane raises ``lane_result_done`` with the status flags, bytes scanned
-   and the overlap mismatch count.
-4. The result writer flushes the job's last results, writes the completion
-   record on the job's write tag, and in the cycle the record's write
-   request is accepted raises ``result_dispatch_release`` (the dispatcher
-   frees the tag and the flow) and ``result_rsm_ref_dec`` (the job's slot
-   reference). When the record's write response returns it raises
+2. The lane raises ``lane_result_done`` with the final status flags, bytes
+   scanned and the overlap mismatch count. The result writer flushes the
+   job's last results and writes the completion record on the job's write
+   tag. When the record's write response returns it raises
    ``result_irq_cpl``.
+3. At the same time the lane saves the context (``lane_ctx_save_req`` and
+   beats), waits for ``ctx_lane_save_done`` and then pulses
+   ``lane_result_saved`` with the job's tag.
+4. Once the record's write request has been accepted and the save reported,
+   the result writer raises ``result_dispatch_release`` (the dispatcher
+   frees the tag and the flow) and ``result_rsm_ref_dec`` (the job's slot
+   reference) together.
 
-A malformed job takes only step 4. A lane frees its queue place after step 3,
-so ``lane_dispatch_job_ready`` counts queued and running jobs up to
-``LANE_QUEUE``.
+The flow stays busy until step 4, so the next job of the flow reads the
+saved context. The slot reference is kept until the save is taken, so the
+context manager's ``ctx_rsm_ref_inc`` at the commit always comes before the
+job's decrement and a draining slot cannot reach zero while a save for it is
+pending. A malformed job takes only the record of step 2. A lane frees its
+queue place after steps 2 and 3, so ``lane_dispatch_job_ready`` counts
+queued and running jobs up to ``LANE_QUEUE``. Until the lanes report the
+save apart, ``ppk_top`` takes the acceptance of ``lane_result_done``, which
+the lane raises after the save, as the save report.
 
 Manager port clients
 ~~~~~~~~~~~~~~~~~~~~
@@ -233,6 +242,13 @@ job ring, which also zeroes the tail), ``resume`` (``JR_ERROR``),
 region registers), ``csr_ctx_cmd`` (dropped while ``STATUS.CTX_BUSY`` is
 set) and ``csr_irq_cring_clear``.
 
+``LANE_PERF`` counts the state code that each lane reports on
+``lane_csr_state``, registered once, in the cycles that counter 0 counts, so
+the nine counters of a lane add up to counter 0. ``CHAN_PERF`` counts the
+beat strobes of ``axi_csr_chan_beat``, which the AXI manager raises one cycle
+after each accepted data beat, by client. A write to a counter clears it
+after the adder, so the event of that cycle is kept.
+
 ``RUN_AHEAD`` is handed to the DMA rounded down to 32 bytes and raised to
 256. A new error event wins over a W1C clear of the same ``ERR_STATUS`` bit,
 and ``ERR_ADDR`` is loaded only when the status goes from zero to non-zero.
@@ -319,14 +335,26 @@ needs a free job tag. The tag table (16 tags in flops, each with busy flag,
 flow, lane and lane-job flag) is the flow-busy table. A pick allocates the
 lowest free tag, reserves the completion ring entry (the ring is full when
 the reserved entries ahead of ``CR_HEAD`` reach the ring size minus one),
-pops the window place and reads the body. Picks are at least two cycles
-apart because the registered candidates must see the busy and reservation
-updates of the previous pick, so the dispatcher sustains one job every two
-cycles.
+pops the window place and reads the body.
 
-The body is read in the cycle after the pick and registered as the job
-stage, where the fork described under "Dispatch fork" takes place. The lane
-is chosen among the ready lanes. A lane whose two table banks hold or are
+The dispatcher picks one job per cycle. A candidate is registered one cycle
+before it is picked, so it cannot have seen the pick of the cycle before.
+Three measures cover that cycle. A ring whose candidate has the flow picked
+in the previous cycle does not request. In the pick cycle the window leaves
+the picked place out of its next candidate, and a younger place of the same
+flow is still held by its same-flow mask. The completion ring's room is
+computed for one and for two more entries, and the window of the picked ring
+uses the second.
+
+The body is read in the cycle after the pick and enters a two-entry
+``ppk_skid``, whose head is the job stage where the fork described under
+"Dispatch fork" takes place. A pick needs the read stage empty or the skid's
+registered ready high, so no fork ready reaches the pick or the windows. A
+malformed job forks in the cycle it reaches the job stage. A lane job also
+needs the context manager, which takes a lookup only while its lookup stage
+is empty, so lane jobs fork at most one every two to three cycles. That is
+far above the 0.01 jobs per cycle that the sustained scan rate needs with
+1,500-byte jobs. The lane is chosen among the ready lanes. A lane whose two table banks hold or are
 filling the job's slot comes first, then the lane with the fewest jobs
 between dispatch and release, then the lowest index. A malformed job needs
 only the result writer.
@@ -741,12 +769,16 @@ limit without writing them. It queues bursts and completions in a
 four-entry FIFO, and a job end waits for the job's last match.
 
 The writer grants the four lanes and the malformed FIFO by round-robin. The
-next stage reserves the completion ring entry and its phase, the build
-stage forms the address and the record, and the request is registered. Data
+next stage reserves the completion ring entry and its phase and takes the
+ring's base, the build stage forms the address and the record, and the
+request is registered. Data
 beats follow only for bursts whose request has been taken. The job tag is
 the client tag, so a job's results and its record share one AXI ID. The tag
-and the slot reference are released as the record's request is taken, and a
-tag has at most one record in flight. Outstanding result writes are counted
+and the slot reference are released once the record's request is taken and
+the lane has reported the save. Each tag keeps a record bit and a save bit
+(set at dispatch for a malformed job). Several tags can complete both in one
+cycle, so the lowest such tag is released each cycle, one cycle after it
+completes. A tag has at most one record in flight. Outstanding result writes are counted
 per tag. An error response before the record is issued sets RESULT_ERROR,
 and any error sets ``ERR_STATUS`` bit 2, or bit 1 for the record itself.
 

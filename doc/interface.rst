@@ -528,7 +528,8 @@ flag and the first failing reason in this order:
      - epoch differs from the slot's epoch
 
 A descriptor that passes takes a reference on its slot at the check, and
-releases it when its completion record is issued.
+releases it once its completion record has been issued and its context save
+taken.
 
 Completion rings and records
 ----------------------------
@@ -675,7 +676,9 @@ Flow contexts
 
 Flow f's context is the kilobyte at ``CTX_BASE + 1024 × f``. The engine
 caches 64 contexts and writes them back as needed, so memory holds a current
-copy only after a FLUSH with no job in flight. You need not initialize the
+copy only after a FLUSH with no job in flight. A job is in flight until its
+context save has been taken, which can be after its completion record is
+written, and ``STATUS.IDLE`` stays clear until then. You need not initialize the
 area, but if it may hold contexts with the current generation from an earlier
 use, clear it before writing ``GENERATION``.
 
