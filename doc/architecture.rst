@@ -335,7 +335,11 @@ needs a free job tag. The tag table (16 tags in flops, each with busy flag,
 flow, lane and lane-job flag) is the flow-busy table. A pick allocates the
 lowest free tag, reserves the completion ring entry (the ring is full when
 the reserved entries ahead of ``CR_HEAD`` reach the ring size minus one),
-pops the window place and reads the body.
+pops the window place and reads the body. Sixteen tags cover the eight lane
+queue places, the jobs between the pick and the fork and the jobs whose
+record or save is still pending. At the sustained scan rate with 1,500-byte
+jobs a tag is held for about 830 cycles (a queued job, its scan and its end)
+at 0.0093 jobs per cycle, so about eight are in use on average.
 
 The dispatcher picks one job per cycle. A candidate is registered one cycle
 before it is picked, so it cannot have seen the pick of the cycle before.
@@ -353,9 +357,11 @@ registered ready high, so no fork ready reaches the pick or the windows. A
 malformed job forks in the cycle it reaches the job stage. A lane job also
 needs the context manager, which takes a lookup only while its lookup stage
 is empty, so lane jobs fork at most one every two to three cycles. That is
-far above the 0.01 jobs per cycle that the sustained scan rate needs with
-1,500-byte jobs. The lane is chosen among the ready lanes. A lane whose two table banks hold or are
-filling the job's slot comes first, then the lane with the fewest jobs
+far above the 0.0093 jobs per cycle that the sustained scan rate needs with
+1,500-byte jobs.
+
+The lane is chosen among the ready lanes. A lane whose two table banks hold
+or are filling the job's slot comes first, then the lane with the fewest jobs
 between dispatch and release, then the lowest index. A malformed job needs
 only the result writer.
 
