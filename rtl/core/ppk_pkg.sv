@@ -137,6 +137,8 @@ package ppk_pkg;
   localparam logic [15:0] REG_ERR_ADDR_HI = 16'h0040;
   localparam logic [15:0] REG_PERF_BASE = 16'h0080;
   localparam int unsigned PERF_COUNTERS = 12;
+  localparam logic [15:0] REG_LANE_PERF_BASE = 16'h0100;
+  localparam logic [15:0] REG_CHAN_PERF_BASE = 16'h0200;
 
   localparam logic [15:0] REG_JRING_BASE = 16'h1000;
   localparam logic [15:0] REG_CRING_BASE = 16'h2000;

@@ -88,6 +88,8 @@ module ppk_top
   logic              [PERF_COUNTERS-1:0][7:0] all_csr_perf_add;
   logic                              lane_csr_switch_valid;
   logic              [15:0]          lane_csr_switch_cycles;
+  ppk_lane_state_e   [LANES-1:0]     lane_csr_state;
+  ppk_chan_beat_t                    axi_csr_chan_beat;
   logic                              all_csr_idle;
 
   // Descriptor fetch and dispatch
@@ -229,6 +231,8 @@ module ppk_top
   logic              [LANES-1:0]     lane_result_done_valid;
   logic              [LANES-1:0]     result_lane_done_ready;
   ppk_lane_done_t    [LANES-1:0]     lane_result_done;
+  logic              [LANES-1:0]     lane_result_saved_valid;
+  logic              [LANES-1:0][TAG_W-1:0] lane_result_saved_tag;
   logic                              result_irq_cpl_valid;
   logic              [RING_W-1:0]    result_irq_cpl_ring;
   logic                              result_csr_cpl_error;
@@ -354,8 +358,24 @@ module ppk_top
     .all_csr_perf_add       (all_csr_perf_add),
     .lane_csr_switch_valid  (lane_csr_switch_valid),
     .lane_csr_switch_cycles (lane_csr_switch_cycles),
+    .lane_csr_state         (lane_csr_state),
+    .axi_csr_chan_beat      (axi_csr_chan_beat),
     .all_csr_idle           (all_csr_idle)
   );
+
+  // Take a lane job's save as done with its end report, which the lane sends only after the
+  // save, until the lanes report the save apart
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_saved
+    assign lane_result_saved_valid[lane] = lane_result_done_valid[lane] &&
+                                           result_lane_done_ready[lane];
+    assign lane_result_saved_tag[lane] = lane_result_done[lane].tag;
+  end
+
+  // Hold the state and beat counters still until the lanes and the manager port drive them
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_state
+    assign lane_csr_state[lane] = LANE_IDLE;
+  end
+  assign axi_csr_chan_beat = '0;
 
   ppk_irq u_irq (
     .clk                  (clk),
@@ -584,6 +604,8 @@ module ppk_top
     .lane_result_done_valid       (lane_result_done_valid),
     .result_lane_done_ready       (result_lane_done_ready),
     .lane_result_done             (lane_result_done),
+    .lane_result_saved_valid      (lane_result_saved_valid),
+    .lane_result_saved_tag        (lane_result_saved_tag),
     .result_axi_wr_req_valid      (client_axi_wr_req_valid[WR_RESULT]),
     .axi_result_wr_req_ready      (axi_client_wr_req_ready[WR_RESULT]),
     .result_axi_wr_req            (client_axi_wr_req[WR_RESULT]),
