@@ -250,6 +250,8 @@ module ppk_tb_top;
   `include "ppk_test_review.svh"
   `include "ppk_test_traffic.svh"
   `include "ppk_test_perf.svh"
+  `include "ppk_test_floor.svh"
+  `include "ppk_test_flow.svh"
   `include "ppk_test_hang.svh"
 `endif
 
@@ -315,6 +317,13 @@ module ppk_tb_top;
   `PPK_TEST(perf_switch)
   `PPK_TEST(perf_latency)
   `PPK_TEST(hang)
+  `PPK_TEST(ctx_no_victim)
+  `PPK_TEST(approx_refill)
+  `PPK_TEST(restart_prefix)
+  `PPK_TEST(loss_carry)
+  `PPK_TEST(two_flow_tracker)
+  `PPK_TEST(split_class)
+  `PPK_TEST(hitless_replace)
 `endif
 
   initial begin

@@ -1,5 +1,111 @@
 // Performance measurements
 
+  localparam logic [15:0] REG_LANE_PERF_BASE = 16'h0100;
+  localparam logic [15:0] REG_LANE_PERF_STRIDE = 16'h0040;
+  localparam logic [15:0] REG_CHAN_PERF_BASE = 16'h0200;
+  localparam int LANE_STATE_COUNT = 9;
+  localparam int CHAN_COUNT = 6;
+  localparam int LS_SCAN = 0;
+  localparam int LS_REPLAY = 1;
+  localparam int LS_IDLE = 2;
+  localparam int LS_PAYLOAD = 3;
+  localparam int LS_CONTEXT = 4;
+  localparam int LS_BANK = 5;
+  localparam int LS_END = 6;
+  localparam int LS_VERIFIER = 7;
+  localparam int LS_TRACKER = 8;
+  localparam int PERF_LATENCY = 180;
+
+  // Counter values of the last perf_counters_read
+  logic [31:0]     lane_count [LANES*LANE_STATE_COUNT];
+  logic [31:0]     chan_count [CHAN_COUNT];
+  logic [31:0]     perf_cycles;
+  longint unsigned perf_clear_first;
+  longint unsigned perf_clear_last;
+
+  function automatic logic [15:0] lane_perf_reg(input int lane, input int state);
+    return REG_LANE_PERF_BASE + 16'(lane) * REG_LANE_PERF_STRIDE + 16'(4 * state);
+  endfunction
+
+  function automatic string lane_state_name(input int state);
+    case (state)
+      LS_SCAN: return "scan";
+      LS_REPLAY: return "replay";
+      LS_IDLE: return "idle";
+      LS_PAYLOAD: return "payload";
+      LS_CONTEXT: return "context";
+      LS_BANK: return "bank";
+      LS_END: return "end";
+      LS_VERIFIER: return "verifier";
+      default: return "tracker";
+    endcase
+  endfunction
+
+  function automatic string chan_name(input int channel);
+    case (channel)
+      0: return "descriptor";
+      1: return "payload";
+      2: return "context read";
+      3: return "image";
+      4: return "context write";
+      default: return "result";
+    endcase
+  endfunction
+
+  function automatic logic [31:0] lane_state_cycles(input int lane, input int state);
+    return lane_count[lane*LANE_STATE_COUNT+state];
+  endfunction
+
+  // Clear PERF[0] first so that every lane counter covers a part of its span
+  task automatic perf_counters_clear();
+    perf_clear_first = tb_cycle;
+    reg_write(perf_reg(PERF_CYCLES), 32'h0);
+    for (int lane = 0; lane < LANES; lane++)
+      for (int state = 0; state < LANE_STATE_COUNT; state++) reg_write(lane_perf_reg(lane, state), 32'h0);
+    for (int channel = 0; channel < CHAN_COUNT; channel++)
+      reg_write(REG_CHAN_PERF_BASE + 16'(4 * channel), 32'h0);
+    perf_clear_last = tb_cycle;
+  endtask
+
+  // Read every counter, PERF[0] last, check that each lane's states add up and print them
+  task automatic perf_counters_read(input string what);
+    longint unsigned read_first;
+    longint unsigned skew;
+    longint unsigned sum;
+    logic [31:0] value;
+    string line;
+    bit any;
+    read_first = tb_cycle;
+    for (int lane = 0; lane < LANES; lane++)
+      for (int state = 0; state < LANE_STATE_COUNT; state++)
+        reg_read(lane_perf_reg(lane, state), lane_count[lane*LANE_STATE_COUNT+state]);
+    for (int channel = 0; channel < CHAN_COUNT; channel++)
+      reg_read(REG_CHAN_PERF_BASE + 16'(4 * channel), chan_count[channel]);
+    reg_read(perf_reg(PERF_CYCLES), perf_cycles);
+    skew = (perf_clear_last - perf_clear_first) + (tb_cycle - read_first) + 16;
+
+    any = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum = 0;
+      line = $sformatf("%s, lane %0d:", what, lane);
+      for (int state = 0; state < LANE_STATE_COUNT; state++) begin
+        value = lane_state_cycles(lane, state);
+        sum += value;
+        line = {line, $sformatf(" %s %0d", lane_state_name(state), value)};
+      end
+      if (sum != 0) any = 1;
+      tb_note($sformatf("%s (sum %0d, PERF[0] %0d)", line, sum, perf_cycles));
+      if (sum > longint'(perf_cycles) || longint'(perf_cycles) - sum > skew)
+        tb_error($sformatf("%s: lane %0d states add up to %0d against PERF[0] %0d, allowed skew %0d",
+                           what, lane, sum, perf_cycles, skew));
+    end
+    line = $sformatf("%s, manager port beats:", what);
+    for (int channel = 0; channel < CHAN_COUNT; channel++)
+      line = {line, $sformatf(" %s %0d", chan_name(channel), chan_count[channel])};
+    tb_note(line);
+    if (!any) tb_error($sformatf("%s: every LANE_PERF counter reads zero", what));
+  endtask
+
   // First payload read accepted and last payload beat returned for a job
   task automatic payload_reads(input int job, output longint unsigned first_accept,
                                output longint unsigned last_beat);
@@ -39,6 +145,26 @@
     return 0;
   endfunction
 
+  // Cycle the last write address into a job's result records was accepted, or 0
+  function automatic longint unsigned result_write(input int job);
+    int oldest;
+    int e;
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned last;
+    oldest = (u_mem.wlog_count > u_mem.LOG_SIZE) ? u_mem.wlog_count - u_mem.LOG_SIZE : 0;
+    low = job_result_addr[job];
+    high = low + 8 * job_written[job];
+    last = 0;
+    for (int i = oldest; i < u_mem.wlog_count; i++) begin
+      e = i % u_mem.LOG_SIZE;
+      if (u_mem.wlog_addr[e] < high && u_mem.wlog_addr[e] + 32 * (u_mem.wlog_len[e] + 1) > low
+          && u_mem.wlog_accept[e] >= job_submit_cycle[job] && u_mem.wlog_accept[e] > last)
+        last = u_mem.wlog_accept[e];
+    end
+    return last;
+  endfunction
+
   function automatic void perf_report(input string name, input real value, input string unit,
                                       input string target);
     $display("PERF %s: %0.2f %s (target %s)", name, value, unit, target);
@@ -51,12 +177,20 @@
     longint unsigned start;
     longint unsigned finish;
     longint unsigned bytes;
+    longint unsigned match_total;
+    longint unsigned first_read;
+    longint unsigned last_beat;
+    longint unsigned job_first;
+    longint unsigned job_last;
+    longint unsigned ramp;
+    real rate;
     int flows = 256;
-    int rounds = 2;
+    int rounds = 3;
     int first_job;
-    tb_cycle_limit = 4000000;
-    tb_memory_fixed(180);
-    u_mem.set_latency(180, 180, 20, 20);
+    int job;
+    tb_cycle_limit = 6000000;
+    tb_memory_fixed(PERF_LATENCY);
+    u_mem.set_latency(PERF_LATENCY, PERF_LATENCY, 20, 20);
     u_mem.commit_on_b = 0;
     tb_init(16, 6);
 
@@ -87,127 +221,169 @@
         submit_next(f % 16, 2000 + f, 0, round == 0, 16);
       end
     tb_hold_doorbell = 0;
+    perf_counters_clear();
     start = tb_cycle;
     tb_doorbells();
-    tb_drain(3000000, "scan rate jobs");
+    tb_drain(5000000, "scan rate jobs");
+    perf_counters_read("scan rate");
 
+    // Rate over the run, then the share of its start and drain
     bytes = 0;
+    match_total = 0;
     finish = 0;
+    job_first = '1;
+    job_last = 0;
     for (int j = first_job; j < first_job + rounds * flows; j++) begin
-      bytes += job_scanned[j % JOBS];
-      if (record_write(j % JOBS) > finish) finish = record_write(j % JOBS);
+      job = j % JOBS;
+      bytes += job_scanned[job];
+      match_total += job_match_count[job];
+      if (record_write(job) > finish) finish = record_write(job);
+      payload_reads(job, first_read, last_beat);
+      if (first_read < job_first) job_first = first_read;
+      if (last_beat > job_last) job_last = last_beat;
     end
-    if (finish <= start) begin
-      tb_error("scan rate: no completion record writes were seen");
+    if (finish <= start || job_last == 0) begin
+      tb_error("scan rate: no completion record or payload timing was seen");
       return;
     end
-    perf_report("scan rate", real'(bytes) / real'(finish - start), "bytes per cycle",
-                "at least 14");
+    ramp = (job_first + PERF_LATENCY - start) + (finish - job_last);
+    tb_note($sformatf("%0d bytes, %0d matches, %0d cycles from doorbell to last record", bytes,
+                      match_total, finish - start));
+    tb_note($sformatf("start %0d cycles to the first payload beat, drain %0d cycles after the last, %0.2f%% of the run",
+                      job_first + PERF_LATENCY - start, finish - job_last,
+                      100.0 * real'(ramp) / real'(finish - start)));
+    if (real'(ramp) >= 0.02 * real'(finish - start))
+      tb_error("scan rate: start and drain take 2% or more of the measured time");
+    if (match_total * 1024 > bytes)
+      tb_error($sformatf("scan rate: %0d matches in %0d bytes, above one per KiB", match_total, bytes));
+    rate = real'(bytes) / real'(finish - start);
+    perf_report("scan rate", rate, "bytes per cycle", "at least 14");
+    if (rate < 14.0) tb_error($sformatf("scan rate %0.2f bytes per cycle, below 14", rate));
   endtask
 
-  // Every lane on payload that fires the prefilter and verifier at each position
-  task automatic test_perf_floor();
-    ppk_ruleset rs;
-    string parts [6];
-    longint unsigned first_read;
-    longint unsigned last_beat;
-    longint unsigned done;
-    real rate;
-    real lowest;
-    int first_job;
-    tb_cycle_limit = 4000000;
-    tb_memory_fixed(180);
-    u_mem.commit_on_b = 0;
-    tb_init(4, 5);
-
-    rs = new(32'hF100_0001);
-    parts = '{"ab", "ba", "aba", "bab", "abab", "abababab"};
-    for (int i = 0; i < 6; i++)
-      tb_rule2(rs, i, LIT_EXACT, parts[i], LIT_EXACT, "zzzz", 0, 40, LINK_AUTO, -1);
-    tb_load(0, rs);
-
-    tb_hold_doorbell = 1;
-    first_job = int'(tb_job_serial % JOBS);
-    for (int lane = 0; lane < LANES; lane++) begin
-      tb_payload_len = 4000;
-      for (int i = 0; i < tb_payload_len; i++) tb_payload[i] = (i % 2) ? "b" : "a";
-      submit_next(lane, 2400 + lane, 0, 1, 16);
-    end
-    tb_hold_doorbell = 0;
-    tb_doorbells();
-    tb_drain(3000000, "lane floor jobs");
-
-    lowest = 1.0e9;
-    for (int j = first_job; j < first_job + LANES; j++) begin
-      payload_reads(j % JOBS, first_read, last_beat);
-      done = record_write(j % JOBS);
-      if (done <= first_read) begin
-        tb_error($sformatf("lane floor: no timing for job %0d", j));
-        return;
-      end
-      rate = real'(job_scanned[j % JOBS]) / real'(done - first_read);
-      if (rate < lowest) lowest = rate;
-      perf_report($sformatf("lane floor, job %0d", j % JOBS), rate, "bytes per cycle", "at least 0.25");
-    end
-    perf_report("lane floor, lowest lane", lowest, "bytes per cycle", "at least 0.25");
-  endtask
-
-  // Flow switches: PERF[11] for cached contexts, dispatch to completion for uncached ones
+  // Flow switches: PERF[11] for cached contexts, LANE_PERF for uncached ones
   task automatic test_perf_switch();
     ppk_ruleset rs;
+    ppk_rule rule;
     logic [31:0] cached;
-    longint unsigned context_read;
-    longint unsigned done;
+    logic [31:0] misses_before;
+    logic [31:0] misses_after;
+    logic [31:0] data;
+    logic [63:0] header;
     longint unsigned worst;
-    logic [63:0] ctx;
+    longint unsigned switch_cycles;
+    int lane_used;
+    int lanes_used;
     int job;
+    int flow;
     tb_cycle_limit = 4000000;
     tb_memory_fixed(20);
     u_mem.commit_on_b = 0;
     tb_init(4, 6);
     rs = tb_signature_set(16, 32'h5A17_0001);
+    tb_rule2(rs, 100, LIT_EXACT, "open", LIT_EXACT, "close", 0, 3000, LINK_AUTO, -1);
+    tb_rule2(rs, 101, LIT_EXACT, "from", LIT_EXACT, "to!!", 0, 40, LINK_AUTO, -1);
+    for (int r = 0; r < 20; r++) begin
+      rule = new(110 + r);
+      rule.add(tb_spread_literal(2 * r, 0));
+      rule.add(tb_spread_literal(2 * r + 1, 3000));
+      rs.add(rule);
+    end
     tb_load(0, rs);
 
-    tb_note("cached switches among 8 flows");
+    tb_note("cached switches among 8 flows, each leaving tracker entries live");
     for (int i = 0; i < 8; i++) begin
       tb_random_payload(64, "abcdefgh");
+      tb_plant("open", 10);
+      tb_plant("from", 40);
       submit_next(i % 4, 2500 + i, 0, 1, 16);
     end
     tb_drain(200000, "first jobs of the flows");
     reg_write(perf_reg(PERF_SWITCH_MAX), 32'h0);
+    perf_counters_clear();
     tb_hold_doorbell = 1;
     for (int i = 0; i < 160; i++) begin
-      tb_random_payload($urandom_range(256, 32), "abcdefgh");
+      tb_random_payload($urandom_range(256, 64), "abcdefgh");
       tb_plant(tb_signature(i % 16), 8);
+      tb_plant("open", 24);
+      tb_plant("from", tb_payload_len - 12);
       submit_next(i % 4, 2500 + i % 8, 0, 0, 16);
     end
     tb_hold_doorbell = 0;
     tb_doorbells();
     tb_drain(2000000, "cached switch jobs");
+    perf_counters_read("cached switches");
     tb_perf(PERF_SWITCH_MAX, cached);
     perf_report("cached flow switch, PERF[11]", real'(cached), "cycles", "at most 8");
+    if (cached > 8) tb_error($sformatf("cached flow switch of %0d cycles, above 8", cached));
 
-    tb_note("uncached switches at 180 cycles of read latency, one job at a time");
-    tb_memory_fixed(180);
+    tb_note("flows with saved tracker entries, then pushed out of the cache");
+    for (int i = 0; i < 8; i++) begin
+      tb_random_payload(600, "abcdefgh");
+      for (int r = 0; r < 20; r++) tb_plant_spread(2 * r, 100 + 20 * r);
+      tb_plant("open", 560);
+      tb_plant("from", 580);
+      submit_next(i % 4, 2600 + i, 0, 1, 16);
+    end
+    tb_drain(200000, "jobs that save entries");
+    for (int f = 0; f < 3 * CTX_CACHE_ENTRIES; f++) begin
+      tb_random_payload(64, "abcdefgh");
+      tb_submit(f % 4, 32'(3000 + f), 0, tb_slot_epoch[0], 1, 32'd0, 4, job);
+    end
+    tb_drain(1000000, "eviction jobs");
+    reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+    reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+    for (int i = 0; i < 8; i++) begin
+      header = u_mem.read64(tb_ctx_base + 1024 * (2600 + i));
+      if (header[0] != 1'b1 || header[31:24] == 0)
+        tb_error($sformatf("flow %0d context header 0x%016h: not valid or no entries saved", 2600 + i,
+                           header));
+    end
+
+    tb_note("uncached switches: one payload beat on an idle lane, 180 cycles of read latency");
+    tb_memory_fixed(PERF_LATENCY);
     worst = 0;
     for (int i = 0; i < 8; i++) begin
-      tb_payload_len = 1;
-      tb_payload[0] = "a";
-      tb_submit(0, 32'(2600 + i), 0, tb_slot_epoch[0], 0, 32'd0, 4, job);
+      flow = 2600 + i;
+      tb_payload_len = 16;
+      for (int b = 0; b < 16; b++) tb_payload[b] = "a" + 8'(b % 8);
+      js_raw = 1;
+      js_seg_addr[0] = PAYLOAD_AREA + 64'h80_0000 + 64'(256 * i);
+      js_seg_len[0] = 16;
+      for (int k = 1; k < SEGMENTS; k++) js_seg_len[k] = 0;
+      tb_perf(PERF_CTX_MISSES, misses_before);
+      perf_counters_clear();
+      submit_next(i % 4, flow, 0, 0, 4);
+      tb_job_defaults();
       tb_drain(20000, "uncached switch job");
-      ctx = tb_ctx_base + 1024 * (2600 + i);
-      context_read = 0;
-      for (int k = u_mem.rlog_count - 1; k >= 0 && k >= u_mem.rlog_count - 64; k--)
-        if (u_mem.rlog_addr[k % u_mem.LOG_SIZE] == ctx) context_read = u_mem.rlog_accept[k % u_mem.LOG_SIZE];
-      done = record_write(job);
-      if (context_read == 0 || done <= context_read) begin
-        tb_error($sformatf("uncached switch: no context read seen for flow %0d", 2600 + i));
-        return;
+      perf_counters_read($sformatf("uncached switch, flow %0d", flow));
+      tb_perf(PERF_CTX_MISSES, misses_after);
+      if (misses_after != misses_before + 1)
+        tb_error($sformatf("flow %0d: %0d context misses for its job, expected one", flow,
+                           misses_after - misses_before));
+
+      // Take the one lane that left idle
+      lane_used = -1;
+      lanes_used = 0;
+      for (int lane = 0; lane < LANES; lane++)
+        if (lane_state_cycles(lane, LS_SCAN) != 0) begin
+          lane_used = lane;
+          lanes_used++;
+        end
+      if (lanes_used != 1) begin
+        tb_error($sformatf("flow %0d: %0d lanes scanned its one-beat job", flow, lanes_used));
+        continue;
       end
-      if (done - context_read > worst) worst = done - context_read;
+      switch_cycles = lane_state_cycles(lane_used, LS_PAYLOAD) + lane_state_cycles(lane_used, LS_CONTEXT)
+                      + lane_state_cycles(lane_used, LS_BANK) + lane_state_cycles(lane_used, LS_REPLAY);
+      tb_note($sformatf("flow %0d on lane %0d: payload %0d, context %0d, bank %0d, replay %0d cycles",
+                        flow, lane_used, lane_state_cycles(lane_used, LS_PAYLOAD),
+                        lane_state_cycles(lane_used, LS_CONTEXT), lane_state_cycles(lane_used, LS_BANK),
+                        lane_state_cycles(lane_used, LS_REPLAY)));
+      if (switch_cycles > worst) worst = switch_cycles;
     end
-    perf_report("uncached flow switch, context read to completion of a one-byte job (upper bound)",
-                real'(worst), "cycles", "at most 230");
+    perf_report("uncached flow switch, worst of 8", real'(worst), "cycles", "at most 230");
+    if (worst > 230) tb_error($sformatf("uncached flow switch of %0d cycles, above 230", worst));
   endtask
 
   // Last payload beat to completion record, one job at a time
@@ -216,12 +392,14 @@
     longint unsigned first_read;
     longint unsigned last_beat;
     longint unsigned done;
+    longint unsigned results;
     longint unsigned worst;
     longint unsigned total;
+    string line;
     int job;
     int jobs = 12;
     tb_cycle_limit = 4000000;
-    tb_memory_fixed(180);
+    tb_memory_fixed(PERF_LATENCY);
     u_mem.commit_on_b = 0;
     tb_init(2, 5);
     rs = tb_signature_set(16, 32'h1A7E_0001);
@@ -232,18 +410,30 @@
     for (int i = 0; i < jobs; i++) begin
       tb_random_payload(1500, "abcdefghijklmnop");
       if (i % 3 == 0) tb_plant(tb_signature(i % 16), $urandom_range(1400, 0));
+      perf_counters_clear();
       submit_next(0, 2700, 0, i == 0, 16);
       job = int'((tb_job_serial - 1) % JOBS);
       tb_drain(50000, "latency job");
+      perf_counters_read($sformatf("latency job %0d", i));
       payload_reads(job, first_read, last_beat);
       done = record_write(job);
-      if (done == 0 || last_beat == 0) begin
-        tb_error($sformatf("completion latency: no timing for job %0d", job));
-        return;
+      results = result_write(job);
+      if (done == 0 || last_beat == 0 || done <= last_beat) begin
+        tb_error($sformatf("completion latency: no timing for job %0d (last beat %0d, record %0d)", job,
+                           last_beat, done));
+        continue;
       end
-      if (done > last_beat && done - last_beat > worst) worst = done - last_beat;
-      total += (done > last_beat) ? done - last_beat : 0;
+      line = $sformatf("job %0d: last payload beat at %0d, ", i, last_beat);
+      if (results != 0) line = {line, $sformatf("last result write +%0d, ", longint'(results) - longint'(last_beat))};
+      else line = {line, "no result write, "};
+      line = {line, $sformatf("record write address +%0d, end state", done - last_beat)};
+      for (int lane = 0; lane < LANES; lane++)
+        line = {line, $sformatf(" %0d", lane_state_cycles(lane, LS_END))};
+      tb_note(line);
+      if (done - last_beat > worst) worst = done - last_beat;
+      total += done - last_beat;
     end
     perf_report("completion latency, worst", real'(worst), "cycles", "at most 96");
     perf_report("completion latency, mean", real'(total) / jobs, "cycles", "at most 96");
+    if (worst > 96) tb_error($sformatf("completion latency of %0d cycles, above 96", worst));
   endtask

@@ -1,0 +1,361 @@
+// Lane floor, one ruleset limit at a time
+
+  localparam int FLOOR_BYTES = 2000;
+  localparam int FLOOR_ROWS_LOG2 = 9;
+
+  // Pattern p alternates two letters, phase 1 being the second. The letters are
+  // chosen so that the linear index hash puts no two pattern ends in one row.
+  function automatic byte unsigned floor_letter(input int pattern, input int phase);
+    string letters;
+    letters = "pkfyclmt";
+    return letters[(2 * pattern + phase) % 8];
+  endfunction
+
+  // The lane's pattern, n bytes ending in the letter of the phase
+  function automatic ppk_bytes floor_pattern(input int lane, input int n, input int phase);
+    ppk_bytes bytes;
+    bytes = new();
+    for (int i = 0; i < n; i++) bytes.push(floor_letter(lane, ((n - 1 - i) % 2 == 0) ? phase : 1 - phase));
+    return bytes;
+  endfunction
+
+  // A literal of bytes above 0x7F that no floor payload contains, marked at its end
+  function automatic ppk_bytes floor_never(input int tag, input int n, input int length);
+    ppk_bytes bytes;
+    bytes = new();
+    while (bytes.size() < length - 3) bytes.push(8'hFD);
+    bytes.push(8'h80 | 8'(tag));
+    bytes.push(8'h80 | 8'((n >> 7) % 128));
+    bytes.push(8'h80 | 8'(n % 128));
+    return bytes;
+  endfunction
+
+  function automatic ppk_bytes floor_byte(input int value);
+    ppk_bytes bytes;
+    bytes = new();
+    bytes.push(8'(value));
+    return bytes;
+  endfunction
+
+  // Byte jj from the end of decoy n of target t
+  function automatic byte unsigned floor_decoy_byte(input int t, input int n, input int jj);
+    case (jj)
+      0: return 8'(n % 256);
+      1: return 8'((n >> 8) % 256);
+      2: return 8'hA0 + 8'(t);
+      default: return 8'hC0 + 8'(t);
+    endcase
+  endfunction
+
+  function automatic bit floor_is_letter(input byte unsigned value);
+    for (int i = 0; i < 8; i++) if (value == floor_letter(i / 2, i % 2)) return 1;
+    return 0;
+  endfunction
+
+  function automatic ppk_component floor_comp(input ppk_bytes bytes, input int gap_min,
+                                              input int gap_max);
+    ppk_component comp;
+    comp = new(LIT_EXACT, "", gap_min, gap_max);
+    comp.bytes = bytes;
+    return comp;
+  endfunction
+
+  function automatic void floor_rule1(input ppk_ruleset rs, input int id, input ppk_bytes bytes);
+    ppk_rule rule;
+    rule = new(id);
+    rule.add(floor_comp(bytes, 0, 0));
+    rs.add(rule);
+  endfunction
+
+  function automatic void floor_rule2(input ppk_ruleset rs, input int id, input ppk_bytes first,
+                                      input ppk_bytes second, input int gap_max);
+    ppk_rule rule;
+    rule = new(id);
+    rule.add(floor_comp(first, 0, 0));
+    rule.add(floor_comp(second, 0, gap_max));
+    rs.add(rule);
+  endfunction
+
+  function automatic bit [31:0] floor_value(input ppk_bytes bytes);
+    bit [31:0] value;
+    value = 0;
+    for (int j = 0; j < 4 && j < bytes.size(); j++) value[8*j+:8] = bytes.get(bytes.size() - 1 - j);
+    return value;
+  endfunction
+
+  function automatic int floor_row(input ppk_bytes bytes, input bit [31:0] key);
+    return int'(ppk_rule_pkg::index_hash(floor_value(bytes), ppk_rule_pkg::len_class_of(bytes.size()), key))
+           % (1 << FLOOR_ROWS_LOG2);
+  endfunction
+
+  // Bank of a store word, as the stores place it
+  function automatic int floor_bank(input int word);
+    return (word % 16) ^ ((word >> 4) % 16) ^ ((word >> 8) % 16);
+  endfunction
+
+  // Candidate stream: every length class fires at every position
+  function automatic ppk_ruleset floor_candidates();
+    ppk_ruleset rs;
+    int lengths [6];
+    int id;
+    rs = new(32'hF100_0001);
+    lengths = '{2, 2, 3, 3, 4, 8};
+    id = 0;
+    for (int lane = 0; lane < LANES; lane++)
+      for (int i = 0; i < 6; i++) begin
+        floor_rule2(rs, id, floor_pattern(lane, lengths[i], i % 2), floor_never(1, id, 4), 40);
+        id++;
+      end
+    return rs;
+  endfunction
+
+  // Index reads: each fired class needs its row and the next, two rows of 4 and 1
+  function automatic ppk_ruleset floor_index_reads();
+    ppk_ruleset rs;
+    ppk_bytes decoy;
+    int rows [LANES*6];
+    bit [31:0] key;
+    bit [31:0] value;
+    bit clash;
+    int length;
+    int found;
+    int id;
+    int count;
+    count = LANES * 6;
+
+    // Pick a key under which no two target rows meet or touch
+    key = 32'hF200_0000;
+    do begin
+      key++;
+      clash = 0;
+      for (int t = 0; t < count; t++) rows[t] = floor_row(floor_pattern(t / 6, 2 + (t % 6) / 2, t % 2), key);
+      for (int t = 0; t < count; t++)
+        for (int u = 0; u < count; u++)
+          if (t != u && (rows[t] == rows[u] || (rows[t] + 1) % (1 << FLOOR_ROWS_LOG2) == rows[u])) clash = 1;
+    end while (clash && key < 32'hF200_0400);
+    rs = new(key);
+    rs.index_rows_log2 = FLOOR_ROWS_LOG2;
+
+    // Targets lead rules whose one-byte second literal never comes; four decoys share each row
+    id = 0;
+    for (int t = 0; t < count; t++) begin
+      length = 2 + (t % 6) / 2;
+      floor_rule2(rs, id, floor_pattern(t / 6, length, t % 2), floor_byte(8'hF0 + t / 8), 40);
+      id++;
+      found = 0;
+      for (int n = 0; n < 65536 && found < 4; n++) begin
+        value = 0;
+        for (int jj = 0; jj < length; jj++) value[8*jj+:8] = floor_decoy_byte(t, n, jj);
+        if (floor_is_letter(value[7:0]) || floor_is_letter(value[15:8])) continue;
+        if (int'(ppk_rule_pkg::index_hash(value, ppk_rule_pkg::len_class_of(length), key)) % (1 << FLOOR_ROWS_LOG2) == rows[t]) begin
+          decoy = new();
+          for (int jj = length - 1; jj >= 0; jj--) decoy.push(floor_decoy_byte(t, n, jj));
+          floor_rule1(rs, id, decoy);
+          id++;
+          found++;
+        end
+      end
+    end
+    return rs;
+  endfunction
+
+  // Literal word reads: eight 64-byte literals per pattern end share their last
+  // four bytes, each starting a word of bank 0, with pads moving them there
+  function automatic ppk_ruleset floor_word_reads();
+    ppk_ruleset rs;
+    ppk_bytes target;
+    ppk_bytes pad;
+    int rows [LANES*2];
+    bit [31:0] key;
+    bit clash;
+    bit forbidden;
+    int row_fill [1 << FLOOR_ROWS_LOG2];
+    int granule;
+    int word;
+    int need;
+    int take;
+    int id;
+    int pad_serial;
+    key = 32'hF300_0000;
+    do begin
+      key++;
+      clash = 0;
+      for (int g = 0; g < LANES * 2; g++) rows[g] = floor_row(floor_pattern(g / 2, 4, g % 2), key);
+      for (int g = 0; g < LANES * 2; g++)
+        for (int h = 0; h < LANES * 2; h++)
+          if (g != h && (rows[g] == rows[h] || (rows[g] + 1) % (1 << FLOOR_ROWS_LOG2) == rows[h]
+                         || (rows[h] + 1) % (1 << FLOOR_ROWS_LOG2) == rows[g]))
+            clash = 1;
+    end while (clash && key < 32'hF300_0400);
+    rs = new(key);
+    rs.index_rows_log2 = FLOOR_ROWS_LOG2;
+    for (int r = 0; r < (1 << FLOOR_ROWS_LOG2); r++) row_fill[r] = 0;
+    for (int g = 0; g < LANES * 2; g++) begin
+      row_fill[rows[g]] = 4;
+      row_fill[(rows[g] + 1) % (1 << FLOOR_ROWS_LOG2)] = 4;
+    end
+
+    granule = 4 * (1 << FLOOR_ROWS_LOG2);
+    id = 0;
+    pad_serial = 0;
+    for (int g = 0; g < LANES * 2; g++)
+      for (int i = 0; i < 8; i++) begin
+        word = (granule + 3) / 4;
+        while (floor_bank(word) != 0) word++;
+        need = 4 * word - granule;
+
+        // Pad with literals of whole granules in rows that stay below four entries
+        while (need > 0) begin
+          take = (need > 8) ? 8 : need;
+          do begin
+            pad = floor_never(3 + pad_serial % 8, pad_serial / 8, 8 * take);
+            pad_serial++;
+            forbidden = row_fill[floor_row(pad, key)] >= 3;
+          end while (forbidden);
+          row_fill[floor_row(pad, key)]++;
+          floor_rule1(rs, id, pad);
+          id++;
+          need -= take;
+        end
+
+        // The target: 55 marked bytes, then nine bytes of the pattern
+        target = new();
+        target.push(8'hC0 | 8'(g * 8 + i));
+        while (target.size() < 55) target.push(8'hE5);
+        target.append(floor_pattern(g / 2, 9, g % 2), 0, 9);
+        floor_rule1(rs, id, target);
+        id++;
+        granule = 4 * word + 8;
+      end
+    return rs;
+  endfunction
+
+  // Count the 64-byte literals of an image that start a word in bank 0
+  function automatic int floor_bank_zero_starts(input ppk_ruleset rs, input int lit_first);
+    bit [255:0] beat;
+    bit [63:0] entry;
+    int count;
+    count = 0;
+    for (int e = 0; e < 4 * (1 << rs.index_rows_log2); e++) begin
+      beat = rs.image_beat(rs.lit_beat() + e / 4);
+      entry = beat[64*(e%4)+:64];
+      if (entry[6:1] == 6'd63 && entry[33:32] == 2'd0
+          && floor_bank(lit_first + int'(entry[45:32]) / 4) == 0)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Fanout reads: eight records of one literal and four of its suffix end at each
+  // position, starting at odd records so that they span five and three words
+  function automatic ppk_ruleset floor_fanout();
+    ppk_ruleset rs;
+    int id;
+    rs = new(32'hF400_0001);
+    floor_rule1(rs, 0, floor_never(4, 0, 4));
+    id = 1;
+    for (int lane = 0; lane < LANES; lane++)
+      for (int phase = 0; phase < 2; phase++) begin
+        for (int r = 0; r < 8; r++) begin
+          floor_rule2(rs, id, floor_never(5, 4 * lane + 2 * phase, 4), floor_pattern(lane, 2, phase), 40);
+          id++;
+        end
+        for (int r = 0; r < 4; r++) begin
+          floor_rule2(rs, id, floor_never(5, 4 * lane + 2 * phase + 1, 4), floor_pattern(lane, 3, phase), 40);
+          id++;
+        end
+      end
+    return rs;
+  endfunction
+
+  // Twelve component events per position, each adding an end to a live entry
+  function automatic ppk_ruleset floor_events();
+    ppk_ruleset rs;
+    int id;
+    rs = new(32'hF500_0001);
+    id = 0;
+    for (int lane = 0; lane < LANES; lane++)
+      for (int phase = 0; phase < 2; phase++)
+        for (int r = 0; r < 12; r++) begin
+          floor_rule2(rs, id, floor_pattern(lane, (r < 8) ? 2 : 3, phase), floor_never(6, id, 4),
+                      (r % 2) ? 2000 : 40);
+          id++;
+        end
+    return rs;
+  endfunction
+
+  // Load a case into the slot, run one job per lane at once and check each lane's rate
+  task automatic floor_case(input string name, input int slot, input ppk_ruleset rs, inout real lowest);
+    string message;
+    longint unsigned first_read;
+    longint unsigned last_beat;
+    longint unsigned done;
+    ppk_bytes pattern;
+    int first_job;
+    int job;
+    real rate;
+
+    message = rs.build();
+    if (message != "") begin
+      tb_error($sformatf("lane floor, %s: image builder refused the ruleset: %s", name, message));
+      return;
+    end
+    tb_note($sformatf("lane floor, %s: %0d rules, %0d literal words, %0d rule words, key 0x%08h",
+                      name, rs.num_rules(), rs.lit_words, rs.rule_words, rs.key));
+    tb_load_regions(slot, rs, 0, rs.lit_words, 0, rs.rule_words, LOAD_OK, 1);
+    if (name == "literal word reads")
+      tb_note($sformatf("lane floor, %s: %0d of %0d long literals start in bank 0", name,
+                        floor_bank_zero_starts(rs, 0), 16 * LANES));
+
+    tb_hold_doorbell = 1;
+    first_job = int'(tb_job_serial % JOBS);
+    for (int lane = 0; lane < LANES; lane++) begin
+      pattern = floor_pattern(lane, FLOOR_BYTES, 1);
+      tb_payload_len = FLOOR_BYTES;
+      for (int i = 0; i < FLOOR_BYTES; i++) tb_payload[i] = pattern.get(i);
+      js_segments = 1;
+      tb_submit(lane, 32'(2400 + 8 * slot + lane), slot, tb_slot_epoch[slot], 3, 32'd0, 16, job);
+      tb_job_defaults();
+    end
+    tb_hold_doorbell = 0;
+    perf_counters_clear();
+    tb_doorbells();
+    tb_drain(1000000, {"lane floor jobs, ", name});
+    perf_counters_read({"lane floor, ", name});
+
+    for (int j = first_job; j < first_job + LANES; j++) begin
+      job = j % JOBS;
+      payload_reads(job, first_read, last_beat);
+      done = record_write(job);
+      if (done <= first_read + PERF_LATENCY) begin
+        tb_error($sformatf("lane floor, %s: no timing for job %0d", name, job));
+        continue;
+      end
+      rate = real'(job_scanned[job]) / real'(done - first_read - PERF_LATENCY);
+      if (rate < lowest) lowest = rate;
+      perf_report($sformatf("lane floor, %s, pattern %0d", name, j - first_job), rate,
+                  "bytes per cycle", "at least 0.25");
+      if (rate < 0.25)
+        tb_error($sformatf("lane floor, %s: pattern %0d at %0.3f bytes per cycle, below 0.25", name,
+                           j - first_job, rate));
+    end
+
+    tb_retire(slot);
+    tb_wait_slot(slot, SLOT_FREE, 50000, {"lane floor slot free after ", name});
+  endtask
+
+  // Every lane on payload that drives one stage to its limit
+  task automatic test_perf_floor();
+    real lowest;
+    tb_cycle_limit = 4000000;
+    tb_memory_fixed(PERF_LATENCY);
+    u_mem.commit_on_b = 0;
+    tb_init(4, 5);
+    lowest = 1.0e9;
+    floor_case("candidate stream", 0, floor_candidates(), lowest);
+    floor_case("verifier index reads", 1, floor_index_reads(), lowest);
+    floor_case("literal word reads", 2, floor_word_reads(), lowest);
+    floor_case("fanout reads", 3, floor_fanout(), lowest);
+    floor_case("component events", 4, floor_events(), lowest);
+    perf_report("lane floor, lowest lane", lowest, "bytes per cycle", "at least 0.25");
+  endtask
