@@ -12,7 +12,8 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             stop_idle literal multi_component nocase approx_abcd counter_window split_align \
             lanes_busy wrr_rings dma_error load_while_scan retire_saved gap_overlap \
             match_limit cycle_budget dr01 dr02 dr03 dr04 dr06 dr07 dr09 dr10 dr13 \
-            perf_scan perf_floor perf_switch perf_latency hang
+            perf_scan perf_floor perf_switch perf_latency hang ctx_no_victim approx_refill \
+            restart_prefix loss_carry two_flow_tracker split_class hitless_replace
 
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window

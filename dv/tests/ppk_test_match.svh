@@ -1,5 +1,36 @@
 // Match tests
 
+  // Jobs whose rule must match cleanly, checked once they complete
+  int must_match_job [$];
+  string must_match_what [$];
+
+  function automatic void expect_clean_match(input string what);
+    must_match_job.push_back(int'((tb_job_serial - 1) % JOBS));
+    must_match_what.push_back(what);
+  endfunction
+
+  function automatic void check_clean_matches();
+    int job;
+    for (int i = 0; i < must_match_job.size(); i++) begin
+      job = must_match_job[i];
+      if ((job_status[job] & ~(16'd1 << ST_OVERLAP)) != 0 || job_match_count[job] == 0)
+        tb_error($sformatf("%s: job %0d status 0x%04h with %0d matches, expected a clean match",
+                           must_match_what[i], job, job_status[job], job_match_count[job]));
+    end
+    must_match_job.delete();
+    must_match_what.delete();
+  endfunction
+
+  // Both jobs of scan_text must match cleanly
+  task automatic scan_text_match(input int flow, input int slot, input string text, input string what);
+    tb_set_payload(text);
+    submit_next(flow % 2, flow, slot, 1, 64);
+    expect_clean_match(what);
+    tb_set_payload({"................", text});
+    submit_next(flow % 2, flow + 512, slot, 1, 64);
+    expect_clean_match({what, " behind filler"});
+  endtask
+
   task automatic test_literal();
     ppk_ruleset rs;
     int lengths [8];
@@ -143,31 +174,41 @@
     texts = '{"acd", "abd", "axcd", "abxd", "aybcd", "abycd"};
     for (int i = 0; i < 6; i++) begin
       tb_note($sformatf("'abcd' at distance one against '%s'", texts[i]));
-      scan_text(30 + i, 0, {"--", texts[i], "--"});
-      scan_text(40 + i, 0, texts[i]);
-      scan_text(50 + i, 0, {"zz", texts[i], "q", texts[i]});
+      scan_text_match(30 + i, 0, {"--", texts[i], "--"}, $sformatf("'abcd' against '--%s--'", texts[i]));
+      scan_text_match(40 + i, 0, texts[i], $sformatf("'abcd' against '%s'", texts[i]));
+      scan_text_match(50 + i, 0, {"zz", texts[i], "q", texts[i]}, $sformatf("'abcd' against '%s' twice", texts[i]));
     end
     scan_text(60, 0, "abcd abc bcd abce xbcd");
     tb_drain(400000, "approximate jobs");
+    check_clean_matches();
   endtask
 
-  // Window forms must match; counter forms must flag RETRIGGER
+  // Window forms (bitmap and intervals) must match; the counter form must flag RETRIGGER
   task automatic counter_case(input string first, input string second, input string text,
                               input int gap_max, input int base_slot);
     ppk_ruleset window_set;
+    ppk_ruleset interval_set;
     ppk_ruleset counter_set;
+    string what;
     window_set = new(32'h1111_0000 + 32'(base_slot));
-    tb_rule2(window_set, 1, LIT_EXACT, first, LIT_EXACT, second, 0, gap_max, LINK_AUTO, -1);
+    tb_rule2(window_set, 1, LIT_EXACT, first, LIT_EXACT, second, 0, gap_max, LINK_BITMAP, -1);
+    interval_set = new(32'h3333_0000 + 32'(base_slot));
+    tb_rule2(interval_set, 1, LIT_EXACT, first, LIT_EXACT, second, 0, gap_max, LINK_INTERVAL, -1);
     counter_set = new(32'h2222_0000 + 32'(base_slot));
     tb_rule2(counter_set, 1, LIT_EXACT, first, LIT_EXACT, second, 0, gap_max, LINK_COUNTER, -1);
     tb_load(base_slot, window_set);
-    tb_load(base_slot + 1, counter_set);
+    tb_load(base_slot + 1, interval_set);
+    tb_load(base_slot + 2, counter_set);
 
-    tb_note($sformatf("'%s' then '%s' over '%s', window form", first, second, text));
-    scan_text(70 + base_slot, base_slot, text);
+    for (int form = 0; form < 2; form++) begin
+      what = $sformatf("'%s' then '%s' over '%s', %s form", first, second, text,
+                       form ? "interval" : "bitmap");
+      tb_note(what);
+      scan_text_match(70 + 3 * base_slot + form, base_slot + form, text, what);
+    end
     tb_note($sformatf("'%s' then '%s' over '%s', counter form", first, second, text));
     js_must = 16'd1 << ST_RETRIGGER;
-    scan_text(71 + base_slot, base_slot + 1, text);
+    scan_text(72 + 3 * base_slot, base_slot + 2, text);
     tb_job_defaults();
   endtask
 
@@ -176,8 +217,9 @@
     tb_memory_stress();
     tb_init(2, 4);
     counter_case("ababa", "cde", "abababacde", 3, 0);
-    counter_case("ab", "cde", "ababacde", 3, 2);
+    counter_case("ab", "cde", "ababacde", 3, 3);
     tb_drain(400000, "counter and window jobs");
+    check_clean_matches();
   endtask
 
   // A literal split across two jobs, at every lane alignment and split point
@@ -207,7 +249,9 @@
         tb_random_payload(literal.len() - split + $urandom_range(40, 0), "abcdefgh");
         tb_plant(literal.substr(split, literal.len() - 1), 0);
         submit_next(flow % 4, flow, 0, 0, 8);
+        expect_clean_match($sformatf("split at %0d, literal at lane position %0d", split, align));
         flow++;
       end
     tb_drain(1500000, "split literal jobs");
+    check_clean_matches();
   endtask

@@ -375,3 +375,299 @@
     reg_write(sl_reg(slot, SL_CMD), SLOT_CMD_LOAD);
     tb_wait_load(slot, rs, LOAD_BAD_MAGIC, tb_slot_epoch[slot]);
   endtask
+
+  // DR-17: a loss in one job is carried to the later jobs of the flow
+  task automatic test_loss_carry();
+    ppk_ruleset rs;
+    logic [31:0] data;
+    logic [127:0] header;
+    logic [31:0] loss_at;
+    int job;
+    int far_job;
+    tb_cycle_limit = 3000000;
+    tb_memory_stress();
+    tb_init(2, 5);
+    rs = new(32'hD217_0001);
+    tb_rule2(rs, 1, LIT_EXACT, "ab", LIT_EXACT, "cde", 0, 3, LINK_COUNTER, -1);
+    tb_rule1(rs, 2, LIT_EXACT, "mark");
+    tb_load(0, rs);
+
+    tb_note("a re-trigger at the end of a job, then the lost match at the start of the next");
+    tb_set_payload("mark----------ababa");
+    js_must = 16'd1 << ST_RETRIGGER;
+    submit_next(0, 1800, 0, 1, 16);
+    loss_at = flow_next[1800 % 1024] - 1;
+    tb_set_payload("cde mark");
+    js_must = 16'd1 << ST_STATE_LOSS;
+    submit_next(0, 1800, 0, 0, 16);
+    tb_job_defaults();
+    tb_drain(100000, "re-trigger and the next job");
+
+    tb_note("the saved context records the loss offset");
+    reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+    reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+    header = {u_mem.read64(tb_ctx_base + 1024 * 1800 + 8), u_mem.read64(tb_ctx_base + 1024 * 1800)};
+    if (header[1] != 1'b1 || header[127:96] != loss_at)
+      tb_error($sformatf("context of flow 1800: loss_valid %0d loss_offset %0d, expected 1 and %0d",
+                         header[1], header[127:96], loss_at));
+
+    tb_note("jobs within the longest rule span of the loss carry STATE_LOSS, later ones do not");
+    tb_random_payload(40000, "defgh ");
+    js_must = 16'd1 << ST_STATE_LOSS;
+    submit_next(1, 1800, 0, 0, 16);
+    tb_random_payload(30000, "defgh ");
+    js_must = 16'd1 << ST_STATE_LOSS;
+    submit_next(1, 1800, 0, 0, 16);
+    tb_job_defaults();
+    tb_set_payload("mark cde ab cde");
+    submit_next(1, 1800, 0, 0, 16);
+    far_job = int'((tb_job_serial - 1) % JOBS);
+    tb_drain(400000, "jobs across the rule span");
+    if (job_status[far_job][ST_STATE_LOSS])
+      tb_error($sformatf("job %0d at offset %0d, past loss offset %0d plus 66,560, has STATE_LOSS", far_job,
+                         job_offset[far_job], loss_at));
+
+    tb_note("a payload read error is a loss too, and FLOW_START ends it");
+    tb_random_payload(3000, "defgh");
+    submit_next(0, 1801, 0, 1, 16);
+    tb_random_payload(3000, "defgh");
+    js_mode = EXPECT_DEFER;
+    js_allow = 16'd1 << ST_DMA_ERROR;
+    js_must = 16'd1 << ST_DMA_ERROR;
+    js_fault_resp = 2'b10;
+    submit_next(0, 1801, 0, 0, 16);
+    job = int'((tb_job_serial - 1) % JOBS);
+    tb_job_defaults();
+    tb_drain(100000, "job with a payload error");
+    u_mem.clear_errors();
+    flow_next[1801 % 1024] = job_offset[job] + job_scanned[job];
+    tb_set_payload("cde mark");
+    js_must = 16'd1 << ST_STATE_LOSS;
+    submit_next(0, 1801, 0, 0, 16);
+    tb_job_defaults();
+    tb_set_payload("mark");
+    tb_submit(0, 32'd1801, 0, tb_slot_epoch[0], 1, flow_next[1801 % 1024], 16, job);
+    flow_next[1801 % 1024] += 4;
+    tb_set_payload("cde");
+    submit_next(0, 1801, 0, 0, 16);
+    far_job = int'((tb_job_serial - 1) % JOBS);
+    tb_drain(100000, "jobs after the payload error");
+    if (job_status[far_job][ST_STATE_LOSS])
+      tb_error("STATE_LOSS after the flow restarted with FLOW_START");
+  endtask
+
+  // DR-18: one flow fills the tracker while the next flow's saved entries load
+  task automatic test_two_flow_tracker();
+    ppk_ruleset rs;
+    ppk_rule rule;
+    int second [LANES];
+    tb_cycle_limit = 3000000;
+    tb_memory_stress();
+    tb_init(4, 5);
+    rs = new(32'hD218_0001);
+    for (int r = 0; r < 120; r++) begin
+      rule = new(r);
+      rule.add(tb_spread_literal(2 * r, 0));
+      rule.add(tb_spread_literal(2 * r + 1, 3000));
+      rs.add(rule);
+    end
+    for (int r = 0; r < 20; r++) begin
+      rule = new(200 + r);
+      rule.add(tb_spread_literal(400 + 2 * r, 0));
+      rule.add(tb_spread_literal(401 + 2 * r, 3000));
+      rs.add(rule);
+    end
+    tb_load(0, rs);
+
+    tb_note("flows B save 20 live entries each");
+    for (int lane = 0; lane < LANES; lane++) begin
+      tb_random_payload(400, "abcdefgh");
+      for (int r = 0; r < 20; r++) tb_plant_spread(400 + 2 * r, 200 + 9 * r);
+      submit_next(lane, 1900 + lane, 0, 1, 16);
+    end
+    tb_drain(200000, "jobs that save entries");
+
+    tb_note("flows A open 120 entries, each followed in its lane by a job of a flow B");
+    for (int round = 0; round < 3; round++) begin
+      tb_hold_doorbell = 1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        tb_random_payload(1400, "abcdefgh");
+        for (int r = 0; r < 120; r++) tb_plant_spread(2 * r, 200 + 9 * r);
+        js_allow = 16'd1 << ST_OVERFLOW;
+        submit_next(lane, 1910 + 4 * round + lane, 0, 1, 16);
+        tb_job_defaults();
+        tb_random_payload(400, "abcdefgh");
+        for (int r = 0; r < 20; r++) tb_plant_spread(401 + 2 * r, 10 + 9 * r);
+        submit_next(lane, 1900 + lane, 0, 0, 64);
+        second[lane] = int'((tb_job_serial - 1) % JOBS);
+      end
+      tb_hold_doorbell = 0;
+      tb_doorbells();
+      tb_drain(400000, "filling flows and restoring flows");
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (job_status[second[lane]] != 16'h0)
+          tb_error($sformatf("round %0d: flow %0d completed with status 0x%04h after a full tracker",
+                             round, 1900 + lane, job_status[second[lane]]));
+        if (job_match_count[second[lane]] != 20)
+          tb_error($sformatf("round %0d: flow %0d found %0d of its 20 matches", round, 1900 + lane,
+                             job_match_count[second[lane]]));
+      end
+
+      // Open the entries again for the next round
+      for (int lane = 0; lane < LANES; lane++) begin
+        tb_random_payload(400, "abcdefgh");
+        for (int r = 0; r < 20; r++) tb_plant_spread(400 + 2 * r, 200 + 9 * r);
+        submit_next(lane, 1900 + lane, 0, 1, 16);
+      end
+      tb_drain(200000, "jobs that save entries again");
+    end
+  endtask
+
+  // DR-21: class failures of one job gate the gap into the next, per class, after a switch
+  task automatic test_split_class();
+    ppk_ruleset rs;
+    string leading [6];
+    string trailing [4];
+    int flow;
+    tb_cycle_limit = 3000000;
+    tb_memory_stress();
+    tb_init(2, 6);
+    rs = new(32'hD221_0001);
+    for (int b = 0; b < 256; b++) begin
+      bit [15:0] bits;
+      bits = rs.byte_class(b);
+      bits[4] = (b == "x");
+      bits[5] = (b == "y");
+      bits[6] = (b == "x" || b == "y");
+      bits[7] = (b != "z");
+      rs.set_byte_class(b, bits);
+    end
+    for (int c = 0; c < 8; c++) begin
+      tb_rule2(rs, c, LIT_EXACT, "ab", LIT_EXACT, "cd", 0, 20, LINK_AUTO, c);
+      tb_rule2(rs, 10 + c, LIT_EXACT, "pq", LIT_EXACT, "rs", 0, 600, LINK_INTERVAL, c);
+    end
+    tb_load(0, rs);
+
+    leading = '{"ab12", "abxy", "abx1", "ab z", "pqyyx", "pq7 "};
+    trailing = '{"3cd", "xcd", "rs", "yrs"};
+    flow = 2000;
+    for (int evict = 0; evict < 2; evict++) begin
+      tb_note(evict ? "contexts restored from memory" : "contexts restored from the cache");
+      for (int i = 0; i < 6; i++)
+        for (int j = 0; j < 4; j++) begin
+          tb_random_payload(40, "ghijkl");
+          tb_plant(leading[i], 40 - leading[i].len());
+          submit_next(flow % 2, flow, 0, 1, 64);
+          flow++;
+        end
+      tb_drain(200000, "first jobs");
+      if (evict) begin
+        for (int f = 0; f < 3 * CTX_CACHE_ENTRIES; f++) begin
+          tb_random_payload(32, "ghijkl");
+          tb_submit(f % 2, 32'(2100 + f), 0, tb_slot_epoch[0], 1, 32'd0, 4, job_dummy);
+        end
+        tb_drain(600000, "jobs of other flows");
+      end else begin
+        for (int f = 0; f < 8; f++) begin
+          tb_random_payload(32, "ghijkl");
+          tb_submit(f % 2, 32'(2100 + f), 0, tb_slot_epoch[0], 3, 32'd0, 4, job_dummy);
+        end
+      end
+      flow -= 24;
+      for (int i = 0; i < 6; i++)
+        for (int j = 0; j < 4; j++) begin
+          tb_random_payload(30, "ghijkl");
+          tb_plant(trailing[j], 0);
+          submit_next(flow % 2, flow, 0, 0, 64);
+          flow++;
+        end
+      tb_drain(200000, "second jobs");
+    end
+  endtask
+
+  function automatic ppk_component hitless_literal(input int set, input int n, input int gap_max);
+    ppk_component comp;
+    comp = tb_spread_literal(n, gap_max);
+    comp.bytes.set(1, set ? "y" : "i");
+    return comp;
+  endfunction
+
+  function automatic void hitless_plant(input int set, input int n, input int position);
+    tb_plant_spread(n, position);
+    tb_payload[position+1] = set ? "y" : "i";
+  endfunction
+
+  // A ruleset of 4,096 rules of four components over 4,096 literals
+  function automatic ppk_ruleset hitless_set(input int set);
+    ppk_ruleset rs;
+    ppk_rule rule;
+    rs = new(32'hD213_1000 + 32'(set));
+    for (int r = 0; r < 4096; r++) begin
+      rule = new(r);
+      for (int k = 0; k < 4; k++) rule.add(hitless_literal(set, (r + k) % 4096, (k == 0) ? 0 : 16));
+      rs.add(rule);
+    end
+    return rs;
+  endfunction
+
+  // Jobs of flows that plant chains of either set
+  task automatic hitless_jobs(input int slot, input int count, input string what);
+    int r;
+    for (int i = 0; i < count; i++) begin
+      tb_random_payload($urandom_range(400, 150), "abcdefgh");
+      for (int p = 0; p < 2; p++) begin
+        r = $urandom_range(4095, 0);
+        for (int k = 0; k < 4; k++) hitless_plant(p, (r + k) % 4096, 10 + 60 * p + 12 * k);
+      end
+      submit_next(i % 2, 2300 + i % 6, slot, flow_next[(2300 + i % 6) % 1024] == 0, 32);
+    end
+    tb_note($sformatf("%s: %0d jobs submitted", what, count));
+  endtask
+
+  // DR-13: replace a ruleset of the largest pair by another without stopping traffic
+  task automatic test_hitless_replace();
+    ppk_ruleset sets [2];
+    string text;
+    int lit_words;
+    tb_cycle_limit = 6000000;
+    tb_memory_stress();
+    tb_init(2, 6);
+    for (int f = 0; f < 6; f++) flow_next[(2300 + f) % 1024] = 0;
+
+    for (int s = 0; s < 2; s++) begin
+      tb_note($sformatf("building set %0d: 4,096 rules of four components", s));
+      sets[s] = hitless_set(s);
+      text = sets[s].build();
+      if (text != "") tb_error($sformatf("builder refused set %0d: %s", s, text));
+      tb_note($sformatf("set %0d: %0d literal words, %0d rule words", s, sets[s].lit_words,
+                        sets[s].rule_words));
+    end
+    lit_words = sets[0].lit_words;
+    if (sets[1].lit_words != lit_words || 2 * lit_words > ppk_pkg::LIT_STORE_WORDS)
+      tb_error($sformatf("the two sets need %0d and %0d literal words, which do not fit side by side",
+                         lit_words, sets[1].lit_words));
+    tb_load_regions(0, sets[0], 0, lit_words, 0, 8192, LOAD_OK, 1);
+    hitless_jobs(0, 12, "traffic on slot 0");
+
+    tb_note("LOAD set 1 into slot 1 beside it while slot 0 scans");
+    fork
+      hitless_jobs(0, 12, "traffic on slot 0 during the load");
+      tb_load_regions(1, sets[1], lit_words, lit_words, 8192, 8192, LOAD_OK, 1);
+    join
+    tb_note("move traffic to slot 1 and retire slot 0");
+    hitless_jobs(1, 12, "traffic on slot 1");
+    tb_retire(0);
+    hitless_jobs(1, 12, "traffic on slot 1 while slot 0 drains");
+    tb_drain(2000000, "jobs of the first replacement");
+    tb_wait_slot(0, SLOT_FREE, 100000, "slot 0 FREE once every flow moved");
+
+    tb_note("and back: set 0 into slot 0 while slot 1 scans");
+    fork
+      hitless_jobs(1, 12, "traffic on slot 1 during the load");
+      tb_load_regions(0, sets[0], 0, lit_words, 0, 8192, LOAD_OK, 1);
+    join
+    hitless_jobs(0, 12, "traffic on slot 0 again");
+    tb_retire(1);
+    tb_drain(2000000, "jobs of the second replacement");
+    tb_wait_slot(1, SLOT_FREE, 100000, "slot 1 FREE once every flow moved");
+  endtask
