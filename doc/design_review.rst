@@ -107,7 +107,9 @@ not passed.
      - serious
      - Pooled stores with per-slot regions; LOAD refuses an image that does
        not fit or overlaps; the rule store holds two rulesets of 4,096 rules.
-     - top-level test ``dr13`` (passes); the hitless replacement at the largest sizes has no test yet
+     - top-level test ``dr13`` (passes), and ``hitless_replace`` for the
+       hitless replacement between two rulesets of 4,096 rules of four
+       components
    * - DR-14
      - Four hostile flows aim every verifier read at one bank.
      - serious
@@ -136,14 +138,16 @@ not passed.
      - serious
      - The context records a loss offset, and later jobs within the longest
        rule span set STATE_LOSS.
-     - the scoreboard checks STATE_LOSS on every job; no directed test of this case exists yet
+     - the scoreboard checks STATE_LOSS on every job, and top-level test
+       ``loss_carry`` (passes)
    * - DR-18
      - A flow that fills the tracker blocks the load of the next flow's
        saved entries, so the lane hangs or the next flow loses state.
      - serious
      - Entries beyond a context's capacity are dropped and flagged at the
        switch, and the next flow's load never waits on the old flow.
-     - tracker unit test ``test_table_overflow`` checks the flag; the lane-level case of two flows has no directed test yet
+     - tracker unit test ``test_table_overflow`` checks the flag, and
+       top-level test ``two_flow_tracker`` runs the case of two flows
    * - DR-19
      - Merged intervals lose the ends that the byte-class test needs, so a
        start whose gap holds a failing byte is accepted.
@@ -165,7 +169,9 @@ not passed.
      - serious
      - The context holds 64 positions of class failures, restored with the
        tracker entries.
-     - tracker unit test ``test_save_restore``; it does not tell the class groups apart after a restore, and no top-level test of this case exists yet
+     - tracker unit test ``test_save_restore``, and top-level test
+       ``split_class``, which tells eight class groups apart after a restore
+       from the cache and from memory
    * - DR-22
      - A flow is released before its completion record is issued, so a
        malformed next job of the flow completes first.

@@ -81,10 +81,10 @@ Features
      - ``dma_error``
    * - Context cache hit, miss and write-back
      - ctx
-     - ``dr03``, ``dr10``, ``perf_switch``
-   * - Overlap trim and gap reset
+     - ``dr03``, ``dr10``, ``perf_switch``, ``ctx_no_victim``
+   * - Overlap trim, gap reset and restart points
      - lane
-     - ``gap_overlap``
+     - ``gap_overlap``, ``restart_prefix``
    * - Exact literals and case folding
      - verify, lane
      - ``literal``, ``nocase``
@@ -93,19 +93,105 @@ Features
      - ``split_align``
    * - Approximate literals at distance one
      - approx
-     - ``approx_abcd``, ``dr04``
+     - ``approx_abcd``, ``dr04``, ``approx_refill``
    * - Gap forms, classes and anchors
      - track
-     - ``multi_component``, ``counter_window``, ``dr01``, ``dr02``
+     - ``multi_component``, ``counter_window``, ``dr01``, ``dr02``, ``split_class``
+   * - Tracker state across jobs, loss flags and table overflow
+     - track
+     - ``loss_carry``, ``two_flow_tracker``
    * - Ruleset load while scanning, retire and drain
      - rsm
-     - ``load_while_scan``, ``retire_saved``, ``dr06``, ``dr13``
+     - ``load_while_scan``, ``retire_saved``, ``dr06``, ``dr13``, ``hitless_replace``
    * - Match limit and cycle budget
      - none
      - ``match_limit``, ``cycle_budget``
    * - Scan rate, lane floor, flow switch and completion latency
      - none
      - ``perf_scan``, ``perf_floor``, ``perf_switch``, ``perf_latency``
+
+Corner cases of the requirements
+--------------------------------
+
+Each corner case of the requirements has a directed top-level test. Where a
+rule must match, the test also requires the job to complete clean with at
+least one match, so that a job flagged for no reason cannot pass on the
+model's don't-care flags.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Test
+   * - Rule 'ababa' then 'cde' over 'abababacde', and 'ab' then 'cde' over
+       'ababacde', in counter form (RETRIGGER required) and in bitmap and
+       interval form (clean match required)
+     - ``counter_window``
+   * - The 'abcd' approximate rule against 'acd', 'abd', 'axcd', 'abxd',
+       'aybcd' and 'abycd', each alone, between filler and twice
+     - ``approx_abcd``
+   * - A literal split across two jobs at every split point, with the
+       literal and the second job starting at each of the four lane
+       positions
+     - ``split_align``
+   * - A ruleset retired while flows' contexts hold its epoch, drained by a
+       move to another slot, a restart and INVALIDATE
+     - ``retire_saved``
+   * - Payload read errors (SLVERR and DECERR) in mid-job on some lanes
+       while the other lanes scan
+     - ``dma_error``
+
+Performance tests
+-----------------
+
+The performance tests assert the targets of the specification (Performance
+targets) and fail when one is missed. Each one clears ``PERF[0]``, the nine
+``LANE_PERF`` counters of every lane and the six ``CHAN_PERF`` counters
+before its measurement, reads them after it and prints each lane's cycles per
+state and the manager port beats per source. A test fails when every lane
+counter reads zero, or when a lane's nine counters do not add up to
+``PERF[0]`` within the cycles that the clearing and reading took.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Test
+     - Measurement
+   * - ``perf_scan``
+     - 768 jobs of 1,500 bytes over 256 flows on 16 rings, a ruleset of
+       1,024 rules of two 8-byte literals (2,048 literals), one match in
+       every other job, reads at 180 cycles. Bytes scanned over cycles from
+       the doorbells to the last completion record's write address, at
+       least 14. The test also fails when the start (doorbells to the first
+       payload beat) and the drain (last payload beat to the last record)
+       take 2 % or more of that time, or when there is more than one match
+       per KiB.
+   * - ``perf_floor``
+     - Five cases, each with one job of 2,000 bytes per lane, all lanes at
+       once, each lane on its own alternating pair of letters: the
+       candidate stream (every length class fires at every position),
+       verifier index reads (each class reads a full row and the next),
+       literal word reads (eight 64-byte literals end at each position,
+       every one starting a word in bank 0, so all lanes collide in two
+       banks), fanout reads (12 records at each position, starting at odd
+       records) and component events (12 events at each position, each
+       adding an end to a live bitmap or interval entry). Per lane, bytes
+       over cycles from the first payload beat to the completion record,
+       at least 0.25.
+   * - ``perf_switch``
+     - ``PERF[11]`` after 160 jobs of 8 flows on four lanes, every job
+       leaving tracker entries live, at most 8. Then 8 flows whose saved
+       contexts hold about 22 entries are pushed out of the cache, and a job
+       of one payload beat of each runs on an idle lane with reads at 180
+       cycles. The lane's ``LANE_PERF`` cycles in the payload, context, bank
+       and replay states, at most 230.
+   * - ``perf_latency``
+     - 12 jobs of 1,500 bytes, one at a time, reads at 180 cycles. Cycles
+       from the job's last payload read beat to its completion record's
+       write address, at most 96. Each job prints the last result write
+       and the lanes' end state cycles.
 
 Design review cases
 -------------------
@@ -152,14 +238,13 @@ named in the record but missing from ``DV_TESTS`` is marked as not written.
      - ``dr10``
    * - DR-11
      - none
-     - ``perf_rate`` is not written, and ``perf_floor`` reports the
-       candidate count in its place
+     - ``perf_scan``, and the candidate stream case of ``perf_floor``
    * - DR-12
      - none
      - ``perf_latency``
    * - DR-13
      - none
-     - ``dr13``
+     - ``dr13``, ``hitless_replace``
    * - DR-14
      - none
      - ``perf_floor``
@@ -171,19 +256,19 @@ named in the record but missing from ``DV_TESTS`` is marked as not written.
      - synthesis area only
    * - DR-17
      - none
-     - ``loss_carry`` is not written
+     - ``loss_carry``
    * - DR-18
      - track
-     - none
+     - ``two_flow_tracker``
    * - DR-19
      - track
      - none, and the interval proof
    * - DR-20
      - ctx
-     - none
+     - ``ctx_no_victim``
    * - DR-21
      - track
-     - ``split_class`` is not written
+     - ``split_class``
    * - DR-22
      - dispatch
      - ``dr07``
