@@ -385,6 +385,26 @@ module tb;
       set.add(rule);
     end
     refuse("17 records at one position", set, "component events per position");
+
+    // Twelve records at one position are the limit, thirteen are refused
+    for (int extra = 0; extra < 2; extra++) begin
+      set = new();
+      for (int r = 0; r < 12 + extra; r++) begin
+        rule = new(r);
+        if (r < 8) text = "a";
+        else if (r < 12) text = "ba";
+        else text = "cba";
+        comp = literal(LIT_EXACT, text);
+        rule.add(comp);
+        set.add(rule);
+      end
+      if (extra == 0) begin
+        message = set.build();
+        check(message == "", "12 records at one position", $sformatf("build returned '%s'", message));
+      end else begin
+        refuse("13 records at one position", set, "component events per position");
+      end
+    end
     set = new();
     for (int r = 0; r < 5; r++) begin
       rule = new(r);
