@@ -324,6 +324,7 @@ module ppk_tb_top;
   `PPK_TEST(two_flow_tracker)
   `PPK_TEST(split_class)
   `PPK_TEST(hitless_replace)
+  `PPK_TEST(release_pair)
 `endif
 
   initial begin

@@ -79,8 +79,9 @@
       job = int'((tb_job_serial - 1) % JOBS);
       tb_job_defaults();
       tb_drain(20000, "lone job with no victim");
-      tb_note($sformatf("flow %0d: completed %0d cycles after submission", 1400 + f,
-                        tb_cycle - submitted));
+      if (job_state[job] == JOB_DONE)
+        tb_note($sformatf("flow %0d: completed %0d cycles after submission", 1400 + f,
+                          record_write(job) - submitted));
     end
 
     tb_note("write-backs succeed again: the cached flows continue");
@@ -238,4 +239,48 @@
     tb_set_zpayload("q~~~~~abc~ab~a~~xbc~~ab");
     submit_next(0, flow, 0, 1, 32);
     tb_drain(200000, "restart jobs");
+  endtask
+
+  // Completion records held back by the write channel while other lanes' saves are taken,
+  // so that two releases fall due together
+  task automatic test_release_pair();
+    ppk_ruleset rs;
+    logic [31:0] data;
+    int flows = 8;
+    tb_cycle_limit = 3000000;
+    tb_memory_stress();
+    tb_init(4, 7);
+    rs = tb_signature_set(16, 32'h2E1E_0001);
+    tb_rule2(rs, 100, LIT_EXACT, "left", LIT_EXACT, "right", 0, 400, LINK_AUTO, -1);
+    tb_load(0, rs);
+
+    for (int round = 0; round < 4; round++) begin
+      tb_note($sformatf("round %0d: short jobs of %0d flows on four lanes, write channel %0d%% ready",
+                        round, flows, 10 + 20 * round));
+      u_mem.aw_ready_pct = 10 + 20 * round;
+      u_mem.w_ready_pct = 10 + 20 * round;
+      tb_hold_doorbell = 1;
+      for (int i = 0; i < 12 * flows; i++) begin
+        tb_random_payload($urandom_range(64, 1), "abcdefgh");
+        if (i % 3 == 0) tb_plant(tb_signature(i % 16), 0);
+        if (i % 5 == 0) tb_plant("left", 0);
+        submit_next(i % 4, 2200 + i % flows, 0, round == 0 && i < flows, 16);
+      end
+      tb_hold_doorbell = 0;
+      tb_doorbells();
+      tb_drain(400000, "short jobs");
+      tb_wait_idle(20000, "idle after the short jobs");
+      reg_check(sl_reg(0, SL_COUNT), 32'(flows), '1, "SL_COUNT with one saved context per flow");
+    end
+
+    tb_note("FLOW_END on every flow releases the slot");
+    tb_memory_stress();
+    for (int f = 0; f < flows; f++) begin
+      tb_random_payload(16, "abcdefgh");
+      tb_submit(f % 4, 32'(2200 + f), 0, tb_slot_epoch[0], 2, flow_next[(2200 + f) % 1024], 16, job_dummy);
+    end
+    tb_drain(100000, "FLOW_END jobs");
+    tb_wait_idle(20000, "idle at the end");
+    reg_read(sl_reg(0, SL_COUNT), data);
+    if (data != 0) tb_error($sformatf("SL_COUNT %0d after every flow ended", data));
   endtask
