@@ -504,6 +504,10 @@
       tb_hold_doorbell = 0;
       tb_doorbells();
       tb_drain(400000, "filling flows and restoring flows");
+      for (int lane = 0; lane < LANES; lane++)
+        tb_note($sformatf("round %0d: filling flow %0d status 0x%04h, flow %0d status 0x%04h with %0d matches",
+                          round, 1910 + 4 * round + lane, job_status[(second[lane] + JOBS - 1) % JOBS],
+                          1900 + lane, job_status[second[lane]], job_match_count[second[lane]]));
       for (int lane = 0; lane < LANES; lane++) begin
         if (job_status[second[lane]] != 16'h0)
           tb_error($sformatf("round %0d: flow %0d completed with status 0x%04h after a full tracker",
@@ -529,6 +533,8 @@
     string leading [6];
     string trailing [4];
     int flow;
+    int first_job;
+    int matched;
     tb_cycle_limit = 3000000;
     tb_memory_stress();
     tb_init(2, 6);
@@ -574,6 +580,7 @@
         end
       end
       flow -= 24;
+      first_job = int'(tb_job_serial % JOBS);
       for (int i = 0; i < 6; i++)
         for (int j = 0; j < 4; j++) begin
           tb_random_payload(30, "ghijkl");
@@ -582,6 +589,9 @@
           flow++;
         end
       tb_drain(200000, "second jobs");
+      matched = 0;
+      for (int j = first_job; j < first_job + 24; j++) matched += job_match_count[j % JOBS];
+      tb_note($sformatf("%0d matches over the 24 joined pairs", matched));
     end
   endtask
 
