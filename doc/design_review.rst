@@ -162,7 +162,9 @@ not passed.
      - An entry is released only on an OKAY response; on an error it stays
        valid and dirty and is retried. A miss with no victim completes as a
        context read error.
-     - context manager unit test (write-back SLVERR then a load of the flow). The miss with no victim still waits instead of completing with CTX_ERROR, a known issue in the README
+     - context manager unit test (write-back SLVERR then a load of the flow),
+       and top-level test ``ctx_no_victim``, which fails because the miss with
+       no victim still waits instead of completing with CTX_ERROR
    * - DR-21
      - Class failures before a flow switch are forgotten, so a gap holding a
        failing byte in the previous job gives a false match.
