@@ -595,15 +595,38 @@
     end
   endtask
 
-  function automatic ppk_component hitless_literal(input int set, input int n, input int gap_max);
+  // Literal m of set s is spread literal hitless_n[s][m], picked so that no index row
+  // of 1,024 holds more than four, which keeps each set at 2,048 literal words
+  int hitless_n [2][4096];
+
+  function automatic void hitless_pick(input int set, input bit [31:0] key);
+    int fill [1024];
+    bit [31:0] value;
+    int row;
+    int count;
+    for (int r = 0; r < 1024; r++) fill[r] = 0;
+    count = 0;
+    for (int n = 0; n < 8192 && count < 4096; n++) begin
+      value = {8'h7E, 8'h80 | 8'(((n >> 12) % 2) << 3), 8'h80 | 8'((n >> 7) % 32), 8'h80 | 8'(n % 128)};
+      row = int'(ppk_rule_pkg::index_hash(value, 2, key)) % 1024;
+      if (fill[row] < 4) begin
+        fill[row]++;
+        hitless_n[set][count] = n;
+        count++;
+      end
+    end
+    if (count < 4096) tb_error($sformatf("set %0d: only %0d literals fit four to a row", set, count));
+  endfunction
+
+  function automatic ppk_component hitless_literal(input int set, input int m, input int gap_max);
     ppk_component comp;
-    comp = tb_spread_literal(n, gap_max);
+    comp = tb_spread_literal(hitless_n[set][m], gap_max);
     comp.bytes.set(1, set ? "y" : "i");
     return comp;
   endfunction
 
-  function automatic void hitless_plant(input int set, input int n, input int position);
-    tb_plant_spread(n, position);
+  function automatic void hitless_plant(input int set, input int m, input int position);
+    tb_plant_spread(hitless_n[set][m], position);
     tb_payload[position+1] = set ? "y" : "i";
   endfunction
 
@@ -612,6 +635,8 @@
     ppk_ruleset rs;
     ppk_rule rule;
     rs = new(32'hD213_1000 + 32'(set));
+    hitless_pick(set, rs.key);
+    rs.index_rows_log2 = 10;
     for (int r = 0; r < 4096; r++) begin
       rule = new(r);
       for (int k = 0; k < 4; k++) rule.add(hitless_literal(set, (r + k) % 4096, (k == 0) ? 0 : 16));
