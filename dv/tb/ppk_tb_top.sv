@@ -2,6 +2,12 @@
 
 `timescale 1ps/1ps
 
+// Icarus runs only the tests without the reference model, because it cannot generate
+// code for the whole testbench
+`ifdef __ICARUS__
+`define PPK_TB_NO_MODEL
+`endif
+
 module ppk_tb_top;
   import ppk_pkg::*;
 `ifndef PPK_TB_NO_MODEL

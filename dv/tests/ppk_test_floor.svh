@@ -3,6 +3,8 @@
   localparam int FLOOR_BYTES = 2000;
   localparam int FLOOR_ROWS_LOG2 = 9;
 
+  real floor_lowest;
+
   // Pattern p alternates two letters, phase 1 being the second. The letters are
   // chosen so that the linear index hash puts no two pattern ends in one row.
   function automatic byte unsigned floor_letter(input int pattern, input int phase);
@@ -285,7 +287,7 @@
   endfunction
 
   // Load a case into the slot, run one job per lane at once and check each lane's rate
-  task automatic floor_case(input string name, input int slot, input ppk_ruleset rs, inout real lowest);
+  task automatic floor_case(input string name, input int slot, input ppk_ruleset rs);
     string message;
     longint unsigned first_read;
     longint unsigned last_beat;
@@ -332,7 +334,7 @@
         continue;
       end
       rate = real'(job_scanned[job]) / real'(done - first_read - PERF_LATENCY);
-      if (rate < lowest) lowest = rate;
+      if (rate < floor_lowest) floor_lowest = rate;
       perf_report($sformatf("lane floor, %s, pattern %0d", name, j - first_job), rate,
                   "bytes per cycle", "at least 0.25");
       if (rate < 0.25)
@@ -346,16 +348,15 @@
 
   // Every lane on payload that drives one stage to its limit
   task automatic test_perf_floor();
-    real lowest;
     tb_cycle_limit = 4000000;
     tb_memory_fixed(PERF_LATENCY);
     u_mem.commit_on_b = 0;
     tb_init(4, 5);
-    lowest = 1.0e9;
-    floor_case("candidate stream", 0, floor_candidates(), lowest);
-    floor_case("verifier index reads", 1, floor_index_reads(), lowest);
-    floor_case("literal word reads", 2, floor_word_reads(), lowest);
-    floor_case("fanout reads", 3, floor_fanout(), lowest);
-    floor_case("component events", 4, floor_events(), lowest);
-    perf_report("lane floor, lowest lane", lowest, "bytes per cycle", "at least 0.25");
+    floor_lowest = 1.0e9;
+    floor_case("candidate stream", 0, floor_candidates());
+    floor_case("verifier index reads", 1, floor_index_reads());
+    floor_case("literal word reads", 2, floor_word_reads());
+    floor_case("fanout reads", 3, floor_fanout());
+    floor_case("component events", 4, floor_events());
+    perf_report("lane floor, lowest lane", floor_lowest, "bytes per cycle", "at least 0.25");
   endtask

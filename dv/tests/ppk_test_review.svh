@@ -620,8 +620,10 @@
 
   function automatic ppk_component hitless_literal(input int set, input int m, input int gap_max);
     ppk_component comp;
+    ppk_bytes bytes;
     comp = tb_spread_literal(hitless_n[set][m], gap_max);
-    comp.bytes.set(1, set ? "y" : "i");
+    bytes = comp.bytes;
+    bytes.set(1, set ? "y" : "i");
     return comp;
   endfunction
 
