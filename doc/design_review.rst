@@ -52,7 +52,9 @@ not passed.
        and needs a dependent second read, about 392 cycles.
      - serious
      - A miss reads the whole context in four bursts issued together.
-     - top-level test ``perf_switch`` measures the uncached switch as an upper bound of 253 cycles against 230, a miss listed in the README
+     - top-level test ``perf_switch`` measures the uncached switch through
+       ``LANE_PERF`` as the specification defines it. It fails while those
+       counters read zero, so the uncached switch has no measured figure.
    * - DR-06
      - A job waits in the window behind a busy flow while its slot is
        retired, freed and reloaded, and then scans against the new rules.
@@ -93,14 +95,17 @@ not passed.
      - serious
      - The prefilter index is a hash of the folded byte pair, and one-byte
        literals go through the decoder.
-     - top-level test ``perf_scan`` (passes; it measures 9.93 bytes per cycle against 14, a miss listed in the README)
+     - top-level test ``perf_scan`` fails: 9.99 bytes per cycle against 14
+       (``make build/test/team/full/perf_scan.result``, seed 1), and the
+       candidate stream case of ``perf_floor``
    * - DR-12
      - A 2 KiB input buffer filled as space allows delays completion by
        about 375 cycles.
      - serious
      - A run-ahead limit register bounds each lane's requested but unscanned
        bytes.
-     - top-level test ``perf_latency`` (passes; it measures 177 cycles worst against 96, a miss listed in the README)
+     - top-level test ``perf_latency`` fails: 177 cycles worst against 96
+       (``make build/test/team/full/perf_latency.result``, seed 1)
    * - DR-13
      - Eight slots of 8,192 literals cannot fit the 128 KiB literal store,
        and the rule store held one large ruleset.
@@ -116,16 +121,20 @@ not passed.
      - Index hash and bank placement are keyed by the image key. The
        residual exposure to an attacker who knows the key is a known
        weakness.
-     - top-level test ``perf_floor`` (passes; lowest lane 0.22 bytes per
-       cycle against 0.25). The store banks are not yet keyed in hardware,
-       only the index hash is, which the README lists as a known issue.
+     - top-level test ``perf_floor`` fails. Its literal word read case
+       starts 64 long literals on words of bank 0, so all four lanes collide
+       in two banks, and the lanes scan 0.05 bytes per cycle against 0.25
+       (``make build/test/team/full/perf_floor.result``, seed 1). The store
+       banks are not yet keyed in hardware, only the index hash is.
    * - DR-15
      - Restoring and saving tracker entries over a 32 B port costs up to 64
        cycles at a cached switch.
      - serious
      - Entries carry a flow tag; the next flow's entries load in the
        background and the old flow's save after the switch.
-     - top-level test ``perf_switch`` (passes; PERF[11] shows 11 cycles against 8, a miss listed in the README)
+     - top-level test ``perf_switch`` fails: ``PERF[11]`` shows 11 cycles
+       against 8 with tracker entries live in both flows
+       (``make build/test/team/full/perf_switch.result``, seed 1)
    * - DR-16
      - The prefilter memory row understated the SRAM for four reads per
        cycle.
