@@ -52,7 +52,9 @@ not passed.
        and needs a dependent second read, about 392 cycles.
      - serious
      - A miss reads the whole context in four bursts issued together.
-     - top-level test ``perf_switch`` measures the uncached switch as an upper bound of 253 cycles against 230, a miss listed in the README
+     - top-level test ``perf_switch`` measures the uncached switch through
+       ``LANE_PERF`` as the specification defines it. It fails while those
+       counters read zero, so the uncached switch has no measured figure.
    * - DR-06
      - A job waits in the window behind a busy flow while its slot is
        retired, freed and reloaded, and then scans against the new rules.
@@ -93,37 +95,46 @@ not passed.
      - serious
      - The prefilter index is a hash of the folded byte pair, and one-byte
        literals go through the decoder.
-     - top-level test ``perf_scan`` (passes; it measures 9.93 bytes per cycle against 14, a miss listed in the README)
+     - top-level test ``perf_scan`` fails: 9.99 bytes per cycle against 14
+       (make target ``$(BUILD)/test/team/full/perf_scan.result``, seed 1), and the
+       candidate stream case of ``perf_floor``
    * - DR-12
      - A 2 KiB input buffer filled as space allows delays completion by
        about 375 cycles.
      - serious
      - A run-ahead limit register bounds each lane's requested but unscanned
        bytes.
-     - top-level test ``perf_latency`` (passes; it measures 177 cycles worst against 96, a miss listed in the README)
+     - top-level test ``perf_latency`` fails: 177 cycles worst against 96
+       (make target ``$(BUILD)/test/team/full/perf_latency.result``, seed 1)
    * - DR-13
      - Eight slots of 8,192 literals cannot fit the 128 KiB literal store,
        and the rule store held one large ruleset.
      - serious
      - Pooled stores with per-slot regions; LOAD refuses an image that does
        not fit or overlaps; the rule store holds two rulesets of 4,096 rules.
-     - top-level test ``dr13`` (passes); the hitless replacement at the largest sizes has no test yet
+     - top-level test ``dr13`` (passes), and ``hitless_replace`` for the
+       hitless replacement between two rulesets of 4,096 rules of four
+       components
    * - DR-14
      - Four hostile flows aim every verifier read at one bank.
      - serious
      - Index hash and bank placement are keyed by the image key. The
        residual exposure to an attacker who knows the key is a known
        weakness.
-     - top-level test ``perf_floor`` (passes; lowest lane 0.22 bytes per
-       cycle against 0.25). The store banks are not yet keyed in hardware,
-       only the index hash is, which the README lists as a known issue.
+     - top-level test ``perf_floor`` fails. Its literal word read case
+       starts 64 long literals on words of bank 0, so all four lanes collide
+       in two banks, and the lanes scan 0.05 bytes per cycle against 0.25
+       (make target ``$(BUILD)/test/team/full/perf_floor.result``, seed 1). The store
+       banks are not yet keyed in hardware, only the index hash is.
    * - DR-15
      - Restoring and saving tracker entries over a 32 B port costs up to 64
        cycles at a cached switch.
      - serious
      - Entries carry a flow tag; the next flow's entries load in the
        background and the old flow's save after the switch.
-     - top-level test ``perf_switch`` (passes; PERF[11] shows 11 cycles against 8, a miss listed in the README)
+     - top-level test ``perf_switch`` fails: ``PERF[11]`` shows 11 cycles
+       against 8 with tracker entries live in both flows
+       (make target ``$(BUILD)/test/team/full/perf_switch.result``, seed 1)
    * - DR-16
      - The prefilter memory row understated the SRAM for four reads per
        cycle.
@@ -136,14 +147,16 @@ not passed.
      - serious
      - The context records a loss offset, and later jobs within the longest
        rule span set STATE_LOSS.
-     - the scoreboard checks STATE_LOSS on every job; no directed test of this case exists yet
+     - the scoreboard checks STATE_LOSS on every job, and top-level test
+       ``loss_carry`` (passes)
    * - DR-18
      - A flow that fills the tracker blocks the load of the next flow's
        saved entries, so the lane hangs or the next flow loses state.
      - serious
      - Entries beyond a context's capacity are dropped and flagged at the
        switch, and the next flow's load never waits on the old flow.
-     - tracker unit test ``test_table_overflow`` checks the flag; the lane-level case of two flows has no directed test yet
+     - tracker unit test ``test_table_overflow`` checks the flag, and
+       top-level test ``two_flow_tracker`` runs the case of two flows
    * - DR-19
      - Merged intervals lose the ends that the byte-class test needs, so a
        start whose gap holds a failing byte is accepted.
@@ -158,14 +171,18 @@ not passed.
      - An entry is released only on an OKAY response; on an error it stays
        valid and dirty and is retried. A miss with no victim completes as a
        context read error.
-     - context manager unit test (write-back SLVERR then a load of the flow). The miss with no victim still waits instead of completing with CTX_ERROR, a known issue in the README
+     - context manager unit test (write-back SLVERR then a load of the flow),
+       and top-level test ``ctx_no_victim``, which fails because the miss with
+       no victim still waits instead of completing with CTX_ERROR
    * - DR-21
      - Class failures before a flow switch are forgotten, so a gap holding a
        failing byte in the previous job gives a false match.
      - serious
      - The context holds 64 positions of class failures, restored with the
        tracker entries.
-     - tracker unit test ``test_save_restore``; it does not tell the class groups apart after a restore, and no top-level test of this case exists yet
+     - tracker unit test ``test_save_restore``, and top-level test
+       ``split_class``, which tells eight class groups apart after a restore
+       from the cache and from memory
    * - DR-22
      - A flow is released before its completion record is issued, so a
        malformed next job of the flow completes first.
