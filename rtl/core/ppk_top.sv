@@ -135,7 +135,6 @@ module ppk_top
   logic                               axi_csr_idle;
   /* verilator lint_off UNUSEDSIGNAL */
   // Beat counts wait for the CHAN_PERF counters of the register block
-  ppk_chan_beat_t                     axi_csr_chan_beat;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Payload
@@ -370,12 +369,6 @@ module ppk_top
                                            result_lane_done_ready[lane];
     assign lane_result_saved_tag[lane] = lane_result_done[lane].tag;
   end
-
-  // Hold the state and beat counters still until the lanes and the manager port drive them
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_state
-    assign lane_csr_state[lane] = LANE_IDLE;
-  end
-  assign axi_csr_chan_beat = '0;
 
   ppk_irq u_irq (
     .clk                  (clk),
@@ -739,10 +732,7 @@ module ppk_top
       .lane_csr_stall           (lane_csr_stall[lane]),
       .lane_csr_bytes           (lane_csr_bytes[lane]),
       .lane_csr_idle            (lane_csr_idle[lane]),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The register block takes the lane state once it counts it
-      .lane_csr_state           ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .lane_csr_state           (lane_csr_state[lane])
     );
 
     ppk_track #(
