@@ -114,8 +114,12 @@ package ppk_pkg;
   localparam int unsigned WR_CTX = 0;
   localparam int unsigned WR_RESULT = 1;
 
-  // Manager port data beats, one counter a client
+  // Manager port beats by client, bit k counted by CHAN_PERF[k]
   localparam int unsigned CHAN_COUNTERS = RD_CLIENTS + WR_CLIENTS;
+  typedef struct packed {
+    logic [WR_CLIENTS-1:0] wr;
+    logic [RD_CLIENTS-1:0] rd;
+  } ppk_chan_beat_t;
 
   // Register map
   localparam logic [15:0] REG_ID = 16'h0000;
@@ -436,12 +440,6 @@ package ppk_pkg;
     logic [1:0] resp;
     logic [CLIENT_TAG_W-1:0] tag;
   } ppk_wr_resp_t;
-
-  // Accepted data beats by client, bit k counts in CHAN_PERF[k]
-  typedef struct packed {
-    logic [WR_CLIENTS-1:0] wr;
-    logic [RD_CLIENTS-1:0] rd;
-  } ppk_chan_beat_t;
 
   // Internal: configuration from the register block
   typedef struct packed {
