@@ -45,6 +45,14 @@ module ppk_dma
   localparam int unsigned RESERVE_W = 8;
   localparam int unsigned LIMIT_MIN = 8;
   localparam int unsigned LIMIT_MAX = INPUT_BUFFER_BEATS;
+  localparam int unsigned TAIL_BEATS = 2;
+  localparam int unsigned PACE_BUCKETS = 11;
+  localparam int unsigned PACE_BUCKET_CYCLES = 16;
+  localparam int unsigned PACE_PHASE_W = $clog2(PACE_BUCKET_CYCLES);
+  localparam int unsigned PACE_BUCKET_W = $clog2(PACE_BUCKET_CYCLES + 1);
+  localparam int unsigned PACE_SUM_W = $clog2(PACE_BUCKETS * PACE_BUCKET_CYCLES + 1);
+  localparam int unsigned PACE_SLACK = 1;
+  localparam int unsigned PACE_FLOOR = 14;
 
   // Job as queued per lane
   typedef struct packed {
@@ -97,6 +105,8 @@ module ppk_dma
   logic                                             resp_last_fire;
   logic          [    RESERVE_W-1:0]                limit_q;
   logic          [      31-BYTE_W:0]                run_ahead_beats;
+  logic          [ PACE_PHASE_W-1:0]                pace_phase_q;
+  logic                                             pace_step;
 
   // Take jobs for the lane they name
   always_comb begin
@@ -125,6 +135,17 @@ module ppk_dma
     end
   end
 
+  // Step the consumption window every bucket
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_phase_q <= '0;
+    end else begin
+      pace_phase_q <= pace_phase_q + 1'b1;
+    end
+  end
+
+  assign pace_step = (pace_phase_q == '1);
+
   // Route returned beats by client tag
   always_comb begin
     dma_axi_rd_resp_ready = 1'b0;
@@ -140,74 +161,84 @@ module ppk_dma
   assign resp_last_fire = resp_fire && axi_dma_rd_resp.last;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic                                                job_in_ready;
-    logic                                                job_out_valid;
-    logic                                                job_pop;
-    ppk_dma_job_t                                        job_in;
-    ppk_dma_job_t                                        job_head;
-    logic          [$clog2(LANE_QUEUE+1)-1:0]            job_count;
-    logic          [               SEQ_W-1:0]            accept_seq_q;
+    logic                                                        job_in_ready;
+    logic                                                        job_out_valid;
+    logic                                                        job_pop;
+    ppk_dma_job_t                                                job_in;
+    ppk_dma_job_t                                                job_head;
+    logic          [$clog2(LANE_QUEUE+1)-1:0]                    job_count;
+    logic          [               SEQ_W-1:0]                    accept_seq_q;
 
-    logic                                                open_in_ready;
-    logic                                                open_valid;
-    logic                                                open_pop;
-    ppk_dma_open_t                                       open_in;
-    ppk_dma_open_t                                       open_head;
-    logic          [$clog2(OPEN_DEPTH+1)-1:0]            open_count;
+    logic                                                        open_in_ready;
+    logic                                                        open_valid;
+    logic                                                        open_pop;
+    ppk_dma_open_t                                               open_in;
+    ppk_dma_open_t                                               open_head;
+    logic          [$clog2(OPEN_DEPTH+1)-1:0]                    open_count;
 
-    logic                                                active_q;
-    logic          [               SEG_W-1:0]            seg_index_q;
-    logic          [          SEG_ADDR_W-1:0]            addr_q;
-    logic          [           SEG_LEN_W-1:0]            remaining_q;
-    logic          [            WINDOW_W-1:0]            offset;
-    logic          [              WINDOW_W:0]            room;
-    logic          [              WINDOW_W:0]            read_bytes;
-    logic          [            WINDOW_W-1:0]            last_offset;
-    logic                                                seg_done;
-    logic          [               SEG_W-1:0]            next_index;
-    logic                                                next_exists;
-    logic                                                cand_valid_q;
-    ppk_dma_cand_t                                       cand_q;
-    logic                                                cand_load;
-    logic                                                head_killed;
+    logic                                                        active_q;
+    logic          [               SEG_W-1:0]                    seg_index_q;
+    logic          [          SEG_ADDR_W-1:0]                    addr_q;
+    logic          [           SEG_LEN_W-1:0]                    remaining_q;
+    logic          [            WINDOW_W-1:0]                    offset;
+    logic          [              WINDOW_W:0]                    room;
+    logic          [              WINDOW_W:0]                    read_bytes;
+    logic          [            WINDOW_W-1:0]                    last_offset;
+    logic          [              BYTE_W-1:0]                    end_low;
+    logic          [              WINDOW_W:0]                    tail_bytes;
+    logic                                                        tail_split;
+    logic          [              WINDOW_W:0]                    room_bytes;
+    logic                                                        seg_done;
+    logic          [               SEG_W-1:0]                    next_index;
+    logic                                                        next_exists;
+    logic                                                        cand_valid_q;
+    ppk_dma_cand_t                                               cand_q;
+    logic                                                        cand_load;
+    logic                                                        head_killed;
 
-    logic                                                kill_pending_q;
-    logic          [               SEQ_W-1:0]            kill_seq_q;
-    logic                                                kill_set;
-    logic          [               SEQ_W-1:0]            kill_set_seq;
+    logic                                                        kill_pending_q;
+    logic          [               SEQ_W-1:0]                    kill_seq_q;
+    logic                                                        kill_set;
+    logic          [               SEQ_W-1:0]                    kill_set_seq;
 
-    ppk_dma_read_t                                       info_q           [INFO_DEPTH];
-    logic          [          INFO_DEPTH-1:0][SEQ_W-1:0] info_seq_q;
-    ppk_seg_t      [            SEGMENTS-1:0]            head_seg;
-    logic          [          INFO_DEPTH-1:0]            info_drop_q;
-    logic          [          INFO_PTR_W-1:0]            info_read_ptr_q;
-    logic          [          INFO_PTR_W-1:0]            info_write_ptr_q;
-    logic          [        INFO_COUNT_W-1:0]            info_count_q;
-    logic                                                info_push;
-    logic                                                info_pop;
-    logic                                                info_push_drop;
-    ppk_dma_read_t                                       info_head;
-    logic                                                head_dropped;
+    ppk_dma_read_t                                               info_q           [INFO_DEPTH];
+    logic          [          INFO_DEPTH-1:0][        SEQ_W-1:0] info_seq_q;
+    ppk_seg_t      [            SEGMENTS-1:0]                    head_seg;
+    logic          [          INFO_DEPTH-1:0]                    info_drop_q;
+    logic          [          INFO_PTR_W-1:0]                    info_read_ptr_q;
+    logic          [          INFO_PTR_W-1:0]                    info_write_ptr_q;
+    logic          [        INFO_COUNT_W-1:0]                    info_count_q;
+    logic                                                        info_push;
+    logic                                                        info_pop;
+    logic                                                        info_push_drop;
+    ppk_dma_read_t                                               info_head;
+    logic                                                        head_dropped;
 
-    logic          [              BEAT_W-1:0]            beat_index_q;
-    logic                                                resp_here;
-    logic                                                resp_error;
-    logic                                                last_beat;
-    logic          [              BYTE_W-1:0]            beat_first;
-    logic          [              BYTE_W-1:0]            beat_end;
-    logic                                                data_load;
-    logic                                                inject_load;
-    logic                                                out_load;
-    logic                                                out_last_load;
-    logic                                                out_free;
-    logic                                                out_valid_q;
-    ppk_payload_t                                        out_q;
-    ppk_payload_t                                        out_next;
-    logic                                                inject_pending_q;
-    logic                                                abort_take;
-    logic          [           RESERVE_W-1:0]            reserve_q;
-    logic          [           RESERVE_W-1:0]            reserve_add;
-    logic          [           RESERVE_W-1:0]            reserve_sub;
+    logic          [              BEAT_W-1:0]                    beat_index_q;
+    logic                                                        resp_here;
+    logic                                                        resp_error;
+    logic                                                        last_beat;
+    logic          [              BYTE_W-1:0]                    beat_first;
+    logic          [              BYTE_W-1:0]                    beat_end;
+    logic                                                        data_load;
+    logic                                                        inject_load;
+    logic                                                        out_load;
+    logic                                                        out_last_load;
+    logic                                                        out_free;
+    logic                                                        out_valid_q;
+    ppk_payload_t                                                out_q;
+    ppk_payload_t                                                out_next;
+    logic                                                        inject_pending_q;
+    logic                                                        abort_take;
+    logic          [           RESERVE_W-1:0]                    reserve_q;
+    logic          [           RESERVE_W-1:0]                    reserve_add;
+    logic          [           RESERVE_W-1:0]                    reserve_sub;
+    logic          [       PACE_BUCKET_W-1:0]                    pace_bucket_q;
+    logic          [       PACE_BUCKET_W-1:0]                    pace_bucket_in;
+    logic          [        PACE_BUCKETS-1:0][PACE_BUCKET_W-1:0] pace_history_q;
+    logic          [          PACE_SUM_W-1:0]                    pace_sum_q;
+    logic          [          PACE_SUM_W-1:0]                    pace_rate;
+    logic                                                        pace_ok;
 
     // Queue jobs and their delivery order
     assign lane_accept_ready[lane] = job_in_ready && open_in_ready;
@@ -257,7 +288,15 @@ module ppk_dma
     // Size the next read, at most to the 256-byte boundary
     assign offset = addr_q[WINDOW_W-1:0];
     assign room = (WINDOW_W + 1)'(256) - {1'b0, offset};
-    assign read_bytes = (remaining_q < SEG_LEN_W'(room)) ? remaining_q[WINDOW_W:0] : room;
+    assign room_bytes = (remaining_q < SEG_LEN_W'(room)) ? remaining_q[WINDOW_W:0] : room;
+
+    // Keep the last two beats of a job for a read of their own, which is paced below
+    assign end_low = addr_q[BYTE_W-1:0] + remaining_q[BYTE_W-1:0] - 1'b1;
+    assign tail_bytes = (WINDOW_W + 1)'(end_low) + (WINDOW_W + 1)'((TAIL_BEATS - 1) * WORD_BYTES + 1);
+    assign tail_split = !next_exists && (remaining_q > SEG_LEN_W'(tail_bytes)) &&
+                        ((remaining_q - SEG_LEN_W'(tail_bytes)) < SEG_LEN_W'(room_bytes));
+    assign read_bytes = tail_split ? (WINDOW_W + 1)'(remaining_q - SEG_LEN_W'(tail_bytes)) :
+                                     room_bytes;
     assign last_offset = WINDOW_W'({1'b0, offset} + read_bytes - 1'b1);
     assign seg_done = (remaining_q == SEG_LEN_W'(read_bytes));
     assign next_index = seg_index_q + 1'b1;
@@ -458,8 +497,35 @@ module ppk_dma
       end
     end
 
-    assign reserve[lane] = reserve_q;
+    assign reserve[lane]  = reserve_q;
+
+    // Count the beats consumed over the last 176 cycles, about one read latency
+    assign pace_bucket_in = pace_bucket_q + PACE_BUCKET_W'(lane_dma_beat_consumed[lane]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pace_bucket_q  <= '0;
+        pace_history_q <= '0;
+        pace_sum_q     <= '0;
+      end else if (pace_step) begin
+        pace_bucket_q <= '0;
+        pace_history_q <= {pace_history_q[PACE_BUCKETS-2:0], pace_bucket_in};
+        pace_sum_q     <= pace_sum_q + PACE_SUM_W'(pace_bucket_in) -
+                          PACE_SUM_W'(pace_history_q[PACE_BUCKETS-1]);
+      end else begin
+        pace_bucket_q <= pace_bucket_in;
+      end
+    end
+
+    // Hold a job's last read until what is ahead of it drains in about one read latency.
+    // A lane that has not been consuming is assumed to scan at least PACE_FLOOR beats a window.
+    assign pace_rate = (pace_sum_q < PACE_SUM_W'(PACE_FLOOR)) ? PACE_SUM_W'(PACE_FLOOR) : pace_sum_q;
+    assign pace_ok = !cand_q.read.job_last ||
+                     ((PACE_SUM_W'(reserve_q) + PACE_SUM_W'(cand_q.read.beats_m1) + 1'b1) <=
+                      (pace_rate + PACE_SUM_W'(PACE_SLACK)));
+
     assign lane_eligible[lane] = cand_valid_q && !cand_killed[lane] && info_in_ready[lane] &&
+                                 pace_ok &&
                                  ((reserve_q + RESERVE_W'(cand_q.read.beats_m1) + 1'b1) <=
                                   limit_q) && (outstanding_q < OUTSTANDING_W'(MAX_OUTSTANDING));
     assign lane_idle[lane] = !job_out_valid && !active_q && !cand_valid_q && info_empty[lane] &&
