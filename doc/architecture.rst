@@ -36,10 +36,12 @@ Units
      - eight-entry windows per ring, flow-busy table, completion entry
        reservation, lane choice, job tags
    * - ``ppk_axi_mgr``
-     - read and write arbitration among the clients, AXI IDs, write buffering
+     - read and write arbitration among the clients, AXI IDs, write
+       buffering, data beats by client
    * - ``ppk_dma``
-     - payload reads per lane within the run-ahead limit, error status
-   * - ``ppk_ctx_mgr``, ``ppk_ctx_pick``, ``ppk_ctx_banks``,
+     - payload reads per lane within the run-ahead limit, pacing of each
+       job's last read, error status
+   * - ``ppk_ctx_mgr``, ``ppk_ctx_cmd``, ``ppk_ctx_pick``, ``ppk_ctx_banks``,
        ``ppk_ctx_fill``, ``ppk_ctx_load``, ``ppk_ctx_save``, ``ppk_ctx_wb``
      - 64-entry context cache, fills, write-backs, lane load and save
        streams, context commands, context slot references
@@ -161,12 +163,14 @@ beat 0 (the header) first, then tail, class failure and entry beats by
 index, ``last`` on the final one. It clears the header's ``valid`` when the
 job has FLOW_START, the context is not valid or its generation differs, and
 then sends the header alone. A failed read sends the header alone with
-``error``. The cache entry stays pinned until the job's save is committed.
+``error``, and so does a miss that finds no entry it could ever evict. The
+cache entry stays pinned until the job's save is committed.
 
 The lane saves with ``lane_ctx_save_req`` (tag, flow, kind) followed, for
 kind ``SAVE_WRITE``, by the context beats in any order with the header last
 (``last``). ``SAVE_DISCARD`` (after a context read error) sends no beats and
-leaves the entry as it was. ``SAVE_DROP`` (FLOW_END) sends no beats and
+leaves the entry as it was. A job that got no entry can only discard, and
+its save touches no entry. ``SAVE_DROP`` (FLOW_END) sends no beats and
 invalidates the context. The context manager pulses ``ctx_lane_save_done``
 one cycle after the save has been committed to the cache. At the commit it
 compares the old header with the new one and sends ``ctx_rsm_ref_dec`` for
@@ -340,7 +344,10 @@ ID {client index (2 bits), client tag (4 bits)}, ``arsize`` 5, INCR bursts,
 ``arcache`` 4'b0011 and ``arprot`` 0. The manager never splits a burst, so
 every client sizes its reads to stay within a 256-byte block. Read data goes
 through a ``ppk_skid`` and is routed by the ID's client bits, one beat per
-cycle. A client that stalls its beats stalls every read client, which is why
+cycle. ``axi_csr_chan_beat`` (``ppk_chan_beat_t``) marks, one cycle after
+the handshake on the memory port, the client of each accepted R beat (by
+its ID) and of each accepted W beat (by the issue order). Bit k of the
+struct is counted by ``CHAN_PERF[k]``. A client that stalls its beats stalls every read client, which is why
 every client must accept its beats without waiting on the manager port.
 
 Each write client has a request FIFO of four and a data FIFO of 16 beats
@@ -369,7 +376,21 @@ candidate fits in the lane's reservation, whose info ring has room, and
 while fewer than 32 reads are outstanding in all. The reservation counts the
 beats requested, plus injected beats, less the beats consumed by the lane
 and the beats dropped. Its limit is ``RUN_AHEAD`` / 32 clamped to 8 to 64
-beats. The lane number is the client tag, so each lane's reads return in
+beats.
+
+The last two beats of a job are read on their own, and that read is paced
+so that the job's last beat arrives when the lane has little left to scan.
+It is issued only when the reservation plus its own beats is at most one
+more than the beats the lane consumed in the last 176 cycles (11 buckets of
+16 cycles, about one read latency at 180 cycles of memory latency), or than
+14 when the lane consumed fewer. The lane then holds about two beats when
+the last one arrives, which keeps the completion latency within its budget
+whatever the lane's scan rate. Every other read is limited by the
+reservation alone. The reads of the lane's next job wait behind the held
+read, but while it is held the lane has about one read latency of payload
+ahead of it, so the scan rate does not drop. At a lower memory latency the
+window overestimates what the lane consumes in flight, so the last read
+leaves earlier and the lane holds more than two beats when it arrives. The lane number is the client tag, so each lane's reads return in
 issue order and the info ring tells which read each beat belongs to. Each
 returned beat is shaped into a ``ppk_payload_t`` with ``first`` and
 ``count`` from the read's byte range and ``last`` on the final beat of the
@@ -405,12 +426,16 @@ entry and then the highest age. The picker is a two-stage tree over eight
 groups of eight, so its choice is two cycles old and is checked again
 before use. Every age counts up, saturating, on each lookup and restarts
 when the entry is used. A miss with no usable victim waits in the lookup
-stage until one appears. Note that the interface specification asks instead
-for such a job to complete with CTX_ERROR.
+stage until one appears, unless every entry is pinned or is dirty (or
+under write-back) after a failed write-back. The job then gets the header
+alone with ``error`` without an entry, as after a failed read, and no
+context read error is reported, because no read failed.
 
 ``ppk_ctx_fill`` has four fill slots. Each issues the context's four
 256-byte reads back to back (client tag = fill slot) and writes every beat
-into the banks as it returns. The header is captured as it passes, and the
+into the banks as it returns. Fill and write-back slots keep the flow, not
+the address, and add the registered ``CTX_BASE`` when the request is formed,
+so that no address adder follows the victim or write-back pick. The header is captured as it passes, and the
 entry's header state is loaded when the 32nd beat arrives. A whole context
 is always read, so an uncached switch costs one read latency.
 
@@ -433,10 +458,13 @@ stays present and can be hit while its write-back is in flight, so a miss
 never reads an older copy from memory. Dirty is cleared at the start and set
 again by an error response or a later save. The write-back chooses, in
 order, the target of an INVALIDATE, an entry of a running FLUSH, and, when
-more than 48 entries are dirty, the oldest dirty entry.
+more than 48 entries are dirty, the oldest dirty entry among those whose
+last write-back did not fail, else the oldest dirty entry. A failed entry
+is thereby retried only after every other dirty entry has been tried.
 
-FLUSH marks every entry that is dirty, or becomes dirty in that cycle, and
-completes when all of them have been written back. INVALIDATE looks the
+Commands run in ``ppk_ctx_cmd``. FLUSH marks every entry that is dirty, or
+becomes dirty in that cycle, and completes when all of them have been
+written back. INVALIDATE looks the
 flow up. A hit on an idle entry clears its header valid, sets it dirty,
 releases its slot reference and writes the header back. A hit on a pinned,
 filling or saving entry waits and looks up again. A miss fills the context

@@ -99,8 +99,12 @@ not passed.
        about 375 cycles.
      - serious
      - A run-ahead limit register bounds each lane's requested but unscanned
-       bytes.
-     - top-level test ``perf_latency`` (passes; it measures 177 cycles worst against 96, a miss listed in the README)
+       bytes (768 by default), and the last two beats of each job are read
+       on their own once the lane's consumption over the last 176 cycles
+       covers what is ahead of them, so about two beats wait when the last
+       one arrives.
+     - top-level test ``perf_latency`` (passes; 83 cycles worst and 56 mean
+       against 96, seed 1, in the simulator, ``make test``)
    * - DR-13
      - Eight slots of 8,192 literals cannot fit the 128 KiB literal store,
        and the rule store held one large ruleset.
