@@ -13,6 +13,8 @@ module ppk_ctx_check
     input logic          [ENTRIES-1:0]             pinned,
     input logic          [ENTRIES-1:0]             dirty,
     input logic          [ENTRIES-1:0]             wb_busy,
+    input logic          [ENTRIES-1:0]             wb_failed,
+    input logic                                    refuse_fire,
     input logic                                    alloc_fire,
     input logic          [ENTRY_W-1:0]             alloc_entry,
     input logic                                    fill_bank_valid,
@@ -100,6 +102,15 @@ module ppk_ctx_check
     assert property (@(posedge clk) disable iff (!rst_n) pinned[entry] |=> $stable(flow[entry]))
     else $error("pinned entry %0d lost its flow", entry);
   end
+
+  // Keep a failed entry dirty until a write-back succeeds
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_failed & ~(dirty | wb_busy)) == '0)
+  else $error("entry marked as failing its write-back while clean");
+
+  // Refuse a miss only when no entry can ever become a victim
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refuse_fire |-> ((pinned | (wb_failed & (dirty | wb_busy))) == '1))
+  else $error("miss refused while an entry could still be evicted");
 
   // Fills are never refused a bank
   assert property (@(posedge clk) disable iff (!rst_n) fill_bank_valid |-> fill_bank_grant)

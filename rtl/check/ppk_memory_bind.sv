@@ -47,6 +47,8 @@ bind ppk_ctx_mgr ppk_ctx_check #(
     .pinned         (pinned_q),
     .dirty          (dirty_q),
     .wb_busy        (wb_busy_q),
+    .wb_failed      (wb_failed_q),
+    .refuse_fire    (refuse_fire),
     .alloc_fire     (alloc_fire),
     .alloc_entry    (alloc_entry),
     .fill_bank_valid(port_valid[FILL_PORT]),
