@@ -45,13 +45,13 @@ module ppk_dma
   localparam int unsigned RESERVE_W = 8;
   localparam int unsigned LIMIT_MIN = 8;
   localparam int unsigned LIMIT_MAX = INPUT_BUFFER_BEATS;
-  localparam int unsigned TAIL_BEATS = 2;
+  localparam int unsigned TAIL_BEATS = 1;
   localparam int unsigned PACE_BUCKETS = 11;
   localparam int unsigned PACE_BUCKET_CYCLES = 16;
   localparam int unsigned PACE_PHASE_W = $clog2(PACE_BUCKET_CYCLES);
   localparam int unsigned PACE_BUCKET_W = $clog2(PACE_BUCKET_CYCLES + 1);
   localparam int unsigned PACE_SUM_W = $clog2(PACE_BUCKETS * PACE_BUCKET_CYCLES + 1);
-  localparam int unsigned PACE_SLACK = 1;
+  localparam int unsigned PACE_SLACK = 2;
   localparam int unsigned PACE_FLOOR = 14;
 
   // Job as queued per lane
@@ -290,7 +290,7 @@ module ppk_dma
     assign room = (WINDOW_W + 1)'(256) - {1'b0, offset};
     assign room_bytes = (remaining_q < SEG_LEN_W'(room)) ? remaining_q[WINDOW_W:0] : room;
 
-    // Keep the last two beats of a job for a read of their own, which is paced below
+    // Keep the last beat of a job for a read of its own, which is paced below
     assign end_low = addr_q[BYTE_W-1:0] + remaining_q[BYTE_W-1:0] - 1'b1;
     assign tail_bytes = (WINDOW_W + 1)'(end_low) + (WINDOW_W + 1)'((TAIL_BEATS - 1) * WORD_BYTES + 1);
     assign tail_split = !next_exists && (remaining_q > SEG_LEN_W'(tail_bytes)) &&
