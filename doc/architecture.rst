@@ -378,19 +378,18 @@ beats requested, plus injected beats, less the beats consumed by the lane
 and the beats dropped. Its limit is ``RUN_AHEAD`` / 32 clamped to 8 to 64
 beats.
 
-The last two beats of a job are read on their own, and that read is paced
-so that the job's last beat arrives when the lane has little left to scan.
-It is issued only when the reservation plus its own beats is at most one
-more than the beats the lane consumed in the last 176 cycles (11 buckets of
-16 cycles, about one read latency at 180 cycles of memory latency), or than
-14 when the lane consumed fewer. The lane then holds about two beats when
-the last one arrives, which keeps the completion latency within its budget
-whatever the lane's scan rate. Every other read is limited by the
-reservation alone. The reads of the lane's next job wait behind the held
-read, but while it is held the lane has about one read latency of payload
-ahead of it, so the scan rate does not drop. At a lower memory latency the
-window overestimates what the lane consumes in flight, so the last read
-leaves earlier and the lane holds more than two beats when it arrives. The lane number is the client tag, so each lane's reads return in
+The last beat of a job is read on its own, and that read is paced so that
+it arrives when the lane has little left to scan. It is issued only when
+the reservation plus that beat is at most two more than the beats the lane
+consumed in the last 176 cycles (11 buckets of 16 cycles, about one read
+latency at 180 cycles of memory latency), or than 14 when the lane consumed
+fewer. The lane then holds one to two beats when the last one arrives,
+whatever its scan rate. Every other read is limited by the reservation
+alone. The reads of the lane's next job wait behind the held read, but
+while it is held the lane has about one read latency of payload ahead of
+it. At a lower memory latency the window overestimates what the lane
+consumes while the read is in flight, so the last read leaves earlier and
+more beats wait when it arrives. The lane number is the client tag, so each lane's reads return in
 issue order and the info ring tells which read each beat belongs to. Each
 returned beat is shaped into a ``ppk_payload_t`` with ``first`` and
 ``count`` from the read's byte range and ``last`` on the final beat of the

@@ -99,11 +99,10 @@ not passed.
        about 375 cycles.
      - serious
      - A run-ahead limit register bounds each lane's requested but unscanned
-       bytes (768 by default), and the last two beats of each job are read
-       on their own once the lane's consumption over the last 176 cycles
-       covers what is ahead of them, so about two beats wait when the last
-       one arrives.
-     - top-level test ``perf_latency`` (passes; 83 cycles worst and 56 mean
+       bytes (768 by default), and the last beat of each job is read on its
+       own once the lane's consumption over the last 176 cycles covers what
+       is ahead of it, so one to two beats wait when it arrives.
+     - top-level test ``perf_latency`` (passes; 83 cycles worst and 65 mean
        against 96, seed 1, in the simulator, ``make test``)
    * - DR-13
      - Eight slots of 8,192 literals cannot fit the 128 KiB literal store,

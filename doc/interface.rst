@@ -752,6 +752,7 @@ and keeps the cached copy valid and dirty, so it is retried later and the
 older copy in memory is never read back in its place. When a job's context
 misses and every cache entry is pinned or dirty with a failing write-back, the
 job completes as for a context read error (CTX_ERROR) instead of waiting.
+Such a job reads nothing, so it sets no ``ERR_STATUS`` bit of its own.
 
 ``CTX_CMD`` FLUSH writes back every dirty cached context. INVALIDATE makes
 flow f's context not valid in the cache and in memory and releases its slot
