@@ -103,9 +103,11 @@ not passed.
        about 375 cycles.
      - serious
      - A run-ahead limit register bounds each lane's requested but unscanned
-       bytes.
-     - top-level test ``perf_latency`` fails: 177 cycles worst against 96
-       (make target ``$(BUILD)/test/team/full/perf_latency.result``, seed 1)
+       bytes (768 by default), and the last beat of each job is read on its
+       own once the lane's consumption over the last 176 cycles covers what
+       is ahead of it, so one to two beats wait when it arrives.
+     - top-level test ``perf_latency`` (passes; 83 cycles worst and 65 mean
+       against 96, seed 1, in the simulator, ``make test``)
    * - DR-13
      - Eight slots of 8,192 literals cannot fit the 128 KiB literal store,
        and the rule store held one large ruleset.
