@@ -5,7 +5,8 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. Each row is a failing case that held for
 the plan, the fix that the design carries, and the test or run that covers
 it. The last column says plainly where that test does not exist yet or has
-not passed.
+not passed. Later changes to the architecture were reviewed the same way,
+and their findings start at DR-23.
 
 .. list-table::
    :header-rows: 1
@@ -173,3 +174,198 @@ not passed.
      - The flow and the job tag are released only when the completion record
        is issued, for scanned and malformed jobs alike.
      - dispatcher unit test, ordering proof (no flow dispatched before its previous job's release), top-level test ``dr07`` (passes)
+   * - DR-23
+     - With the completion record issued before the context save, the
+       record of one job and the save of another can close their tags in
+       the same cycle. The release port takes one tag, so one tag, its flow
+       and its slot reference are never released.
+     - serious
+     - Each tag has a pending bit, set once both the record and the save
+       are in, and the lowest pending tag is released in each cycle
+       together with its slot reference. A checker asserts that a pending
+       tag is released within 16 cycles.
+     - release checker in the result writer's assertions, directed test of
+       a record issued in the cycle of another tag's save; not yet run
+   * - DR-24
+     - A job that ends with more live tracker entries than a context holds
+       has its completion record issued before the save reports the dropped
+       entries, so the record lacks OVERFLOW.
+     - serious
+     - The lane reports the job done only after the tracker's save beats
+       have passed, where the dropped flag is known. The tracker may later
+       return the flag with its done instead.
+     - not yet run
+   * - DR-25
+     - With the completion record moved ahead of the save, the lane queue
+       place is freed before the save is taken. A third job enters the
+       two-job lane, takes the entry of the job being saved, and at its
+       start the tracker drops that job's entries before they are streamed,
+       so the flow's next job misses a match with a clean status.
+     - serious
+     - The lane queue place is freed only when the context save has been
+       taken. Only the record moves earlier.
+     - not yet run
+   * - DR-26
+     - With one dispatch pick per cycle and no hold before the fork, a job
+       waits at the fork while the context lookup is busy, and the next
+       picked job's descriptor body is overwritten, so a job is lost.
+     - serious
+     - A two-entry skid buffer with a registered ready sits between the
+       body read and the fork, and a pick is made only when the read stage
+       is empty or the skid can take its job. Lane jobs fork at the context
+       lookup's rate, far above what the scan rate needs.
+     - dispatcher ordering and progress proof, rerun with every fork ready
+       left free; not yet run
+   * - DR-27
+     - The completion record can be seen before the job's context reaches
+       the cache. A FLUSH written after the last record can leave the old
+       context in memory, and ``SL_COUNT`` still counts the job after its
+       record.
+     - minor
+     - The specification says that the slot reference is released once the
+       record is issued and the save taken, that the job counts as in
+       flight (``STATUS.IDLE`` low) until then, and that a FLUSH meant to
+       leave memory current is written after IDLE.
+     - not yet run
+   * - DR-28
+     - The completion latency budget assumed about 48 unscanned bytes at
+       the last payload beat. The last read returns up to 256 bytes at 32
+       bytes per cycle, so the last byte is scanned up to 57 cycles after
+       the last beat, and the margin against 96 cycles is 8 to 16 cycles.
+     - minor
+     - The budget counts 57 cycles for the last burst, and the latency
+       measurement reports its parts (last byte scanned, tracker done,
+       record address).
+     - top-level test ``perf_latency`` with the split reported; not yet run
+   * - DR-29
+     - Releasing the lowest pending tag first lets malformed descriptors
+       arriving at one per cycle keep a low tag pending in every cycle, so
+       a high tag is never released while the stream lasts and its flow
+       stays busy.
+     - serious
+     - Release pending tags round-robin from the last released tag, which
+       bounds the wait at 16 cycles.
+     - not yet run
+   * - DR-30
+     - With the tracker update split into lookup, read, test and update
+       stages, an entry that frees itself after the place lookup and before
+       the update leaves the inserted end nowhere, so a later component
+       misses on a clean job.
+     - serious
+     - The update stage masks the place hit with the entry's valid flag and
+       decides there between inserting and allocating a new entry.
+     - tracker unit test with an entry expiring in each cycle of an insert
+       in flight; not yet run
+   * - DR-31
+     - A freed entry taken by a restore of the next job within one cycle
+       would be seen as valid by the update stage, which would write an end
+       into the other flow's entry.
+     - serious
+     - None needed. Restores take only free entries picked in the cycle
+       before, as allocations do, so a freed entry stays invalid for two
+       cycles. A checker asserts that every entry written by the update
+       holds its event's key and tag.
+     - tracker checker; not yet run
+   * - DR-32
+     - With the context load starting once the first burst of a fill has
+       landed, a short job can save into its cache entry before the later
+       bursts land, and the fill then writes memory's older beats over the
+       saved tracker entries.
+     - serious
+     - Adopted as a condition of the early context load, which is not built
+       yet. The save will wait while a fill is in progress on its entry,
+       and entries being filled already stay out of the write-back choice.
+     - not yet run (the early load is not built)
+   * - DR-33
+     - A read error in a later burst of a context fill leaves the entry
+       present with the valid header loaded from the first burst, so the
+       flow's next job restores stale entries left in the bank with a clean
+       status.
+     - serious
+     - Adopted as a condition of the early context load. An error on any
+       burst will drop the entry at its job's discarding save, as an error
+       on the first burst does today, so the next lookup reads memory
+       again.
+     - not yet run (the early load is not built)
+   * - DR-34
+     - An error in a context burst beyond the saved entries arrives after
+       the lane has taken the last context beat, so the job completes
+       without CTX_ERROR and saves its state, which the specification does
+       not allow.
+     - minor
+     - Adopted as a condition of the early context load. The last context
+       beat will be held until every burst of the fill is in, so a late
+       error still reaches the lane as CTX_ERROR.
+     - not yet run (the early load is not built)
+   * - DR-35
+     - The payload pacing that holds a job's last two beats uses a
+       consumption window of 176 cycles against a read loop of about 188.
+       At 4 bytes per cycle the held read is issued with 21 beats left,
+       which the lane scans in 168 cycles, so the lane waits about 20
+       cycles for its last beats in every job, about 5 percent of a
+       1,500-byte job.
+     - minor
+     - Make the window at least the read loop (192 cycles), which keeps the
+       backlog at the last beat near two beats and cuts the wait to about 4
+       cycles.
+     - top-level test ``perf_scan`` with and without the rule; not yet run
+   * - DR-36
+     - The new per-position limit on the literals the verifier examines
+       refuses ordinary rulesets. Four literals such as 'index.php',
+       'admin.php', 'login.php' and 'shell.php' share an index row and a
+       tail, so all four are examined on any payload ending in '.php'.
+     - serious
+     - The limit stays, and the specification names the rulesets it refuses
+       with this example. Placing such groups in shared store words, which
+       would lift the limit, is listed as a known issue.
+     - not yet run
+   * - DR-37
+     - At the tightened limits a lane can issue six literal word reads per
+       position on two ports. A queue model of four lanes with random bank
+       placement gives about 5.1 cycles per position, below the lane floor.
+     - serious
+     - At most two examined literals per position may be four bytes or
+       longer, so a position needs at most four word reads. The four-lane
+       bank figure is taken from the floor measurement, not from an even
+       spread.
+     - top-level test ``perf_floor`` on four lanes at the new limits; not
+       yet run
+   * - DR-38
+     - Starting every literal's component records on an even record makes a
+       ruleset of 4,096 rules of four components need up to 12,288 rule
+       store words, so two such rulesets no longer fit side by side for a
+       hitless replacement.
+     - minor
+     - The even start is dropped. A third fanout port per lane carries the
+       extra word of an odd start, and the rule store capacity is
+       unchanged.
+     - not yet run
+   * - DR-39
+     - With three fanout ports and odd starts, three literals that end
+       together ('aa', 'aaa', 'aaaa', four records each) read nine rule
+       store words at every position. The same queue model gives about 4.5
+       cycles per position on four lanes, below the lane floor.
+     - serious
+     - Bound the rule store words per position at six, counting the extra
+       word of an odd start, and start the record lists of literals that
+       can end together on an even record.
+     - not yet run
+   * - DR-40
+     - A bank with an approximate literal of 32 bytes still replays 32
+       bytes, and the three cycles that the tracker holds the lane at a job
+       end remain, so the cached flow switch stays at 11 cycles against 8.
+     - serious
+     - The replay is cut to what the bank needs (12 bytes without
+       approximate literals). Banks with approximate literals of 29 bytes
+       or more keep a switch above 8 cycles, a known issue, because a
+       second set of matcher states would cost about 8,400 flops per lane.
+     - lane unit test and top-level test ``perf_switch`` on a slot without
+       approximate literals; not yet run
+   * - DR-41
+     - Freeing the lane queue place when the save starts lets the job after
+       next start while the first job's tracker entries are still being
+       saved, and the tracker drops them at that start.
+     - serious
+     - The queue place is freed only when the context save has been taken,
+       as in DR-25. The earlier release was left out.
+     - not yet run
