@@ -184,8 +184,9 @@ and their findings start at DR-23.
        are in, and the lowest pending tag is released in each cycle
        together with its slot reference. A checker asserts that a pending
        tag is released within 16 cycles.
-     - release checker in the result writer's assertions, directed test of
-       a record issued in the cycle of another tag's save; not yet run
+     - result writer checker (release within 16 cycles, no second save
+       report) in every top-level test; the directed test of a record
+       issued in the cycle of another tag's save is not written yet
    * - DR-24
      - A job that ends with more live tracker entries than a context holds
        has its completion record issued before the save reports the dropped
@@ -202,9 +203,11 @@ and their findings start at DR-23.
        start the tracker drops that job's entries before they are streamed,
        so the flow's next job misses a match with a clean status.
      - serious
-     - The lane queue place is freed only when the context save has been
-       taken. Only the record moves earlier.
-     - not yet run
+     - Only the record moves earlier. The lane frees the place only once
+       its save unit has taken every field of the job, and a job placed
+       there does not start until the older job's tracker entries have
+       streamed (DR-41).
+     - the lane unit test of DR-41
    * - DR-26
      - With one dispatch pick per cycle and no hold before the fork, a job
        waits at the fork while the context lookup is busy, and the next
@@ -214,8 +217,8 @@ and their findings start at DR-23.
        body read and the fork, and a pick is made only when the read stage
        is empty or the skid can take its job. Lane jobs fork at the context
        lookup's rate, far above what the scan rate needs.
-     - dispatcher ordering and progress proof, rerun with every fork ready
-       left free; not yet run
+     - dispatcher ordering and progress proof with every fork ready left
+       free (pass), dispatcher unit test ``rate`` (128 jobs in 128 cycles)
    * - DR-27
      - The completion record can be seen before the job's context reaches
        the cache. A FLUSH written after the last record can leave the old
@@ -366,6 +369,9 @@ and their findings start at DR-23.
        next start while the first job's tracker entries are still being
        saved, and the tracker drops them at that start.
      - serious
-     - The queue place is freed only when the context save has been taken,
-       as in DR-25. The earlier release was left out.
-     - not yet run
+     - The save unit takes every field of the job, the tail included, into
+       its own registers when it starts, and the place is freed then. A job
+       dispatched into the place while the save is still in its request or
+       tracker entry phase waits for that phase to end before it starts.
+     - lane unit test that stalls the tracker's save stream for 30 to 90
+       cycles on a third of the jobs, which fails with the hold removed
