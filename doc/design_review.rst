@@ -308,31 +308,35 @@ and their findings start at DR-23.
        cycles for its last beats in every job, about 5 percent of a
        1,500-byte job.
      - minor
-     - Make the window at least the read loop (192 cycles), which keeps the
-       backlog at the last beat near two beats and cuts the wait to about 4
-       cycles.
-     - top-level test ``perf_scan`` with and without the rule; not yet run
+     - The held read is now the job's last beat alone, with two beats of
+       slack, so it is issued once the reserve is at most one beat above
+       the beats consumed in the last 176 cycles (23 beats at 4 bytes per
+       cycle).
+     - top-level tests ``perf_scan`` (9.84 bytes per cycle with the rule,
+       9.93 without) and ``perf_latency`` (83 cycles worst and 65 mean, 177
+       and 147 without)
    * - DR-36
      - The new per-position limit on the literals the verifier examines
        refuses ordinary rulesets. Four literals such as 'index.php',
        'admin.php', 'login.php' and 'shell.php' share an index row and a
        tail, so all four are examined on any payload ending in '.php'.
      - serious
-     - The limit stays, and the specification names the rulesets it refuses
-       with this example. Placing such groups in shared store words, which
-       would lift the limit, is listed as a known issue.
-     - not yet run
+     - The limit was withdrawn, so no ruleset is refused for it. The stages
+       from intake to event send still need about one cycle per examined
+       literal, which the architecture now states together with the rate
+       change needed (two literals per cycle, or such groups placed in
+       shared store words). That change is a known issue.
+     - none; the lane floor stays a known issue
    * - DR-37
      - At the tightened limits a lane can issue six literal word reads per
        position on two ports. A queue model of four lanes with random bank
        placement gives about 5.1 cycles per position, below the lane floor.
      - serious
-     - At most two examined literals per position may be four bytes or
-       longer, so a position needs at most four word reads. The four-lane
-       bank figure is taken from the floor measurement, not from an even
-       spread.
-     - top-level test ``perf_floor`` on four lanes at the new limits; not
-       yet run
+     - Moot once the limit was withdrawn. The architecture states each
+       stage's cycles per position at the unchanged limits, and the
+       four-lane figure comes from the floor measurement, not from an even
+       spread of the banks.
+     - top-level test ``perf_floor`` (run; the floor is a known issue)
    * - DR-38
      - Starting every literal's component records on an even record makes a
        ruleset of 4,096 rules of four components need up to 12,288 rule
