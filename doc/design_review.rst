@@ -313,8 +313,9 @@ and their findings start at DR-23.
        the beats consumed in the last 176 cycles (23 beats at 4 bytes per
        cycle).
      - top-level tests ``perf_scan`` (9.84 bytes per cycle with the rule,
-       9.93 without) and ``perf_latency`` (83 cycles worst and 65 mean, 177
-       and 147 without)
+       9.93 without), ``perf_latency`` (83 cycles worst and 65 mean, 177
+       and 147 without) and ``perf_switch`` (uncached switch 255 cycles
+       with the rule, 253 without)
    * - DR-36
      - The new per-position limit on the literals the verifier examines
        refuses ordinary rulesets. Four literals such as 'index.php',
