@@ -7,6 +7,7 @@ module tb_lane;
 
   localparam int JOBS = 60;
   localparam int SPARSE_SLOT = 3;
+  localparam int SPARSE_APPROX_SLOT = 4;
   localparam int FIRST_SPARSE = 48;
   localparam int FLOWS = 4;
   localparam int MAX_LEN = 640;
@@ -225,6 +226,7 @@ module tb_lane;
   int           ax_hits = 0;
   int           last_cand_job = -1;
   int           last_cand_pos = 0;
+  longint       mark_seen               [    JOBS];
 
   int           errors = 0;
   int           switch_worst = 0;
@@ -259,6 +261,11 @@ module tb_lane;
   logic        view_ob   [         MAX_LEN];
   logic [15:0] view_class[         MAX_LEN];
 
+  // Slots with approximate literals: the first three and one with a sparse prefilter
+  function automatic logic has_approx(input int slot);
+    return (slot < AX_SLOTS) || (slot == SPARSE_APPROX_SLOT);
+  endfunction
+
   // Build a ruleset per slot
   task automatic build_tables();
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -270,18 +277,19 @@ module tb_lane;
         entry = '0;
         entry[15:0] = 16'($urandom);
         entry[23:16] = fold;
-        entry[24] = (pick(23) == 0) && (slot != SPARSE_SLOT);
+        entry[24] = (pick(23) == 0) && (slot != SPARSE_SLOT) && (slot != SPARSE_APPROX_SLOT);
         entry[47:32] = 16'($urandom);
         entry[51:48] = 4'(1 + pick(8));
         decode_table[slot][value] = entry;
         for (int bucket = 0; bucket < 16; bucket++) begin
           mask[8*bucket+:8] = 8'($urandom) & 8'($urandom | (slot == 1 ? 0 : $urandom));
-          if (slot == SPARSE_SLOT) mask[8*bucket+:8] = 8'($urandom) | 8'($urandom);
+          if ((slot == SPARSE_SLOT) || (slot == SPARSE_APPROX_SLOT))
+            mask[8*bucket+:8] = 8'($urandom) | 8'($urandom);
         end
         prefilter_table[slot][value] = mask;
       end
       for (int lit = 0; lit < AX_LITS; lit++) begin
-        ax_len[slot][lit] = (slot < AX_SLOTS) ? 4 + pick(9) : 0;
+        ax_len[slot][lit] = has_approx(slot) ? 4 + pick(9) : 0;
         ax_nocase[slot][lit] = (pick(3) == 0);
         for (int index = 0; index < APPROX_MAX_LEN; index++) begin
           logic [7:0] value;
@@ -880,6 +888,11 @@ module tb_lane;
         end
         last_cand_job = j;
         last_cand_pos = int'(cand.pos);
+        // The watermark promised that no item of the job comes below it
+        if (longint'(cand.pos) < mark_seen[j]) begin
+          fail($sformatf("candidate of job %0d at %0d below its earlier watermark %0d", j,
+                         cand.pos, mark_seen[j]));
+        end
         vq_pos.push_back(int'(cand.pos));
         vq_job.push_back(j);
       end
@@ -943,6 +956,12 @@ module tb_lane;
         read_pos[0] <= vq_pos[0];
         void'(vq_pos.pop_front());
         void'(vq_job.pop_front());
+      end
+      if (cand_valid && (cand.tag == mark.tag) && (cand.pos < mark.pos)) begin
+        fail($sformatf("candidate at %0d held below the watermark %0d", cand.pos, mark.pos));
+      end
+      if (longint'(mark.pos) > mark_seen[tag_job[mark.tag]]) begin
+        mark_seen[tag_job[mark.tag]] = longint'(mark.pos);
       end
       hold_valid <= (vq_pos.size() != 0);
       hold_pos   <= (vq_pos.size() != 0) ? 32'(vq_pos[0]) : 32'd0;
@@ -1262,7 +1281,7 @@ module tb_lane;
     job_ctx_error[j] = 1'b0;
     job_budget[j] = 0;
     for (int i = 0; i < MAX_LEN; i++) job_bytes[j][i] = 8'($urandom);
-    if (slot < AX_SLOTS) plant_approx(j, slot);
+    if (has_approx(slot)) plant_approx(j, slot);
   endtask
 
   // Plant approximate literals, exact or with one edit, some across the job's ends
@@ -1344,6 +1363,7 @@ module tb_lane;
     end
     for (int j = 0; j < JOBS; j++) begin
       job_done[j] = 1'b0;
+      mark_seen[j] = -1;
       got_class_last[j] = 1'b0;
       got_tjob[j] = 1'b0;
       got_tctx[j] = 0;
@@ -1388,7 +1408,9 @@ module tb_lane;
     for (int j = FIRST_RANDOM; j < FIRST_SPARSE; j++) begin
       int f;
       f = pick(FLOWS);
-      make_job(j, f, f % 3, 2, (pick(9) == 0), 0, 1 + pick(MAX_LEN));
+      // Some jobs scan a ruleset whose approximate hits rarely meet a prefilter item
+      make_job(j, f, (pick(4) == 0) ? SPARSE_APPROX_SLOT : f % 3, 2, (pick(9) == 0), 0,
+               1 + pick(MAX_LEN));
       if (pick(5) == 0) job_error_at[j] = pick(job_len[j]);
       // An abort ends the payload before any error beat, so budget jobs carry no error
       if (pick(8) == 0) begin
