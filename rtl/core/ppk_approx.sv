@@ -30,19 +30,21 @@ module ppk_approx
     output ppk_watermark_t approx_watermark,
 
     // Banks that queued hits still read
-    output logic [1:0] bank_busy
+    output logic [1:0] bank_busy,
+
+    // Tail bytes a job start must replay, per bank
+    output logic [1:0][5:0] replay_bytes
 );
 
   localparam int unsigned LITS = APPROX_LITS;
-  localparam int unsigned LIT_W = $clog2(LITS);
   localparam int unsigned BITS = APPROX_MAX_LEN + 1;
   localparam int unsigned BANKS_LOCAL = 2;
   localparam int unsigned HITS = LANE_BYTES * LITS;
-  localparam int unsigned HIT_W = $clog2(HITS);
   localparam int unsigned STEP_W = $clog2(LANE_BYTES);
   localparam int unsigned DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned LENGTH_W = $clog2(APPROX_MAX_LEN);
+  localparam int unsigned REPLAY_MIN_BYTES = 12;
 
   typedef struct packed {
     logic [FANOUT_CNT_W-1:0] fanout_cnt;
@@ -74,6 +76,8 @@ module ppk_approx
   info_t                                                  info_q          [BANKS_LOCAL] [LITS];
   logic             [            LITS-1:0]                present_q       [BANKS_LOCAL];
   logic             [     BANKS_LOCAL-1:0]                fill_open_q;
+  logic             [     BANKS_LOCAL-1:0][LENGTH_W:0]    length_max_q;
+  logic             [        LENGTH_W:0]                  write_length;
   logic                                                   write_approx;
 
   // Input stage
@@ -94,7 +98,7 @@ module ppk_approx
   state_t           [            LITS-1:0]                state_next;
   logic             [      LANE_BYTES-1:0][LITS-1:0][2:0] masks;
   logic                                                   b_valid_q;
-  logic                                                   b_hit_q;
+  logic                                                   b_hit;
   beat_t                                                  b_beat_q;
   logic             [           POS_W-1:0]                b_end_q;
 
@@ -113,9 +117,10 @@ module ppk_approx
   logic             [            HITS-1:0]                sent_q;
   logic             [            HITS-1:0]                remaining;
   logic             [            HITS-1:0]                pick;
-  logic             [           HIT_W-1:0]                pick_index;
-  logic             [           LIT_W-1:0]                pick_lit;
+  logic             [      LANE_BYTES-1:0]                pick_steps;
+  logic             [            LITS-1:0]                pick_lits;
   logic             [          STEP_W-1:0]                pick_step;
+  logic             [                 2:0]                pick_mask;
   logic                                                   pick_last;
   logic                                                   pick_take;
   logic                                                   out_load;
@@ -144,6 +149,7 @@ module ppk_approx
   assign write_present = (write_info.len_m1 >= 6'(APPROX_MIN_LEN - 1)) &&
                          (write_info.len_m1 <= 6'(APPROX_MAX_LEN - 1));
   assign write_approx = table_wr_valid && (table_wr.table_id == TABLE_APPROX) && !table_wr.addr[7];
+  assign write_length = (LENGTH_W + 1)'(write_info.len_m1[LENGTH_W-1:0]) + 1'b1;
 
   for (genvar bank = 0; bank < BANKS_LOCAL; bank++) begin : g_bank
     logic bank_write;
@@ -158,6 +164,26 @@ module ppk_approx
       end else if (bank_write) begin
         fill_open_q[bank] <= !table_wr.last;
       end
+    end
+
+    // Keep the longest present literal of the bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        length_max_q[bank] <= '0;
+      end else if (write_approx && (table_wr.bank == 1'(bank)) && table_wr.addr[0] &&
+                   write_present && (fill_start || (write_length > length_max_q[bank]))) begin
+        length_max_q[bank] <= write_length;
+      end else if (fill_start) begin
+        length_max_q[bank] <= '0;
+      end
+    end
+
+    // Replay what the prefilter needs, 9 bytes rounded up to 12, or the longest literal,
+    // since a match with one inserted byte that ends at the first new byte starts that far back
+    always_comb begin
+      logic [LENGTH_W:0] rounded;
+      rounded = (length_max_q[bank] + (LENGTH_W + 1)'(3)) & ~(LENGTH_W + 1)'(3);
+      replay_bytes[bank] = (rounded > 6'(REPLAY_MIN_BYTES)) ? 6'(rounded) : 6'(REPLAY_MIN_BYTES);
     end
 
     for (genvar lit = 0; lit < LITS; lit++) begin : g_lit
@@ -297,14 +323,12 @@ module ppk_approx
     if (!rst_n) begin
       state_q <= {LITS{STATE_START}};
       b_valid_q <= 1'b0;
-      b_hit_q <= 1'b0;
       last_tag_q <= '0;
       last_end_q <= '0;
     end else begin
       b_valid_q <= a_valid_q;
       if (a_valid_q) begin
         state_q <= state_next;
-        b_hit_q <= (masks != '0);
         last_tag_q <= a_tag_q;
         last_end_q <= a_pos_q + POS_W'($countones(a_byte_valid_q));
       end
@@ -323,7 +347,9 @@ module ppk_approx
   end
 
   // Queue beats with hits
-  assign queue_in_valid = b_valid_q && b_hit_q;
+  // Reduce the masks after stage B, to keep the reduction off the end of the step chain
+  assign b_hit = (b_beat_q.masks != '0);
+  assign queue_in_valid = b_valid_q && b_hit;
 
   ppk_fifo #(
       .WIDTH($bits(beat_t)),
@@ -349,16 +375,31 @@ module ppk_approx
     end
     remaining = head_hits & ~sent_q;
     pick = remaining & (~remaining + 1'b1);
-    pick_index = '0;
+    pick_last = ((remaining & ~pick) == '0);
+  end
+
+  // Select the picked hit's fields with the one-hot pick, to keep an encoder off the path
+  always_comb begin
+    pick_mask = '0;
+    pick_steps = '0;
+    pick_lits = '0;
     for (int hit = 0; hit < HITS; hit++) begin
-      if (pick[hit]) begin
-        pick_index = HIT_W'(hit);
+      pick_mask = pick_mask | (head_masks[hit*3+:3] & {3{pick[hit]}});
+      pick_steps[hit/LITS] = pick_steps[hit/LITS] | pick[hit];
+      pick_lits[hit%LITS] = pick_lits[hit%LITS] | pick[hit];
+    end
+    pick_step = '0;
+    for (int step = 0; step < LANE_BYTES; step++) begin
+      if (pick_steps[step]) begin
+        pick_step = STEP_W'(step);
       end
     end
-    pick_lit  = pick_index[LIT_W-1:0];
-    pick_step = pick_index[HIT_W-1:LIT_W];
-    pick_last = ((remaining & ~pick) == '0);
-    pick_info = queue_head.bank ? info_q[1][pick_lit] : info_q[0][pick_lit];
+    pick_info = '0;
+    for (int lit = 0; lit < LITS; lit++) begin
+      if (pick_lits[lit]) begin
+        pick_info = pick_info | (queue_head.bank ? info_q[1][lit] : info_q[0][lit]);
+      end
+    end
   end
 
   assign out_load = !out_valid_q || approx_cand_ready;
@@ -389,7 +430,7 @@ module ppk_approx
       out_cand_q.fanout_rec <= pick_info.fanout_rec;
       out_cand_q.fanout_cnt <= pick_info.fanout_cnt;
       out_cand_q.lit_len <= LIT_LEN_W'(pick_info.len_m1) + 1'b1;
-      out_cand_q.len_mask <= head_masks[pick_index*3+:3];
+      out_cand_q.len_mask <= pick_mask;
     end
   end
 
@@ -404,7 +445,7 @@ module ppk_approx
       watermark_q <= {out_cand_q.tag, out_cand_q.pos};
     end else if (queue_out_valid) begin
       watermark_q <= {queue_head.tag, queue_head.pos};
-    end else if (b_valid_q && b_hit_q) begin
+    end else if (b_valid_q && b_hit) begin
       watermark_q <= {b_beat_q.tag, b_beat_q.pos};
     end else if (a_valid_q) begin
       watermark_q <= {a_tag_q, a_pos_q};
@@ -435,7 +476,7 @@ module ppk_approx
     for (int bank = 0; bank < BANKS_LOCAL; bank++) begin
       bank_busy[bank] = (queued_q[bank] != '0) ||
                         (a_valid_q && (a_bank_q == 1'(bank))) ||
-                        (b_valid_q && b_hit_q && (b_beat_q.bank == 1'(bank)));
+                        (b_valid_q && b_hit && (b_beat_q.bank == 1'(bank)));
     end
   end
 

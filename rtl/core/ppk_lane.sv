@@ -208,6 +208,7 @@ module ppk_lane
   ppk_cand_t                                              approx_cand;
   ppk_watermark_t                                         approx_watermark;
   logic           [           1:0]                        approx_bank_busy;
+  logic           [           1:0][                  5:0] approx_replay_bytes;
 
   // Candidate groups and progress
   logic                                                   item_valid;
@@ -392,6 +393,7 @@ module ppk_lane
       .start_offset   (start_offset),
       .start_scan_from(start_scan_from),
       .start_tail_len (start_tail_len),
+      .bank_replay    (approx_replay_bytes),
       .run_entry      (run_entry),
       .run_tail       (ctx_tail[run_entry]),
       .cycle_budget   (csr_all_cfg.cycle_budget),
@@ -544,7 +546,8 @@ module ppk_lane
       .approx_cand_ready(approx_cand_ready),
       .approx_cand      (approx_cand),
       .approx_watermark (approx_watermark),
-      .bank_busy        (approx_bank_busy)
+      .bank_busy        (approx_bank_busy),
+      .replay_bytes     (approx_replay_bytes)
   );
 
   // Candidate stream

@@ -26,6 +26,7 @@ module ppk_lane_input
     input  logic [     POS_W-1:0]      start_offset,
     input  logic [     POS_W-1:0]      start_scan_from,
     input  logic [           7:0]      start_tail_len,
+    input  logic [1:0][          5:0]  bank_replay,
     output logic                       run_entry,
     input  logic [TAIL_BYTES-1:0][7:0] run_tail,
 
@@ -167,6 +168,8 @@ module ppk_lane_input
   logic           [       POS_W-1:0]      scan_gap;
   logic                                   trimming;
   logic                                   in_tail;
+  logic           [             5:0]      replay_limit;
+  logic           [             5:0]      replay_count;
 
   assign payload_ready = 1'b1;
   assign push = payload_valid;
@@ -502,11 +505,8 @@ module ppk_lane_input
         pos_q <= start_offset;
         scan_from_q <= start_scan_from;
         tail_len_q <= start_tail_len;
-        replay_left_q <= (start_tail_len > 8'(REPLAY_BYTES)) ? 6'(REPLAY_BYTES) :
-                                                                6'(start_tail_len);
-        replay_index_q <= (start_tail_len > 8'(REPLAY_BYTES)) ?
-            TAIL_INDEX_W'(TAIL_BYTES - REPLAY_BYTES) :
-            TAIL_INDEX_W'(8'(TAIL_BYTES) - start_tail_len);
+        replay_left_q <= replay_count;
+        replay_index_q <= TAIL_INDEX_W'(7'(TAIL_BYTES) - 7'(replay_count));
         first_pending_q <= 1'b1;
         byte_pending_q <= 1'b1;
         last_popped_q <= 1'b0;
@@ -559,6 +559,10 @@ module ppk_lane_input
   end
 
   assign run_entry = entry_q;
+
+  // Replay as much of the tail as the job's bank needs
+  assign replay_limit = bank_replay[start_bank];
+  assign replay_count = (start_tail_len > 8'(replay_limit)) ? replay_limit : 6'(start_tail_len);
 
   // Lane state hints
   assign perf_scan = emit && !emit_replay && (emit_count != '0);

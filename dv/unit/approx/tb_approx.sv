@@ -28,6 +28,7 @@ module tb_approx;
   ppk_cand_t                            cand;
   ppk_watermark_t                       watermark;
   logic           [           1:0]      bank_busy;
+  logic           [1:0][          5:0]  replay_bytes;
 
   ppk_approx u_dut (
       .clk              (clk),
@@ -49,7 +50,8 @@ module tb_approx;
       .approx_cand_ready(cand_ready),
       .approx_cand      (cand),
       .approx_watermark (watermark),
-      .bank_busy        (bank_busy)
+      .bank_busy        (bank_busy),
+      .replay_bytes     (replay_bytes)
   );
 
   initial clk = 1'b0;
@@ -280,6 +282,24 @@ module tb_approx;
     end
   endtask
 
+  // Replay length of a bank: the longest literal rounded up to four bytes, at least 12
+  task automatic check_replay(input int bank);
+    int longest;
+    longest = 0;
+    for (int lit = 0; lit < lit_count; lit++) begin
+      if (lit_len[lit] > longest) longest = lit_len[lit];
+    end
+    longest = (longest + 3) / 4 * 4;
+    if (longest < 12) longest = 12;
+    if (int'(replay_bytes[bank]) == longest) begin
+      passed++;
+      $display("  pass  bank %0d replays %0d bytes", bank, longest);
+    end else begin
+      failed++;
+      $display("  FAIL  bank %0d replays %0d bytes, want %0d", bank, replay_bytes[bank], longest);
+    end
+  endtask
+
   task automatic set_text(input string value);
     text_len = value.len();
     for (int index = 0; index < text_len; index++) begin
@@ -328,6 +348,7 @@ module tb_approx;
     lit_bytes[0][2] = "c";
     lit_bytes[0][3] = "d";
     load_patterns(0);
+    check_replay(0);
     directed = '{"acd", "abd", "axcd", "abxd", "aybcd", "abycd"};
     for (int test = 0; test < 6; test++) begin
       set_text({"zz", directed[test], "zz"});
@@ -354,6 +375,7 @@ module tb_approx;
       end
       load_patterns(round % 2);
       active_bank = 1'(round % 2);
+      check_replay(round % 2);
       text_len = 1500;
       for (int index = 0; index < text_len; index++) begin
         text[index] = 8'h61 + 8'($urandom % 3);

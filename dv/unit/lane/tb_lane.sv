@@ -324,7 +324,13 @@ module tb_lane;
 
   // Replayed tail bytes of a job start, as the lane chooses them for the slot
   function automatic int replay_bytes(input int slot);
-    return 32;
+    int longest;
+    longest = 0;
+    for (int lit = 0; lit < AX_LITS; lit++) begin
+      if (ax_len[slot][lit] > longest) longest = ax_len[slot][lit];
+    end
+    longest = (longest + 3) / 4 * 4;
+    return (longest > 12) ? longest : 12;
   endfunction
 
   // Edit distance at most one between the view from first to last and an approximate literal
