@@ -89,6 +89,8 @@ module ppk_lane
     output logic           lane_result_done_valid,
     input  logic           result_lane_done_ready,
     output ppk_lane_done_t lane_result_done,
+    output logic           lane_result_saved_valid,
+    output logic [TAG_W-1:0] lane_result_saved_tag,
 
     // Performance and status
     output logic        lane_csr_switch_valid,
@@ -629,7 +631,9 @@ module ppk_lane
       .ctx_done       (ctx_lane_save_done),
       .result_valid   (lane_result_done_valid),
       .result_ready   (result_lane_done_ready),
-      .result         (lane_result_done)
+      .result         (lane_result_done),
+      .saved_valid    (lane_result_saved_valid),
+      .saved_tag      (lane_result_saved_tag)
   );
 
   // Performance

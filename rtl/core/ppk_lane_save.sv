@@ -51,7 +51,9 @@ module ppk_lane_save
     // Result writer
     output logic           result_valid,
     input  logic           result_ready,
-    output ppk_lane_done_t result
+    output ppk_lane_done_t result,
+    output logic             saved_valid,
+    output logic [TAG_W-1:0] saved_tag
 );
 
   localparam logic [STATUS_W-1:0] LOSS_MASK = (STATUS_W'(1) << ST_RETRIGGER) |
@@ -252,5 +254,9 @@ module ppk_lane_save
   assign result.bytes_scanned = job_bytes;
   assign result.overlap_mismatch = job_mismatch;
   assign finished = result_valid && result_ready;
+
+  // Tell the result writer that the job's context save was taken
+  assign saved_valid = ctx_done && (state_q != SAVE_IDLE);
+  assign saved_tag = job_tag;
 
 endmodule

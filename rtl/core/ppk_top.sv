@@ -714,7 +714,9 @@ module ppk_top
       .lane_csr_idle            (lane_csr_idle[lane]),
       /* verilator lint_off PINCONNECTEMPTY */
       // The register block takes the lane state once it counts it
-      .lane_csr_state           ()
+      .lane_csr_state           (),
+      .lane_result_saved_valid  (),
+      .lane_result_saved_tag    ()
       /* verilator lint_on PINCONNECTEMPTY */
     );
 

@@ -86,6 +86,8 @@ module tb_lane;
   logic            [      2:0] perf_bytes;
   logic                        idle;
   ppk_lane_state_e             lane_state;
+  logic                        saved_valid;
+  logic            [TAG_W-1:0] saved_tag;
 
   ppk_lane #(
       .LANE_INDEX(0)
@@ -151,6 +153,8 @@ module tb_lane;
       .lane_result_done_valid   (result_valid),
       .result_lane_done_ready   (result_ready),
       .lane_result_done         (result),
+      .lane_result_saved_valid  (saved_valid),
+      .lane_result_saved_tag    (saved_tag),
       .lane_csr_switch_valid    (switch_valid),
       .lane_csr_switch_cycles   (switch_cycles),
       .lane_csr_stall           (stall),
@@ -227,6 +231,7 @@ module tb_lane;
   int           last_cand_job = -1;
   int           last_cand_pos = 0;
   longint       mark_seen               [    JOBS];
+  int           saved_seen              [    JOBS];
 
   int           errors = 0;
   int           switch_worst = 0;
@@ -1131,6 +1136,8 @@ module tb_lane;
   // Result writer
   always @(posedge clk) begin
     if (rst_n) begin
+      if (saved_valid != save_done) fail("saved pulse apart from the context save's done");
+      if (saved_valid) saved_seen[tag_job[saved_tag]]++;
       result_ready <= (pick(3) != 0);
       if (result_valid && result_ready) begin
         int j;
@@ -1160,6 +1167,7 @@ module tb_lane;
         if (got_tctx[j] != ((ctx_beats_sent[j] > 3) ? ctx_beats_sent[j] - 3 : 0)) begin
           fail($sformatf("job %0d forwarded %0d context beats", j, got_tctx[j]));
         end
+        if (saved_seen[j] != 1) fail($sformatf("job %0d saved %0d times", j, saved_seen[j]));
         job_done[j]  = 1'b1;
         flow_busy[f] = 0;
         completed++;
@@ -1370,6 +1378,7 @@ module tb_lane;
     for (int j = 0; j < JOBS; j++) begin
       job_done[j] = 1'b0;
       mark_seen[j] = -1;
+      saved_seen[j] = 0;
       got_class_last[j] = 1'b0;
       got_tjob[j] = 1'b0;
       got_tctx[j] = 0;
