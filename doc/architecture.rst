@@ -194,7 +194,11 @@ next cycle the 64 bytes ending at that position in
 ``lane_verify_hist_data`` (the byte at the position in bits [511:504]) and
 the same bytes folded by the decoder in ``lane_verify_hist_folded``, so the
 verifier hashes and compares nocase literals without a fold table of its
-own. Bytes before the flow's restart point read as zero in both.
+own. Bytes before the flow's restart point read as zero in both, and
+``lane_verify_hist_len`` gives the number of bytes, 0 to 64, that end at the
+position and lie after the restart point. The verifier confirms an indexed
+literal only when its length is at most that number, so no literal matches
+across a restart point, even one made of zero bytes.
 While ``verify_lane_hold_valid`` is high, the lane keeps every byte at or
 after ``verify_lane_hold_pos − 63`` in its history window and stalls instead
 of overwriting one.
@@ -494,13 +498,41 @@ Job queue and table banks
 ``ppk_lane_ctrl`` keeps the two queued jobs with an allocation and a retire
 pointer, and two table banks, each with a slot, an epoch and valid and
 filling flags. The oldest job without a bank takes a bank that holds or is
-filling its slot and epoch, or else a bank that no unfinished job uses,
-which it asks ``ppk_rsm_fill`` to fill. A job starts when its context is in
+filling its slot and epoch, or else a bank that no unfinished job uses and
+whose approximate hits have all left the matcher's queue, which it asks
+``ppk_rsm_fill`` to fill. The queue check is needed because the matcher reads
+a hit's fanout from the bank only when the hit reaches the serializer. A job starts when its context is in
 and folded, its bank is valid, the tracker's two-entry job FIFO has room and
 the input stage is ready. The tracker gets ``TRACK_CLEAR`` when the context
 does not continue, on a gap or on a state reset. The lane also measures the
 switch time for ``PERF[11]`` when the next job's context, bank and payload
 were ready as the previous job ended.
+
+Every cycle the lane reports one of the nine ``LANE_PERF`` states on
+``lane_csr_state`` (``ppk_lane_state_e``), registered once in the lane, so
+the code describes the cycle before. The state is taken in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Condition in the lane
+   * - scan
+     - the input stage emits at least one payload byte
+   * - replay
+     - the input stage emits replayed tail bytes
+   * - idle
+     - no job is queued
+   * - tracker, verifier
+     - a job runs and its beat is held, by a full class FIFO (tracker) or by
+       any other sink (verifier)
+   * - payload
+     - a job runs without emitting, or the next job has no payload buffered
+   * - context, bank, tracker
+     - the next job waits for its context, its bank or room in the tracker's
+       job FIFO
+   * - end
+     - every queued job has been scanned and waits for its tracker or save
 
 Context load
 ~~~~~~~~~~~~
@@ -528,9 +560,15 @@ Input buffer, aligner and trimmer
 with one read in flight, and the stage presents up to four bytes per cycle,
 stitching the end of one beat to the start of the next.
 
-At a job start with a restored tail, the last 32 bytes of the tail are
-replayed four per cycle (at most eight cycles) with their outputs suppressed
-downstream, so the prefilter and approximate states are rebuilt. Payload
+At a job start with a restored tail, the last bytes of the tail are replayed
+four per cycle with their outputs suppressed downstream, so the prefilter
+and approximate states are rebuilt. The replay is as long as the job's bank
+needs, which the approximate matcher reports per bank: 12 bytes (three
+cycles) for the prefilter, whose bucket state depends on the last eight
+positions and each hash on the byte before, or the bank's longest
+approximate literal rounded up to four bytes, at most 32 (eight cycles),
+because a match with one inserted byte that ends at the first new byte
+starts that many bytes back. Payload
 bytes before the scan start are trimmed while the replay runs. Those older
 than the tail are skipped a beat at a time, and those within it are compared
 four per cycle with the tail and counted as mismatches (16 bits,
@@ -599,8 +637,9 @@ consumes the tracker beats without forwarding them. The header carries the
 slot, epoch, generation, next expected offset, tail length and entry count,
 and sets ``loss_valid`` with the job's last offset when the job has
 RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET. Dropped entries add OVERFLOW.
-After ``ctx_lane_save_done`` it sends ``lane_result_done`` and the queue
-place is freed.
+``ctx_lane_save_done`` is passed to the result writer as
+``lane_result_saved_valid`` with the job's tag. After it the lane sends
+``lane_result_done`` and the queue place is freed.
 
 Approximate matcher
 -------------------
@@ -608,7 +647,9 @@ Approximate matcher
 ``ppk_approx`` holds two banks of 64 patterns of 32 bytes with their length,
 nocase flag and fanout in flops, written by the bank fill. A fill clears the
 present flags of its bank, and an info word with a length outside 4 to 32
-leaves the literal disabled. A beat is taken only when the hit queue has
+leaves the literal disabled. The matcher keeps the longest present literal of
+each bank, which sets the bank's replay length, and reports a bank as busy
+while a beat of it is in stage A or B or in the hit queue. A beat is taken only when the hit queue has
 room for every beat in flight.
 
 Stage A runs four bit-parallel steps per cycle for every literal, after
@@ -618,8 +659,12 @@ prefix, a prefix with one substitution, one with a deleted pattern byte and
 one with an inserted byte, and a restart loads the start state. The deletion,
 substitution and insertion vectors at bit L give the length mask (L − 1, L,
 L + 1) of each position. Stage B registers the masks, and beats with a hit
-enter a four-entry queue. A serializer sends one hit per cycle as a
-``CAND_APPROX`` candidate, lowest position first and then lowest literal.
+enter a four-entry queue, the hit test being made on stage B's registers to
+keep it off the step chain. A serializer sends one hit per cycle as a
+``CAND_APPROX`` candidate, lowest position first and then lowest literal. It
+selects the length mask and fanout with the one-hot pick rather than an
+encoded index, which keeps an encoder and a 256-way multiplexer off the
+path from the queue to the candidate register.
 Replayed bytes advance the state but never hit. The watermark is the oldest
 position that may still hold an unsent hit.
 
@@ -652,7 +697,7 @@ pipeline takes one candidate per cycle and keeps items in order throughout:
        more
    * - compare
      - the literal aligned to end at byte 63 and compared with the raw or
-       folded window
+       folded window, and refused when it is longer than the valid history
    * - fanout
      - up to five rule store words on two ports, up to four events per cycle
 
