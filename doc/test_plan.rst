@@ -43,8 +43,10 @@ Icarus.
        reduced build
    * - lane
      - ``tb_lane``
-     - ``ppk_lane`` with input, decoder, prefilter, history, candidates and
-       context assembly
+     - ``ppk_lane`` with input, decoder, prefilter, history, candidates,
+       context assembly and the approximate matcher, whose hits are compared
+       with every distance-one match and checked for order against the other
+       items and the watermark
 
 Top-level tests are run by ``make top``. The simulator runs every test of
 ``DV_TESTS`` in ``dv/dv.mk`` on the full build and a smoke subset on the
