@@ -14,7 +14,10 @@ module ppk_approx_check
     input logic           [TAG_W-1:0] in_tag,
     input logic                       in_restart,
     input logic                       queue_in_valid,
-    input logic                       queue_in_ready
+    input logic                       queue_in_ready,
+    input logic                       table_wr_valid,
+    input ppk_table_wr_t              table_wr,
+    input logic           [      1:0] bank_busy
 );
 
   logic             last_valid_q;
@@ -52,6 +55,11 @@ module ppk_approx_check
   // Never push a beat into a full queue
   assert property (@(posedge clk) disable iff (!rst_n) queue_in_valid |-> queue_in_ready)
   else $error("hit queue overflow");
+
+  // Never refill a bank that a queued hit still reads
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_wr_valid |-> !bank_busy[table_wr.bank])
+  else $error("table write to a bank with approximate hits in flight");
 
   // Send hits of one job in position order, never below the watermark
   always_ff @(posedge clk or negedge rst_n) begin

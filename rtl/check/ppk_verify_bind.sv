@@ -41,7 +41,10 @@ bind ppk_approx ppk_approx_check u_approx_check (
     .in_tag        (in_tag),
     .in_restart    (in_restart),
     .queue_in_valid(queue_in_valid),
-    .queue_in_ready(queue_in_ready)
+    .queue_in_ready(queue_in_ready),
+    .table_wr_valid(table_wr_valid),
+    .table_wr      (table_wr),
+    .bank_busy     (bank_busy)
 );
 
 bind ppk_verify_read ppk_handshake_check #(
