@@ -128,5 +128,5 @@ bind ppk_lane_ctrl ppk_lane_ctrl_check u_ctrl_check (
     .entry_tag       (entry_tag),
     .track_done_valid(track_done_valid),
     .track_done      (track_done),
-    .save_finished   (save_finished)
+    .save_finished   (retire)
 );

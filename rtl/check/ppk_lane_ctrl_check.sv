@@ -26,6 +26,6 @@ module ppk_lane_ctrl_check
   else $error("tracker done for a job other than the oldest unfinished one");
 
   assert property (@(posedge clk) disable iff (!rst_n) save_finished |-> (count != '0))
-  else $error("job finished with none queued");
+  else $error("job retired with none queued");
 
 endmodule

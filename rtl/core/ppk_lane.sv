@@ -246,7 +246,8 @@ module ppk_lane
   logic           [          31:0]                        save_bytes;
   logic           [          15:0]                        save_mismatch;
   logic                                                   save_entry;
-  logic                                                   save_finished;
+  logic                                                   save_streaming;
+  logic                                                   save_busy;
 
   // Job queue, banks and sequencing
   ppk_lane_ctrl u_ctrl (
@@ -332,7 +333,7 @@ module ppk_lane
       .save_bytes      (save_bytes),
       .save_mismatch   (save_mismatch),
       .save_entry      (save_entry),
-      .save_finished   (save_finished),
+      .save_streaming  (save_streaming),
       .switch_valid    (lane_csr_switch_valid),
       .switch_cycles   (lane_csr_switch_cycles),
       .stall           (lane_csr_stall),
@@ -613,7 +614,8 @@ module ppk_lane
       .job_mismatch   (save_mismatch),
       .job_tail       (save_tail[save_entry]),
       .job_tail_len   (save_tail_len[save_entry]),
-      .finished       (save_finished),
+      .streaming      (save_streaming),
+      .busy           (save_busy),
       .track_req_valid(lane_track_save_req_valid),
       .track_req_ready(track_lane_save_req_ready),
       .track_req_tag  (lane_track_save_tag),
@@ -638,6 +640,7 @@ module ppk_lane
 
   // Performance
   assign lane_csr_bytes = perf_bytes;
-  assign lane_csr_idle  = queue_idle && !pipe_busy && !merge_busy && !lane_rsm_fill_req_valid;
+  assign lane_csr_idle  = queue_idle && !save_busy && !pipe_busy && !merge_busy &&
+                          !lane_rsm_fill_req_valid;
 
 endmodule

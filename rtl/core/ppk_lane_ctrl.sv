@@ -112,7 +112,7 @@ module ppk_lane_ctrl
     output logic           [        31:0] save_bytes,
     output logic           [        15:0] save_mismatch,
     output logic                          save_entry,
-    input  logic                          save_finished,
+    input  logic                          save_streaming,
 
     // Performance
     output logic        switch_valid,
@@ -192,6 +192,7 @@ module ppk_lane_ctrl
   logic             [15:0]               switch_count_q;
 
   logic                                  waiting;
+  logic             [ 1:0]               save_wait_q;
   ppk_lane_state_e                       state_next;
   ppk_lane_state_e                       state_q;
 
@@ -209,7 +210,8 @@ module ppk_lane_ctrl
   // Accept jobs while fewer than two are queued or running
   assign dispatch_ready = (count_q < 2'(LANE_QUEUE));
   assign take = dispatch_valid && dispatch_ready;
-  assign retire = save_finished;
+  // Free the place once the save has taken the job, a save lasting a context write
+  assign retire = save_valid && save_ready;
   assign alloc_valid = take;
   assign alloc_entry = alloc_ptr_q;
 
@@ -325,11 +327,27 @@ module ppk_lane_ctrl
   assign banks.valid = bank_valid_q | bank_filling_q;
   assign banks.slot = bank_slot_q;
 
+  // A job that took the place of one still streaming its tracker entries to the save starts
+  // after that stream, because the tracker drops the entries of older jobs when it takes one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      save_wait_q <= '0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if (take && (alloc_ptr_q == index[0])) begin
+          save_wait_q[index] <= save_streaming;
+        end else if (!save_streaming) begin
+          save_wait_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Start the oldest queued job once its context and bank are in place
   assign start_entry = started_q[retire_ptr_q] ? !retire_ptr_q : retire_ptr_q;
   assign start_valid = valid_q[start_entry] && !started_q[start_entry] &&
                        ctx_ready[start_entry] && entry_bank_ready[start_entry] &&
-                       track_push_ready;
+                       track_push_ready && !save_wait_q[start_entry];
   assign start = start_valid && start_ready;
   assign start_tag = job_q[start_entry].tag;
   assign start_slot = job_q[start_entry].slot;

@@ -7,7 +7,7 @@ module ppk_lane_save
     input logic        rst_n,
     input logic [31:0] generation,
 
-    // Job to finish, stable from start until done
+    // Job to finish, taken whole at start so that its queue place can be freed
     input  logic                                 start_valid,
     output logic                                 start_ready,
     input  logic           [     TAG_W-1:0]      job_tag,
@@ -24,7 +24,6 @@ module ppk_lane_save
     input  logic           [          15:0]      job_mismatch,
     input  logic           [TAIL_BYTES-1:0][7:0] job_tail,
     input  logic           [           7:0]      job_tail_len,
-    output logic                                 finished,
 
     // Tracker save
     output logic                      track_req_valid,
@@ -53,7 +52,11 @@ module ppk_lane_save
     input  logic           result_ready,
     output ppk_lane_done_t result,
     output logic             saved_valid,
-    output logic [TAG_W-1:0] saved_tag
+    output logic [TAG_W-1:0] saved_tag,
+
+    // Save progress
+    output logic streaming,
+    output logic busy
 );
 
   localparam logic [STATUS_W-1:0] LOSS_MASK = (STATUS_W'(1) << ST_RETRIGGER) |
@@ -73,6 +76,24 @@ module ppk_lane_save
     SAVE_RESULT
   } ppk_save_state_e;
 
+  typedef struct packed {
+    logic [TAG_W-1:0]           tag;
+    logic [FLOW_W-1:0]          flow_id;
+    logic [SLOT_W-1:0]          slot;
+    logic [EPOCH_W-1:0]         epoch;
+    ppk_save_kind_e             kind;
+    logic [STATUS_W-1:0]        status;
+    logic [POS_W-1:0]           next_offset;
+    logic [POS_W-1:0]           last_offset;
+    logic                       loss_valid;
+    logic [POS_W-1:0]           loss_offset;
+    logic [31:0]                bytes;
+    logic [15:0]                mismatch;
+    logic [TAIL_BYTES-1:0][7:0] tail;
+    logic [7:0]                 tail_len;
+  } ppk_save_job_t;
+
+  ppk_save_job_t                  job_q;
   ppk_save_state_e                state_q;
   logic                           track_req_done_q;
   logic                           ctx_req_done_q;
@@ -88,12 +109,12 @@ module ppk_lane_save
   logic                           beat_ready;
   ppk_ctx_beat_t                  beat;
 
-  assign write = (job_kind == SAVE_WRITE);
+  assign write = (job_q.kind == SAVE_WRITE);
   assign start_ready = (state_q == SAVE_IDLE);
 
   // Final status and loss mark
   always_comb begin
-    status = job_status;
+    status = job_q.status;
     if (write && dropped_q) begin
       status[ST_OVERFLOW] = 1'b1;
     end
@@ -103,30 +124,30 @@ module ppk_lane_save
   always_comb begin
     header = '0;
     header.valid = 1'b1;
-    header.loss_valid = loss || job_loss_valid;
-    header.slot = job_slot;
-    header.epoch = job_epoch;
+    header.loss_valid = loss || job_q.loss_valid;
+    header.slot = job_q.slot;
+    header.epoch = job_q.epoch;
     header.entry_count = count_q;
     header.generation = generation;
-    header.next_offset = job_next_offset;
-    header.loss_offset = loss ? job_last_offset : job_loss_offset;
-    header.flow_id = 32'(job_flow_id);
-    header.tail_len = job_tail_len;
+    header.next_offset = job_q.next_offset;
+    header.loss_offset = loss ? job_q.last_offset : job_q.loss_offset;
+    header.flow_id = 32'(job_q.flow_id);
+    header.tail_len = job_q.tail_len;
   end
 
   // Requests
   assign track_req_valid = (state_q == SAVE_REQUEST) && !track_req_done_q;
-  assign track_req_tag = job_tag;
+  assign track_req_tag = job_q.tag;
   assign ctx_req_valid = (state_q == SAVE_REQUEST) && !ctx_req_done_q;
-  assign ctx_req.tag = job_tag;
-  assign ctx_req.flow_id = job_flow_id;
-  assign ctx_req.kind = job_kind;
+  assign ctx_req.tag = job_q.tag;
+  assign ctx_req.flow_id = job_q.flow_id;
+  assign ctx_req.kind = job_q.kind;
 
   // Beats: tracker beats first, then the tail and the header last
   always_comb begin
     beat_valid = 1'b0;
     beat = '0;
-    beat.tag = job_tag;
+    beat.tag = job_q.tag;
     track_ready = 1'b0;
     unique case (state_q)
       SAVE_ENTRIES: begin
@@ -138,12 +159,12 @@ module ppk_lane_save
       SAVE_TAIL_LOW: begin
         beat_valid = 1'b1;
         beat.index = CTX_BEAT_W'(CTX_TAIL_BEAT);
-        beat.data  = job_tail[BEAT_BYTES-1:0];
+        beat.data  = job_q.tail[BEAT_BYTES-1:0];
       end
       SAVE_TAIL_HIGH: begin
         beat_valid = 1'b1;
         beat.index = CTX_BEAT_W'(CTX_TAIL_BEAT + 1);
-        beat.data  = job_tail[TAIL_BYTES-1:BEAT_BYTES];
+        beat.data  = job_q.tail[TAIL_BYTES-1:BEAT_BYTES];
       end
       SAVE_HEADER: begin
         beat_valid = 1'b1;
@@ -168,6 +189,26 @@ module ppk_lane_save
       .out_ready(ctx_ready),
       .out_data (ctx_beat)
   );
+
+  // Take the job's fields
+  always_ff @(posedge clk) begin
+    if (start_valid && start_ready) begin
+      job_q.tag <= job_tag;
+      job_q.flow_id <= job_flow_id;
+      job_q.slot <= job_slot;
+      job_q.epoch <= job_epoch;
+      job_q.kind <= job_kind;
+      job_q.status <= job_status;
+      job_q.next_offset <= job_next_offset;
+      job_q.last_offset <= job_last_offset;
+      job_q.loss_valid <= job_loss_valid;
+      job_q.loss_offset <= job_loss_offset;
+      job_q.bytes <= job_bytes;
+      job_q.mismatch <= job_mismatch;
+      job_q.tail <= job_tail;
+      job_q.tail_len <= job_tail_len;
+    end
+  end
 
   // Step through the save
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,14 +290,17 @@ module ppk_lane_save
 
   // Report the job
   assign result_valid = (state_q == SAVE_RESULT);
-  assign result.tag = job_tag;
+  assign result.tag = job_q.tag;
   assign result.status = status;
-  assign result.bytes_scanned = job_bytes;
-  assign result.overlap_mismatch = job_mismatch;
-  assign finished = result_valid && result_ready;
+  assign result.bytes_scanned = job_q.bytes;
+  assign result.overlap_mismatch = job_q.mismatch;
 
   // Tell the result writer that the job's context save was taken
   assign saved_valid = ctx_done && (state_q != SAVE_IDLE);
-  assign saved_tag = job_tag;
+  assign saved_tag = job_q.tag;
+
+  // Until the tracker beats have streamed, the tracker must keep this job's entries
+  assign streaming = (state_q == SAVE_REQUEST) || (state_q == SAVE_ENTRIES);
+  assign busy = (state_q != SAVE_IDLE);
 
 endmodule
