@@ -989,17 +989,27 @@ module tb_lane;
 
   int track_order[$];
   int track_wait = 0;
+  int tsave_job = -1;
+  int last_tjob = -1;
+  int held_starts = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       tdone_valid <= 1'b0;
+      if (dut.u_ctrl.save_wait_q != '0) held_starts++;
       if (tjob_valid && tjob_ready) begin
         int j;
         j = tag_job[tjob.tag];
+        // Taking a job drops the entries of every job but it and the one before it
+        if ((tsave_job >= 0) && (tsave_job != last_tjob) && (tsave_job != j)) begin
+          fail($sformatf("tracker takes job %0d while job %0d still saves its entries", j,
+                         tsave_job));
+        end
         got_tjob[j] = 1'b1;
         got_tjob_pos[j] = int'(tjob.start_pos);
         got_tjob_start[j] = int'(tjob.start == TRACK_CLEAR);
         track_order.push_back(j);
+        last_tjob = j;
       end
       if (class_valid && class_ready) begin
         int j;
@@ -1058,6 +1068,9 @@ module tb_lane;
         logic [TAG_W-1:0] tag;
         tag = tsave_tag;
         tsave_req_ready <= 1'b0;
+        tsave_job = tag_job[tag];
+        // Now and then the entries wait, as for a write-back still reading the flow's context
+        if (pick(3) == 0) repeat (30 + pick(60)) @(posedge clk);
         for (int index = CTX_FAIL_BEAT; index < CTX_ENTRY_BEAT; index++) begin
           tsave.tag   <= tag;
           tsave.index <= CTX_BEAT_W'(index);
@@ -1069,6 +1082,7 @@ module tb_lane;
           while (!tsave_ready) @(posedge clk);
         end
         tsave_valid <= 1'b0;
+        tsave_job = -1;
       end
     end
   end
@@ -1490,7 +1504,8 @@ module tb_lane;
     if (!idle) fail("lane not idle at the end");
     $display("jobs %0d, candidates %0d, history reads %0d, switch reports %0d", completed,
              cand_count, hist_checks, switch_reports);
-    $display("approximate hits %0d", ax_hits);
+    $display("approximate hits %0d, cycles with a start held for a save %0d", ax_hits,
+             held_starts);
     if (ax_hits == 0) fail("no approximate hit seen");
     $display("lane states: scan %0d replay %0d idle %0d payload %0d context %0d bank %0d end %0d verifier %0d tracker %0d",
              state_cycles[0], state_cycles[1], state_cycles[2], state_cycles[3], state_cycles[4],
