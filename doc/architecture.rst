@@ -637,9 +637,16 @@ consumes the tracker beats without forwarding them. The header carries the
 slot, epoch, generation, next expected offset, tail length and entry count,
 and sets ``loss_valid`` with the job's last offset when the job has
 RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET. Dropped entries add OVERFLOW.
+The save unit registers every field of the job it uses, the tail included,
+when it takes the job, and the job's queue place is freed in that cycle, so
+the next job can be dispatched and its payload and context fetched while the
+save runs. The tracker drops the entries of every tag but the job it takes
+and the one before it, so a job dispatched into a place freed this way
+waits to start until the save has streamed the older job's tracker entries.
 ``ctx_lane_save_done`` is passed to the result writer as
-``lane_result_saved_valid`` with the job's tag. After it the lane sends
-``lane_result_done`` and the queue place is freed.
+``lane_result_saved_valid`` with the job's tag, and the lane then sends
+``lane_result_done``. The result writer keeps the flow busy until it has
+both, so no job of the flow being saved is dispatched meanwhile.
 
 Approximate matcher
 -------------------
