@@ -88,6 +88,8 @@ module ppk_top
   logic              [PERF_COUNTERS-1:0][7:0] all_csr_perf_add;
   logic                              lane_csr_switch_valid;
   logic              [15:0]          lane_csr_switch_cycles;
+  ppk_lane_state_e   [LANES-1:0]     lane_csr_state;
+  ppk_chan_beat_t                    axi_csr_chan_beat;
   logic                              all_csr_idle;
 
   // Descriptor fetch and dispatch
@@ -131,6 +133,9 @@ module ppk_top
   logic              [WR_CLIENTS-1:0] client_axi_wr_resp_ready;
   ppk_wr_resp_t                       axi_client_wr_resp;
   logic                               axi_csr_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Beat counts wait for the CHAN_PERF counters of the register block
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Payload
   logic              [LANES-1:0]     dma_lane_payload_valid;
@@ -225,6 +230,8 @@ module ppk_top
   logic              [LANES-1:0]     lane_result_done_valid;
   logic              [LANES-1:0]     result_lane_done_ready;
   ppk_lane_done_t    [LANES-1:0]     lane_result_done;
+  logic              [LANES-1:0]     lane_result_saved_valid;
+  logic              [LANES-1:0][TAG_W-1:0] lane_result_saved_tag;
   logic                              result_irq_cpl_valid;
   logic              [RING_W-1:0]    result_irq_cpl_ring;
   logic                              result_csr_cpl_error;
@@ -350,6 +357,8 @@ module ppk_top
     .all_csr_perf_add       (all_csr_perf_add),
     .lane_csr_switch_valid  (lane_csr_switch_valid),
     .lane_csr_switch_cycles (lane_csr_switch_cycles),
+    .lane_csr_state         (lane_csr_state),
+    .axi_csr_chan_beat      (axi_csr_chan_beat),
     .all_csr_idle           (all_csr_idle)
   );
 
@@ -434,6 +443,7 @@ module ppk_top
     .client_axi_wr_resp_ready(client_axi_wr_resp_ready),
     .axi_client_wr_resp      (axi_client_wr_resp),
     .axi_csr_idle            (axi_csr_idle),
+    .axi_csr_chan_beat       (axi_csr_chan_beat),
     .m_axi_awvalid           (m_axi_awvalid),
     .m_axi_awready           (m_axi_awready),
     .m_axi_awid              (m_axi_awid),
@@ -579,6 +589,8 @@ module ppk_top
     .lane_result_done_valid       (lane_result_done_valid),
     .result_lane_done_ready       (result_lane_done_ready),
     .lane_result_done             (lane_result_done),
+    .lane_result_saved_valid      (lane_result_saved_valid),
+    .lane_result_saved_tag        (lane_result_saved_tag),
     .result_axi_wr_req_valid      (client_axi_wr_req_valid[WR_RESULT]),
     .axi_result_wr_req_ready      (axi_client_wr_req_ready[WR_RESULT]),
     .result_axi_wr_req            (client_axi_wr_req[WR_RESULT]),
@@ -712,12 +724,9 @@ module ppk_top
       .lane_csr_stall           (lane_csr_stall[lane]),
       .lane_csr_bytes           (lane_csr_bytes[lane]),
       .lane_csr_idle            (lane_csr_idle[lane]),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The register block takes the lane state once it counts it
-      .lane_csr_state           (),
-      .lane_result_saved_valid  (),
-      .lane_result_saved_tag    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .lane_csr_state           (lane_csr_state[lane]),
+      .lane_result_saved_valid  (lane_result_saved_valid[lane]),
+      .lane_result_saved_tag    (lane_result_saved_tag[lane])
     );
 
     ppk_track #(
