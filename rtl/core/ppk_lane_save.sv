@@ -100,6 +100,7 @@ module ppk_lane_save
   logic                           ctx_done_q;
   logic            [         7:0] count_q;
   logic                           dropped_q;
+  logic                           result_pending_q;
   logic                           write;
   logic            [STATUS_W-1:0] status;
   logic                           loss;
@@ -219,7 +220,11 @@ module ppk_lane_save
       ctx_done_q <= 1'b0;
       count_q <= '0;
       dropped_q <= 1'b0;
+      result_pending_q <= 1'b0;
     end else begin
+      if (result_valid && result_ready) begin
+        result_pending_q <= 1'b0;
+      end
       if (ctx_done) begin
         ctx_done_q <= 1'b1;
       end
@@ -247,8 +252,9 @@ module ppk_lane_save
         end
         SAVE_ENTRIES: begin
           if (track_valid && track_ready && track_beat.last) begin
-            count_q   <= track_count;
+            count_q <= track_count;
             dropped_q <= track_dropped;
+            result_pending_q <= 1'b1;
             if (write) begin
               state_q <= SAVE_TAIL_LOW;
             end else begin
@@ -277,7 +283,7 @@ module ppk_lane_save
           end
         end
         SAVE_RESULT: begin
-          if (result_ready) begin
+          if (!result_pending_q || result_ready) begin
             state_q <= SAVE_IDLE;
           end
         end
@@ -289,7 +295,8 @@ module ppk_lane_save
   end
 
   // Report the job
-  assign result_valid = (state_q == SAVE_RESULT);
+  // Report the job once the dropped flag is in, while the tail and header are still saved
+  assign result_valid = result_pending_q;
   assign result.tag = job_q.tag;
   assign result.status = status;
   assign result.bytes_scanned = job_q.bytes;

@@ -1147,46 +1147,58 @@ module tb_lane;
     end
   end
 
-  // Result writer
+  // Result writer: a job is complete once its result is in and its save taken, in either order
+  logic got_result[JOBS];
+
+  task automatic finish_job(input int j);
+    int f;
+    f = job_flow[j];
+    if (!job_ctx_error[j] && !job_end[j]) begin
+      ppk_ctx_hdr_t field;
+      field = store_header[f];
+      if (int'(field.next_offset) != flow_next[f]) begin
+        fail($sformatf("saved next offset %0d, expected %0d", field.next_offset, flow_next[f]));
+      end
+      if (int'(field.tail_len) != ((flow_next[f] - flow_restart[f]) > 64 ? 64 :
+                                   flow_next[f] - flow_restart[f])) begin
+        fail($sformatf("saved tail length %0d wrong for job %0d", field.tail_len, j));
+      end
+      for (int k = 0; k < int'(field.tail_len); k++) begin
+        if (store_tail[f][8*(63-k)+:8] != flow_bytes[f][flow_next[f]-1-k]) begin
+          fail($sformatf("saved tail byte %0d of job %0d wrong", k, j));
+          break;
+        end
+      end
+      if (field.loss_valid != flow_loss[f]) fail($sformatf("saved loss flag of job %0d wrong", j));
+    end
+    if (got_tctx[j] != ((ctx_beats_sent[j] > 3) ? ctx_beats_sent[j] - 3 : 0)) begin
+      fail($sformatf("job %0d forwarded %0d context beats", j, got_tctx[j]));
+    end
+    job_done[j]  = 1'b1;
+    flow_busy[f] = 0;
+    completed++;
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (saved_valid != save_done) fail("saved pulse apart from the context save's done");
-      if (saved_valid) saved_seen[tag_job[saved_tag]]++;
+      if (saved_valid) begin
+        int j;
+        j = tag_job[saved_tag];
+        saved_seen[j]++;
+        if (saved_seen[j] != 1) fail($sformatf("job %0d saved %0d times", j, saved_seen[j]));
+        if (got_result[j]) finish_job(j);
+      end
       result_ready <= (pick(3) != 0);
       if (result_valid && result_ready) begin
         int j;
-        int f;
         j = tag_job[result.tag];
-        f = job_flow[j];
+        if (got_result[j]) fail($sformatf("second result of job %0d", j));
+        got_result[j] = 1'b1;
         check_job(j, result);
-        if (!job_ctx_error[j] && !job_end[j]) begin
-          ppk_ctx_hdr_t field;
-          field = store_header[f];
-          if (int'(field.next_offset) != flow_next[f]) begin
-            fail($sformatf("saved next offset %0d, expected %0d", field.next_offset, flow_next[f]));
-          end
-          if (int'(field.tail_len) != ((flow_next[f] - flow_restart[f]) > 64 ? 64 :
-                                       flow_next[f] - flow_restart[f])) begin
-            fail($sformatf("saved tail length %0d wrong for job %0d", field.tail_len, j));
-          end
-          for (int k = 0; k < int'(field.tail_len); k++) begin
-            if (store_tail[f][8*(63-k)+:8] != flow_bytes[f][flow_next[f]-1-k]) begin
-              fail($sformatf("saved tail byte %0d of job %0d wrong", k, j));
-              break;
-            end
-          end
-          if (field.loss_valid != flow_loss[f])
-            fail($sformatf("saved loss flag of job %0d wrong", j));
-        end
-        if (got_tctx[j] != ((ctx_beats_sent[j] > 3) ? ctx_beats_sent[j] - 3 : 0)) begin
-          fail($sformatf("job %0d forwarded %0d context beats", j, got_tctx[j]));
-        end
-        if (saved_seen[j] != 1) fail($sformatf("job %0d saved %0d times", j, saved_seen[j]));
-        job_done[j]  = 1'b1;
-        flow_busy[f] = 0;
-        completed++;
-        $display("%0t: job %0d flow %0d done, status %h, %0d bytes", $time, j, f, result.status,
-                 result.bytes_scanned);
+        $display("%0t: job %0d flow %0d done, status %h, %0d bytes", $time, j, job_flow[j],
+                 result.status, result.bytes_scanned);
+        if (saved_seen[j] == 1) finish_job(j);
       end
     end
   end
@@ -1393,6 +1405,7 @@ module tb_lane;
       job_done[j] = 1'b0;
       mark_seen[j] = -1;
       saved_seen[j] = 0;
+      got_result[j] = 1'b0;
       got_class_last[j] = 1'b0;
       got_tjob[j] = 1'b0;
       got_tctx[j] = 0;
