@@ -677,10 +677,12 @@ the next job can be dispatched and its payload and context fetched while the
 save runs. The tracker drops the entries of every tag but the job it takes
 and the one before it, so a job dispatched into a place freed this way
 waits to start until the save has streamed the older job's tracker entries.
-``ctx_lane_save_done`` is passed to the result writer as
-``lane_result_saved_valid`` with the job's tag, and the lane then sends
-``lane_result_done``. The result writer keeps the flow busy until it has
-both, so no job of the flow being saved is dispatched meanwhile.
+The lane sends ``lane_result_done`` as soon as the tracker's last entry beat
+has passed, because the dropped flag that adds OVERFLOW is known then, and
+sends the tail and header after it. ``ctx_lane_save_done`` is passed to the
+result writer as ``lane_result_saved_valid`` with the job's tag. The result
+writer keeps the flow busy until it has both, so no job of the flow being
+saved is dispatched meanwhile.
 
 Approximate matcher
 -------------------
