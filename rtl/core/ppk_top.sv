@@ -359,14 +359,6 @@ module ppk_top
     .all_csr_idle           (all_csr_idle)
   );
 
-  // Take a lane job's save as done with its end report, which the lane sends only after the
-  // save, until the lanes report the save apart
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_saved
-    assign lane_result_saved_valid[lane] = lane_result_done_valid[lane] &&
-                                           result_lane_done_ready[lane];
-    assign lane_result_saved_tag[lane] = lane_result_done[lane].tag;
-  end
-
   ppk_irq u_irq (
     .clk                  (clk),
     .rst_n                (rst_sync_n),
@@ -729,7 +721,9 @@ module ppk_top
       .lane_csr_stall           (lane_csr_stall[lane]),
       .lane_csr_bytes           (lane_csr_bytes[lane]),
       .lane_csr_idle            (lane_csr_idle[lane]),
-      .lane_csr_state           (lane_csr_state[lane])
+      .lane_csr_state           (lane_csr_state[lane]),
+      .lane_result_saved_valid  (lane_result_saved_valid[lane]),
+      .lane_result_saved_tag    (lane_result_saved_tag[lane])
     );
 
     ppk_track #(

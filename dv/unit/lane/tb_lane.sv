@@ -7,6 +7,7 @@ module tb_lane;
 
   localparam int JOBS = 60;
   localparam int SPARSE_SLOT = 3;
+  localparam int SPARSE_APPROX_SLOT = 4;
   localparam int FIRST_SPARSE = 48;
   localparam int FLOWS = 4;
   localparam int MAX_LEN = 640;
@@ -85,6 +86,8 @@ module tb_lane;
   logic            [      2:0] perf_bytes;
   logic                        idle;
   ppk_lane_state_e             lane_state;
+  logic                        saved_valid;
+  logic            [TAG_W-1:0] saved_tag;
 
   ppk_lane #(
       .LANE_INDEX(0)
@@ -150,6 +153,8 @@ module tb_lane;
       .lane_result_done_valid   (result_valid),
       .result_lane_done_ready   (result_ready),
       .lane_result_done         (result),
+      .lane_result_saved_valid  (saved_valid),
+      .lane_result_saved_tag    (saved_tag),
       .lane_csr_switch_valid    (switch_valid),
       .lane_csr_switch_cycles   (switch_cycles),
       .lane_csr_stall           (stall),
@@ -225,6 +230,8 @@ module tb_lane;
   int           ax_hits = 0;
   int           last_cand_job = -1;
   int           last_cand_pos = 0;
+  longint       mark_seen               [    JOBS];
+  int           saved_seen              [    JOBS];
 
   int           errors = 0;
   int           switch_worst = 0;
@@ -259,6 +266,11 @@ module tb_lane;
   logic        view_ob   [         MAX_LEN];
   logic [15:0] view_class[         MAX_LEN];
 
+  // Slots with approximate literals: the first three and one with a sparse prefilter
+  function automatic logic has_approx(input int slot);
+    return (slot < AX_SLOTS) || (slot == SPARSE_APPROX_SLOT);
+  endfunction
+
   // Build a ruleset per slot
   task automatic build_tables();
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -270,18 +282,19 @@ module tb_lane;
         entry = '0;
         entry[15:0] = 16'($urandom);
         entry[23:16] = fold;
-        entry[24] = (pick(23) == 0) && (slot != SPARSE_SLOT);
+        entry[24] = (pick(23) == 0) && (slot != SPARSE_SLOT) && (slot != SPARSE_APPROX_SLOT);
         entry[47:32] = 16'($urandom);
         entry[51:48] = 4'(1 + pick(8));
         decode_table[slot][value] = entry;
         for (int bucket = 0; bucket < 16; bucket++) begin
           mask[8*bucket+:8] = 8'($urandom) & 8'($urandom | (slot == 1 ? 0 : $urandom));
-          if (slot == SPARSE_SLOT) mask[8*bucket+:8] = 8'($urandom) | 8'($urandom);
+          if ((slot == SPARSE_SLOT) || (slot == SPARSE_APPROX_SLOT))
+            mask[8*bucket+:8] = 8'($urandom) | 8'($urandom);
         end
         prefilter_table[slot][value] = mask;
       end
       for (int lit = 0; lit < AX_LITS; lit++) begin
-        ax_len[slot][lit] = (slot < AX_SLOTS) ? 4 + pick(9) : 0;
+        ax_len[slot][lit] = has_approx(slot) ? 4 + pick(9) : 0;
         ax_nocase[slot][lit] = (pick(3) == 0);
         for (int index = 0; index < APPROX_MAX_LEN; index++) begin
           logic [7:0] value;
@@ -316,7 +329,13 @@ module tb_lane;
 
   // Replayed tail bytes of a job start, as the lane chooses them for the slot
   function automatic int replay_bytes(input int slot);
-    return 32;
+    int longest;
+    longest = 0;
+    for (int lit = 0; lit < AX_LITS; lit++) begin
+      if (ax_len[slot][lit] > longest) longest = ax_len[slot][lit];
+    end
+    longest = (longest + 3) / 4 * 4;
+    return (longest > 12) ? longest : 12;
   endfunction
 
   // Edit distance at most one between the view from first to last and an approximate literal
@@ -880,6 +899,11 @@ module tb_lane;
         end
         last_cand_job = j;
         last_cand_pos = int'(cand.pos);
+        // The watermark promised that no item of the job comes below it
+        if (longint'(cand.pos) < mark_seen[j]) begin
+          fail($sformatf("candidate of job %0d at %0d below its earlier watermark %0d", j,
+                         cand.pos, mark_seen[j]));
+        end
         vq_pos.push_back(int'(cand.pos));
         vq_job.push_back(j);
       end
@@ -944,6 +968,12 @@ module tb_lane;
         void'(vq_pos.pop_front());
         void'(vq_job.pop_front());
       end
+      if (cand_valid && (cand.tag == mark.tag) && (cand.pos < mark.pos)) begin
+        fail($sformatf("candidate at %0d held below the watermark %0d", cand.pos, mark.pos));
+      end
+      if (longint'(mark.pos) > mark_seen[tag_job[mark.tag]]) begin
+        mark_seen[tag_job[mark.tag]] = longint'(mark.pos);
+      end
       hold_valid <= (vq_pos.size() != 0);
       hold_pos   <= (vq_pos.size() != 0) ? 32'(vq_pos[0]) : 32'd0;
       cand_ready <= (pick(8) != 0);
@@ -959,17 +989,27 @@ module tb_lane;
 
   int track_order[$];
   int track_wait = 0;
+  int tsave_job = -1;
+  int last_tjob = -1;
+  int held_starts = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       tdone_valid <= 1'b0;
+      if (dut.u_ctrl.save_wait_q != '0) held_starts++;
       if (tjob_valid && tjob_ready) begin
         int j;
         j = tag_job[tjob.tag];
+        // Taking a job drops the entries of every job but it and the one before it
+        if ((tsave_job >= 0) && (tsave_job != last_tjob) && (tsave_job != j)) begin
+          fail($sformatf("tracker takes job %0d while job %0d still saves its entries", j,
+                         tsave_job));
+        end
         got_tjob[j] = 1'b1;
         got_tjob_pos[j] = int'(tjob.start_pos);
         got_tjob_start[j] = int'(tjob.start == TRACK_CLEAR);
         track_order.push_back(j);
+        last_tjob = j;
       end
       if (class_valid && class_ready) begin
         int j;
@@ -1028,6 +1068,9 @@ module tb_lane;
         logic [TAG_W-1:0] tag;
         tag = tsave_tag;
         tsave_req_ready <= 1'b0;
+        tsave_job = tag_job[tag];
+        // Now and then the entries wait, as for a write-back still reading the flow's context
+        if (pick(3) == 0) repeat (30 + pick(60)) @(posedge clk);
         for (int index = CTX_FAIL_BEAT; index < CTX_ENTRY_BEAT; index++) begin
           tsave.tag   <= tag;
           tsave.index <= CTX_BEAT_W'(index);
@@ -1039,6 +1082,7 @@ module tb_lane;
           while (!tsave_ready) @(posedge clk);
         end
         tsave_valid <= 1'b0;
+        tsave_job = -1;
       end
     end
   end
@@ -1103,43 +1147,58 @@ module tb_lane;
     end
   end
 
-  // Result writer
+  // Result writer: a job is complete once its result is in and its save taken, in either order
+  logic got_result[JOBS];
+
+  task automatic finish_job(input int j);
+    int f;
+    f = job_flow[j];
+    if (!job_ctx_error[j] && !job_end[j]) begin
+      ppk_ctx_hdr_t field;
+      field = store_header[f];
+      if (int'(field.next_offset) != flow_next[f]) begin
+        fail($sformatf("saved next offset %0d, expected %0d", field.next_offset, flow_next[f]));
+      end
+      if (int'(field.tail_len) != ((flow_next[f] - flow_restart[f]) > 64 ? 64 :
+                                   flow_next[f] - flow_restart[f])) begin
+        fail($sformatf("saved tail length %0d wrong for job %0d", field.tail_len, j));
+      end
+      for (int k = 0; k < int'(field.tail_len); k++) begin
+        if (store_tail[f][8*(63-k)+:8] != flow_bytes[f][flow_next[f]-1-k]) begin
+          fail($sformatf("saved tail byte %0d of job %0d wrong", k, j));
+          break;
+        end
+      end
+      if (field.loss_valid != flow_loss[f]) fail($sformatf("saved loss flag of job %0d wrong", j));
+    end
+    if (got_tctx[j] != ((ctx_beats_sent[j] > 3) ? ctx_beats_sent[j] - 3 : 0)) begin
+      fail($sformatf("job %0d forwarded %0d context beats", j, got_tctx[j]));
+    end
+    job_done[j]  = 1'b1;
+    flow_busy[f] = 0;
+    completed++;
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (saved_valid != save_done) fail("saved pulse apart from the context save's done");
+      if (saved_valid) begin
+        int j;
+        j = tag_job[saved_tag];
+        saved_seen[j]++;
+        if (saved_seen[j] != 1) fail($sformatf("job %0d saved %0d times", j, saved_seen[j]));
+        if (got_result[j]) finish_job(j);
+      end
       result_ready <= (pick(3) != 0);
       if (result_valid && result_ready) begin
         int j;
-        int f;
         j = tag_job[result.tag];
-        f = job_flow[j];
+        if (got_result[j]) fail($sformatf("second result of job %0d", j));
+        got_result[j] = 1'b1;
         check_job(j, result);
-        if (!job_ctx_error[j] && !job_end[j]) begin
-          ppk_ctx_hdr_t field;
-          field = store_header[f];
-          if (int'(field.next_offset) != flow_next[f]) begin
-            fail($sformatf("saved next offset %0d, expected %0d", field.next_offset, flow_next[f]));
-          end
-          if (int'(field.tail_len) != ((flow_next[f] - flow_restart[f]) > 64 ? 64 :
-                                       flow_next[f] - flow_restart[f])) begin
-            fail($sformatf("saved tail length %0d wrong for job %0d", field.tail_len, j));
-          end
-          for (int k = 0; k < int'(field.tail_len); k++) begin
-            if (store_tail[f][8*(63-k)+:8] != flow_bytes[f][flow_next[f]-1-k]) begin
-              fail($sformatf("saved tail byte %0d of job %0d wrong", k, j));
-              break;
-            end
-          end
-          if (field.loss_valid != flow_loss[f])
-            fail($sformatf("saved loss flag of job %0d wrong", j));
-        end
-        if (got_tctx[j] != ((ctx_beats_sent[j] > 3) ? ctx_beats_sent[j] - 3 : 0)) begin
-          fail($sformatf("job %0d forwarded %0d context beats", j, got_tctx[j]));
-        end
-        job_done[j]  = 1'b1;
-        flow_busy[f] = 0;
-        completed++;
-        $display("%0t: job %0d flow %0d done, status %h, %0d bytes", $time, j, f, result.status,
-                 result.bytes_scanned);
+        $display("%0t: job %0d flow %0d done, status %h, %0d bytes", $time, j, job_flow[j],
+                 result.status, result.bytes_scanned);
+        if (saved_seen[j] == 1) finish_job(j);
       end
     end
   end
@@ -1262,7 +1321,7 @@ module tb_lane;
     job_ctx_error[j] = 1'b0;
     job_budget[j] = 0;
     for (int i = 0; i < MAX_LEN; i++) job_bytes[j][i] = 8'($urandom);
-    if (slot < AX_SLOTS) plant_approx(j, slot);
+    if (has_approx(slot)) plant_approx(j, slot);
   endtask
 
   // Plant approximate literals, exact or with one edit, some across the job's ends
@@ -1344,6 +1403,9 @@ module tb_lane;
     end
     for (int j = 0; j < JOBS; j++) begin
       job_done[j] = 1'b0;
+      mark_seen[j] = -1;
+      saved_seen[j] = 0;
+      got_result[j] = 1'b0;
       got_class_last[j] = 1'b0;
       got_tjob[j] = 1'b0;
       got_tctx[j] = 0;
@@ -1388,7 +1450,9 @@ module tb_lane;
     for (int j = FIRST_RANDOM; j < FIRST_SPARSE; j++) begin
       int f;
       f = pick(FLOWS);
-      make_job(j, f, f % 3, 2, (pick(9) == 0), 0, 1 + pick(MAX_LEN));
+      // Some jobs scan a ruleset whose approximate hits rarely meet a prefilter item
+      make_job(j, f, (pick(4) == 0) ? SPARSE_APPROX_SLOT : f % 3, 2, (pick(9) == 0), 0,
+               1 + pick(MAX_LEN));
       if (pick(5) == 0) job_error_at[j] = pick(job_len[j]);
       // An abort ends the payload before any error beat, so budget jobs carry no error
       if (pick(8) == 0) begin
@@ -1453,7 +1517,8 @@ module tb_lane;
     if (!idle) fail("lane not idle at the end");
     $display("jobs %0d, candidates %0d, history reads %0d, switch reports %0d", completed,
              cand_count, hist_checks, switch_reports);
-    $display("approximate hits %0d", ax_hits);
+    $display("approximate hits %0d, cycles with a start held for a save %0d", ax_hits,
+             held_starts);
     if (ax_hits == 0) fail("no approximate hit seen");
     $display("lane states: scan %0d replay %0d idle %0d payload %0d context %0d bank %0d end %0d verifier %0d tracker %0d",
              state_cycles[0], state_cycles[1], state_cycles[2], state_cycles[3], state_cycles[4],
