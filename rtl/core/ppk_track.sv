@@ -59,6 +59,8 @@ module ppk_track
   logic                                            event_fifo_valid;
   logic                                            event_fifo_ready;
   logic            [EVENT_BEAT_W-1:0]              event_fifo_data;
+  logic                                            event_head_valid_q;
+  logic            [EVENT_BEAT_W-1:0]              event_head_q;
   logic            [      EVENTS-1:0]              head_valid;
   ppk_event_t      [      EVENTS-1:0]              head_event;
   logic            [      EVENTS-1:0]              head_used_q;
@@ -113,11 +115,28 @@ module ppk_track
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign {head_valid, head_event} = event_fifo_data;
+  // Hold the head beat in a register, so the scheduler starts from flops, not the FIFO's read mux
+  assign event_fifo_ready = !event_head_valid_q || event_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_head_valid_q <= 1'b0;
+    end else if (event_fifo_ready) begin
+      event_head_valid_q <= event_fifo_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_fifo_ready && event_fifo_valid) begin
+      event_head_q <= event_fifo_data;
+    end
+  end
+
+  assign {head_valid, head_event} = event_head_q;
   assign class_head = class_fifo_data;
   assign head_bytes = class_head.valid;
   assign head_classes = class_head.classes;
-  assign head_left = event_fifo_valid ? (head_valid & ~head_used_q) : '0;
+  assign head_left = event_head_valid_q ? (head_valid & ~head_used_q) : '0;
 
   // Gather the head beat's events that end at its lowest remaining position
   always_comb begin
@@ -249,6 +268,18 @@ module ppk_track
   logic               [       EVENTS-1:0]                                 forward_valid_q;
   logic               [       EVENTS-1:0][       POSM_W-1:0]              forward_end_q;
 
+  // Index of a one-hot entry vector
+  function automatic logic [ENTRY_W-1:0] entry_index(input logic [TRACK_ENTRIES-1:0] onehot);
+    logic [ENTRY_W-1:0] result;
+    result = '0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      if (onehot[index]) begin
+        result = result | ENTRY_W'(index);
+      end
+    end
+    return result;
+  endfunction
+
   // Point a one-hot at an entry allocated last cycle under the key
   function automatic logic [TRACK_ENTRIES-1:0] take_alloc(
       input logic [TRACK_ENTRIES-1:0] row, input logic [RULE_W+COMP_W-1:0] key,
@@ -281,6 +312,11 @@ module ppk_track
   logic                                                      load_cand_valid_q;
   logic               [      ENTRY_W-1:0]                    load_cand_index_q;
   logic               [TRACK_ENTRIES-1:0]                    cand_mask_q;
+  logic               [TRACK_ENTRIES-1:0]                    pick_mask;
+  logic               [       EVENTS-1:0]                    pick_found;
+  logic               [       EVENTS-1:0][      ENTRY_W-1:0] pick_index;
+  logic                                                      load_pick_found;
+  logic               [      ENTRY_W-1:0]                    load_pick_index;
   logic               [  ENTRY_CNT_W-1:0]                    free_count_q;
   logic                                                      load_valid;
   ppk_track_entry_t                                          load_entry;
@@ -476,7 +512,6 @@ module ppk_track
 
   // Consume the head beat once its last group is issued
   assign event_pop = issue && (group_mask == head_left);
-  assign event_fifo_ready = event_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -924,11 +959,52 @@ module ppk_track
     end
   end
 
-  // Pick free entries for the next cycle, skipping this cycle's picks
+  // Pick free entries for the next cycle, skipping this cycle's picks. Count the free entries
+  // up to each one in log steps, take the four lowest for allocations and the highest of the
+  // rest for a restore.
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0]      avail;
+    logic [TRACK_ENTRIES-1:0][2:0] below;
+    logic [TRACK_ENTRIES-1:0][2:0] prior;
+    logic [TRACK_ENTRIES-1:0]      spare;
+    logic [TRACK_ENTRIES-1:0]      above;
+    logic [TRACK_ENTRIES-1:0]      onehot;
+    logic [                3:0]    sum;
+    avail = ~entry_valid & ~cand_mask_q;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      below[index] = 3'(avail[index]);
+    end
+    for (int shift = 1; shift < TRACK_ENTRIES; shift = shift * 2) begin
+      prior = below;
+      for (int index = shift; index < TRACK_ENTRIES; index++) begin
+        sum = 4'(prior[index]) + 4'(prior[index-shift]);
+        below[index] = (sum > 4'(EVENTS + 1)) ? 3'(EVENTS + 1) : 3'(sum);
+      end
+    end
+    pick_mask = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        onehot[index] = avail[index] && (below[index] == 3'(slot + 1));
+      end
+      pick_found[slot] = (onehot != '0);
+      pick_index[slot] = entry_index(onehot);
+      pick_mask = pick_mask | onehot;
+    end
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      spare[index] = avail[index] && (below[index] > 3'(EVENTS));
+    end
+    above = spare >> 1;
+    for (int shift = 1; shift < TRACK_ENTRIES; shift = shift * 2) begin
+      above = above | (above >> shift);
+    end
+    onehot = spare & ~above;
+    load_pick_found = (onehot != '0);
+    load_pick_index = entry_index(onehot);
+    pick_mask = pick_mask | onehot;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [TRACK_ENTRIES-1:0] avail;
-    logic [  ENTRY_CNT_W-1:0] free_count;
-    logic                     found;
+    logic [ENTRY_CNT_W-1:0] free_count;
     if (!rst_n) begin
       cand_valid_q <= '0;
       cand_index_q <= '0;
@@ -937,35 +1013,22 @@ module ppk_track
       cand_mask_q <= '0;
       free_count_q <= '0;
     end else begin
-      avail = ~entry_valid & ~cand_mask_q;
       free_count = '0;
       for (int index = 0; index < TRACK_ENTRIES; index++) begin
         free_count = free_count + ENTRY_CNT_W'(!entry_valid[index]);
       end
       free_count_q <= free_count;
-      cand_mask_q  <= '0;
+      cand_mask_q  <= pick_mask;
       for (int slot = 0; slot < EVENTS; slot++) begin
-        found = 1'b0;
         cand_valid_q[slot] <= 1'b0;
-        for (int index = 0; index < TRACK_ENTRIES; index++) begin
-          if (!found && avail[index]) begin
-            found = 1'b1;
-            avail[index] = 1'b0;
-            cand_valid_q[slot] <= 1'b1;
-            cand_index_q[slot] <= ENTRY_W'(index);
-            cand_mask_q[index] <= 1'b1;
-          end
+        if (pick_found[slot]) begin
+          cand_valid_q[slot] <= 1'b1;
+          cand_index_q[slot] <= pick_index[slot];
         end
       end
-      found = 1'b0;
-      load_cand_valid_q <= 1'b0;
-      for (int index = TRACK_ENTRIES - 1; index >= 0; index--) begin
-        if (!found && avail[index]) begin
-          found = 1'b1;
-          load_cand_valid_q  <= 1'b1;
-          load_cand_index_q  <= ENTRY_W'(index);
-          cand_mask_q[index] <= 1'b1;
-        end
+      load_cand_valid_q <= load_pick_found;
+      if (load_pick_found) begin
+        load_cand_index_q <= load_pick_index;
       end
     end
   end
@@ -1155,7 +1218,7 @@ module ppk_track
   assign track_lane_done_valid = done_valid_q;
 
   assign track_csr_idle = !job_active_q && !save_busy && !event_fifo_valid &&
-      !class_fifo_valid && !group_b_q && !group_c_q && !group_d_q && !advance_q.valid &&
-      (match_count_q == '0);
+      !event_head_valid_q && !class_fifo_valid && !group_b_q && !group_c_q && !group_d_q &&
+      !advance_q.valid && (match_count_q == '0);
 
 endmodule

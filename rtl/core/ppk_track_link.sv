@@ -24,27 +24,32 @@ module ppk_track_link
   logic            [  STARTS-1:0]             start_ok;
   logic            [  STARTS-1:0]             entry_hit;
   logic            [  STARTS-1:0]             forward_hit;
-  logic                                       blocked;
 
   assign span = entry.body;
   assign bitmap = entry.body[BITMAP_W-1:0];
   assign start_ok = slot.start_ok;
 
-  // Test the previous component's ends against each start
+  // Test the previous component's ends against each start. A bitmap end is usable up to
+  // the first failing byte older than the start; that byte is spread to every older age
+  // in log steps rather than scanned age by age.
   always_comb begin
+    logic [BITMAP_W-1:0] window;
+    logic [BITMAP_W-1:0] failing;
+    logic [BITMAP_W-1:0] blocked;
     entry_hit = '0;
-    blocked   = 1'b0;
     for (int start = 0; start < STARTS; start++) begin
+      for (int age = 0; age < BITMAP_W; age++) begin
+        window[age] = (POSM_W'(age) >= near_age[start]) && (POSM_W'(age) <= far_age[start]);
+        failing[age] = slot.class_en && class_in_fail[age] &&
+            (POSM_W'(age) > start_age[start]);
+      end
+      blocked = failing << 1;
+      for (int shift = 1; shift < BITMAP_W; shift = shift * 2) begin
+        blocked = blocked | (blocked << shift);
+      end
       if (slot.form_in == FORM_BITMAP) begin
-        blocked = 1'b0;
-        for (int age = 0; age < BITMAP_W; age++) begin
-          if (bitmap[age] && !blocked && (POSM_W'(age) >= near_age[start]) &&
-              (POSM_W'(age) <= far_age[start])) begin
-            entry_hit[start] = start_ok[start];
-          end
-          if (slot.class_en && (POSM_W'(age) > start_age[start]) && class_in_fail[age]) begin
-            blocked = 1'b1;
-          end
+        if ((bitmap & window & ~blocked) != '0) begin
+          entry_hit[start] = start_ok[start];
         end
       end else begin
         for (int index = 0; index < SPANS; index++) begin
