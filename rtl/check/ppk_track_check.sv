@@ -4,40 +4,40 @@ module ppk_track_check
   import ppk_pkg::*;
   import ppk_track_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   track_result_match_valid,
-    input logic                                   result_track_match_ready,
-    input ppk_match_t                             track_result_match,
-    input logic                                   track_lane_done_valid,
-    input logic                                   lane_track_done_ready,
-    input logic                                   job_active_q,
-    input logic               [        TAG_W-1:0] cur_tag_q,
-    input logic               [        POS_W-1:0] cur_base_q,
-    input logic               [          POS_W:0] cur_next_q,
-    input ppk_track_advance_t                     advance,
-    input logic               [        POS_W-1:0] advance_pos,
-    input logic               [          POS_W:0] mark_limit,
-    input ppk_track_entry_t   [TRACK_ENTRIES-1:0] entries,
-    input logic               [        POS_W-1:0] track_pos_q,
-    input logic                                   group_d_q,
-    input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0] slot_d_q,
-    input logic [TRACK_ENTRIES-1:0][EVENTS_PER_CYCLE-1:0] entry_insert_hit,
-    input logic               [TRACK_ENTRIES-1:0] entry_load,
-    input ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0] insert
+    input logic                                                            clk,
+    input logic                                                            rst_n,
+    input logic                                                            track_result_match_valid,
+    input logic                                                            result_track_match_ready,
+    input ppk_match_t                                                      track_result_match,
+    input logic                                                            track_lane_done_valid,
+    input logic                                                            lane_track_done_ready,
+    input logic                                                            job_active_q,
+    input logic               [           TAG_W-1:0]                       cur_tag_q,
+    input logic               [           POS_W-1:0]                       cur_base_q,
+    input logic               [             POS_W:0]                       cur_next_q,
+    input ppk_track_advance_t                                              advance,
+    input logic               [           POS_W-1:0]                       advance_pos,
+    input logic               [             POS_W:0]                       mark_limit,
+    input ppk_track_entry_t   [   TRACK_ENTRIES-1:0]                       entries,
+    input logic               [           POS_W-1:0]                       track_pos_q,
+    input logic                                                            group_d_q,
+    input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                       slot_d_q,
+    input logic               [   TRACK_ENTRIES-1:0][EVENTS_PER_CYCLE-1:0] entry_insert_hit,
+    input logic               [   TRACK_ENTRIES-1:0]                       entry_load,
+    input ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0]                       insert
 );
 
-  logic             seen_q;
-  logic [POS_W-1:0] last_end_q;
-  logic             duplicate;
-  logic             stale_end;
-  logic             load_clash;
-  logic             wrong_write;
-  logic [TRACK_ENTRIES-1:0] written;
-  logic [TRACK_ENTRIES-1:0] written_q;
+  logic                                        seen_q;
+  logic [        POS_W-1:0]                    last_end_q;
+  logic                                        duplicate;
+  logic                                        stale_end;
+  logic                                        load_clash;
+  logic                                        wrong_write;
+  logic [TRACK_ENTRIES-1:0]                    written;
+  logic [TRACK_ENTRIES-1:0]                    written_q;
   logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key;
   logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key_q;
-  logic [TAG_W-1:0] written_tag_q;
+  logic [        TAG_W-1:0]                    written_tag_q;
 
   // Remember the last match end of the running job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,7 +85,8 @@ module ppk_track_check
     stale_end = 1'b0;
     for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
       one = slot_d_q[slot];
-      if (group_d_q && one.valid && (POSM_W'(POSM_W'(track_pos_q) - one.end_pos) >= POSM_W'(16))) begin
+      if (group_d_q && one.valid &&
+          (POSM_W'(POSM_W'(track_pos_q) - one.end_pos) >= POSM_W'(16))) begin
         stale_end = 1'b1;
       end
     end

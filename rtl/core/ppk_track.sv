@@ -162,111 +162,111 @@ module ppk_track
   // --------------------------------------------------------------------------
   // Watermarks, latched per tag so a verifier running ahead is not lost
 
-  ppk_watermark_t                                            mark_last_q;
-  logic               [     JOB_TAGS-1:0][        POS_W-1:0] mark_pos_q;
-  logic               [     JOB_TAGS-1:0]                    mark_passed_q;
-  logic               [     JOB_TAGS-1:0]                    mark_stale_q;
-  logic                                                      mark_change;
-  logic               [     JOB_TAGS-1:0][        POS_W-1:0] mark_pos_d;
-  logic                                                      event_mark_valid_q;
-  logic                                                      event_mark_new_q;
-  logic               [        TAG_W-1:0]                    event_mark_tag_q;
-  logic               [        POS_W-1:0]                    event_mark_pos_q;
+  ppk_watermark_t                                                      mark_last_q;
+  logic               [   JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_q;
+  logic               [   JOB_TAGS-1:0]                                mark_passed_q;
+  logic               [   JOB_TAGS-1:0]                                mark_stale_q;
+  logic                                                                mark_change;
+  logic               [   JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_d;
+  logic                                                                event_mark_valid_q;
+  logic                                                                event_mark_new_q;
+  logic               [      TAG_W-1:0]                                event_mark_tag_q;
+  logic               [      POS_W-1:0]                                event_mark_pos_q;
 
   // --------------------------------------------------------------------------
   // Job state
 
-  logic                                                      job_active_q;
-  logic               [        TAG_W-1:0]                    cur_tag_q;
-  logic               [        TAG_W-1:0]                    prev_tag_q;
-  logic                                                      prev_valid_q;
-  logic               [        POS_W-1:0]                    cur_base_q;
-  logic               [          POS_W:0]                    cur_next_q;
-  logic                                                      last_seen_q;
-  logic                                                      retrigger_q;
-  logic                                                      overflow_q;
-  logic                                                      done_valid_q;
-  logic                                                      job_take;
-  logic                                                      done_take;
-  logic                                                      done_set;
-  logic               [     JOB_TAGS-1:0]                    load_lost_q;
-  logic               [          POS_W:0]                    mark_limit;
+  logic                                                                job_active_q;
+  logic               [      TAG_W-1:0]                                cur_tag_q;
+  logic               [      TAG_W-1:0]                                prev_tag_q;
+  logic                                                                prev_valid_q;
+  logic               [      POS_W-1:0]                                cur_base_q;
+  logic               [        POS_W:0]                                cur_next_q;
+  logic                                                                last_seen_q;
+  logic                                                                retrigger_q;
+  logic                                                                overflow_q;
+  logic                                                                done_valid_q;
+  logic                                                                job_take;
+  logic                                                                done_take;
+  logic                                                                done_set;
+  logic               [   JOB_TAGS-1:0]                                load_lost_q;
+  logic               [        POS_W:0]                                mark_limit;
 
   // --------------------------------------------------------------------------
   // Scheduler
 
-  logic                                                      class_current;
-  logic                                                      event_current;
-  logic               [   LANE_BYTES-1:0]                    byte_apply;
-  logic               [   LANE_BYTES-1:0]                    byte_pending;
-  logic               [        POS_W-1:0]                    advance_pos;
-  logic               [          POS_W:0]                    advance_next;
-  logic                                                      beat_finished;
-  ppk_track_advance_t                                        advance;
-  logic               [      CLASSES-1:0][   LANE_BYTES-1:0] advance_fail;
-  ppk_track_advance_t                                        advance_q;
-  logic               [      CLASSES-1:0][   LANE_BYTES-1:0] advance_fail_q;
-  logic               [        POS_W-1:0]                    track_pos_q;
-  logic                                                      issue;
-  logic                                                      match_room;
+  logic                                                                class_current;
+  logic                                                                event_current;
+  logic               [ LANE_BYTES-1:0]                                byte_apply;
+  logic               [ LANE_BYTES-1:0]                                byte_pending;
+  logic               [      POS_W-1:0]                                advance_pos;
+  logic               [        POS_W:0]                                advance_next;
+  logic                                                                beat_finished;
+  ppk_track_advance_t                                                  advance;
+  logic               [    CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail;
+  ppk_track_advance_t                                                  advance_q;
+  logic               [    CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail_q;
+  logic               [      POS_W-1:0]                                track_pos_q;
+  logic                                                                issue;
+  logic                                                                match_room;
 
   // --------------------------------------------------------------------------
   // Pipeline
 
-  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_a;
-  logic               [  MATCH_CNT_W-1:0]                                 last_a;
-  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_b_q;
-  logic                                                                   group_b_q;
-  logic               [  MATCH_CNT_W-1:0]                                 last_b_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              look_hit_a;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_a;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              look_hit_b_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_b_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              look_hit_b;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_b;
-  ppk_track_entry_t   [       EVENTS-1:0]                                 look_entry;
-  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_b;
-  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_b;
-  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_b;
-  logic               [       EVENTS-1:0][     BITMAP_W-1:0]              hist_in_b;
-  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_c_q;
-  logic                                                                   group_c_q;
-  logic               [  MATCH_CNT_W-1:0]                                 last_c_q;
-  ppk_track_entry_t   [       EVENTS-1:0]                                 entry_c_q;
-  logic               [       POSM_W-1:0]                                 pos_c_q;
-  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_c_q;
-  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_c_q;
-  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_c_q;
-  logic               [       EVENTS-1:0][     BITMAP_W-1:0]              hist_in_c_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_c_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_c;
-  logic               [       EVENTS-1:0][     FORWARDS-1:0]              forward_valid;
-  logic               [       EVENTS-1:0][     FORWARDS-1:0][ AGE_W-1:0] forward_age;
-  logic               [       EVENTS-1:0]                                 satisfied;
-  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_d_q;
-  logic                                                                   group_d_q;
-  logic               [  MATCH_CNT_W-1:0]                                 last_d_q;
-  logic               [       EVENTS-1:0]                                 satisfied_d_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_d_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_d;
-  logic               [       EVENTS-1:0]                                 place_found;
-  logic               [       EVENTS-1:0][        AGE_W-1:0]              end_age;
-  logic               [       POSM_W-1:0]                                 group_end_d;
-  logic               [        AGE_W-1:0]                                 group_age_d;
-  logic               [       EVENTS-1:0]                                 cap_valid;
-  logic               [       EVENTS-1:0][       POSM_W-1:0]              cap;
-  logic               [       EVENTS-1:0]                                 want_match;
-  logic               [       EVENTS-1:0]                                 want_insert;
-  logic               [       EVENTS-1:0]                                 want_alloc;
-  logic               [       EVENTS-1:0]                                 alloc_ok;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0]              alloc_index;
-  logic                                                                   alloc_denied;
-  ppk_track_insert_t  [       EVENTS-1:0]                                 insert;
-  logic               [       EVENTS-1:0]                                 alloc_made_q;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0]              alloc_index_q;
-  logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0]              alloc_key_q;
-  logic               [       EVENTS-1:0]                                 forward_valid_q;
-  logic               [       EVENTS-1:0][       POSM_W-1:0]              forward_end_q;
+  ppk_track_slot_t    [     EVENTS-1:0]                                slot_a;
+  logic               [MATCH_CNT_W-1:0]                                last_a;
+  ppk_track_slot_t    [     EVENTS-1:0]                                slot_b_q;
+  logic                                                                group_b_q;
+  logic               [MATCH_CNT_W-1:0]                                last_b_q;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_a;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_a;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b_q;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b_q;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b;
+  ppk_track_entry_t   [     EVENTS-1:0]                                look_entry;
+  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_b;
+  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_b;
+  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_b;
+  logic               [     EVENTS-1:0][     BITMAP_W-1:0]             hist_in_b;
+  ppk_track_slot_t    [     EVENTS-1:0]                                slot_c_q;
+  logic                                                                group_c_q;
+  logic               [MATCH_CNT_W-1:0]                                last_c_q;
+  ppk_track_entry_t   [     EVENTS-1:0]                                entry_c_q;
+  logic               [     POSM_W-1:0]                                pos_c_q;
+  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_c_q;
+  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_c_q;
+  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_c_q;
+  logic               [     EVENTS-1:0][     BITMAP_W-1:0]             hist_in_c_q;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c_q;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c;
+  logic               [     EVENTS-1:0][     FORWARDS-1:0]             forward_valid;
+  logic               [     EVENTS-1:0][     FORWARDS-1:0][ AGE_W-1:0] forward_age;
+  logic               [     EVENTS-1:0]                                satisfied;
+  ppk_track_slot_t    [     EVENTS-1:0]                                slot_d_q;
+  logic                                                                group_d_q;
+  logic               [MATCH_CNT_W-1:0]                                last_d_q;
+  logic               [     EVENTS-1:0]                                satisfied_d_q;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d_q;
+  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d;
+  logic               [     EVENTS-1:0]                                place_found;
+  logic               [     EVENTS-1:0][        AGE_W-1:0]             end_age;
+  logic               [     POSM_W-1:0]                                group_end_d;
+  logic               [      AGE_W-1:0]                                group_age_d;
+  logic               [     EVENTS-1:0]                                cap_valid;
+  logic               [     EVENTS-1:0][       POSM_W-1:0]             cap;
+  logic               [     EVENTS-1:0]                                want_match;
+  logic               [     EVENTS-1:0]                                want_insert;
+  logic               [     EVENTS-1:0]                                want_alloc;
+  logic               [     EVENTS-1:0]                                alloc_ok;
+  logic               [     EVENTS-1:0][      ENTRY_W-1:0]             alloc_index;
+  logic                                                                alloc_denied;
+  ppk_track_insert_t  [     EVENTS-1:0]                                insert;
+  logic               [     EVENTS-1:0]                                alloc_made_q;
+  logic               [     EVENTS-1:0][      ENTRY_W-1:0]             alloc_index_q;
+  logic               [     EVENTS-1:0][RULE_W+COMP_W-1:0]             alloc_key_q;
+  logic               [     EVENTS-1:0]                                forward_valid_q;
+  logic               [     EVENTS-1:0][       POSM_W-1:0]             forward_end_q;
 
   // Index of a one-hot entry vector
   function automatic logic [ENTRY_W-1:0] entry_index(input logic [TRACK_ENTRIES-1:0] onehot);
@@ -298,47 +298,47 @@ module ppk_track
   // --------------------------------------------------------------------------
   // Entries
 
-  ppk_track_entry_t   [TRACK_ENTRIES-1:0]                    entries;
-  logic               [TRACK_ENTRIES-1:0]                    entry_valid;
-  logic               [TRACK_ENTRIES-1:0][       EVENTS-1:0] entry_insert_hit;
-  logic               [TRACK_ENTRIES-1:0]                    entry_load;
-  logic               [TRACK_ENTRIES-1:0]                    entry_retrigger;
-  logic               [TRACK_ENTRIES-1:0]                    entry_overflow;
-  logic               [TRACK_ENTRIES-1:0]                    release_mask;
-  logic               [TRACK_ENTRIES-1:0]                    sweep_mask;
-  logic                                                      clear_valid;
-  logic               [       EVENTS-1:0]                    cand_valid_q;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0] cand_index_q;
-  logic                                                      load_cand_valid_q;
-  logic               [      ENTRY_W-1:0]                    load_cand_index_q;
-  logic               [TRACK_ENTRIES-1:0]                    cand_mask_q;
-  logic               [TRACK_ENTRIES-1:0]                    pick_mask;
-  logic               [       EVENTS-1:0]                    pick_found;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0] pick_index;
-  logic                                                      load_pick_found;
-  logic               [      ENTRY_W-1:0]                    load_pick_index;
-  logic               [  ENTRY_CNT_W-1:0]                    free_count_q;
-  logic                                                      load_valid;
-  ppk_track_entry_t                                          load_entry;
-  logic                                                      load_drop;
-  logic               [        TAG_W-1:0]                    load_tag;
+  ppk_track_entry_t [TRACK_ENTRIES-1:0]              entries;
+  logic             [TRACK_ENTRIES-1:0]              entry_valid;
+  logic             [TRACK_ENTRIES-1:0][ EVENTS-1:0] entry_insert_hit;
+  logic             [TRACK_ENTRIES-1:0]              entry_load;
+  logic             [TRACK_ENTRIES-1:0]              entry_retrigger;
+  logic             [TRACK_ENTRIES-1:0]              entry_overflow;
+  logic             [TRACK_ENTRIES-1:0]              release_mask;
+  logic             [TRACK_ENTRIES-1:0]              sweep_mask;
+  logic                                              clear_valid;
+  logic             [       EVENTS-1:0]              cand_valid_q;
+  logic             [       EVENTS-1:0][ENTRY_W-1:0] cand_index_q;
+  logic                                              load_cand_valid_q;
+  logic             [      ENTRY_W-1:0]              load_cand_index_q;
+  logic             [TRACK_ENTRIES-1:0]              cand_mask_q;
+  logic             [TRACK_ENTRIES-1:0]              pick_mask;
+  logic             [       EVENTS-1:0]              pick_found;
+  logic             [       EVENTS-1:0][ENTRY_W-1:0] pick_index;
+  logic                                              load_pick_found;
+  logic             [      ENTRY_W-1:0]              load_pick_index;
+  logic             [  ENTRY_CNT_W-1:0]              free_count_q;
+  logic                                              load_valid;
+  ppk_track_entry_t                                  load_entry;
+  logic                                              load_drop;
+  logic             [        TAG_W-1:0]              load_tag;
 
   // --------------------------------------------------------------------------
   // Class history, save and matches
 
-  logic               [      CLASSES-1:0][       HIST_W-1:0] hist;
-  logic                                                      restore_valid;
-  logic               [              1:0]                    restore_beat;
-  logic               [              1:0]                    save_beat;
-  logic               [       WORD_W-1:0]                    save_data;
-  logic                                                      save_busy;
-  logic                                                      save_allowed;
-  ppk_match_t         [  MATCH_DEPTH-1:0]                    match_q;
-  logic               [  MATCH_PTR_W-1:0]                    match_write_q;
-  logic               [  MATCH_PTR_W-1:0]                    match_read_q;
-  logic               [  MATCH_CNT_W-1:0]                    match_count_q;
-  logic               [  MATCH_CNT_W-1:0]                    match_pushes;
-  logic                                                      match_pop;
+  logic             [      CLASSES-1:0][ HIST_W-1:0] hist;
+  logic                                              restore_valid;
+  logic             [              1:0]              restore_beat;
+  logic             [              1:0]              save_beat;
+  logic             [       WORD_W-1:0]              save_data;
+  logic                                              save_busy;
+  logic                                              save_allowed;
+  ppk_match_t       [  MATCH_DEPTH-1:0]              match_q;
+  logic             [  MATCH_PTR_W-1:0]              match_write_q;
+  logic             [  MATCH_PTR_W-1:0]              match_read_q;
+  logic             [  MATCH_CNT_W-1:0]              match_count_q;
+  logic             [  MATCH_CNT_W-1:0]              match_pushes;
+  logic                                              match_pop;
 
   // ==========================================================================
   // Watermark table
@@ -646,12 +646,25 @@ module ppk_track
       one = slot_b_q[slot];
       look_hit_b[slot] = '0;
       if (one.comp != '0) begin
-        look_hit_b[slot] = take_alloc(look_hit_b_q[slot] & entry_valid,
-                                      {one.rule, one.comp - COMP_W'(1)}, alloc_made_q, alloc_key_q,
-                                      alloc_index_q);
+        look_hit_b[slot] = take_alloc(
+          look_hit_b_q[slot] & entry_valid,
+          {
+            one.rule, one.comp - COMP_W'(1)
+          },
+          alloc_made_q,
+          alloc_key_q,
+          alloc_index_q
+        );
       end
-      place_hit_b[slot] = take_alloc(place_hit_b_q[slot] & entry_valid, {one.rule, one.comp},
-                                     alloc_made_q, alloc_key_q, alloc_index_q);
+      place_hit_b[slot] = take_alloc(
+        place_hit_b_q[slot] & entry_valid,
+        {
+          one.rule, one.comp
+        },
+        alloc_made_q,
+        alloc_key_q,
+        alloc_index_q
+      );
     end
   end
 
@@ -692,8 +705,8 @@ module ppk_track
       event_age = POSM_W'(track_pos_q) - one.end_pos;
       for (int start = 0; start < STARTS; start++) begin
         start_row[start] = event_age + POSM_W'(back[start]);
-        near_row[start] = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_min);
-        far_row[start] = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_max);
+        near_row[start]  = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_min);
+        far_row[start]   = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_max);
       end
       start_age_b[slot] = start_row;
       near_age_b[slot] = near_row;
@@ -802,8 +815,15 @@ module ppk_track
     /* verilator lint_on UNUSEDSIGNAL */
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_d_q[slot];
-      place_hit_d[slot] = take_alloc(place_hit_d_q[slot] & entry_valid, {one.rule, one.comp},
-                                     alloc_made_q, alloc_key_q, alloc_index_q);
+      place_hit_d[slot] = take_alloc(
+        place_hit_d_q[slot] & entry_valid,
+        {
+          one.rule, one.comp
+        },
+        alloc_made_q,
+        alloc_key_q,
+        alloc_index_q
+      );
       place_found[slot] = |place_hit_d[slot];
     end
   end
@@ -969,7 +989,7 @@ module ppk_track
     logic [TRACK_ENTRIES-1:0]      spare;
     logic [TRACK_ENTRIES-1:0]      above;
     logic [TRACK_ENTRIES-1:0]      onehot;
-    logic [                3:0]    sum;
+    logic [              3:0]      sum;
     avail = ~entry_valid & ~cand_mask_q;
     for (int index = 0; index < TRACK_ENTRIES; index++) begin
       below[index] = 3'(avail[index]);
@@ -1100,7 +1120,7 @@ module ppk_track
 
   // Step a FIFO pointer, which wraps at a depth that is not a power of two
   function automatic logic [MATCH_PTR_W-1:0] match_step(input logic [MATCH_PTR_W-1:0] pointer,
-                                                         input logic [MATCH_CNT_W-1:0] count);
+                                                        input logic [MATCH_CNT_W-1:0] count);
     logic [MATCH_PTR_W:0] sum;
     sum = (MATCH_PTR_W + 1)'(pointer) + (MATCH_PTR_W + 1)'(count);
     if (sum >= (MATCH_PTR_W + 1)'(MATCH_DEPTH)) begin

@@ -6,24 +6,24 @@ module ppk_track_link
 (
     // The event's key and the entry's tag and key were used by the lookup
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ppk_track_slot_t                              slot,
-    input  ppk_track_entry_t                             entry,
+    input  ppk_track_slot_t                             slot,
+    input  ppk_track_entry_t                            entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [      POSM_W-1:0]          cur_pos,
-    input  logic             [      STARTS-1:0][POSM_W-1:0] start_age,
-    input  logic             [      STARTS-1:0][POSM_W-1:0] near_age,
-    input  logic             [      STARTS-1:0][POSM_W-1:0] far_age,
-    input  logic             [    BITMAP_W-1:0]          class_in_fail,
-    input  logic             [    FORWARDS-1:0]          forward_valid,
-    input  logic             [    FORWARDS-1:0][ AGE_W-1:0] forward_age,
-    output logic                                         satisfied
+    input  logic             [  POSM_W-1:0]             cur_pos,
+    input  logic             [  STARTS-1:0][POSM_W-1:0] start_age,
+    input  logic             [  STARTS-1:0][POSM_W-1:0] near_age,
+    input  logic             [  STARTS-1:0][POSM_W-1:0] far_age,
+    input  logic             [BITMAP_W-1:0]             class_in_fail,
+    input  logic             [FORWARDS-1:0]             forward_valid,
+    input  logic             [FORWARDS-1:0][ AGE_W-1:0] forward_age,
+    output logic                                        satisfied
 );
 
-  ppk_track_span_t [   SPANS-1:0]             span;
-  logic            [BITMAP_W-1:0]             bitmap;
-  logic            [  STARTS-1:0]             start_ok;
-  logic            [  STARTS-1:0]             entry_hit;
-  logic            [  STARTS-1:0]             forward_hit;
+  ppk_track_span_t [   SPANS-1:0] span;
+  logic            [BITMAP_W-1:0] bitmap;
+  logic            [  STARTS-1:0] start_ok;
+  logic            [  STARTS-1:0] entry_hit;
+  logic            [  STARTS-1:0] forward_hit;
 
   assign span = entry.body;
   assign bitmap = entry.body[BITMAP_W-1:0];
@@ -39,9 +39,8 @@ module ppk_track_link
     entry_hit = '0;
     for (int start = 0; start < STARTS; start++) begin
       for (int age = 0; age < BITMAP_W; age++) begin
-        window[age] = (POSM_W'(age) >= near_age[start]) && (POSM_W'(age) <= far_age[start]);
-        failing[age] = slot.class_en && class_in_fail[age] &&
-            (POSM_W'(age) > start_age[start]);
+        window[age]  = (POSM_W'(age) >= near_age[start]) && (POSM_W'(age) <= far_age[start]);
+        failing[age] = slot.class_en && class_in_fail[age] && (POSM_W'(age) > start_age[start]);
       end
       blocked = failing << 1;
       for (int shift = 1; shift < BITMAP_W; shift = shift * 2) begin

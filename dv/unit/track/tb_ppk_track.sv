@@ -890,7 +890,7 @@ module tb_ppk_track;
     string text;
     int    saved_stall;
     saved_stall = stall_pct;
-    stall_pct = 0;
+    stall_pct   = 0;
     for (int form = 1; form < 3; form++) begin
       for (int space = 66; space < 78; space++) begin
         rules_clear();
@@ -939,8 +939,8 @@ module tb_ppk_track;
     run_job("class groups before the save", 18, TRACK_CLEAR, 0, 0, text_a.len() - 1, 1, 0, 0);
     save_job(18);
     restore_job(19);
-    run_job("class groups after the restore", 19, TRACK_KEEP, 0, text_a.len(), flow_len[0] - 1, 1, 0,
-            0);
+    run_job("class groups after the restore", 19, TRACK_KEEP, 0, text_a.len(), flow_len[0] - 1, 1,
+            0, 0);
     for (int rule = 0; rule < rule_count; rule++) begin
       want = 0;
       have = 0;
