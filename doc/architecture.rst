@@ -689,9 +689,9 @@ writes take a bank only in a cycle that no port requests it.
 Tracker
 -------
 
-``ppk_track`` takes events into a 16-beat FIFO (four events per beat) and
-class beats into a two-entry FIFO, and latches the verifier watermark per
-tag. Its scheduler applies up to four class positions per cycle, in order,
+``ppk_track`` takes events into a 16-beat FIFO (four events per beat),
+followed by a register for the head beat, and class beats into a two-entry
+FIFO, and latches the verifier watermark per tag. Its scheduler applies up to four class positions per cycle, in order,
 below the watermark and no more than three positions past the oldest
 unprocessed event, and then issues the group of events that end at the
 oldest position once that position's class failures are in. The scheduler's
@@ -724,7 +724,9 @@ cycle:
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component inserts its end into its own entry, allocating one of four
-       free entries picked in the cycle before; the end's age and the first
+       free entries picked in the cycle before (the four lowest free
+       entries, counted in log steps, and the highest of the rest for a
+       restore); the end's age and the first
        failing byte of the link-out class after it are formed here from the
        history up to this cycle
 
