@@ -249,6 +249,8 @@ module ppk_track
   logic               [     EVENTS-1:0]                                satisfied_d_q;
   logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d_q;
   logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d;
+  logic               [     EVENTS-1:0][       EVENTS-1:0]             same_key_c;
+  logic               [     EVENTS-1:0][       EVENTS-1:0]             same_key_d_q;
   logic               [     EVENTS-1:0]                                place_found;
   logic               [     EVENTS-1:0][        AGE_W-1:0]             end_age;
   logic               [     POSM_W-1:0]                                group_end_d;
@@ -796,34 +798,50 @@ module ppk_track
     end
   end
 
+  // Compare keys with the group now in stage D, whose allocations stage D will take over
+  always_comb begin
+    // Whole-record copies, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    ppk_track_slot_t other;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [EVENTS-1:0] match_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_c_q[slot];
+      for (int source = 0; source < EVENTS; source++) begin
+        other = slot_d_q[source];
+        match_row[source] = {one.rule, one.comp} == {other.rule, other.comp};
+      end
+      same_key_c[slot] = match_row;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (group_c_q) begin
       slot_d_q <= slot_c_q;
       satisfied_d_q <= satisfied;
       place_hit_d_q <= place_hit_c;
+      same_key_d_q <= same_key_c;
     end
   end
 
   // ==========================================================================
   // Stage D: match, allocate and insert
 
-  // Drop entries freed since stage B and add those allocated last cycle
+  // Drop entries freed since stage B and add those allocated last cycle, whose keys stage C
+  // compared already
   always_comb begin
-    // Whole-record copy, so only some fields are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    ppk_track_slot_t one;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [TRACK_ENTRIES-1:0] place_row;
+    logic [       EVENTS-1:0] match_row;
     for (int slot = 0; slot < EVENTS; slot++) begin
-      one = slot_d_q[slot];
-      place_hit_d[slot] = take_alloc(
-        place_hit_d_q[slot] & entry_valid,
-        {
-          one.rule, one.comp
-        },
-        alloc_made_q,
-        alloc_key_q,
-        alloc_index_q
-      );
+      place_row = place_hit_d_q[slot] & entry_valid;
+      match_row = same_key_d_q[slot];
+      for (int other = 0; other < EVENTS; other++) begin
+        if (alloc_made_q[other] && match_row[other]) begin
+          place_row = TRACK_ENTRIES'(1) << alloc_index_q[other];
+        end
+      end
+      place_hit_d[slot] = place_row;
       place_found[slot] = |place_hit_d[slot];
     end
   end
@@ -847,13 +865,18 @@ module ppk_track
     end
   end
 
-  // Find the first failing byte of the outgoing link after each end, up to this position
+  // Find the first failing byte of the outgoing link after each end, up to this position and
+  // then in this cycle's advance, which the entries would otherwise apply themselves
   always_comb begin
     // Whole-record copy, so only some fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     ppk_track_slot_t one;
     logic [HIST_W-1:0] row;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [CLASSES-1:0] fail_any;
+    logic [CLASSES-1:0][POSM_W-1:0] fail_first;
+    fail_any   = advance_q.fail_any;
+    fail_first = advance_q.fail_first;
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_d_q[slot];
       row = hist[one.out_key.class_id];
@@ -864,6 +887,11 @@ module ppk_track
           cap_valid[slot] = 1'b1;
           cap[slot] = POSM_W'(track_pos_q) - POSM_W'(age);
         end
+      end
+      if (!cap_valid[slot] && advance_q.valid && one.out_key.class_en &&
+          fail_any[one.out_key.class_id]) begin
+        cap_valid[slot] = 1'b1;
+        cap[slot] = fail_first[one.out_key.class_id];
       end
     end
   end

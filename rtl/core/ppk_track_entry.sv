@@ -42,8 +42,10 @@ module ppk_track_entry
   ppk_track_span_t   [   SPANS-1:0]             span_fresh;
   logic              [BITMAP_W-1:0]             bitmap_base;
   ppk_track_span_t   [   SPANS-1:0]             span_merged;
-  ppk_track_span_t   [   SPANS-1:0]             span_next;
-  logic              [BITMAP_W-1:0]             bitmap_next;
+  ppk_track_span_t   [   SPANS-1:0]             span_live;
+  logic              [BITMAP_W-1:0]             bitmap_live;
+  logic              [BITMAP_W-1:0]             bitmap_bit;
+  logic              [  BODY_W-1:0]             body_next;
   logic                                         merge_overflow;
   logic                                         counter_live;
   logic              [  POSM_W-1:0]             counter_age;
@@ -83,8 +85,8 @@ module ppk_track_entry
   assign key = alloc ? insert_mux.key : stored;
   assign fail_any = advance.fail_any;
   assign fail_first = advance.fail_first;
-  assign class_id = key.class_id;
-  assign class_fail = advance.valid && key.class_en && fail_any[class_id];
+  assign class_id = stored.class_id;
+  assign class_fail = advance.valid && stored.class_en && fail_any[class_id];
   assign class_fail_pos = fail_first[class_id];
 
   // Expire runs that no event in flight can still use
@@ -135,54 +137,51 @@ module ppk_track_entry
     span_fresh[0] = counter_new;
   end
 
-  // Slide the bitmap with the position
+  // Slide the bitmap with the position, and place the new end in it
   assign bitmap_base = step ? (BITMAP_W'(entry_q.body[BITMAP_W-1:0]) << advance.delta) :
       BITMAP_W'(entry_q.body[BITMAP_W-1:0]);
+  assign bitmap_bit = BITMAP_W'(1) << (7'(insert_age) + 7'(advance.valid ? advance.delta : 3'd0));
 
-  // Update the body for the form
+  // Update a live entry's body for its own form
   always_comb begin
     ppk_track_span_t run;
     run = '0;
-    span_next = span_base;
+    span_live = span_base;
+    bitmap_live = bitmap_base;
     retrigger = 1'b0;
     overflow = 1'b0;
-    bitmap_next = alloc ? '0 : bitmap_base;
-    case (key.form)
+    case (stored.form)
       FORM_BITMAP: begin
         if (insert_sel) begin
-          bitmap_next[7'(insert_age)+7'(advance.valid?advance.delta : 3'd0)] = 1'b1;
+          bitmap_live = bitmap_live | bitmap_bit;
         end
       end
       FORM_COUNTER: begin
-        if (alloc) begin
-          span_next = span_fresh;
-        end else if (insert_sel) begin
+        if (insert_sel) begin
           if (counter_live) begin
-            retrigger = 1'b1;
+            retrigger = !alloc;
           end else begin
-            span_next = span_fresh;
+            span_live = span_fresh;
           end
         end
       end
       default: begin
-        if (alloc) begin
-          span_next = span_fresh;
-        end else if (insert_sel) begin
-          span_next = span_merged;
-          overflow  = merge_overflow;
+        if (insert_sel) begin
+          span_live = span_merged;
+          overflow  = merge_overflow && !alloc;
         end
       end
     endcase
 
     // Cap open runs at the first failing byte of this cycle
-    if (class_fail && (current || alloc)) begin
+    if (class_fail && current) begin
       for (int index = 0; index < SPANS; index++) begin
-        run = span_next[index];
+        run = span_live[index];
         if (run.valid && !run.cap_valid) begin
           run.cap_valid = 1'b1;
           run.cap = class_fail_pos;
         end
-        span_next[index] = run;
+        span_live[index] = run;
       end
     end
   end
@@ -195,11 +194,19 @@ module ppk_track_entry
     /* verilator lint_on UNUSEDSIGNAL */
     occupied = 1'b0;
     for (int index = 0; index < SPANS; index++) begin
-      run = span_next[index];
+      run = span_live[index];
       occupied = occupied | run.valid;
     end
-    if (key.form == FORM_BITMAP) begin
-      occupied = (bitmap_next != '0);
+    if (stored.form == FORM_BITMAP) begin
+      occupied = (bitmap_live != '0);
+    end
+  end
+
+  // Start an allocated entry with the new end alone, already capped by this cycle's failure
+  always_comb begin
+    body_next = (stored.form == FORM_BITMAP) ? BODY_W'(bitmap_live) : BODY_W'(span_live);
+    if (alloc) begin
+      body_next = (insert_mux.key.form == FORM_BITMAP) ? BODY_W'(bitmap_bit) : BODY_W'(span_fresh);
     end
   end
 
@@ -222,10 +229,7 @@ module ppk_track_entry
       if (insert_sel && !retrigger) begin
         entry_d.newest = insert_end;
       end
-      entry_d.body = span_next;
-      if (key.form == FORM_BITMAP) begin
-        entry_d.body = BODY_W'(bitmap_next);
-      end
+      entry_d.body = body_next;
     end
   end
 
