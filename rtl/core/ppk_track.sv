@@ -162,113 +162,116 @@ module ppk_track
   // --------------------------------------------------------------------------
   // Watermarks, latched per tag so a verifier running ahead is not lost
 
-  ppk_watermark_t                                                      mark_last_q;
-  logic               [   JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_q;
-  logic               [   JOB_TAGS-1:0]                                mark_passed_q;
-  logic               [   JOB_TAGS-1:0]                                mark_stale_q;
-  logic                                                                mark_change;
-  logic               [   JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_d;
-  logic                                                                event_mark_valid_q;
-  logic                                                                event_mark_new_q;
-  logic               [      TAG_W-1:0]                                event_mark_tag_q;
-  logic               [      POS_W-1:0]                                event_mark_pos_q;
+  ppk_watermark_t                                                        mark_last_q;
+  logic               [     JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_q;
+  logic               [     JOB_TAGS-1:0]                                mark_passed_q;
+  logic               [     JOB_TAGS-1:0]                                mark_stale_q;
+  logic                                                                  mark_change;
+  logic               [     JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_d;
+  logic                                                                  event_mark_valid_q;
+  logic                                                                  event_mark_new_q;
+  logic               [        TAG_W-1:0]                                event_mark_tag_q;
+  logic               [        POS_W-1:0]                                event_mark_pos_q;
 
   // --------------------------------------------------------------------------
   // Job state
 
-  logic                                                                job_active_q;
-  logic               [      TAG_W-1:0]                                cur_tag_q;
-  logic               [      TAG_W-1:0]                                prev_tag_q;
-  logic                                                                prev_valid_q;
-  logic               [      POS_W-1:0]                                cur_base_q;
-  logic               [        POS_W:0]                                cur_next_q;
-  logic                                                                last_seen_q;
-  logic                                                                retrigger_q;
-  logic                                                                overflow_q;
-  logic                                                                done_valid_q;
-  logic                                                                job_take;
-  logic                                                                done_take;
-  logic                                                                done_set;
-  logic               [   JOB_TAGS-1:0]                                load_lost_q;
-  logic               [        POS_W:0]                                mark_limit;
+  logic                                                                  job_active_q;
+  logic               [        TAG_W-1:0]                                cur_tag_q;
+  logic               [        TAG_W-1:0]                                prev_tag_q;
+  logic                                                                  prev_valid_q;
+  logic               [        POS_W-1:0]                                cur_base_q;
+  logic               [          POS_W:0]                                cur_next_q;
+  logic                                                                  last_seen_q;
+  logic                                                                  retrigger_q;
+  logic                                                                  overflow_q;
+  logic                                                                  done_valid_q;
+  logic                                                                  job_take;
+  logic                                                                  done_take;
+  logic                                                                  done_set;
+  logic               [     JOB_TAGS-1:0]                                load_lost_q;
+  logic               [          POS_W:0]                                mark_limit;
 
   // --------------------------------------------------------------------------
   // Scheduler
 
-  logic                                                                class_current;
-  logic                                                                event_current;
-  logic               [ LANE_BYTES-1:0]                                byte_apply;
-  logic               [ LANE_BYTES-1:0]                                byte_pending;
-  logic               [      POS_W-1:0]                                advance_pos;
-  logic               [        POS_W:0]                                advance_next;
-  logic                                                                beat_finished;
-  ppk_track_advance_t                                                  advance;
-  logic               [    CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail;
-  ppk_track_advance_t                                                  advance_q;
-  logic               [    CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail_q;
-  logic               [      POS_W-1:0]                                track_pos_q;
-  logic                                                                issue;
-  logic                                                                match_room;
+  logic                                                                  class_current;
+  logic                                                                  event_current;
+  logic               [   LANE_BYTES-1:0]                                byte_apply;
+  logic               [   LANE_BYTES-1:0]                                byte_pending;
+  logic               [        POS_W-1:0]                                advance_pos;
+  logic               [          POS_W:0]                                advance_next;
+  logic                                                                  beat_finished;
+  ppk_track_advance_t                                                    advance;
+  logic               [      CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail;
+  ppk_track_advance_t                                                    advance_q;
+  logic               [      CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail_q;
+  logic               [        POS_W-1:0]                                track_pos_q;
+  logic                                                                  issue;
+  logic                                                                  match_room;
 
   // --------------------------------------------------------------------------
   // Pipeline
 
-  ppk_track_slot_t    [     EVENTS-1:0]                                slot_a;
-  logic               [MATCH_CNT_W-1:0]                                last_a;
-  ppk_track_slot_t    [     EVENTS-1:0]                                slot_b_q;
-  logic                                                                group_b_q;
-  logic               [MATCH_CNT_W-1:0]                                last_b_q;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_a;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_a;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b_q;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b_q;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b;
-  ppk_track_entry_t   [     EVENTS-1:0]                                look_entry;
-  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_b;
-  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_b;
-  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_b;
-  logic               [     EVENTS-1:0][     BITMAP_W-1:0]             hist_in_b;
-  ppk_track_slot_t    [     EVENTS-1:0]                                slot_c_q;
-  logic                                                                group_c_q;
-  logic               [MATCH_CNT_W-1:0]                                last_c_q;
-  ppk_track_entry_t   [     EVENTS-1:0]                                entry_c_q;
-  logic               [     POSM_W-1:0]                                pos_c_q;
-  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_c_q;
-  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_c_q;
-  logic               [     EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_c_q;
-  logic               [     EVENTS-1:0][     BITMAP_W-1:0]             hist_in_c_q;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c_q;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c;
-  logic               [     EVENTS-1:0][     FORWARDS-1:0]             forward_valid;
-  logic               [     EVENTS-1:0][     FORWARDS-1:0][ AGE_W-1:0] forward_age;
-  logic               [     EVENTS-1:0]                                satisfied;
-  ppk_track_slot_t    [     EVENTS-1:0]                                slot_d_q;
-  logic                                                                group_d_q;
-  logic               [MATCH_CNT_W-1:0]                                last_d_q;
-  logic               [     EVENTS-1:0]                                satisfied_d_q;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d_q;
-  logic               [     EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d;
-  logic               [     EVENTS-1:0][       EVENTS-1:0]             same_key_c;
-  logic               [     EVENTS-1:0][       EVENTS-1:0]             same_key_d_q;
-  logic               [     EVENTS-1:0]                                place_found;
-  logic               [     EVENTS-1:0][        AGE_W-1:0]             end_age;
-  logic               [     POSM_W-1:0]                                group_end_d;
-  logic               [      AGE_W-1:0]                                group_age_d;
-  logic               [     EVENTS-1:0]                                cap_valid;
-  logic               [     EVENTS-1:0][       POSM_W-1:0]             cap;
-  logic               [     EVENTS-1:0]                                want_match;
-  logic               [     EVENTS-1:0]                                want_insert;
-  logic               [     EVENTS-1:0]                                want_alloc;
-  logic               [     EVENTS-1:0]                                alloc_ok;
-  logic               [     EVENTS-1:0][      ENTRY_W-1:0]             alloc_index;
-  logic                                                                alloc_denied;
-  ppk_track_insert_t  [     EVENTS-1:0]                                insert;
-  logic               [     EVENTS-1:0]                                alloc_made_q;
-  logic               [     EVENTS-1:0][      ENTRY_W-1:0]             alloc_index_q;
-  logic               [     EVENTS-1:0][RULE_W+COMP_W-1:0]             alloc_key_q;
-  logic               [     EVENTS-1:0]                                forward_valid_q;
-  logic               [     EVENTS-1:0][       POSM_W-1:0]             forward_end_q;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_a;
+  logic               [  MATCH_CNT_W-1:0]                                last_a;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_b_q;
+  logic                                                                  group_b_q;
+  logic               [  MATCH_CNT_W-1:0]                                last_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b;
+  ppk_track_entry_t   [       EVENTS-1:0]                                look_entry;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_b;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_b;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_b;
+  logic               [       EVENTS-1:0][     BITMAP_W-1:0]             hist_in_b;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_c_q;
+  logic                                                                  group_c_q;
+  logic               [  MATCH_CNT_W-1:0]                                last_c_q;
+  ppk_track_entry_t   [       EVENTS-1:0]                                entry_c_q;
+  logic               [       POSM_W-1:0]                                pos_c_q;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_c_q;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_c_q;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_c_q;
+  logic               [       EVENTS-1:0][     BITMAP_W-1:0]             hist_in_c_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c;
+  logic               [       EVENTS-1:0][     FORWARDS-1:0]             forward_valid;
+  logic               [       EVENTS-1:0][     FORWARDS-1:0][ AGE_W-1:0] forward_age;
+  logic               [       EVENTS-1:0]                                satisfied;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_d_q;
+  logic                                                                  group_d_q;
+  logic               [  MATCH_CNT_W-1:0]                                last_d_q;
+  logic               [       EVENTS-1:0]                                satisfied_d_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d;
+  logic               [       EVENTS-1:0][       EVENTS-1:0]             same_key_c;
+  logic               [       EVENTS-1:0][       EVENTS-1:0]             same_key_d_q;
+  logic               [TRACK_ENTRIES-1:0][       EVENTS-1:0]             entry_alloc;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             alloc_row;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             alloc_row_q;
+  logic               [       EVENTS-1:0]                                place_found;
+  logic               [       EVENTS-1:0][        AGE_W-1:0]             end_age;
+  logic               [       POSM_W-1:0]                                group_end_d;
+  logic               [        AGE_W-1:0]                                group_age_d;
+  logic               [       EVENTS-1:0]                                cap_valid;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             cap;
+  logic               [       EVENTS-1:0]                                want_match;
+  logic               [       EVENTS-1:0]                                want_insert;
+  logic               [       EVENTS-1:0]                                want_alloc;
+  logic               [       EVENTS-1:0]                                alloc_ok;
+  logic               [       EVENTS-1:0][      ENTRY_W-1:0]             alloc_index;
+  logic                                                                  alloc_denied;
+  ppk_track_insert_t  [       EVENTS-1:0]                                insert;
+  logic               [       EVENTS-1:0]                                alloc_made_q;
+  logic               [       EVENTS-1:0][      ENTRY_W-1:0]             alloc_index_q;
+  logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0]             alloc_key_q;
+  logic               [       EVENTS-1:0]                                forward_valid_q;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             forward_end_q;
 
   // Index of a one-hot entry vector
   function automatic logic [ENTRY_W-1:0] entry_index(input logic [TRACK_ENTRIES-1:0] onehot);
@@ -835,14 +838,15 @@ module ppk_track
     logic [       EVENTS-1:0] match_row;
     for (int slot = 0; slot < EVENTS; slot++) begin
       place_row = place_hit_d_q[slot] & entry_valid;
+      place_found[slot] = (place_row != '0);
       match_row = same_key_d_q[slot];
       for (int other = 0; other < EVENTS; other++) begin
         if (alloc_made_q[other] && match_row[other]) begin
-          place_row = TRACK_ENTRIES'(1) << alloc_index_q[other];
+          place_row = alloc_row_q[other];
+          place_found[slot] = 1'b1;
         end
       end
       place_hit_d[slot] = place_row;
-      place_found[slot] = |place_hit_d[slot];
     end
   end
 
@@ -927,26 +931,42 @@ module ppk_track
     end
   end
 
+  // Aim each insert at its entry, and keep the allocations as one-hots for the next group
   always_comb begin
     logic [TRACK_ENTRIES-1:0] place_row;
     logic [       EVENTS-1:0] hit_row;
+    logic [       EVENTS-1:0] new_row;
     for (int index = 0; index < TRACK_ENTRIES; index++) begin
       for (int slot = 0; slot < EVENTS; slot++) begin
         place_row = place_hit_d[slot];
-        hit_row[slot] = want_insert[slot] && (want_alloc[slot] ?
-            (alloc_ok[slot] && (alloc_index[slot] == ENTRY_W'(index))) : place_row[index]);
+        new_row[slot] = want_alloc[slot] && alloc_ok[slot] &&
+            (alloc_index[slot] == ENTRY_W'(index));
+        hit_row[slot] = want_insert[slot] && (want_alloc[slot] ? new_row[slot] : place_row[index]);
       end
       entry_insert_hit[index] = hit_row;
+      entry_alloc[index] = new_row;
       entry_load[index] = load_valid && (load_cand_index_q == ENTRY_W'(index));
+    end
+  end
+
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0] new_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        new_row[index] = entry_alloc[index][slot];
+      end
+      alloc_row[slot] = new_row;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_made_q <= '0;
+      alloc_row_q <= '0;
       forward_valid_q <= '0;
     end else begin
       alloc_made_q <= want_alloc & alloc_ok;
+      alloc_row_q <= alloc_row;
       forward_valid_q <= want_insert;
     end
   end
@@ -1007,9 +1027,9 @@ module ppk_track
     end
   end
 
-  // Pick free entries for the next cycle, skipping this cycle's picks. Count the free entries
-  // up to each one in log steps, take the four lowest for allocations and the highest of the
-  // rest for a restore.
+  // Pick free entries for the next cycle, skipping this cycle's picks: the highest for a
+  // restore and the four lowest of the rest for allocations, found in log steps. A restore
+  // goes first, because allocations wait for 34 free entries anyway.
   always_comb begin
     logic [TRACK_ENTRIES-1:0]      avail;
     logic [TRACK_ENTRIES-1:0][2:0] below;
@@ -1029,26 +1049,22 @@ module ppk_track
         below[index] = (sum > 4'(EVENTS + 1)) ? 3'(EVENTS + 1) : 3'(sum);
       end
     end
-    pick_mask = '0;
+    above = avail >> 1;
+    for (int shift = 1; shift < TRACK_ENTRIES; shift = shift * 2) begin
+      above = above | (above >> shift);
+    end
+    spare = avail & ~above;
+    load_pick_found = (spare != '0);
+    load_pick_index = entry_index(spare);
+    pick_mask = spare;
     for (int slot = 0; slot < EVENTS; slot++) begin
       for (int index = 0; index < TRACK_ENTRIES; index++) begin
-        onehot[index] = avail[index] && (below[index] == 3'(slot + 1));
+        onehot[index] = avail[index] && !spare[index] && (below[index] == 3'(slot + 1));
       end
       pick_found[slot] = (onehot != '0);
       pick_index[slot] = entry_index(onehot);
       pick_mask = pick_mask | onehot;
     end
-    for (int index = 0; index < TRACK_ENTRIES; index++) begin
-      spare[index] = avail[index] && (below[index] > 3'(EVENTS));
-    end
-    above = spare >> 1;
-    for (int shift = 1; shift < TRACK_ENTRIES; shift = shift * 2) begin
-      above = above | (above >> shift);
-    end
-    onehot = spare & ~above;
-    load_pick_found = (onehot != '0);
-    load_pick_index = entry_index(onehot);
-    pick_mask = pick_mask | onehot;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
