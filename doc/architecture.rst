@@ -724,9 +724,9 @@ cycle:
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component inserts its end into its own entry, allocating one of four
-       free entries picked in the cycle before (the four lowest free
-       entries, counted in log steps, and the highest of the rest for a
-       restore); the end's age and the first
+       free entries picked in the cycle before (the highest free
+       entry goes to a restore and the four lowest of the rest to
+       allocations, both found in log steps); the end's age and the first
        failing byte of the link-out class after it are formed here from the
        history up to this cycle
 
