@@ -264,37 +264,24 @@ module ppk_track
   logic               [       EVENTS-1:0]                                want_insert;
   logic               [       EVENTS-1:0]                                want_alloc;
   logic               [       EVENTS-1:0]                                alloc_ok;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0]             alloc_index;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             alloc_pick;
   logic                                                                  alloc_denied;
   ppk_track_insert_t  [       EVENTS-1:0]                                insert;
   logic               [       EVENTS-1:0]                                alloc_made_q;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0]             alloc_index_q;
   logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0]             alloc_key_q;
   logic               [       EVENTS-1:0]                                forward_valid_q;
   logic               [       EVENTS-1:0][       POSM_W-1:0]             forward_end_q;
-
-  // Index of a one-hot entry vector
-  function automatic logic [ENTRY_W-1:0] entry_index(input logic [TRACK_ENTRIES-1:0] onehot);
-    logic [ENTRY_W-1:0] result;
-    result = '0;
-    for (int index = 0; index < TRACK_ENTRIES; index++) begin
-      if (onehot[index]) begin
-        result = result | ENTRY_W'(index);
-      end
-    end
-    return result;
-  endfunction
 
   // Point a one-hot at an entry allocated last cycle under the key
   function automatic logic [TRACK_ENTRIES-1:0] take_alloc(
       input logic [TRACK_ENTRIES-1:0] row, input logic [RULE_W+COMP_W-1:0] key,
       input logic [EVENTS-1:0] made, input logic [EVENTS-1:0][RULE_W+COMP_W-1:0] made_key,
-      input logic [EVENTS-1:0][ENTRY_W-1:0] made_index);
+      input logic [EVENTS-1:0][TRACK_ENTRIES-1:0] made_row);
     logic [TRACK_ENTRIES-1:0] result;
     result = row;
     for (int other = 0; other < EVENTS; other++) begin
       if (made[other] && (made_key[other] == key)) begin
-        result = TRACK_ENTRIES'(1) << made_index[other];
+        result = made_row[other];
       end
     end
     return result;
@@ -303,47 +290,47 @@ module ppk_track
   // --------------------------------------------------------------------------
   // Entries
 
-  ppk_track_entry_t [TRACK_ENTRIES-1:0]              entries;
-  logic             [TRACK_ENTRIES-1:0]              entry_valid;
-  logic             [TRACK_ENTRIES-1:0][ EVENTS-1:0] entry_insert_hit;
-  logic             [TRACK_ENTRIES-1:0]              entry_load;
-  logic             [TRACK_ENTRIES-1:0]              entry_retrigger;
-  logic             [TRACK_ENTRIES-1:0]              entry_overflow;
-  logic             [TRACK_ENTRIES-1:0]              release_mask;
-  logic             [TRACK_ENTRIES-1:0]              sweep_mask;
-  logic                                              clear_valid;
-  logic             [       EVENTS-1:0]              cand_valid_q;
-  logic             [       EVENTS-1:0][ENTRY_W-1:0] cand_index_q;
-  logic                                              load_cand_valid_q;
-  logic             [      ENTRY_W-1:0]              load_cand_index_q;
-  logic             [TRACK_ENTRIES-1:0]              cand_mask_q;
-  logic             [TRACK_ENTRIES-1:0]              pick_mask;
-  logic             [       EVENTS-1:0]              pick_found;
-  logic             [       EVENTS-1:0][ENTRY_W-1:0] pick_index;
-  logic                                              load_pick_found;
-  logic             [      ENTRY_W-1:0]              load_pick_index;
-  logic             [  ENTRY_CNT_W-1:0]              free_count_q;
-  logic                                              load_valid;
-  ppk_track_entry_t                                  load_entry;
-  logic                                              load_drop;
-  logic             [        TAG_W-1:0]              load_tag;
+  ppk_track_entry_t [TRACK_ENTRIES-1:0]                    entries;
+  logic             [TRACK_ENTRIES-1:0]                    entry_valid;
+  logic             [TRACK_ENTRIES-1:0][       EVENTS-1:0] entry_insert_hit;
+  logic             [TRACK_ENTRIES-1:0]                    entry_load;
+  logic             [TRACK_ENTRIES-1:0]                    entry_retrigger;
+  logic             [TRACK_ENTRIES-1:0]                    entry_overflow;
+  logic             [TRACK_ENTRIES-1:0]                    release_mask;
+  logic             [TRACK_ENTRIES-1:0]                    sweep_mask;
+  logic                                                    clear_valid;
+  logic             [       EVENTS-1:0]                    cand_valid_q;
+  logic             [       EVENTS-1:0][TRACK_ENTRIES-1:0] cand_row_q;
+  logic                                                    load_cand_valid_q;
+  logic             [TRACK_ENTRIES-1:0]                    load_cand_row_q;
+  logic             [TRACK_ENTRIES-1:0]                    cand_mask_q;
+  logic             [TRACK_ENTRIES-1:0]                    pick_mask;
+  logic             [       EVENTS-1:0]                    pick_found;
+  logic             [       EVENTS-1:0][TRACK_ENTRIES-1:0] pick_row;
+  logic                                                    load_pick_found;
+  logic             [TRACK_ENTRIES-1:0]                    load_pick_row;
+  logic             [  ENTRY_CNT_W-1:0]                    free_count_q;
+  logic                                                    load_valid;
+  ppk_track_entry_t                                        load_entry;
+  logic                                                    load_drop;
+  logic             [        TAG_W-1:0]                    load_tag;
 
   // --------------------------------------------------------------------------
   // Class history, save and matches
 
-  logic             [      CLASSES-1:0][ HIST_W-1:0] hist;
-  logic                                              restore_valid;
-  logic             [              1:0]              restore_beat;
-  logic             [              1:0]              save_beat;
-  logic             [       WORD_W-1:0]              save_data;
-  logic                                              save_busy;
-  logic                                              save_allowed;
-  ppk_match_t       [  MATCH_DEPTH-1:0]              match_q;
-  logic             [  MATCH_PTR_W-1:0]              match_write_q;
-  logic             [  MATCH_PTR_W-1:0]              match_read_q;
-  logic             [  MATCH_CNT_W-1:0]              match_count_q;
-  logic             [  MATCH_CNT_W-1:0]              match_pushes;
-  logic                                              match_pop;
+  logic             [      CLASSES-1:0][       HIST_W-1:0] hist;
+  logic                                                    restore_valid;
+  logic             [              1:0]                    restore_beat;
+  logic             [              1:0]                    save_beat;
+  logic             [       WORD_W-1:0]                    save_data;
+  logic                                                    save_busy;
+  logic                                                    save_allowed;
+  ppk_match_t       [  MATCH_DEPTH-1:0]                    match_q;
+  logic             [  MATCH_PTR_W-1:0]                    match_write_q;
+  logic             [  MATCH_PTR_W-1:0]                    match_read_q;
+  logic             [  MATCH_CNT_W-1:0]                    match_count_q;
+  logic             [  MATCH_CNT_W-1:0]                    match_pushes;
+  logic                                                    match_pop;
 
   // ==========================================================================
   // Watermark table
@@ -658,7 +645,7 @@ module ppk_track
           },
           alloc_made_q,
           alloc_key_q,
-          alloc_index_q
+          alloc_row_q
         );
       end
       place_hit_b[slot] = take_alloc(
@@ -668,7 +655,7 @@ module ppk_track
         },
         alloc_made_q,
         alloc_key_q,
-        alloc_index_q
+        alloc_row_q
       );
     end
   end
@@ -772,7 +759,7 @@ module ppk_track
       forward_valid[slot] = valid_row;
       forward_age[slot] = age_row;
       place_hit_c[slot] = take_alloc(place_hit_c_q[slot], {one.rule, one.comp}, alloc_made_q,
-                                     alloc_key_q, alloc_index_q);
+                                     alloc_key_q, alloc_row_q);
     end
   end
 
@@ -916,7 +903,7 @@ module ppk_track
       want_insert[slot] = group_d_q && satisfied_d_q[slot] && !one.last;
       want_alloc[slot] = want_insert[slot] && !place_found[slot];
       alloc_ok[slot] = 1'b0;
-      alloc_index[slot] = cand_index_q[rank[EVENT_W-1:0]];
+      alloc_pick[slot] = cand_row_q[rank[EVENT_W-1:0]];
       if (want_alloc[slot]) begin
         alloc_ok[slot] = cand_valid_q[rank[EVENT_W-1:0]] &&
             (free_count_q >= ENTRY_CNT_W'(EVENT_RESERVE));
@@ -939,13 +926,12 @@ module ppk_track
     for (int index = 0; index < TRACK_ENTRIES; index++) begin
       for (int slot = 0; slot < EVENTS; slot++) begin
         place_row = place_hit_d[slot];
-        new_row[slot] = want_alloc[slot] && alloc_ok[slot] &&
-            (alloc_index[slot] == ENTRY_W'(index));
+        new_row[slot] = want_alloc[slot] && alloc_ok[slot] && alloc_pick[slot][index];
         hit_row[slot] = want_insert[slot] && (want_alloc[slot] ? new_row[slot] : place_row[index]);
       end
       entry_insert_hit[index] = hit_row;
       entry_alloc[index] = new_row;
-      entry_load[index] = load_valid && (load_cand_index_q == ENTRY_W'(index));
+      entry_load[index] = load_valid && load_cand_row_q[index];
     end
   end
 
@@ -978,7 +964,6 @@ module ppk_track
     /* verilator lint_on UNUSEDSIGNAL */
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_d_q[slot];
-      alloc_index_q[slot] <= alloc_index[slot];
       alloc_key_q[slot]   <= {one.rule, one.comp};
       forward_end_q[slot] <= one.end_pos;
     end
@@ -1055,14 +1040,14 @@ module ppk_track
     end
     spare = avail & ~above;
     load_pick_found = (spare != '0);
-    load_pick_index = entry_index(spare);
+    load_pick_row = spare;
     pick_mask = spare;
     for (int slot = 0; slot < EVENTS; slot++) begin
       for (int index = 0; index < TRACK_ENTRIES; index++) begin
         onehot[index] = avail[index] && !spare[index] && (below[index] == 3'(slot + 1));
       end
       pick_found[slot] = (onehot != '0);
-      pick_index[slot] = entry_index(onehot);
+      pick_row[slot] = onehot;
       pick_mask = pick_mask | onehot;
     end
   end
@@ -1071,9 +1056,9 @@ module ppk_track
     logic [ENTRY_CNT_W-1:0] free_count;
     if (!rst_n) begin
       cand_valid_q <= '0;
-      cand_index_q <= '0;
+      cand_row_q <= '0;
       load_cand_valid_q <= 1'b0;
-      load_cand_index_q <= '0;
+      load_cand_row_q <= '0;
       cand_mask_q <= '0;
       free_count_q <= '0;
     end else begin
@@ -1087,12 +1072,12 @@ module ppk_track
         cand_valid_q[slot] <= 1'b0;
         if (pick_found[slot]) begin
           cand_valid_q[slot] <= 1'b1;
-          cand_index_q[slot] <= pick_index[slot];
+          cand_row_q[slot]   <= pick_row[slot];
         end
       end
       load_cand_valid_q <= load_pick_found;
       if (load_pick_found) begin
-        load_cand_index_q <= load_pick_index;
+        load_cand_row_q <= load_pick_row;
       end
     end
   end
