@@ -2,6 +2,12 @@
 
 `timescale 1ps/1ps
 
+// Icarus runs only the tests without the reference model, because it cannot generate
+// code for the whole testbench
+`ifdef __ICARUS__
+`define PPK_TB_NO_MODEL
+`endif
+
 module ppk_tb_top;
   import ppk_pkg::*;
 `ifndef PPK_TB_NO_MODEL
@@ -250,6 +256,8 @@ module ppk_tb_top;
   `include "ppk_test_review.svh"
   `include "ppk_test_traffic.svh"
   `include "ppk_test_perf.svh"
+  `include "ppk_test_floor.svh"
+  `include "ppk_test_flow.svh"
   `include "ppk_test_hang.svh"
 `endif
 
@@ -315,6 +323,14 @@ module ppk_tb_top;
   `PPK_TEST(perf_switch)
   `PPK_TEST(perf_latency)
   `PPK_TEST(hang)
+  `PPK_TEST(ctx_no_victim)
+  `PPK_TEST(approx_refill)
+  `PPK_TEST(restart_prefix)
+  `PPK_TEST(loss_carry)
+  `PPK_TEST(two_flow_tracker)
+  `PPK_TEST(split_class)
+  `PPK_TEST(hitless_replace)
+  `PPK_TEST(release_pair)
 `endif
 
   initial begin
