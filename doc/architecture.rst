@@ -807,9 +807,10 @@ when the FIFO has room for the last components of the groups in stages B to
 D and four more. ``track_lane_done`` is raised after the job's last class
 beat once the registered advance is applied, no event is in flight and the
 FIFO is empty. A match enters the FIFO four cycles after its group is
-issued, two more than with a single update stage, so the job end, the
+issued, two more than with a single update stage, and an event reaches
+issue one cycle later through the head register, so the job end, the
 completion record, the save and the start of the tracker's next job come up
-to two cycles later.
+to three cycles later.
 
 Result writer
 -------------
