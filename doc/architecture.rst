@@ -804,9 +804,9 @@ writes take a bank only in a cycle that no port requests it.
 Tracker
 -------
 
-``ppk_track`` takes events into a 16-beat FIFO (four events per beat) and
-class beats into a two-entry FIFO, and latches the verifier watermark per
-tag. Its scheduler applies up to four class positions per cycle, in order,
+``ppk_track`` takes events into a 16-beat FIFO (four events per beat),
+followed by a register for the head beat, and class beats into a two-entry
+FIFO, and latches the verifier watermark per tag. Its scheduler applies up to four class positions per cycle, in order,
 below the watermark and no more than three positions past the oldest
 unprocessed event, and then issues the group of events that end at the
 oldest position once that position's class failures are in. The scheduler's
@@ -839,7 +839,9 @@ cycle:
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component inserts its end into its own entry, allocating one of four
-       free entries picked in the cycle before; the end's age and the first
+       free entries picked in the cycle before (the highest free
+       entry goes to a restore and the four lowest of the rest to
+       allocations, both found in log steps); the end's age and the first
        failing byte of the link-out class after it are formed here from the
        history up to this cycle
 
@@ -886,9 +888,10 @@ when the FIFO has room for the last components of the groups in stages B to
 D and four more. ``track_lane_done`` is raised after the job's last class
 beat once the registered advance is applied, no event is in flight and the
 FIFO is empty. A match enters the FIFO four cycles after its group is
-issued, two more than with a single update stage, so the job end, the
+issued, two more than with a single update stage, and an event reaches
+issue one cycle later through the head register, so the job end, the
 completion record, the save and the start of the tracker's next job come up
-to two cycles later.
+to three cycles later.
 
 Result writer
 -------------
