@@ -566,20 +566,31 @@ module ppk_csr
             REG_ERR_ADDR_LO[7:0]: read_data = err_addr_q[31:0];
             REG_ERR_ADDR_HI[7:0]: read_data = err_addr_q[63:32];
             default: begin
-              if ((global_offset >= REG_PERF_BASE[7:0]) &&
-                  (global_offset < 8'(REG_PERF_BASE[7:0] + 8'(4 * PERF_COUNTERS)))) begin
-                read_data = perf_q[4'(global_offset[5:2])];
+              for (int counter = 0; counter < PERF_COUNTERS; counter++) begin
+                if (global_offset == 8'(REG_PERF_BASE[7:0] + 8'(4 * counter))) begin
+                  read_data = perf_q[counter];
+                end
               end
             end
           endcase
         end
-        if ((ar_addr_q[11:8] == REG_LANE_PERF_BASE[11:8]) && (32'(perf_lane) < LANES) &&
-            (32'(perf_state) < LANE_STATES)) begin
-          read_data = lane_perf_q[LANE_W'(perf_lane)][perf_state];
+
+        // Select counters by compare, so that no read passes the end of an array
+        if (ar_addr_q[11:8] == REG_LANE_PERF_BASE[11:8]) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            for (int state = 0; state < LANE_STATES; state++) begin
+              if ((perf_lane == 2'(lane)) && (perf_state == 4'(state))) begin
+                read_data = lane_perf_q[lane][state];
+              end
+            end
+          end
         end
-        if ((ar_addr_q[11:8] == REG_CHAN_PERF_BASE[11:8]) && (ar_addr_q[7:5] == '0) &&
-            (32'(perf_chan) < CHAN_COUNTERS)) begin
-          read_data = chan_perf_q[perf_chan];
+        if ((ar_addr_q[11:8] == REG_CHAN_PERF_BASE[11:8]) && (ar_addr_q[7:5] == '0)) begin
+          for (int chan = 0; chan < CHAN_COUNTERS; chan++) begin
+            if (perf_chan == 3'(chan)) begin
+              read_data = chan_perf_q[chan];
+            end
+          end
         end
       end
       GROUP_JRING: begin
