@@ -344,7 +344,9 @@ at 0.0093 jobs per cycle, so about eight are in use on average.
 The dispatcher picks one job per cycle. A candidate is registered one cycle
 before it is picked, so it cannot have seen the pick of the cycle before.
 Three measures cover that cycle. A ring whose candidate has the flow picked
-in the previous cycle does not request. In the pick cycle the window leaves
+in the previous cycle does not request. The flows are compared folded to 10
+bits (the upper half XOR the lower), from a register of their own, so a
+false match only holds a ring back for one cycle. In the pick cycle the window leaves
 the picked place out of its next candidate, and a younger place of the same
 flow is still held by its same-flow mask. The completion ring's room is
 computed for one and for two more entries, and the window of the picked ring

@@ -36,6 +36,11 @@ module ppk_dispatch
   localparam int unsigned CRING_INDEX_W = 16;
   localparam int unsigned LANE_COUNT_W = TAG_W + 1;
   localparam int unsigned BANKS = 2;
+  localparam int unsigned HASH_W = FLOW_W / 2;
+
+  function automatic logic [HASH_W-1:0] fold_flow(input logic [FLOW_W-1:0] flow);
+    return flow[HASH_W-1:0] ^ flow[FLOW_W-1:HASH_W];
+  endfunction
 
   // Windows
   logic                                       insert_ready_q;
@@ -59,6 +64,7 @@ module ppk_dispatch
   logic     [   RINGS-1:0]                    cring_free_next;
 
   // Pick
+  logic     [   RINGS-1:0][       HASH_W-1:0] candidate_hash;
   logic     [   RINGS-1:0]                    request;
   logic     [   RINGS-1:0]                    grant;
   logic     [   RINGS-1:0][              7:0] weight;
@@ -77,6 +83,7 @@ module ppk_dispatch
   logic     [JOB_TAGS-1:0]                    tag_lane_job_q;
   logic                                       taken_valid_q;
   logic     [  FLOW_W-1:0]                    taken_flow_q;
+  logic     [  HASH_W-1:0]                    taken_hash_q;
   logic                                       freed_valid_q;
   logic     [  FLOW_W-1:0]                    freed_flow_q;
   logic     [   LANES-1:0][ LANE_COUNT_W-1:0] lane_jobs_q;
@@ -208,9 +215,12 @@ module ppk_dispatch
 
   assign pick_allowed = read_free && (tag_busy_q != '1);
 
+  // Compare folded flows: a register of its own keeps the windows' compares off the arbiter's
+  // path, and a false match only holds a ring back for one cycle
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_request
+    assign candidate_hash[ring] = fold_flow(candidate_flow[ring]);
     assign request[ring] = candidate_valid[ring] &&
-        !(taken_valid_q && (candidate_flow[ring] == taken_flow_q));
+        !(taken_valid_q && (candidate_hash[ring] == taken_hash_q));
   end
 
   ppk_wrr_arb #(
@@ -249,6 +259,7 @@ module ppk_dispatch
       tag_lane_job_q <= '0;
       taken_valid_q <= 1'b0;
       taken_flow_q <= '0;
+      taken_hash_q <= '0;
       freed_valid_q <= 1'b0;
       freed_flow_q <= '0;
     end else begin
@@ -260,6 +271,7 @@ module ppk_dispatch
         tag_flow_q[free_tag] <= pick_flow;
         tag_lane_job_q[free_tag] <= 1'b0;
         taken_flow_q <= pick_flow;
+        taken_hash_q <= fold_flow(pick_flow);
       end
       if (result_dispatch_release_valid) begin
         tag_busy_q[result_dispatch_release_tag] <= 1'b0;
