@@ -15,7 +15,13 @@ bind ppk_csr ppk_csr_check u_csr_check (
     .csr_all_cring_clear(csr_all_cring_clear),
     .csr_rsm_slot_cmd   (csr_rsm_slot_cmd),
     .csr_ctx_cmd        (csr_ctx_cmd),
-    .lane_csr_state     (lane_csr_state)
+    .lane_csr_state     (lane_csr_state),
+    .perf_q             (perf_q),
+    .lane_perf_q        (lane_perf_q),
+    .write_global       (write_global),
+    .write_lane_perf    (write_lane_perf),
+    .write_global_offset(write_global_offset),
+    .aw_addr_q          (aw_addr_q)
 );
 
 bind ppk_irq ppk_irq_check u_irq_check (
