@@ -133,6 +133,9 @@ module ppk_top
   logic              [WR_CLIENTS-1:0] client_axi_wr_resp_ready;
   ppk_wr_resp_t                       axi_client_wr_resp;
   logic                               axi_csr_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Beat counts wait for the CHAN_PERF counters of the register block
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Payload
   logic              [LANES-1:0]     dma_lane_payload_valid;
@@ -186,6 +189,7 @@ module ppk_top
   logic              [LANES-1:0][POS_W-1:0] verify_lane_hist_pos;
   logic              [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_data;
   logic              [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_folded;
+  logic              [LANES-1:0][LIT_LEN_W-1:0] lane_verify_hist_len;
   logic              [LANES-1:0]     verify_lane_hold_valid;
   logic              [LANES-1:0][POS_W-1:0] verify_lane_hold_pos;
   logic              [LANES-1:0][EVENTS_PER_CYCLE-1:0] verify_track_event_valid;
@@ -366,12 +370,6 @@ module ppk_top
     assign lane_result_saved_tag[lane] = lane_result_done[lane].tag;
   end
 
-  // Hold the state and beat counters still until the lanes and the manager port drive them
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_state
-    assign lane_csr_state[lane] = LANE_IDLE;
-  end
-  assign axi_csr_chan_beat = '0;
-
   ppk_irq u_irq (
     .clk                  (clk),
     .rst_n                (rst_sync_n),
@@ -453,6 +451,7 @@ module ppk_top
     .client_axi_wr_resp_ready(client_axi_wr_resp_ready),
     .axi_client_wr_resp      (axi_client_wr_resp),
     .axi_csr_idle            (axi_csr_idle),
+    .axi_csr_chan_beat       (axi_csr_chan_beat),
     .m_axi_awvalid           (m_axi_awvalid),
     .m_axi_awready           (m_axi_awready),
     .m_axi_awid              (m_axi_awid),
@@ -638,6 +637,7 @@ module ppk_top
     .verify_lane_hist_pos     (verify_lane_hist_pos),
     .lane_verify_hist_data    (lane_verify_hist_data),
     .lane_verify_hist_folded  (lane_verify_hist_folded),
+    .lane_verify_hist_len     (lane_verify_hist_len),
     .verify_lane_hold_valid   (verify_lane_hold_valid),
     .verify_lane_hold_pos     (verify_lane_hold_pos),
     .verify_track_event_valid (verify_track_event_valid),
@@ -701,6 +701,7 @@ module ppk_top
       .verify_lane_hist_pos     (verify_lane_hist_pos[lane]),
       .lane_verify_hist_data    (lane_verify_hist_data[lane]),
       .lane_verify_hist_folded  (lane_verify_hist_folded[lane]),
+      .lane_verify_hist_len     (lane_verify_hist_len[lane]),
       .verify_lane_hold_valid   (verify_lane_hold_valid[lane]),
       .verify_lane_hold_pos     (verify_lane_hold_pos[lane]),
       .lane_track_job_valid     (lane_track_job_valid[lane]),
@@ -730,7 +731,8 @@ module ppk_top
       .lane_csr_switch_cycles   (lane_switch_cycles[lane]),
       .lane_csr_stall           (lane_csr_stall[lane]),
       .lane_csr_bytes           (lane_csr_bytes[lane]),
-      .lane_csr_idle            (lane_csr_idle[lane])
+      .lane_csr_idle            (lane_csr_idle[lane]),
+      .lane_csr_state           (lane_csr_state[lane])
     );
 
     ppk_track #(
