@@ -133,9 +133,6 @@ module ppk_top
   logic              [WR_CLIENTS-1:0] client_axi_wr_resp_ready;
   ppk_wr_resp_t                       axi_client_wr_resp;
   logic                               axi_csr_idle;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Beat counts wait for the CHAN_PERF counters of the register block
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Payload
   logic              [LANES-1:0]     dma_lane_payload_valid;
