@@ -173,9 +173,9 @@ counter reads zero, or when a lane's nine counters do not add up to
        once, each lane on its own alternating pair of letters: the
        candidate stream (every length class fires at every position),
        verifier index reads (each class reads a full row and the next),
-       literal word reads (eight 64-byte literals end at each position,
-       every one starting a word in bank 0, so all lanes collide in two
-       banks), fanout reads (12 records at each position, starting at odd
+       literal word reads (two 64-byte literals are examined at each
+       position, every one starting a word in bank 0, so all lanes collide
+       in two banks), fanout reads (12 records at each position, starting at odd
        records) and component events (12 events at each position, each
        adding an end to a live bitmap or interval entry). Per lane, bytes
        over cycles from the first payload beat to the completion record,

@@ -405,6 +405,86 @@ module tb;
         refuse("13 records at one position", set, "component events per position");
       end
     end
+    // Literals examined at one position are counted by tail
+    for (int count = 2; count <= 3; count++) begin
+      set = new();
+      for (int r = 0; r < count; r++) begin
+        rule = new(r);
+        if (r == 0) text = "index.php";
+        else if (r == 1) text = "admin.php";
+        else text = "login.php";
+        comp = literal(LIT_EXACT, text);
+        rule.add(comp);
+        set.add(rule);
+      end
+      if (count == 2) begin
+        message = set.build();
+        check(message == "", "two literals of one tail", $sformatf("build returned '%s'", message));
+      end else begin
+        refuse("three literals of one tail", set, "literals examined per position");
+      end
+    end
+    set = new();
+    for (int r = 0; r < 3; r++) begin
+      rule = new(r);
+      if (r == 0) text = "abcdef";
+      else if (r == 1) text = "abcdxf";
+      else text = "abcdyf";
+      comp = literal(LIT_APPROX, text);
+      rule.add(comp);
+      set.add(rule);
+    end
+    refuse("three approximate literals that can end together", set, "literals examined per position");
+    set = new();
+    for (int r = 0; r < 4; r++) begin
+      rule = new(r);
+      if (r < 3) text = "xab";
+      else text = "ab";
+      comp = literal(LIT_EXACT, text);
+      rule.add(comp);
+      set.add(rule);
+    end
+    rule = new(4);
+    comp = literal(LIT_EXACT, "zxab");
+    rule.add(comp);
+    set.add(rule);
+    message = set.build();
+    check(message == "", "12 records examined at one tail", $sformatf("build returned '%s'", message));
+    set = new();
+    for (int r = 0; r < 3; r++) begin
+      rule = new(r);
+      if (r == 0) text = "xab";
+      else if (r == 1) text = "ab";
+      else text = "b";
+      comp = literal(LIT_EXACT, text);
+      rule.add(comp);
+      set.add(rule);
+    end
+    rule = new(3);
+    comp = literal(LIT_EXACT, "zxab");
+    rule.add(comp);
+    set.add(rule);
+    refuse("16 records examined at one tail", set, "literals examined per position");
+
+    // A literal longer than 40 bytes spans at most two store words
+    set = new();
+    for (int r = 0; r < 4; r++) begin
+      rule = new(r);
+      if (r < 3) text = $sformatf("short%0d", r);
+      else text = {repeat_byte("L", 60), "tail"};
+      comp = literal(LIT_EXACT, text);
+      rule.add(comp);
+      set.add(rule);
+    end
+    message = set.build();
+    ok = message == "";
+    for (int e = 0; e < 4 * (1 << set.index_rows_log2); e++) begin
+      beat = set.image_beat(set.lit_beat() + e / 4);
+      entry = beat[64 * (e % 4) +: 64];
+      if (entry[6:1] == 6'd63 && entry[33:32] != 2'd0) ok = 0;
+    end
+    check(ok, "64-byte literal placed within two words", message);
+
     set = new();
     for (int r = 0; r < 5; r++) begin
       rule = new(r);
@@ -533,30 +613,35 @@ module tb;
 
     // Compare one job against the same bytes split into random jobs
     $display("-- random splits");
-    seed = 7;
-    void'($urandom(seed));
-    set = new();
-    for (int r = 0; r < 12; r++) begin
-      rule = new(50 + r);
-      text = "";
-      for (int i = 0; i < 1 + $urandom_range(2); i++) text = {text, pick_letter($urandom_range(2))};
-      comp = literal(LIT_EXACT, text);
-      rule.add(comp);
-      if (r % 4 == 3) begin
-        comp = literal(LIT_APPROX, "abca", 0, $urandom_range(5));
-        rule.add(comp);
-      end else if (r % 2) begin
+
+    // Draw small rulesets until one is within the limits
+    message = "none built";
+    for (int attempt = 0; attempt < 200 && message != ""; attempt++) begin
+      seed = 7 + attempt;
+      void'($urandom(seed));
+      set = new();
+      for (int r = 0; r < 6; r++) begin
+        rule = new(50 + r);
         text = "";
-        for (int i = 0; i < 2 + $urandom_range(1); i++) text = {text, pick_letter($urandom_range(2))};
-        comp = literal(LIT_NOCASE, text, $urandom_range(2), 3 + $urandom_range(70));
-        comp.class_en = r % 3 == 0;
-        comp.class_id = 1;
+        for (int i = 0; i < 1 + $urandom_range(2); i++) text = {text, pick_letter($urandom_range(2))};
+        comp = literal(LIT_EXACT, text);
         rule.add(comp);
+        if (r % 4 == 3) begin
+          comp = literal(LIT_APPROX, "abca", 0, $urandom_range(5));
+          rule.add(comp);
+        end else if (r % 2) begin
+          text = "";
+          for (int i = 0; i < 2 + $urandom_range(1); i++) text = {text, pick_letter($urandom_range(2))};
+          comp = literal(LIT_NOCASE, text, $urandom_range(2), 3 + $urandom_range(70));
+          comp.class_en = r % 3 == 0;
+          comp.class_id = 1;
+          rule.add(comp);
+        end
+        set.add(rule);
       end
-      set.add(rule);
+      message = set.build();
     end
-    message = set.build();
-    check(message == "", "random ruleset builds", message);
+    check(message == "", "a random ruleset within the limits builds", message);
     ok = 1;
     for (int trial = 0; trial < 20; trial++) begin
       payload = new();

@@ -2,6 +2,7 @@
 
   localparam int FLOOR_BYTES = 2000;
   localparam int FLOOR_ROWS_LOG2 = 9;
+  localparam int FLOOR_LONG_PER_END = 2;
 
   real floor_lowest;
 
@@ -161,7 +162,7 @@
     return rs;
   endfunction
 
-  // Literal word reads: eight 64-byte literals per pattern end share their last
+  // Literal word reads: two 64-byte literals per pattern end share their last
   // four bytes, each starting a word of bank 0, with pads moving them there
   function automatic ppk_ruleset floor_word_reads();
     ppk_ruleset rs;
@@ -201,7 +202,7 @@
     id = 0;
     pad_serial = 0;
     for (int g = 0; g < LANES * 2; g++)
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < FLOOR_LONG_PER_END; i++) begin
         word = (granule + 3) / 4;
         while (floor_bank(word) != 0) word++;
         need = 4 * word - granule;
@@ -222,7 +223,7 @@
 
         // The target: 55 marked bytes, then nine bytes of the pattern
         target = new();
-        target.push(8'hC0 | 8'(g * 8 + i));
+        target.push(8'hC0 | 8'(g * FLOOR_LONG_PER_END + i));
         while (target.size() < 55) target.push(8'hE5);
         target.append(floor_pattern(g / 2, 9, g % 2), 0, 9);
         floor_rule1(rs, id, target);
@@ -307,7 +308,7 @@
     tb_load_regions(slot, rs, 0, rs.lit_words, 0, rs.rule_words, LOAD_OK, 1);
     if (name == "literal word reads")
       tb_note($sformatf("lane floor, %s: %0d of %0d long literals start in bank 0", name,
-                        floor_bank_zero_starts(rs, 0), 16 * LANES));
+                        floor_bank_zero_starts(rs, 0), 2 * FLOOR_LONG_PER_END * LANES));
 
     tb_hold_doorbell = 1;
     first_job = int'(tb_job_serial % JOBS);
