@@ -809,7 +809,7 @@ package ppk_rule_pkg;
         if (sc_one_weight[b] > one_max_weight) one_max_weight = sc_one_weight[b];
       end
 
-      // A position ending in the tail of each exact literal of two bytes or more
+      // Check a position ending in the tail of each exact literal of two bytes or more
       for (int l = 0; l < lt_size; l++) begin
         if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
         weight = 0;
@@ -852,7 +852,7 @@ package ppk_rule_pkg;
           return $sformatf("literals examined per position: %0d of four bytes or more %s", long_count, where);
       end
 
-      // A position where an approximate literal ends, with any byte there
+      // Check a position where an approximate literal ends, with any byte there
       for (int i = 0; i < approx_n; i++) begin
         a = sc_approx_list[i];
         weight = one_max_weight;
@@ -872,7 +872,7 @@ package ppk_rule_pkg;
           return $sformatf("literals examined per position: %0d one-byte and approximate %s", short_count, where);
       end
 
-      // A one-byte literal alone
+      // Check one-byte literals alone
       if (one_max_weight > MAX_EVENTS_PER_POS)
         return $sformatf("literals examined per position: %0d records of one-byte literals", one_max_weight);
       if (one_max_count > MAX_SHORT_EXAMINED)

@@ -386,7 +386,7 @@ module tb;
     end
     refuse("17 records at one position", set, "component events per position");
 
-    // Twelve records at one position are the limit, thirteen are refused
+    // Accept twelve records at one position and refuse thirteen
     for (int extra = 0; extra < 2; extra++) begin
       set = new();
       for (int r = 0; r < 12 + extra; r++) begin
@@ -405,7 +405,7 @@ module tb;
         refuse("13 records at one position", set, "component events per position");
       end
     end
-    // Literals examined at one position are counted by tail
+    // Count literals examined at one position by tail
     for (int count = 2; count <= 3; count++) begin
       set = new();
       for (int r = 0; r < count; r++) begin
@@ -466,7 +466,7 @@ module tb;
     set.add(rule);
     refuse("16 records examined at one tail", set, "literals examined per position");
 
-    // A literal longer than 40 bytes spans at most two store words
+    // Place a literal longer than 40 bytes within two store words
     set = new();
     for (int r = 0; r < 4; r++) begin
       rule = new(r);

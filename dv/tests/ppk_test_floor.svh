@@ -139,7 +139,7 @@
     rs = new(key);
     rs.index_rows_log2 = FLOOR_ROWS_LOG2;
 
-    // Targets lead rules whose one-byte second literal never comes; four decoys share each row
+    // Lead a rule with each target and give its row four decoys
     id = 0;
     for (int t = 0; t < count; t++) begin
       length = 2 + (t % 6) / 2;
@@ -221,7 +221,7 @@
           need -= take;
         end
 
-        // The target: 55 marked bytes, then nine bytes of the pattern
+        // Add the target: 55 marked bytes, then nine bytes of the pattern
         target = new();
         target.push(8'hC0 | 8'(g * FLOOR_LONG_PER_END + i));
         while (target.size() < 55) target.push(8'hE5);

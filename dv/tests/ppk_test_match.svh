@@ -183,7 +183,7 @@
     check_clean_matches();
   endtask
 
-  // Window forms (bitmap and intervals) must match; the counter form must flag RETRIGGER
+  // Window forms (bitmap and intervals) must match, and the counter form must flag RETRIGGER
   task automatic counter_case(input string first, input string second, input string text,
                               input int gap_max, input int base_slot);
     ppk_ruleset window_set;

@@ -227,7 +227,7 @@
     tb_drain(5000000, "scan rate jobs");
     perf_counters_read("scan rate");
 
-    // Rate over the run, then the share of its start and drain
+    // Work out the rate, then the share of the start and the drain
     bytes = 0;
     match_total = 0;
     finish = 0;
