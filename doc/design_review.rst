@@ -112,9 +112,9 @@ not passed.
      - serious
      - Pooled stores with per-slot regions; LOAD refuses an image that does
        not fit or overlaps; the rule store holds two rulesets of 4,096 rules.
-     - top-level test ``dr13`` (passes), and ``hitless_replace`` for the
-       hitless replacement between two rulesets of 4,096 rules of four
-       components
+     - top-level test ``dr13`` (passes), and ``hitless_replace`` (passes)
+       for the hitless replacement between two rulesets of 4,096 rules of
+       four components
    * - DR-14
      - Four hostile flows aim every verifier read at one bank.
      - serious
@@ -157,6 +157,7 @@ not passed.
        switch, and the next flow's load never waits on the old flow.
      - tracker unit test ``test_table_overflow`` checks the flag, and
        top-level test ``two_flow_tracker`` runs the case of two flows
+       (passes)
    * - DR-19
      - Merged intervals lose the ends that the byte-class test needs, so a
        start whose gap holds a failing byte is accepted.
@@ -181,8 +182,8 @@ not passed.
      - The context holds 64 positions of class failures, restored with the
        tracker entries.
      - tracker unit test ``test_save_restore``, and top-level test
-       ``split_class``, which tells eight class groups apart after a restore
-       from the cache and from memory
+       ``split_class`` (passes), which tells eight class groups apart after a
+       restore from the cache and from memory
    * - DR-22
      - A flow is released before its completion record is issued, so a
        malformed next job of the flow completes first.
