@@ -96,7 +96,8 @@ not passed.
      - The prefilter index is a hash of the folded byte pair, and one-byte
        literals go through the decoder.
      - top-level test ``perf_scan`` fails: 9.99 bytes per cycle against 14
-       (make target ``$(BUILD)/test/team/full/perf_scan.result``, seed 1), and the
+       (make target ``$(BUILD)/test/team/full/perf_scan.result``,
+       seed 1), and the
        candidate stream case of ``perf_floor``
    * - DR-12
      - A 2 KiB input buffer filled as space allows delays completion by
@@ -105,7 +106,8 @@ not passed.
      - A run-ahead limit register bounds each lane's requested but unscanned
        bytes.
      - top-level test ``perf_latency`` fails: 177 cycles worst against 96
-       (make target ``$(BUILD)/test/team/full/perf_latency.result``, seed 1)
+       (make target ``$(BUILD)/test/team/full/perf_latency.result``,
+       seed 1)
    * - DR-13
      - Eight slots of 8,192 literals cannot fit the 128 KiB literal store,
        and the rule store held one large ruleset.
@@ -122,10 +124,12 @@ not passed.
        residual exposure to an attacker who knows the key is a known
        weakness.
      - top-level test ``perf_floor`` fails. Its literal word read case
-       starts 64 long literals on words of bank 0, so all four lanes collide
-       in two banks, and the lanes scan 0.05 bytes per cycle against 0.25
-       (make target ``$(BUILD)/test/team/full/perf_floor.result``, seed 1). The store
-       banks are not yet keyed in hardware, only the index hash is.
+       starts 16 long literals on words of bank 0, so the word reads of all
+       four lanes collide in two banks, and the slowest lane scans 0.19
+       bytes per cycle there against 0.25. The lowest lane of all is 0.14,
+       in the fanout case (make target
+       ``$(BUILD)/test/team/full/perf_floor.result``, seed 1). The store banks
+       are not yet keyed in hardware, only the index hash is.
    * - DR-15
      - Restoring and saving tracker entries over a 32 B port costs up to 64
        cycles at a cached switch.
@@ -134,7 +138,8 @@ not passed.
        background and the old flow's save after the switch.
      - top-level test ``perf_switch`` fails: ``PERF[11]`` shows 11 cycles
        against 8 with tracker entries live in both flows
-       (make target ``$(BUILD)/test/team/full/perf_switch.result``, seed 1)
+       (make target ``$(BUILD)/test/team/full/perf_switch.result``,
+       seed 1)
    * - DR-16
      - The prefilter memory row understated the SRAM for four reads per
        cycle.

@@ -27,8 +27,9 @@ DV_TESTS_ICARUS_REDUCED := reg_reset
 
 # Known issues, as simulator/build/test, each with its reason:
 #   perf_scan       the scan rate is below 14 bytes per cycle, and LANE_PERF reads zero
-#   perf_floor      lanes fall below 0.25 bytes per cycle on literal word reads with bank
-#                   collisions, fanout reads and the candidate stream, and LANE_PERF reads zero
+#   perf_floor      lanes fall to 0.14 bytes per cycle against 0.25 on fanout reads, and below
+#                   0.25 on the candidate stream, index reads and literal word reads with bank
+#                   collisions, and LANE_PERF reads zero
 #   perf_switch     PERF[11] shows 11 cycles against 8, and the uncached switch cannot be
 #                   measured while LANE_PERF reads zero
 #   perf_latency    completion takes up to 177 cycles after the last payload beat against 96
