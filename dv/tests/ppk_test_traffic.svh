@@ -103,12 +103,19 @@
     ppk_ruleset rs;
     int jobs = 120;
     int faulted = 0;
+    int first_job;
+    int overlapped;
+    longint unsigned fault_first;
+    longint unsigned fault_last;
+    longint unsigned other_first;
+    longint unsigned other_last;
     tb_cycle_limit = 6000000;
     tb_memory_stress();
     tb_init(4, 6);
     rs = traffic_set(32'hD4A0_0001);
     tb_load(0, rs);
 
+    first_job = int'(tb_job_serial % JOBS);
     for (int i = 0; i < jobs; i++) begin
       int flow;
       flow = $urandom_range(15, 0);
@@ -125,6 +132,23 @@
     end
     tb_drain(5000000, "jobs with payload errors");
     tb_note($sformatf("%0d jobs with a payload error among %0d", faulted, jobs));
+
+    // Check that other jobs read payload while each faulted job did
+    overlapped = 0;
+    for (int j = first_job; j < first_job + jobs; j++) begin
+      if (!job_status[j % JOBS][ST_DMA_ERROR]) continue;
+      payload_reads(j % JOBS, fault_first, fault_last);
+      for (int k = first_job; k < first_job + jobs; k++) begin
+        if (k == j || job_status[k % JOBS][ST_DMA_ERROR] || job_flow[k % JOBS] == job_flow[j % JOBS]) continue;
+        payload_reads(k % JOBS, other_first, other_last);
+        if (other_first <= fault_last && other_last >= fault_first) begin
+          overlapped++;
+          break;
+        end
+      end
+    end
+    tb_note($sformatf("%0d faulted jobs read payload while a job of another flow did", overlapped));
+    if (overlapped == 0) tb_error("no payload error came while another flow's job was reading");
     if (u_mem.rd_err_bursts < faulted)
       tb_error($sformatf("only %0d of %0d injected payload errors were read", u_mem.rd_err_bursts, faulted));
   endtask
