@@ -138,8 +138,9 @@ model's don't-care flags.
    * - A ruleset retired while flows' contexts hold its epoch, drained by a
        move to another slot, a restart and INVALIDATE
      - ``retire_saved``
-   * - Payload read errors (SLVERR and DECERR) in mid-job on some lanes
-       while the other lanes scan
+   * - Payload read errors (SLVERR and DECERR) in mid-job, each while a
+       job of another flow reads its payload (the test checks this from the
+       read log)
      - ``dma_error``
 
 Performance tests
