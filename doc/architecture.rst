@@ -100,25 +100,34 @@ malformed job goes to the result writer alone. The lane index is
 Job completion and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A lane job ends in this order:
+A lane job ends in two branches that run in parallel once the tracker is
+done:
 
 1. The tracker has processed every position of the job and every match it
    found has been accepted by the result writer; it then raises
    ``track_lane_done`` with its flags (RETRIGGER, OVERFLOW).
-2. The lane saves the context (``lane_ctx_save_req`` and beats) and waits for
-   ``ctx_lane_save_done``.
-3. The lane raises ``lane_result_done`` with the status flags, bytes scanned
-   and the overlap mismatch count.
-4. The result writer flushes the job's last results, writes the completion
-   record on the job's write tag, and in the cycle the record's write
-   request is accepted raises ``result_dispatch_release`` (the dispatcher
-   frees the tag and the flow) and ``result_rsm_ref_dec`` (the job's slot
-   reference). When the record's write response returns it raises
+2. The lane raises ``lane_result_done`` with the final status flags, bytes
+   scanned and the overlap mismatch count. The result writer flushes the
+   job's last results and writes the completion record on the job's write
+   tag. When the record's write response returns it raises
    ``result_irq_cpl``.
+3. At the same time the lane saves the context (``lane_ctx_save_req`` and
+   beats), waits for ``ctx_lane_save_done`` and then pulses
+   ``lane_result_saved`` with the job's tag.
+4. Once the record's write request has been accepted and the save reported,
+   the result writer raises ``result_dispatch_release`` (the dispatcher
+   frees the tag and the flow) and ``result_rsm_ref_dec`` (the job's slot
+   reference) together.
 
-A malformed job takes only step 4. A lane frees its queue place after step 3,
-so ``lane_dispatch_job_ready`` counts queued and running jobs up to
-``LANE_QUEUE``.
+The flow stays busy until step 4, so the next job of the flow reads the
+saved context. The slot reference is kept until the save is taken, so the
+context manager's ``ctx_rsm_ref_inc`` at the commit always comes before the
+job's decrement and a draining slot cannot reach zero while a save for it is
+pending. A malformed job takes only the record of step 2. A lane frees its
+queue place after steps 2 and 3, so ``lane_dispatch_job_ready`` counts
+queued and running jobs up to ``LANE_QUEUE``. Until the lanes report the
+save apart, ``ppk_top`` takes the acceptance of ``lane_result_done``, which
+the lane raises after the save, as the save report.
 
 Manager port clients
 ~~~~~~~~~~~~~~~~~~~~
@@ -233,6 +242,13 @@ job ring, which also zeroes the tail), ``resume`` (``JR_ERROR``),
 region registers), ``csr_ctx_cmd`` (dropped while ``STATUS.CTX_BUSY`` is
 set) and ``csr_irq_cring_clear``.
 
+``LANE_PERF`` counts the state code that each lane reports on
+``lane_csr_state``, registered once, in the cycles that counter 0 counts, so
+the nine counters of a lane add up to counter 0. ``CHAN_PERF`` counts the
+beat strobes of ``axi_csr_chan_beat``, which the AXI manager raises one cycle
+after each accepted data beat, by client. A write to a counter clears it
+after the adder, so the event of that cycle is kept.
+
 ``RUN_AHEAD`` is handed to the DMA rounded down to 32 bytes and raised to
 256. A new error event wins over a W1C clear of the same ``ERR_STATUS`` bit,
 and ``ERR_ADDR`` is loaded only when the status goes from zero to non-zero.
@@ -319,15 +335,33 @@ needs a free job tag. The tag table (16 tags in flops, each with busy flag,
 flow, lane and lane-job flag) is the flow-busy table. A pick allocates the
 lowest free tag, reserves the completion ring entry (the ring is full when
 the reserved entries ahead of ``CR_HEAD`` reach the ring size minus one),
-pops the window place and reads the body. Picks are at least two cycles
-apart because the registered candidates must see the busy and reservation
-updates of the previous pick, so the dispatcher sustains one job every two
-cycles.
+pops the window place and reads the body. Sixteen tags cover the eight lane
+queue places, the jobs between the pick and the fork and the jobs whose
+record or save is still pending. At the sustained scan rate with 1,500-byte
+jobs a tag is held for about 830 cycles (a queued job, its scan and its end)
+at 0.0093 jobs per cycle, so about eight are in use on average.
 
-The body is read in the cycle after the pick and registered as the job
-stage, where the fork described under "Dispatch fork" takes place. The lane
-is chosen among the ready lanes. A lane whose two table banks hold or are
-filling the job's slot comes first, then the lane with the fewest jobs
+The dispatcher picks one job per cycle. A candidate is registered one cycle
+before it is picked, so it cannot have seen the pick of the cycle before.
+Three measures cover that cycle. A ring whose candidate has the flow picked
+in the previous cycle does not request. In the pick cycle the window leaves
+the picked place out of its next candidate, and a younger place of the same
+flow is still held by its same-flow mask. The completion ring's room is
+computed for one and for two more entries, and the window of the picked ring
+uses the second.
+
+The body is read in the cycle after the pick and enters a two-entry
+``ppk_skid``, whose head is the job stage where the fork described under
+"Dispatch fork" takes place. A pick needs the read stage empty or the skid's
+registered ready high, so no fork ready reaches the pick or the windows. A
+malformed job forks in the cycle it reaches the job stage. A lane job also
+needs the context manager, which takes a lookup only while its lookup stage
+is empty, so lane jobs fork at most one every two to three cycles. That is
+far above the 0.0093 jobs per cycle that the sustained scan rate needs with
+1,500-byte jobs.
+
+The lane is chosen among the ready lanes. A lane whose two table banks hold
+or are filling the job's slot comes first, then the lane with the fewest jobs
 between dispatch and release, then the lowest index. A malformed job needs
 only the result writer.
 
@@ -694,24 +728,66 @@ class beats into a two-entry FIFO, and latches the verifier watermark per
 tag. Its scheduler applies up to four class positions per cycle, in order,
 below the watermark and no more than three positions past the oldest
 unprocessed event, and then issues the group of events that end at the
-oldest position once that position's class failures are in.
+oldest position once that position's class failures are in. The scheduler's
+advance (positions, failing bytes per class) is registered, and the entries
+and the class history apply it one cycle later. A second position register
+holds the position they have applied, and every age below is counted from
+it.
 
-Stage A decodes the records of the group, tests the anchors and forms up to
-three starts from the length mask, and looks up, across all entries of the
-current job, the entry of the previous component (link in) and of the own
-component (link out) of the same rule. Stage B runs ``ppk_track_link`` per
-event, which tests the previous entry's ends against each start with the gap
-bounds and the class history. A satisfied last component becomes a match,
-and any other satisfied component inserts its end into its own entry,
-allocating one of four free entries picked in the cycle before.
+A group passes four stages, one per cycle, and a new group can enter every
+cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A, issue
+     - decode the records, test the anchors, form up to three starts from
+       the length mask, and look up, across all entries of the current job,
+       the entry of the previous component (link in) and of the own
+       component (link out) of the same rule
+   * - B, read
+     - read the link-in entry, and take the applied position and the
+       link-in class history of this cycle with it; form the start, nearest
+       and farthest end ages of each start
+   * - C, test
+     - ``ppk_track_link`` tests the entry's ends, and the ends still on their
+       way into it, against each start with the gap bounds and the class
+       history
+   * - D, update
+     - a satisfied last component becomes a match, and any other satisfied
+       component inserts its end into its own entry, allocating one of four
+       free entries picked in the cycle before; the end's age and the first
+       failing byte of the link-out class after it are formed here from the
+       history up to this cycle
+
+The test in stage C sees the entry as it was in stage B, so it misses the
+ends that the groups one and two cycles ahead are still writing. Those ends
+(rule, component and end of each event of the group in stage D and of the
+group in stage D a cycle before) are forwarded to stage C and tested one by
+one against the history, which gives the same answer as the entry would on
+a clean job. An end at a position never serves an event at the same
+position, so groups of one position need nothing from each other.
+
+The lookup in stage A misses entries allocated while the group is in
+flight, so stages B, C and D each take over the entries allocated in the
+cycle before them under their keys. Stages B and D also drop an entry that
+has freed itself since the lookup. A freed entry is picked as a candidate
+(for an allocation or a restore) one cycle later and written one cycle
+after that, so it cannot carry another key before stage D sees it freed. No
+group waits on another.
 
 Each ``ppk_track_entry`` holds a tag, the key of its link out (rule,
 component, form, horizon, class, merge width), the newest end and a 176-bit
 body, used as one run for the counter form, a 72-bit bitmap or four runs for
 the interval form (merged by ``ppk_track_interval``). Positions are kept
 modulo 2^14. An entry drops runs that no event in flight can use and frees
-itself when empty. ``ppk_track_class`` keeps 128 positions of failures per
-class, restored from the context and collected for the save.
+itself when empty. Because an insert trails the applied position, a run can
+already carry a failing byte after the new end, and such a cap never makes
+the run dead for the counter's re-trigger test or the interval overflow
+test. ``ppk_track_class`` keeps 128 positions of failures per class,
+restored from the context and collected for the save.
 
 ``ppk_track_save`` restores entry beats into free entries as they arrive,
 under the job's tag, so the next flow's entries load while the current one
@@ -724,9 +800,14 @@ entries and then frees the job's entries. A saved entry beat holds the body
 in bits [175:0], the newest end in [189:176] and the link-out key in
 [235:190], with the rest zero.
 
-Matches go through a 16-entry FIFO in end order, and a group is issued only
-when the FIFO has room for its matches. ``track_lane_done`` is raised after
-the job's last class beat once no event is in flight and the FIFO is empty.
+Matches go through a 24-entry FIFO in end order. A group is issued only
+when the FIFO has room for the last components of the groups in stages B to
+D and four more. ``track_lane_done`` is raised after the job's last class
+beat once the registered advance is applied, no event is in flight and the
+FIFO is empty. A match enters the FIFO four cycles after its group is
+issued, two more than with a single update stage, so the job end, the
+completion record, the save and the start of the tracker's next job come up
+to two cycles later.
 
 Result writer
 -------------
@@ -741,12 +822,16 @@ limit without writing them. It queues bursts and completions in a
 four-entry FIFO, and a job end waits for the job's last match.
 
 The writer grants the four lanes and the malformed FIFO by round-robin. The
-next stage reserves the completion ring entry and its phase, the build
-stage forms the address and the record, and the request is registered. Data
+next stage reserves the completion ring entry and its phase and takes the
+ring's base, the build stage forms the address and the record, and the
+request is registered. Data
 beats follow only for bursts whose request has been taken. The job tag is
 the client tag, so a job's results and its record share one AXI ID. The tag
-and the slot reference are released as the record's request is taken, and a
-tag has at most one record in flight. Outstanding result writes are counted
+and the slot reference are released once the record's request is taken and
+the lane has reported the save. Each tag keeps a record bit and a save bit
+(set at dispatch for a malformed job). Several tags can complete both in one
+cycle, so the lowest such tag is released each cycle, one cycle after it
+completes. A tag has at most one record in flight. Outstanding result writes are counted
 per tag. An error response before the record is issued sets RESULT_ERROR,
 and any error sets ``ERR_STATUS`` bit 2, or bit 1 for the record itself.
 

@@ -88,6 +88,8 @@ module ppk_top
   logic              [PERF_COUNTERS-1:0][7:0] all_csr_perf_add;
   logic                              lane_csr_switch_valid;
   logic              [15:0]          lane_csr_switch_cycles;
+  ppk_lane_state_e   [LANES-1:0]     lane_csr_state;
+  ppk_chan_beat_t                    axi_csr_chan_beat;
   logic                              all_csr_idle;
 
   // Descriptor fetch and dispatch
@@ -131,6 +133,9 @@ module ppk_top
   logic              [WR_CLIENTS-1:0] client_axi_wr_resp_ready;
   ppk_wr_resp_t                       axi_client_wr_resp;
   logic                               axi_csr_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Beat counts wait for the CHAN_PERF counters of the register block
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Payload
   logic              [LANES-1:0]     dma_lane_payload_valid;
@@ -184,6 +189,7 @@ module ppk_top
   logic              [LANES-1:0][POS_W-1:0] verify_lane_hist_pos;
   logic              [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_data;
   logic              [LANES-1:0][TAIL_BYTES*8-1:0] lane_verify_hist_folded;
+  logic              [LANES-1:0][LIT_LEN_W-1:0] lane_verify_hist_len;
   logic              [LANES-1:0]     verify_lane_hold_valid;
   logic              [LANES-1:0][POS_W-1:0] verify_lane_hold_pos;
   logic              [LANES-1:0][EVENTS_PER_CYCLE-1:0] verify_track_event_valid;
@@ -224,6 +230,8 @@ module ppk_top
   logic              [LANES-1:0]     lane_result_done_valid;
   logic              [LANES-1:0]     result_lane_done_ready;
   ppk_lane_done_t    [LANES-1:0]     lane_result_done;
+  logic              [LANES-1:0]     lane_result_saved_valid;
+  logic              [LANES-1:0][TAG_W-1:0] lane_result_saved_tag;
   logic                              result_irq_cpl_valid;
   logic              [RING_W-1:0]    result_irq_cpl_ring;
   logic                              result_csr_cpl_error;
@@ -349,8 +357,18 @@ module ppk_top
     .all_csr_perf_add       (all_csr_perf_add),
     .lane_csr_switch_valid  (lane_csr_switch_valid),
     .lane_csr_switch_cycles (lane_csr_switch_cycles),
+    .lane_csr_state         (lane_csr_state),
+    .axi_csr_chan_beat      (axi_csr_chan_beat),
     .all_csr_idle           (all_csr_idle)
   );
+
+  // Take a lane job's save as done with its end report, which the lane sends only after the
+  // save, until the lanes report the save apart
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_saved
+    assign lane_result_saved_valid[lane] = lane_result_done_valid[lane] &&
+                                           result_lane_done_ready[lane];
+    assign lane_result_saved_tag[lane] = lane_result_done[lane].tag;
+  end
 
   ppk_irq u_irq (
     .clk                  (clk),
@@ -433,6 +451,7 @@ module ppk_top
     .client_axi_wr_resp_ready(client_axi_wr_resp_ready),
     .axi_client_wr_resp      (axi_client_wr_resp),
     .axi_csr_idle            (axi_csr_idle),
+    .axi_csr_chan_beat       (axi_csr_chan_beat),
     .m_axi_awvalid           (m_axi_awvalid),
     .m_axi_awready           (m_axi_awready),
     .m_axi_awid              (m_axi_awid),
@@ -578,6 +597,8 @@ module ppk_top
     .lane_result_done_valid       (lane_result_done_valid),
     .result_lane_done_ready       (result_lane_done_ready),
     .lane_result_done             (lane_result_done),
+    .lane_result_saved_valid      (lane_result_saved_valid),
+    .lane_result_saved_tag        (lane_result_saved_tag),
     .result_axi_wr_req_valid      (client_axi_wr_req_valid[WR_RESULT]),
     .axi_result_wr_req_ready      (axi_client_wr_req_ready[WR_RESULT]),
     .result_axi_wr_req            (client_axi_wr_req[WR_RESULT]),
@@ -616,6 +637,7 @@ module ppk_top
     .verify_lane_hist_pos     (verify_lane_hist_pos),
     .lane_verify_hist_data    (lane_verify_hist_data),
     .lane_verify_hist_folded  (lane_verify_hist_folded),
+    .lane_verify_hist_len     (lane_verify_hist_len),
     .verify_lane_hold_valid   (verify_lane_hold_valid),
     .verify_lane_hold_pos     (verify_lane_hold_pos),
     .verify_track_event_valid (verify_track_event_valid),
@@ -679,6 +701,7 @@ module ppk_top
       .verify_lane_hist_pos     (verify_lane_hist_pos[lane]),
       .lane_verify_hist_data    (lane_verify_hist_data[lane]),
       .lane_verify_hist_folded  (lane_verify_hist_folded[lane]),
+      .lane_verify_hist_len     (lane_verify_hist_len[lane]),
       .verify_lane_hold_valid   (verify_lane_hold_valid[lane]),
       .verify_lane_hold_pos     (verify_lane_hold_pos[lane]),
       .lane_track_job_valid     (lane_track_job_valid[lane]),
@@ -708,7 +731,8 @@ module ppk_top
       .lane_csr_switch_cycles   (lane_switch_cycles[lane]),
       .lane_csr_stall           (lane_csr_stall[lane]),
       .lane_csr_bytes           (lane_csr_bytes[lane]),
-      .lane_csr_idle            (lane_csr_idle[lane])
+      .lane_csr_idle            (lane_csr_idle[lane]),
+      .lane_csr_state           (lane_csr_state[lane])
     );
 
     ppk_track #(

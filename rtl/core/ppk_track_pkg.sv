@@ -18,6 +18,11 @@ package ppk_track_pkg;
   // Positions a class beat may run ahead of the oldest unprocessed event
   localparam int unsigned AHEAD = 3;
 
+  // Starts of one event, inserts forwarded to the test stage, and the width of a recent age
+  localparam int unsigned STARTS = 3;
+  localparam int unsigned FORWARDS = 2 * EVENTS_PER_CYCLE;
+  localparam int unsigned AGE_W = 4;
+
   // Largest distance from the oldest event in flight to the processed position
   localparam int unsigned SLACK = 8;
 
@@ -60,12 +65,10 @@ package ppk_track_pkg;
     logic [BODY_W-1:0] body;
   } ppk_track_entry_t;
 
-  // Insert of one end into an entry, from the test stage
+  // Insert of one end into an entry, from the update stage; the end itself is the group's
   typedef struct packed {
     logic              alloc;
     ppk_track_key_t    key;
-    logic [POSM_W-1:0] end_pos;
-    logic [3:0]        end_age;
     logic              cap_valid;
     logic [POSM_W-1:0] cap;
   } ppk_track_insert_t;
