@@ -53,8 +53,9 @@ not passed.
      - serious
      - A miss reads the whole context in four bursts issued together.
      - top-level test ``perf_switch`` measures the uncached switch through
-       ``LANE_PERF`` as the specification defines it. It fails while those
-       counters read zero, so the uncached switch has no measured figure.
+       ``LANE_PERF`` as the specification defines it and fails: 279 cycles
+       against 230, of which 190 wait for the payload and 81 for the context
+       (make target ``$(BUILD)/test/team/full/perf_switch.result``, seed 1)
    * - DR-06
      - A job waits in the window behind a busy flow while its slot is
        retired, freed and reloaded, and then scans against the new rules.
@@ -95,7 +96,7 @@ not passed.
      - serious
      - The prefilter index is a hash of the folded byte pair, and one-byte
        literals go through the decoder.
-     - top-level test ``perf_scan`` fails: 9.99 bytes per cycle against 14
+     - top-level test ``perf_scan`` fails: 9.97 bytes per cycle against 14
        (make target ``$(BUILD)/test/team/full/perf_scan.result``,
        seed 1), and the
        candidate stream case of ``perf_floor``
@@ -105,7 +106,7 @@ not passed.
      - serious
      - A run-ahead limit register bounds each lane's requested but unscanned
        bytes.
-     - top-level test ``perf_latency`` fails: 177 cycles worst against 96
+     - top-level test ``perf_latency`` fails: 178 cycles worst against 96
        (make target ``$(BUILD)/test/team/full/perf_latency.result``,
        seed 1)
    * - DR-13
@@ -178,8 +179,7 @@ not passed.
        valid and dirty and is retried. A miss with no victim completes as a
        context read error.
      - context manager unit test (write-back SLVERR then a load of the flow),
-       and top-level test ``ctx_no_victim``, which fails because the miss with
-       no victim still waits instead of completing with CTX_ERROR
+       and top-level test ``ctx_no_victim`` (passes)
    * - DR-21
      - Class failures before a flow switch are forgotten, so a gap holding a
        failing byte in the previous job gives a false match.

@@ -32,18 +32,14 @@ DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
 DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
 # Known issues, as simulator/build/test, each with its reason:
-#   perf_scan       the scan rate is below 14 bytes per cycle, and LANE_PERF reads zero
-#   perf_floor      lanes fall to 0.14 bytes per cycle against 0.25 on fanout reads, and below
-#                   0.25 on the candidate stream, index reads and literal word reads with bank
-#                   collisions, and LANE_PERF reads zero
-#   perf_switch     PERF[11] shows 11 cycles against 8, and the uncached switch cannot be
-#                   measured while LANE_PERF reads zero
-#   perf_latency    completion takes up to 177 cycles after the last payload beat against 96
-#   ctx_no_victim   a context miss with every entry dirty behind a failing write-back waits
-#                   instead of completing with CTX_ERROR
-#   restart_prefix  bytes before a flow start or a gap take part in matches
+#   perf_scan       9.97 bytes per cycle against 14
+#   perf_floor      the slowest lane scans 0.14 bytes per cycle against 0.25 (fanout reads), and
+#                   the candidate stream, index read and literal word read cases fall to 0.19
+#   perf_switch     PERF[11] shows 11 cycles against 8, and the uncached switch takes 279
+#                   cycles against 230
+#   perf_latency    completion takes up to 178 cycles after the last payload beat against 96
 DV_KNOWN_ISSUES := team/full/perf_scan team/full/perf_floor team/full/perf_switch \
-                   team/full/perf_latency team/full/ctx_no_victim team/full/restart_prefix
+                   team/full/perf_latency
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
