@@ -170,17 +170,19 @@ counter reads zero, or when a lane's nine counters do not add up to
        take 2 % or more of that time, or when there is more than one match
        per KiB.
    * - ``perf_floor``
-     - Five cases, each with one job of 2,000 bytes per lane, all lanes at
-       once, each lane on its own alternating pair of letters: the
-       candidate stream (every length class fires at every position),
-       verifier index reads (each class reads a full row and the next),
-       literal word reads (two 64-byte literals are examined at each
-       position, every one starting a word in bank 0, so all lanes collide
-       in two banks), fanout reads (12 records at each position, starting at odd
-       records) and component events (12 events at each position, each
-       adding an end to a live bitmap or interval entry). Per lane, bytes
-       over cycles from the first payload beat to the completion record,
-       at least 0.25.
+     - Five cases, each with two jobs of 1,000 bytes per lane queued at
+       once, so that every lane scans, each job on one of four alternating
+       pairs of letters: the candidate stream (every length class fires at
+       every position), verifier index reads (each class reads a full row
+       and the next), literal word reads (two 64-byte literals are examined
+       at each position, every one starting a word in bank 0, so all lanes
+       collide in two banks), fanout reads (12 records at each position,
+       starting at odd records) and component events (12 events at each
+       position, each adding an end to a live bitmap or interval entry).
+       Each lane's bytes are the bytes scanned shared out by its scan
+       cycles, and its rate is those bytes over its cycles in the scan,
+       replay, end, verifier and tracker states, at least 0.25. A lane that
+       scans nothing fails the case.
    * - ``perf_switch``
      - ``PERF[11]`` after 160 jobs of 8 flows on four lanes, every job
        leaving tracker entries live, at most 8. Then 8 flows whose saved

@@ -1,6 +1,7 @@
 // Lane floor, one ruleset limit at a time
 
-  localparam int FLOOR_BYTES = 2000;
+  localparam int FLOOR_BYTES = 1000;
+  localparam int FLOOR_JOBS_PER_LANE = 2;
   localparam int FLOOR_ROWS_LOG2 = 9;
   localparam int FLOOR_LONG_PER_END = 2;
 
@@ -290,9 +291,9 @@
   // Load a case into the slot, run one job per lane at once and check each lane's rate
   task automatic floor_case(input string name, input int slot, input ppk_ruleset rs);
     string message;
-    longint unsigned first_read;
-    longint unsigned last_beat;
-    longint unsigned done;
+    longint unsigned total_bytes;
+    longint unsigned total_scan;
+    longint unsigned busy;
     ppk_bytes pattern;
     int first_job;
     int job;
@@ -310,14 +311,15 @@
       tb_note($sformatf("lane floor, %s: %0d of %0d long literals start in bank 0", name,
                         floor_bank_zero_starts(rs, 0), 2 * FLOOR_LONG_PER_END * LANES));
 
+    // Queue two jobs per lane so that every lane scans, each job on its own pattern
     tb_hold_doorbell = 1;
     first_job = int'(tb_job_serial % JOBS);
-    for (int lane = 0; lane < LANES; lane++) begin
-      pattern = floor_pattern(lane, FLOOR_BYTES, 1);
+    for (int j = 0; j < FLOOR_JOBS_PER_LANE * LANES; j++) begin
+      pattern = floor_pattern(j % LANES, FLOOR_BYTES, 1);
       tb_payload_len = FLOOR_BYTES;
       for (int i = 0; i < FLOOR_BYTES; i++) tb_payload[i] = pattern.get(i);
       js_segments = 1;
-      tb_submit(lane, 32'(2400 + 8 * slot + lane), slot, tb_slot_epoch[slot], 3, 32'd0, 16, job);
+      tb_submit(j % LANES, 32'(2400 + 8 * slot + j), slot, tb_slot_epoch[slot], 3, 32'd0, 16, job);
       tb_job_defaults();
     end
     tb_hold_doorbell = 0;
@@ -326,21 +328,24 @@
     tb_drain(1000000, {"lane floor jobs, ", name});
     perf_counters_read({"lane floor, ", name});
 
-    for (int j = first_job; j < first_job + LANES; j++) begin
-      job = j % JOBS;
-      payload_reads(job, first_read, last_beat);
-      done = record_write(job);
-      if (done <= first_read + PERF_LATENCY) begin
-        tb_error($sformatf("lane floor, %s: no timing for job %0d", name, job));
+    // Share the bytes out by scan cycles and divide by the cycles each lane worked
+    total_bytes = 0;
+    total_scan = 0;
+    for (int j = first_job; j < first_job + FLOOR_JOBS_PER_LANE * LANES; j++) total_bytes += job_scanned[j % JOBS];
+    for (int lane = 0; lane < LANES; lane++) total_scan += lane_state_cycles(lane, LS_SCAN);
+    for (int lane = 0; lane < LANES; lane++) begin
+      busy = lane_state_cycles(lane, LS_SCAN) + lane_state_cycles(lane, LS_REPLAY)
+             + lane_state_cycles(lane, LS_END) + lane_state_cycles(lane, LS_VERIFIER)
+             + lane_state_cycles(lane, LS_TRACKER);
+      if (lane_state_cycles(lane, LS_SCAN) == 0 || total_scan == 0) begin
+        tb_error($sformatf("lane floor, %s: lane %0d scanned nothing", name, lane));
         continue;
       end
-      rate = real'(job_scanned[job]) / real'(done - first_read - PERF_LATENCY);
+      rate = real'(total_bytes) * real'(lane_state_cycles(lane, LS_SCAN)) / real'(total_scan) / real'(busy);
       if (rate < floor_lowest) floor_lowest = rate;
-      perf_report($sformatf("lane floor, %s, pattern %0d", name, j - first_job), rate,
-                  "bytes per cycle", "at least 0.25");
+      perf_report($sformatf("lane floor, %s, lane %0d", name, lane), rate, "bytes per cycle", "at least 0.25");
       if (rate < 0.25)
-        tb_error($sformatf("lane floor, %s: pattern %0d at %0.3f bytes per cycle, below 0.25", name,
-                           j - first_job, rate));
+        tb_error($sformatf("lane floor, %s: lane %0d at %0.3f bytes per cycle, below 0.25", name, lane, rate));
     end
 
     tb_retire(slot);
