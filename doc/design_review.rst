@@ -126,9 +126,10 @@ not passed.
        weakness.
      - top-level test ``perf_floor`` fails. Its literal word read case
        starts 16 long literals on words of bank 0, so the word reads of all
-       four lanes collide in two banks, and the slowest lane scans 0.19
-       bytes per cycle there against 0.25. The lowest lane of all is 0.14,
-       in the fanout case (make target
+       four lanes collide in two banks, and every lane scans 0.13 bytes per
+       cycle there against 0.25. The index read case gives 0.17 and the
+       fanout case 0.18, while the candidate stream (0.26) and component
+       event (0.32) cases meet the floor (make target
        ``$(BUILD)/test/team/full/perf_floor.result``, seed 1). The store banks
        are not yet keyed in hardware, only the index hash is.
    * - DR-15

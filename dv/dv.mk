@@ -33,8 +33,8 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
 # Known issues, as simulator/build/test, each with its reason:
 #   perf_scan       9.97 bytes per cycle against 14
-#   perf_floor      the slowest lane scans 0.14 bytes per cycle against 0.25 (fanout reads), and
-#                   the candidate stream, index read and literal word read cases fall to 0.19
+#   perf_floor      every lane scans 0.13 bytes per cycle against 0.25 on literal word reads
+#                   with bank collisions, 0.17 on index reads and 0.18 on fanout reads
 #   perf_switch     PERF[11] shows 11 cycles against 8, and the uncached switch takes 279
 #                   cycles against 230
 #   perf_latency    completion takes up to 178 cycles after the last payload beat against 96
