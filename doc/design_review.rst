@@ -54,8 +54,9 @@ and their findings start at DR-23.
      - serious
      - A miss reads the whole context in four bursts issued together.
      - top-level test ``perf_switch`` measures the uncached switch through
-       ``LANE_PERF`` as the specification defines it. It fails while those
-       counters read zero, so the uncached switch has no measured figure.
+       ``LANE_PERF`` as the specification defines it and fails: 279 cycles
+       against 230, of which 190 wait for the payload and 81 for the context
+       (make target ``$(BUILD)/test/team/full/perf_switch.result``, seed 1)
    * - DR-06
      - A job waits in the window behind a busy flow while its slot is
        retired, freed and reloaded, and then scans against the new rules.
@@ -96,8 +97,9 @@ and their findings start at DR-23.
      - serious
      - The prefilter index is a hash of the folded byte pair, and one-byte
        literals go through the decoder.
-     - top-level test ``perf_scan`` fails: 9.99 bytes per cycle against 14
-       (make target ``$(BUILD)/test/team/full/perf_scan.result``, seed 1), and the
+     - top-level test ``perf_scan`` fails: 9.97 bytes per cycle against 14
+       (make target ``$(BUILD)/test/team/full/perf_scan.result``,
+       seed 1), and the
        candidate stream case of ``perf_floor``
    * - DR-12
      - A 2 KiB input buffer filled as space allows delays completion by
@@ -115,9 +117,9 @@ and their findings start at DR-23.
      - serious
      - Pooled stores with per-slot regions; LOAD refuses an image that does
        not fit or overlaps; the rule store holds two rulesets of 4,096 rules.
-     - top-level test ``dr13`` (passes), and ``hitless_replace`` for the
-       hitless replacement between two rulesets of 4,096 rules of four
-       components
+     - top-level test ``dr13`` (passes), and ``hitless_replace`` (passes)
+       for the hitless replacement between two rulesets of 4,096 rules of
+       four components
    * - DR-14
      - Four hostile flows aim every verifier read at one bank.
      - serious
@@ -125,10 +127,13 @@ and their findings start at DR-23.
        residual exposure to an attacker who knows the key is a known
        weakness.
      - top-level test ``perf_floor`` fails. Its literal word read case
-       starts 64 long literals on words of bank 0, so all four lanes collide
-       in two banks, and the lanes scan 0.05 bytes per cycle against 0.25
-       (make target ``$(BUILD)/test/team/full/perf_floor.result``, seed 1). The store
-       banks are not yet keyed in hardware, only the index hash is.
+       starts 16 long literals on words of bank 0, so the word reads of all
+       four lanes collide in two banks, and every lane scans 0.13 bytes per
+       cycle there against 0.25. The index read case gives 0.17 and the
+       fanout case 0.18, while the candidate stream (0.26) and component
+       event (0.32) cases meet the floor (make target
+       ``$(BUILD)/test/team/full/perf_floor.result``, seed 1). The store banks
+       are not yet keyed in hardware, only the index hash is.
    * - DR-15
      - Restoring and saving tracker entries over a 32 B port costs up to 64
        cycles at a cached switch.
@@ -137,7 +142,8 @@ and their findings start at DR-23.
        background and the old flow's save after the switch.
      - top-level test ``perf_switch`` fails: ``PERF[11]`` shows 11 cycles
        against 8 with tracker entries live in both flows
-       (make target ``$(BUILD)/test/team/full/perf_switch.result``, seed 1)
+       (make target ``$(BUILD)/test/team/full/perf_switch.result``,
+       seed 1)
    * - DR-16
      - The prefilter memory row understated the SRAM for four reads per
        cycle.
@@ -160,6 +166,7 @@ and their findings start at DR-23.
        switch, and the next flow's load never waits on the old flow.
      - tracker unit test ``test_table_overflow`` checks the flag, and
        top-level test ``two_flow_tracker`` runs the case of two flows
+       (passes)
    * - DR-19
      - Merged intervals lose the ends that the byte-class test needs, so a
        start whose gap holds a failing byte is accepted.
@@ -175,8 +182,7 @@ and their findings start at DR-23.
        valid and dirty and is retried. A miss with no victim completes as a
        context read error.
      - context manager unit test (write-back SLVERR then a load of the flow),
-       and top-level test ``ctx_no_victim``, which fails because the miss with
-       no victim still waits instead of completing with CTX_ERROR
+       and top-level test ``ctx_no_victim`` (passes)
    * - DR-21
      - Class failures before a flow switch are forgotten, so a gap holding a
        failing byte in the previous job gives a false match.
@@ -184,8 +190,8 @@ and their findings start at DR-23.
      - The context holds 64 positions of class failures, restored with the
        tracker entries.
      - tracker unit test ``test_save_restore``, and top-level test
-       ``split_class``, which tells eight class groups apart after a restore
-       from the cache and from memory
+       ``split_class`` (passes), which tells eight class groups apart after a
+       restore from the cache and from memory
    * - DR-22
      - A flow is released before its completion record is issued, so a
        malformed next job of the flow completes first.
