@@ -36,10 +36,12 @@ Units
      - eight-entry windows per ring, flow-busy table, completion entry
        reservation, lane choice, job tags
    * - ``ppk_axi_mgr``
-     - read and write arbitration among the clients, AXI IDs, write buffering
+     - read and write arbitration among the clients, AXI IDs, write
+       buffering, data beats by client
    * - ``ppk_dma``
-     - payload reads per lane within the run-ahead limit, error status
-   * - ``ppk_ctx_mgr``, ``ppk_ctx_pick``, ``ppk_ctx_banks``,
+     - payload reads per lane within the run-ahead limit, pacing of each
+       job's last read, error status
+   * - ``ppk_ctx_mgr``, ``ppk_ctx_cmd``, ``ppk_ctx_pick``, ``ppk_ctx_banks``,
        ``ppk_ctx_fill``, ``ppk_ctx_load``, ``ppk_ctx_save``, ``ppk_ctx_wb``
      - 64-entry context cache, fills, write-backs, lane load and save
        streams, context commands, context slot references
@@ -100,25 +102,34 @@ malformed job goes to the result writer alone. The lane index is
 Job completion and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A lane job ends in this order:
+A lane job ends in two branches that run in parallel once the tracker is
+done:
 
 1. The tracker has processed every position of the job and every match it
    found has been accepted by the result writer; it then raises
    ``track_lane_done`` with its flags (RETRIGGER, OVERFLOW).
-2. The lane saves the context (``lane_ctx_save_req`` and beats) and waits for
-   ``ctx_lane_save_done``.
-3. The lane raises ``lane_result_done`` with the status flags, bytes scanned
-   and the overlap mismatch count.
-4. The result writer flushes the job's last results, writes the completion
-   record on the job's write tag, and in the cycle the record's write
-   request is accepted raises ``result_dispatch_release`` (the dispatcher
-   frees the tag and the flow) and ``result_rsm_ref_dec`` (the job's slot
-   reference). When the record's write response returns it raises
+2. The lane raises ``lane_result_done`` with the final status flags, bytes
+   scanned and the overlap mismatch count. The result writer flushes the
+   job's last results and writes the completion record on the job's write
+   tag. When the record's write response returns it raises
    ``result_irq_cpl``.
+3. At the same time the lane saves the context (``lane_ctx_save_req`` and
+   beats), waits for ``ctx_lane_save_done`` and then pulses
+   ``lane_result_saved`` with the job's tag.
+4. Once the record's write request has been accepted and the save reported,
+   the result writer raises ``result_dispatch_release`` (the dispatcher
+   frees the tag and the flow) and ``result_rsm_ref_dec`` (the job's slot
+   reference) together.
 
-A malformed job takes only step 4. A lane frees its queue place after step 3,
-so ``lane_dispatch_job_ready`` counts queued and running jobs up to
-``LANE_QUEUE``.
+The flow stays busy until step 4, so the next job of the flow reads the
+saved context. The slot reference is kept until the save is taken, so the
+context manager's ``ctx_rsm_ref_inc`` at the commit always comes before the
+job's decrement and a draining slot cannot reach zero while a save for it is
+pending. A malformed job takes only the record of step 2. A lane frees its
+queue place after steps 2 and 3, so ``lane_dispatch_job_ready`` counts
+queued and running jobs up to ``LANE_QUEUE``. Until the lanes report the
+save apart, ``ppk_top`` takes the acceptance of ``lane_result_done``, which
+the lane raises after the save, as the save report.
 
 Manager port clients
 ~~~~~~~~~~~~~~~~~~~~
@@ -161,12 +172,14 @@ beat 0 (the header) first, then tail, class failure and entry beats by
 index, ``last`` on the final one. It clears the header's ``valid`` when the
 job has FLOW_START, the context is not valid or its generation differs, and
 then sends the header alone. A failed read sends the header alone with
-``error``. The cache entry stays pinned until the job's save is committed.
+``error``, and so does a miss that finds no entry it could ever evict. The
+cache entry stays pinned until the job's save is committed.
 
 The lane saves with ``lane_ctx_save_req`` (tag, flow, kind) followed, for
 kind ``SAVE_WRITE``, by the context beats in any order with the header last
 (``last``). ``SAVE_DISCARD`` (after a context read error) sends no beats and
-leaves the entry as it was. ``SAVE_DROP`` (FLOW_END) sends no beats and
+leaves the entry as it was. A job that got no entry can only discard, and
+its save touches no entry. ``SAVE_DROP`` (FLOW_END) sends no beats and
 invalidates the context. The context manager pulses ``ctx_lane_save_done``
 one cycle after the save has been committed to the cache. At the commit it
 compares the old header with the new one and sends ``ctx_rsm_ref_dec`` for
@@ -194,7 +207,11 @@ next cycle the 64 bytes ending at that position in
 ``lane_verify_hist_data`` (the byte at the position in bits [511:504]) and
 the same bytes folded by the decoder in ``lane_verify_hist_folded``, so the
 verifier hashes and compares nocase literals without a fold table of its
-own. Bytes before the flow's restart point read as zero in both.
+own. Bytes before the flow's restart point read as zero in both, and
+``lane_verify_hist_len`` gives the number of bytes, 0 to 64, that end at the
+position and lie after the restart point. The verifier confirms an indexed
+literal only when its length is at most that number, so no literal matches
+across a restart point, even one made of zero bytes.
 While ``verify_lane_hold_valid`` is high, the lane keeps every byte at or
 after ``verify_lane_hold_pos − 63`` in its history window and stalls instead
 of overwriting one.
@@ -232,6 +249,13 @@ job ring, which also zeroes the tail), ``resume`` (``JR_ERROR``),
 ``csr_rsm_slot_cmd`` (``SL_CMD``, carrying a copy of the slot's image and
 region registers), ``csr_ctx_cmd`` (dropped while ``STATUS.CTX_BUSY`` is
 set) and ``csr_irq_cring_clear``.
+
+``LANE_PERF`` counts the state code that each lane reports on
+``lane_csr_state``, registered once, in the cycles that counter 0 counts, so
+the nine counters of a lane add up to counter 0. ``CHAN_PERF`` counts the
+beat strobes of ``axi_csr_chan_beat``, which the AXI manager raises one cycle
+after each accepted data beat, by client. A write to a counter clears it
+after the adder, so the event of that cycle is kept.
 
 ``RUN_AHEAD`` is handed to the DMA rounded down to 32 bytes and raised to
 256. A new error event wins over a W1C clear of the same ``ERR_STATUS`` bit,
@@ -319,15 +343,35 @@ needs a free job tag. The tag table (16 tags in flops, each with busy flag,
 flow, lane and lane-job flag) is the flow-busy table. A pick allocates the
 lowest free tag, reserves the completion ring entry (the ring is full when
 the reserved entries ahead of ``CR_HEAD`` reach the ring size minus one),
-pops the window place and reads the body. Picks are at least two cycles
-apart because the registered candidates must see the busy and reservation
-updates of the previous pick, so the dispatcher sustains one job every two
-cycles.
+pops the window place and reads the body. Sixteen tags cover the eight lane
+queue places, the jobs between the pick and the fork and the jobs whose
+record or save is still pending. At the sustained scan rate with 1,500-byte
+jobs a tag is held for about 830 cycles (a queued job, its scan and its end)
+at 0.0093 jobs per cycle, so about eight are in use on average.
 
-The body is read in the cycle after the pick and registered as the job
-stage, where the fork described under "Dispatch fork" takes place. The lane
-is chosen among the ready lanes. A lane whose two table banks hold or are
-filling the job's slot comes first, then the lane with the fewest jobs
+The dispatcher picks one job per cycle. A candidate is registered one cycle
+before it is picked, so it cannot have seen the pick of the cycle before.
+Three measures cover that cycle. A ring whose candidate has the flow picked
+in the previous cycle does not request. The flows are compared folded to 10
+bits (the upper half XOR the lower), from a register of their own, so a
+false match only holds a ring back for one cycle. In the pick cycle the window leaves
+the picked place out of its next candidate, and a younger place of the same
+flow is still held by its same-flow mask. The completion ring's room is
+computed for one and for two more entries, and the window of the picked ring
+uses the second.
+
+The body is read in the cycle after the pick and enters a two-entry
+``ppk_skid``, whose head is the job stage where the fork described under
+"Dispatch fork" takes place. A pick needs the read stage empty or the skid's
+registered ready high, so no fork ready reaches the pick or the windows. A
+malformed job forks in the cycle it reaches the job stage. A lane job also
+needs the context manager, which takes a lookup only while its lookup stage
+is empty, so lane jobs fork at most one every two to three cycles. That is
+far above the 0.0093 jobs per cycle that the sustained scan rate needs with
+1,500-byte jobs.
+
+The lane is chosen among the ready lanes. A lane whose two table banks hold
+or are filling the job's slot comes first, then the lane with the fewest jobs
 between dispatch and release, then the lowest index. A malformed job needs
 only the result writer.
 
@@ -340,7 +384,10 @@ ID {client index (2 bits), client tag (4 bits)}, ``arsize`` 5, INCR bursts,
 ``arcache`` 4'b0011 and ``arprot`` 0. The manager never splits a burst, so
 every client sizes its reads to stay within a 256-byte block. Read data goes
 through a ``ppk_skid`` and is routed by the ID's client bits, one beat per
-cycle. A client that stalls its beats stalls every read client, which is why
+cycle. ``axi_csr_chan_beat`` (``ppk_chan_beat_t``) marks, one cycle after
+the handshake on the memory port, the client of each accepted R beat (by
+its ID) and of each accepted W beat (by the issue order). Bit k of the
+struct is counted by ``CHAN_PERF[k]``. A client that stalls its beats stalls every read client, which is why
 every client must accept its beats without waiting on the manager port.
 
 Each write client has a request FIFO of four and a data FIFO of 16 beats
@@ -369,7 +416,20 @@ candidate fits in the lane's reservation, whose info ring has room, and
 while fewer than 32 reads are outstanding in all. The reservation counts the
 beats requested, plus injected beats, less the beats consumed by the lane
 and the beats dropped. Its limit is ``RUN_AHEAD`` / 32 clamped to 8 to 64
-beats. The lane number is the client tag, so each lane's reads return in
+beats.
+
+The last beat of a job is read on its own, and that read is paced so that
+it arrives when the lane has little left to scan. It is issued only when
+the reservation plus that beat is at most two more than the beats the lane
+consumed in the last 176 cycles (11 buckets of 16 cycles, about one read
+latency at 180 cycles of memory latency), or than 14 when the lane consumed
+fewer. The lane then holds one to two beats when the last one arrives,
+whatever its scan rate. Every other read is limited by the reservation
+alone. The reads of the lane's next job wait behind the held read, but
+while it is held the lane has about one read latency of payload ahead of
+it. At a lower memory latency the window overestimates what the lane
+consumes while the read is in flight, so the last read leaves earlier and
+more beats wait when it arrives. The lane number is the client tag, so each lane's reads return in
 issue order and the info ring tells which read each beat belongs to. Each
 returned beat is shaped into a ``ppk_payload_t`` with ``first`` and
 ``count`` from the read's byte range and ``last`` on the final beat of the
@@ -405,12 +465,16 @@ entry and then the highest age. The picker is a two-stage tree over eight
 groups of eight, so its choice is two cycles old and is checked again
 before use. Every age counts up, saturating, on each lookup and restarts
 when the entry is used. A miss with no usable victim waits in the lookup
-stage until one appears. Note that the interface specification asks instead
-for such a job to complete with CTX_ERROR.
+stage until one appears, unless every entry is pinned or is dirty (or
+under write-back) after a failed write-back. The job then gets the header
+alone with ``error`` without an entry, as after a failed read, and no
+context read error is reported, because no read failed.
 
 ``ppk_ctx_fill`` has four fill slots. Each issues the context's four
 256-byte reads back to back (client tag = fill slot) and writes every beat
-into the banks as it returns. The header is captured as it passes, and the
+into the banks as it returns. Fill and write-back slots keep the flow, not
+the address, and add the registered ``CTX_BASE`` when the request is formed,
+so that no address adder follows the victim or write-back pick. The header is captured as it passes, and the
 entry's header state is loaded when the 32nd beat arrives. A whole context
 is always read, so an uncached switch costs one read latency.
 
@@ -433,10 +497,13 @@ stays present and can be hit while its write-back is in flight, so a miss
 never reads an older copy from memory. Dirty is cleared at the start and set
 again by an error response or a later save. The write-back chooses, in
 order, the target of an INVALIDATE, an entry of a running FLUSH, and, when
-more than 48 entries are dirty, the oldest dirty entry.
+more than 48 entries are dirty, the oldest dirty entry among those whose
+last write-back did not fail, else the oldest dirty entry. A failed entry
+is thereby retried only after every other dirty entry has been tried.
 
-FLUSH marks every entry that is dirty, or becomes dirty in that cycle, and
-completes when all of them have been written back. INVALIDATE looks the
+Commands run in ``ppk_ctx_cmd``. FLUSH marks every entry that is dirty, or
+becomes dirty in that cycle, and completes when all of them have been
+written back. INVALIDATE looks the
 flow up. A hit on an idle entry clears its header valid, sets it dirty,
 releases its slot reference and writes the header back. A hit on a pinned,
 filling or saving entry waits and looks up again. A miss fills the context
@@ -494,13 +561,41 @@ Job queue and table banks
 ``ppk_lane_ctrl`` keeps the two queued jobs with an allocation and a retire
 pointer, and two table banks, each with a slot, an epoch and valid and
 filling flags. The oldest job without a bank takes a bank that holds or is
-filling its slot and epoch, or else a bank that no unfinished job uses,
-which it asks ``ppk_rsm_fill`` to fill. A job starts when its context is in
+filling its slot and epoch, or else a bank that no unfinished job uses and
+whose approximate hits have all left the matcher's queue, which it asks
+``ppk_rsm_fill`` to fill. The queue check is needed because the matcher reads
+a hit's fanout from the bank only when the hit reaches the serializer. A job starts when its context is in
 and folded, its bank is valid, the tracker's two-entry job FIFO has room and
 the input stage is ready. The tracker gets ``TRACK_CLEAR`` when the context
 does not continue, on a gap or on a state reset. The lane also measures the
 switch time for ``PERF[11]`` when the next job's context, bank and payload
 were ready as the previous job ended.
+
+Every cycle the lane reports one of the nine ``LANE_PERF`` states on
+``lane_csr_state`` (``ppk_lane_state_e``), registered once in the lane, so
+the code describes the cycle before. The state is taken in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Condition in the lane
+   * - scan
+     - the input stage emits at least one payload byte
+   * - replay
+     - the input stage emits replayed tail bytes
+   * - idle
+     - no job is queued
+   * - tracker, verifier
+     - a job runs and its beat is held, by a full class FIFO (tracker) or by
+       any other sink (verifier)
+   * - payload
+     - a job runs without emitting, or the next job has no payload buffered
+   * - context, bank, tracker
+     - the next job waits for its context, its bank or room in the tracker's
+       job FIFO
+   * - end
+     - every queued job has been scanned and waits for its tracker or save
 
 Context load
 ~~~~~~~~~~~~
@@ -528,9 +623,15 @@ Input buffer, aligner and trimmer
 with one read in flight, and the stage presents up to four bytes per cycle,
 stitching the end of one beat to the start of the next.
 
-At a job start with a restored tail, the last 32 bytes of the tail are
-replayed four per cycle (at most eight cycles) with their outputs suppressed
-downstream, so the prefilter and approximate states are rebuilt. Payload
+At a job start with a restored tail, the last bytes of the tail are replayed
+four per cycle with their outputs suppressed downstream, so the prefilter
+and approximate states are rebuilt. The replay is as long as the job's bank
+needs, which the approximate matcher reports per bank: 12 bytes (three
+cycles) for the prefilter, whose bucket state depends on the last eight
+positions and each hash on the byte before, or the bank's longest
+approximate literal rounded up to four bytes, at most 32 (eight cycles),
+because a match with one inserted byte that ends at the first new byte
+starts that many bytes back. Payload
 bytes before the scan start are trimmed while the replay runs. Those older
 than the tail are skipped a beat at a time, and those within it are compared
 four per cycle with the tail and counted as mismatches (16 bits,
@@ -599,8 +700,18 @@ consumes the tracker beats without forwarding them. The header carries the
 slot, epoch, generation, next expected offset, tail length and entry count,
 and sets ``loss_valid`` with the job's last offset when the job has
 RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET. Dropped entries add OVERFLOW.
-After ``ctx_lane_save_done`` it sends ``lane_result_done`` and the queue
-place is freed.
+The save unit registers every field of the job it uses, the tail included,
+when it takes the job, and the job's queue place is freed in that cycle, so
+the next job can be dispatched and its payload and context fetched while the
+save runs. The tracker drops the entries of every tag but the job it takes
+and the one before it, so a job dispatched into a place freed this way
+waits to start until the save has streamed the older job's tracker entries.
+The lane sends ``lane_result_done`` as soon as the tracker's last entry beat
+has passed, because the dropped flag that adds OVERFLOW is known then, and
+sends the tail and header after it. ``ctx_lane_save_done`` is passed to the
+result writer as ``lane_result_saved_valid`` with the job's tag. The result
+writer keeps the flow busy until it has both, so no job of the flow being
+saved is dispatched meanwhile.
 
 Approximate matcher
 -------------------
@@ -608,7 +719,9 @@ Approximate matcher
 ``ppk_approx`` holds two banks of 64 patterns of 32 bytes with their length,
 nocase flag and fanout in flops, written by the bank fill. A fill clears the
 present flags of its bank, and an info word with a length outside 4 to 32
-leaves the literal disabled. A beat is taken only when the hit queue has
+leaves the literal disabled. The matcher keeps the longest present literal of
+each bank, which sets the bank's replay length, and reports a bank as busy
+while a beat of it is in stage A or B or in the hit queue. A beat is taken only when the hit queue has
 room for every beat in flight.
 
 Stage A runs four bit-parallel steps per cycle for every literal, after
@@ -618,8 +731,12 @@ prefix, a prefix with one substitution, one with a deleted pattern byte and
 one with an inserted byte, and a restart loads the start state. The deletion,
 substitution and insertion vectors at bit L give the length mask (L − 1, L,
 L + 1) of each position. Stage B registers the masks, and beats with a hit
-enter a four-entry queue. A serializer sends one hit per cycle as a
-``CAND_APPROX`` candidate, lowest position first and then lowest literal.
+enter a four-entry queue, the hit test being made on stage B's registers to
+keep it off the step chain. A serializer sends one hit per cycle as a
+``CAND_APPROX`` candidate, lowest position first and then lowest literal. It
+selects the length mask and fanout with the one-hot pick rather than an
+encoded index, which keeps an encoder and a 256-way multiplexer off the
+path from the queue to the candidate register.
 Replayed bytes advance the state but never hit. The watermark is the oldest
 position that may still hold an unsent hit.
 
@@ -652,7 +769,7 @@ pipeline takes one candidate per cycle and keeps items in order throughout:
        more
    * - compare
      - the literal aligned to end at byte 63 and compared with the raw or
-       folded window
+       folded window, and refused when it is longer than the valid history
    * - fanout
      - up to five rule store words on two ports, up to four events per cycle
 
@@ -689,29 +806,73 @@ writes take a bank only in a cycle that no port requests it.
 Tracker
 -------
 
-``ppk_track`` takes events into a 16-beat FIFO (four events per beat) and
-class beats into a two-entry FIFO, and latches the verifier watermark per
-tag. Its scheduler applies up to four class positions per cycle, in order,
+``ppk_track`` takes events into a 16-beat FIFO (four events per beat),
+followed by a register for the head beat, and class beats into a two-entry
+FIFO, and latches the verifier watermark per tag. Its scheduler applies up to four class positions per cycle, in order,
 below the watermark and no more than three positions past the oldest
 unprocessed event, and then issues the group of events that end at the
-oldest position once that position's class failures are in.
+oldest position once that position's class failures are in. The scheduler's
+advance (positions, failing bytes per class) is registered, and the entries
+and the class history apply it one cycle later. A second position register
+holds the position they have applied, and every age below is counted from
+it.
 
-Stage A decodes the records of the group, tests the anchors and forms up to
-three starts from the length mask, and looks up, across all entries of the
-current job, the entry of the previous component (link in) and of the own
-component (link out) of the same rule. Stage B runs ``ppk_track_link`` per
-event, which tests the previous entry's ends against each start with the gap
-bounds and the class history. A satisfied last component becomes a match,
-and any other satisfied component inserts its end into its own entry,
-allocating one of four free entries picked in the cycle before.
+A group passes four stages, one per cycle, and a new group can enter every
+cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A, issue
+     - decode the records, test the anchors, form up to three starts from
+       the length mask, and look up, across all entries of the current job,
+       the entry of the previous component (link in) and of the own
+       component (link out) of the same rule
+   * - B, read
+     - read the link-in entry, and take the applied position and the
+       link-in class history of this cycle with it; form the start, nearest
+       and farthest end ages of each start
+   * - C, test
+     - ``ppk_track_link`` tests the entry's ends, and the ends still on their
+       way into it, against each start with the gap bounds and the class
+       history
+   * - D, update
+     - a satisfied last component becomes a match, and any other satisfied
+       component inserts its end into its own entry, allocating one of four
+       free entries picked in the cycle before (the highest free
+       entry goes to a restore and the four lowest of the rest to
+       allocations, both found in log steps); the end's age and the first
+       failing byte of the link-out class after it are formed here from the
+       history up to this cycle
+
+The test in stage C sees the entry as it was in stage B, so it misses the
+ends that the groups one and two cycles ahead are still writing. Those ends
+(rule, component and end of each event of the group in stage D and of the
+group in stage D a cycle before) are forwarded to stage C and tested one by
+one against the history, which gives the same answer as the entry would on
+a clean job. An end at a position never serves an event at the same
+position, so groups of one position need nothing from each other.
+
+The lookup in stage A misses entries allocated while the group is in
+flight, so stages B, C and D each take over the entries allocated in the
+cycle before them under their keys. Stages B and D also drop an entry that
+has freed itself since the lookup. A freed entry is picked as a candidate
+(for an allocation or a restore) one cycle later and written one cycle
+after that, so it cannot carry another key before stage D sees it freed. No
+group waits on another.
 
 Each ``ppk_track_entry`` holds a tag, the key of its link out (rule,
 component, form, horizon, class, merge width), the newest end and a 176-bit
 body, used as one run for the counter form, a 72-bit bitmap or four runs for
 the interval form (merged by ``ppk_track_interval``). Positions are kept
 modulo 2^14. An entry drops runs that no event in flight can use and frees
-itself when empty. ``ppk_track_class`` keeps 128 positions of failures per
-class, restored from the context and collected for the save.
+itself when empty. Because an insert trails the applied position, a run can
+already carry a failing byte after the new end, and such a cap never makes
+the run dead for the counter's re-trigger test or the interval overflow
+test. ``ppk_track_class`` keeps 128 positions of failures per class,
+restored from the context and collected for the save.
 
 ``ppk_track_save`` restores entry beats into free entries as they arrive,
 under the job's tag, so the next flow's entries load while the current one
@@ -724,9 +885,15 @@ entries and then frees the job's entries. A saved entry beat holds the body
 in bits [175:0], the newest end in [189:176] and the link-out key in
 [235:190], with the rest zero.
 
-Matches go through a 16-entry FIFO in end order, and a group is issued only
-when the FIFO has room for its matches. ``track_lane_done`` is raised after
-the job's last class beat once no event is in flight and the FIFO is empty.
+Matches go through a 24-entry FIFO in end order. A group is issued only
+when the FIFO has room for the last components of the groups in stages B to
+D and four more. ``track_lane_done`` is raised after the job's last class
+beat once the registered advance is applied, no event is in flight and the
+FIFO is empty. A match enters the FIFO four cycles after its group is
+issued, two more than with a single update stage, and an event reaches
+issue one cycle later through the head register, so the job end, the
+completion record, the save and the start of the tracker's next job come up
+to three cycles later.
 
 Result writer
 -------------
@@ -741,12 +908,16 @@ limit without writing them. It queues bursts and completions in a
 four-entry FIFO, and a job end waits for the job's last match.
 
 The writer grants the four lanes and the malformed FIFO by round-robin. The
-next stage reserves the completion ring entry and its phase, the build
-stage forms the address and the record, and the request is registered. Data
+next stage reserves the completion ring entry and its phase and takes the
+ring's base, the build stage forms the address and the record, and the
+request is registered. Data
 beats follow only for bursts whose request has been taken. The job tag is
 the client tag, so a job's results and its record share one AXI ID. The tag
-and the slot reference are released as the record's request is taken, and a
-tag has at most one record in flight. Outstanding result writes are counted
+and the slot reference are released once the record's request is taken and
+the lane has reported the save. Each tag keeps a record bit and a save bit
+(set at dispatch for a malformed job). Several tags can complete both in one
+cycle, so the lowest such tag is released each cycle, one cycle after it
+completes. A tag has at most one record in flight. Outstanding result writes are counted
 per tag. An error response before the record is issued sets RESULT_ERROR,
 and any error sets ``ERR_STATUS`` bit 2, or bit 1 for the record itself.
 

@@ -59,6 +59,7 @@ module ppk_lane
     input  logic           [       POS_W-1:0] verify_lane_hist_pos,
     output logic           [TAIL_BYTES*8-1:0] lane_verify_hist_data,
     output logic           [TAIL_BYTES*8-1:0] lane_verify_hist_folded,
+    output logic           [   LIT_LEN_W-1:0] lane_verify_hist_len,
     input  logic                              verify_lane_hold_valid,
     input  logic           [       POS_W-1:0] verify_lane_hold_pos,
 
@@ -88,13 +89,16 @@ module ppk_lane
     output logic           lane_result_done_valid,
     input  logic           result_lane_done_ready,
     output ppk_lane_done_t lane_result_done,
+    output logic           lane_result_saved_valid,
+    output logic [TAG_W-1:0] lane_result_saved_tag,
 
     // Performance and status
     output logic        lane_csr_switch_valid,
     output logic [15:0] lane_csr_switch_cycles,
     output logic        lane_csr_stall,
     output logic [ 2:0] lane_csr_bytes,
-    output logic        lane_csr_idle
+    output logic        lane_csr_idle,
+    output ppk_lane_state_e lane_csr_state
 );
 
   // Queue and entry state
@@ -152,6 +156,11 @@ module ppk_lane
   logic                                                   run_entry;
   logic           [           2:0]                        perf_bytes;
   logic                                                   perf_first_byte;
+  logic                                                   perf_scan;
+  logic                                                   perf_replay;
+  logic                                                   perf_running;
+  logic                                                   perf_staged;
+  logic                                                   perf_hold_tracker;
 
   // Presented bytes
   logic                                                   beat_valid;
@@ -200,6 +209,8 @@ module ppk_lane
   logic                                                   approx_cand_ready;
   ppk_cand_t                                              approx_cand;
   ppk_watermark_t                                         approx_watermark;
+  logic           [           1:0]                        approx_bank_busy;
+  logic           [           1:0][                  5:0] approx_replay_bytes;
 
   // Candidate groups and progress
   logic                                                   item_valid;
@@ -235,7 +246,8 @@ module ppk_lane
   logic           [          31:0]                        save_bytes;
   logic           [          15:0]                        save_mismatch;
   logic                                                   save_entry;
-  logic                                                   save_finished;
+  logic                                                   save_streaming;
+  logic                                                   save_busy;
 
   // Job queue, banks and sequencing
   ppk_lane_ctrl u_ctrl (
@@ -245,6 +257,7 @@ module ppk_lane
       .dispatch_ready  (lane_dispatch_job_ready),
       .dispatch_job    (dispatch_all_job),
       .banks           (lane_dispatch_banks),
+      .approx_busy     (approx_bank_busy),
       .fill_valid      (lane_rsm_fill_req_valid),
       .fill_ready      (rsm_lane_fill_req_ready),
       .fill            (lane_rsm_fill_req),
@@ -289,6 +302,12 @@ module ppk_lane
       .payload_waiting (payload_waiting),
       .perf_bytes      (perf_bytes),
       .perf_first_byte (perf_first_byte),
+      .perf_scan       (perf_scan),
+      .perf_replay     (perf_replay),
+      .perf_running    (perf_running),
+      .perf_staged     (perf_staged),
+      .perf_held       (beat_valid && !beat_ready),
+      .perf_hold_tracker(perf_hold_tracker),
       .track_job_valid (lane_track_job_valid),
       .track_job_ready (track_lane_job_ready),
       .track_job       (lane_track_job),
@@ -314,11 +333,12 @@ module ppk_lane
       .save_bytes      (save_bytes),
       .save_mismatch   (save_mismatch),
       .save_entry      (save_entry),
-      .save_finished   (save_finished),
+      .save_streaming  (save_streaming),
       .switch_valid    (lane_csr_switch_valid),
       .switch_cycles   (lane_csr_switch_cycles),
       .stall           (lane_csr_stall),
-      .idle            (queue_idle)
+      .idle            (queue_idle),
+      .state           (lane_csr_state)
   );
 
   // Context load
@@ -376,6 +396,7 @@ module ppk_lane
       .start_offset   (start_offset),
       .start_scan_from(start_scan_from),
       .start_tail_len (start_tail_len),
+      .bank_replay    (approx_replay_bytes),
       .run_entry      (run_entry),
       .run_tail       (ctx_tail[run_entry]),
       .cycle_budget   (csr_all_cfg.cycle_budget),
@@ -401,7 +422,11 @@ module ppk_lane
       .end_error      (end_error),
       .end_budget     (end_budget),
       .perf_bytes     (perf_bytes),
-      .perf_first_byte(perf_first_byte)
+      .perf_first_byte(perf_first_byte),
+      .perf_scan      (perf_scan),
+      .perf_replay    (perf_replay),
+      .perf_running   (perf_running),
+      .perf_staged    (perf_staged)
   );
 
   // Decode and prefilter pipeline
@@ -467,7 +492,8 @@ module ppk_lane
       .progress_entry    (progress_entry),
       .progress_end      (progress_end),
       .progress_last     (progress_last),
-      .pipe_busy         (pipe_busy)
+      .pipe_busy         (pipe_busy),
+      .hold_tracker      (perf_hold_tracker)
   );
 
   // History window
@@ -496,6 +522,7 @@ module ppk_lane
       .hist_pos         (verify_lane_hist_pos),
       .hist_data        (lane_verify_hist_data),
       .hist_folded      (lane_verify_hist_folded),
+      .hist_len         (lane_verify_hist_len),
       .hold_valid       (verify_lane_hold_valid),
       .hold_pos         (verify_lane_hold_pos),
       .mark_pos         (lane_verify_watermark.pos)
@@ -521,7 +548,9 @@ module ppk_lane
       .approx_cand_valid(approx_cand_valid),
       .approx_cand_ready(approx_cand_ready),
       .approx_cand      (approx_cand),
-      .approx_watermark (approx_watermark)
+      .approx_watermark (approx_watermark),
+      .bank_busy        (approx_bank_busy),
+      .replay_bytes     (approx_replay_bytes)
   );
 
   // Candidate stream
@@ -585,7 +614,8 @@ module ppk_lane
       .job_mismatch   (save_mismatch),
       .job_tail       (save_tail[save_entry]),
       .job_tail_len   (save_tail_len[save_entry]),
-      .finished       (save_finished),
+      .streaming      (save_streaming),
+      .busy           (save_busy),
       .track_req_valid(lane_track_save_req_valid),
       .track_req_ready(track_lane_save_req_ready),
       .track_req_tag  (lane_track_save_tag),
@@ -603,11 +633,14 @@ module ppk_lane
       .ctx_done       (ctx_lane_save_done),
       .result_valid   (lane_result_done_valid),
       .result_ready   (result_lane_done_ready),
-      .result         (lane_result_done)
+      .result         (lane_result_done),
+      .saved_valid    (lane_result_saved_valid),
+      .saved_tag      (lane_result_saved_tag)
   );
 
   // Performance
   assign lane_csr_bytes = perf_bytes;
-  assign lane_csr_idle  = queue_idle && !pipe_busy && !merge_busy && !lane_rsm_fill_req_valid;
+  assign lane_csr_idle  = queue_idle && !save_busy && !pipe_busy && !merge_busy &&
+                          !lane_rsm_fill_req_valid;
 
 endmodule

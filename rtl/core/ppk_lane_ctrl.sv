@@ -14,6 +14,7 @@ module ppk_lane_ctrl
     input  ppk_job_t        dispatch_job,
     /* verilator lint_on UNUSEDSIGNAL */
     output ppk_lane_banks_t banks,
+    input  logic [1:0]      approx_busy,
 
     // Bank fills
     output logic          fill_valid,
@@ -71,6 +72,12 @@ module ppk_lane_ctrl
     input logic             payload_waiting,
     input logic [      2:0] perf_bytes,
     input logic             perf_first_byte,
+    input logic             perf_scan,
+    input logic             perf_replay,
+    input logic             perf_running,
+    input logic             perf_staged,
+    input logic             perf_held,
+    input logic             perf_hold_tracker,
 
     // Tracker job and done
     output logic            track_job_valid,
@@ -105,13 +112,14 @@ module ppk_lane_ctrl
     output logic           [        31:0] save_bytes,
     output logic           [        15:0] save_mismatch,
     output logic                          save_entry,
-    input  logic                          save_finished,
+    input  logic                          save_streaming,
 
     // Performance
     output logic        switch_valid,
     output logic [15:0] switch_cycles,
-    output logic        stall,
-    output logic        idle
+    output logic            stall,
+    output logic            idle,
+    output ppk_lane_state_e state
 );
 
   localparam int unsigned TRACK_JOB_DEPTH = 2;
@@ -183,6 +191,11 @@ module ppk_lane_ctrl
   logic                                  switch_armed_q;
   logic             [15:0]               switch_count_q;
 
+  logic                                  waiting;
+  logic             [ 1:0]               save_wait_q;
+  ppk_lane_state_e                       state_next;
+  ppk_lane_state_e                       state_q;
+
   always_comb begin
     job_in.tag = dispatch_job.tag;
     job_in.flow_id = dispatch_job.flow_id;
@@ -197,7 +210,8 @@ module ppk_lane_ctrl
   // Accept jobs while fewer than two are queued or running
   assign dispatch_ready = (count_q < 2'(LANE_QUEUE));
   assign take = dispatch_valid && dispatch_ready;
-  assign retire = save_finished;
+  // Free the place once the save has taken the job, a save lasting a context write
+  assign retire = save_valid && save_ready;
   assign alloc_valid = take;
   assign alloc_entry = alloc_ptr_q;
 
@@ -250,7 +264,7 @@ module ppk_lane_ctrl
       bank_match[bank] = (bank_valid_q[bank] || bank_filling_q[bank]) &&
                          (bank_slot_q[bank] == job_q[assign_entry].slot) &&
                          (bank_epoch_q[bank] == job_q[assign_entry].epoch);
-      bank_busy[bank] = bank_filling_q[bank];
+      bank_busy[bank] = bank_filling_q[bank] || approx_busy[bank];
       for (int index = 0; index < 2; index++) begin
         if (valid_q[index] && assigned_q[index] && (job_bank_q[index] == bank[0]) &&
             (!started_q[index] || !merge_done[index])) begin
@@ -313,11 +327,27 @@ module ppk_lane_ctrl
   assign banks.valid = bank_valid_q | bank_filling_q;
   assign banks.slot = bank_slot_q;
 
+  // A job that took the place of one still streaming its tracker entries to the save starts
+  // after that stream, because the tracker drops the entries of older jobs when it takes one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      save_wait_q <= '0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if (take && (alloc_ptr_q == index[0])) begin
+          save_wait_q[index] <= save_streaming;
+        end else if (!save_streaming) begin
+          save_wait_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Start the oldest queued job once its context and bank are in place
   assign start_entry = started_q[retire_ptr_q] ? !retire_ptr_q : retire_ptr_q;
   assign start_valid = valid_q[start_entry] && !started_q[start_entry] &&
                        ctx_ready[start_entry] && entry_bank_ready[start_entry] &&
-                       track_push_ready;
+                       track_push_ready && !save_wait_q[start_entry];
   assign start = start_valid && start_ready;
   assign start_tag = job_q[start_entry].tag;
   assign start_slot = job_q[start_entry].slot;
@@ -480,6 +510,47 @@ module ppk_lane_ctrl
 
   assign switch_valid = perf_first_byte && switch_armed_q;
   assign switch_cycles = switch_count_q;
+
+  // Lane state, in the order of priority of the counters
+  assign waiting = valid_q[start_entry] && !started_q[start_entry];
+
+  always_comb begin
+    if (perf_scan) begin
+      state_next = LANE_SCAN;
+    end else if (perf_replay) begin
+      state_next = LANE_REPLAY;
+    end else if (count_q == '0) begin
+      state_next = LANE_IDLE;
+    end else if (perf_running && perf_held && perf_hold_tracker) begin
+      state_next = LANE_TRACKER;
+    end else if (perf_running && perf_held) begin
+      state_next = LANE_VERIFIER;
+    end else if (perf_running) begin
+      state_next = LANE_PAYLOAD;
+    end else if (waiting && !payload_waiting && !perf_staged) begin
+      state_next = LANE_PAYLOAD;
+    end else if (waiting && !ctx_ready[start_entry]) begin
+      state_next = LANE_CONTEXT;
+    end else if (waiting && !entry_bank_ready[start_entry]) begin
+      state_next = LANE_BANK;
+    end else if (waiting && !track_push_ready) begin
+      state_next = LANE_TRACKER;
+    end else if (waiting) begin
+      state_next = LANE_PAYLOAD;
+    end else begin
+      state_next = LANE_END;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= LANE_IDLE;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  assign state = state_q;
 
   // Stall and idle
   assign stall = ((valid_q & ~scanned_q) != '0) && (perf_bytes == '0);

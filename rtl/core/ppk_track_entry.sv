@@ -11,6 +11,8 @@ module ppk_track_entry
     input  ppk_track_advance_t                        advance,
     input  logic               [EVENTS_PER_CYCLE-1:0] insert_hit,
     input  ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0] insert,
+    input  logic               [          POSM_W-1:0] insert_end,
+    input  logic               [           AGE_W-1:0] insert_age,
     input  logic                                      load_valid,
     input  ppk_track_entry_t                          load_entry,
     input  logic                                      clear_valid,
@@ -32,12 +34,18 @@ module ppk_track_entry
   logic                                         current;
   logic                                         step;
   logic                                         insert_sel;
+  logic                                         alloc;
+  ppk_track_key_t                               stored;
   ppk_track_insert_t                            insert_mux;
   ppk_track_key_t                               key;
   ppk_track_span_t   [   SPANS-1:0]             span_base;
+  ppk_track_span_t   [   SPANS-1:0]             span_fresh;
+  logic              [BITMAP_W-1:0]             bitmap_base;
   ppk_track_span_t   [   SPANS-1:0]             span_merged;
-  ppk_track_span_t   [   SPANS-1:0]             span_next;
-  logic              [BITMAP_W-1:0]             bitmap_next;
+  ppk_track_span_t   [   SPANS-1:0]             span_live;
+  logic              [BITMAP_W-1:0]             bitmap_live;
+  logic              [BITMAP_W-1:0]             bitmap_bit;
+  logic              [  BODY_W-1:0]             body_next;
   logic                                         merge_overflow;
   logic                                         counter_live;
   logic              [  POSM_W-1:0]             counter_age;
@@ -69,22 +77,27 @@ module ppk_track_entry
     end
   end
 
-  assign key = (insert_sel && insert_mux.alloc) ? insert_mux.key : entry_q.key;
+  // Do the arithmetic on the stored key and body, which are early, and let the late insert
+  // select and allocation only steer the muxes at the end. An allocated entry starts empty,
+  // so none of that arithmetic matters for it.
+  assign alloc = insert_sel && insert_mux.alloc;
+  assign stored = entry_q.key;
+  assign key = alloc ? insert_mux.key : stored;
   assign fail_any = advance.fail_any;
   assign fail_first = advance.fail_first;
-  assign class_id = key.class_id;
-  assign class_fail = advance.valid && key.class_en && fail_any[class_id];
+  assign class_id = stored.class_id;
+  assign class_fail = advance.valid && stored.class_en && fail_any[class_id];
   assign class_fail_pos = fail_first[class_id];
 
   // Expire runs that no event in flight can still use
   always_comb begin
     ppk_track_span_t run;
     run = '0;
-    span_base = (insert_sel && insert_mux.alloc) ? '0 : entry_q.body;
-    if (step && (key.form != FORM_BITMAP)) begin
+    span_base = entry_q.body;
+    if (step && (stored.form != FORM_BITMAP)) begin
       for (int index = 0; index < SPANS; index++) begin
         run = span_base[index];
-        if ((POSM_W'(cur_pos - run.last) > POSM_W'(key.horizon) + POSM_W'(SLACK)) ||
+        if ((POSM_W'(cur_pos - run.last) > POSM_W'(stored.horizon) + POSM_W'(SLACK)) ||
             (run.cap_valid && (POSM_W'(cur_pos - run.cap) > POSM_W'(REACH + SLACK)))) begin
           run.valid = 1'b0;
         end
@@ -96,77 +109,79 @@ module ppk_track_entry
   // Merge a new end into the intervals
   ppk_track_interval u_interval (
       .span_in    (span_base),
-      .merge_width(key.merge_width),
-      .horizon    (key.horizon),
-      .end_pos    (insert_mux.end_pos),
+      .merge_width(stored.merge_width),
+      .horizon    (stored.horizon),
+      .end_pos    (insert_end),
       .cap_valid  (insert_mux.cap_valid),
       .cap        (insert_mux.cap),
       .span_out   (span_merged),
       .overflow   (merge_overflow)
   );
 
-  // Keep the counter's end while it is live
+  // Keep the counter's end while it is live. The insert trails the processed position, so
+  // the cap can lie after the new end, where it wraps negative and must not count.
   assign counter_run = span_base[0];
-  assign counter_age = insert_mux.end_pos - counter_run.last;
-  assign counter_cap_age = insert_mux.end_pos - counter_run.cap;
-  assign counter_live = counter_run.valid && (counter_age <= POSM_W'(key.horizon)) &&
-      !(counter_run.cap_valid && (counter_cap_age > POSM_W'(REACH)));
+  assign counter_age = insert_end - counter_run.last;
+  assign counter_cap_age = insert_end - counter_run.cap;
+  assign counter_live = counter_run.valid && (counter_age <= POSM_W'(stored.horizon)) &&
+      !(counter_run.cap_valid && !counter_cap_age[POSM_W-1] &&
+        (counter_cap_age > POSM_W'(REACH)));
 
   always_comb begin
     counter_new.valid = 1'b1;
     counter_new.cap_valid = insert_mux.cap_valid;
     counter_new.cap = insert_mux.cap;
-    counter_new.last = insert_mux.end_pos;
-    counter_new.first = insert_mux.end_pos;
+    counter_new.last = insert_end;
+    counter_new.first = insert_end;
+    span_fresh = '0;
+    span_fresh[0] = counter_new;
   end
 
-  // Update the body for the form
+  // Slide the bitmap with the position, and place the new end in it
+  assign bitmap_base = step ? (BITMAP_W'(entry_q.body[BITMAP_W-1:0]) << advance.delta) :
+      BITMAP_W'(entry_q.body[BITMAP_W-1:0]);
+  assign bitmap_bit = BITMAP_W'(1) << (7'(insert_age) + 7'(advance.valid ? advance.delta : 3'd0));
+
+  // Update a live entry's body for its own form
   always_comb begin
     ppk_track_span_t run;
     run = '0;
-    span_next = span_base;
+    span_live = span_base;
+    bitmap_live = bitmap_base;
     retrigger = 1'b0;
     overflow = 1'b0;
-    bitmap_next = BITMAP_W'(entry_q.body[BITMAP_W-1:0]);
-    if (insert_sel && insert_mux.alloc) begin
-      bitmap_next = '0;
-    end
-    if (step) begin
-      bitmap_next = bitmap_next << advance.delta;
-    end
-    case (key.form)
+    case (stored.form)
       FORM_BITMAP: begin
         if (insert_sel) begin
-          bitmap_next[7'(insert_mux.end_age)+7'(advance.valid?advance.delta : 3'd0)] = 1'b1;
+          bitmap_live = bitmap_live | bitmap_bit;
         end
       end
       FORM_COUNTER: begin
         if (insert_sel) begin
           if (counter_live) begin
-            retrigger = 1'b1;
+            retrigger = !alloc;
           end else begin
-            span_next = '0;
-            span_next[0] = counter_new;
+            span_live = span_fresh;
           end
         end
       end
       default: begin
         if (insert_sel) begin
-          span_next = span_merged;
-          overflow  = merge_overflow;
+          span_live = span_merged;
+          overflow  = merge_overflow && !alloc;
         end
       end
     endcase
 
     // Cap open runs at the first failing byte of this cycle
-    if (class_fail && (current || (insert_sel && insert_mux.alloc))) begin
+    if (class_fail && current) begin
       for (int index = 0; index < SPANS; index++) begin
-        run = span_next[index];
+        run = span_live[index];
         if (run.valid && !run.cap_valid) begin
           run.cap_valid = 1'b1;
           run.cap = class_fail_pos;
         end
-        span_next[index] = run;
+        span_live[index] = run;
       end
     end
   end
@@ -179,11 +194,19 @@ module ppk_track_entry
     /* verilator lint_on UNUSEDSIGNAL */
     occupied = 1'b0;
     for (int index = 0; index < SPANS; index++) begin
-      run = span_next[index];
+      run = span_live[index];
       occupied = occupied | run.valid;
     end
-    if (key.form == FORM_BITMAP) begin
-      occupied = (bitmap_next != '0);
+    if (stored.form == FORM_BITMAP) begin
+      occupied = (bitmap_live != '0);
+    end
+  end
+
+  // Start an allocated entry with the new end alone, already capped by this cycle's failure
+  always_comb begin
+    body_next = (stored.form == FORM_BITMAP) ? BODY_W'(bitmap_live) : BODY_W'(span_live);
+    if (alloc) begin
+      body_next = (insert_mux.key.form == FORM_BITMAP) ? BODY_W'(bitmap_bit) : BODY_W'(span_fresh);
     end
   end
 
@@ -204,12 +227,9 @@ module ppk_track_entry
       entry_d.tag = cur_tag;
       entry_d.key = key;
       if (insert_sel && !retrigger) begin
-        entry_d.newest = insert_mux.end_pos;
+        entry_d.newest = insert_end;
       end
-      entry_d.body = span_next;
-      if (key.form == FORM_BITMAP) begin
-        entry_d.body = BODY_W'(bitmap_next);
-      end
+      entry_d.body = body_next;
     end
   end
 
