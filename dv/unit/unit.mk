@@ -20,13 +20,13 @@ UNIT_RUNS := \
   model_team:model:model-test-sim \
   track_verilator:track:verilator \
   track_icarus:track:icarus \
+  track_team:track:team \
   lane_verilator:lane:sim-verilator \
   model_verilator:model:model-test-verilator \
   model_icarus:model:model-test-icarus
 
 # Known issues of the unit runs, each with its reason
-# Icarus fails four tracker checks that Verilator and the team simulator pass; the cause is not found
-UNIT_KNOWN_ISSUES := unit/track_icarus
+UNIT_KNOWN_ISSUES :=
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 
