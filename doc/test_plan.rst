@@ -176,7 +176,7 @@ counter reads zero, or when a lane's nine counters do not add up to
        once, so that every lane scans, each job on one of four alternating
        pairs of letters: the candidate stream (every length class fires at
        every position), verifier index reads (each class reads a full row
-       and the next), literal word reads (two 64-byte literals are examined
+       and the next), literal word reads (eight 64-byte literals are examined
        at each position, every one starting a word in bank 0, so all lanes
        collide in two banks), fanout reads (12 records at each position,
        starting at odd records) and component events (12 events at each

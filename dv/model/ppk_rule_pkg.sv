@@ -18,8 +18,6 @@ package ppk_rule_pkg;
   localparam int MAX_ANCHOR = 65535;
   localparam int MAX_BITMAP_HORIZON = 63;
   localparam int MAX_EVENTS_PER_POS = 12;
-  localparam int MAX_SHORT_EXAMINED = 2;
-  localparam int MAX_LONG_EXAMINED = 2;
   localparam int SPAN_CHECKED_LEN = 40;
   localparam int MAX_ROWS_LOG2 = 11;
   localparam int LIT_STORE_WORDS = 4096;
@@ -104,12 +102,6 @@ package ppk_rule_pkg;
   int sc_lit_area[$];
   int sc_list[$];
   int sc_dp[66 * 34];
-  int sc_tail2_head[65536];
-  int sc_tail3_head[16384];
-  int sc_tail_next[MAX_LITERALS + MAX_APPROX];
-  int sc_one_count[256];
-  int sc_one_weight[256];
-  int sc_approx_list[MAX_APPROX];
 
   // Byte buffer
   class ppk_bytes;
@@ -659,7 +651,7 @@ package ppk_rule_pkg;
 
       total = this.events_per_position();
       if (total > MAX_EVENTS_PER_POS) return $sformatf("component events per position: %0d can fire at once", total);
-      return this.check_examined();
+      return "";
     endfunction
 
     function void add_records_of(int l);
@@ -742,142 +734,6 @@ package ppk_rule_pkg;
         if (sum > worst) worst = sum;
       end
       return worst;
-    endfunction
-
-    // Records of a literal as the verifier emits them, in groups of four
-    function int weight_of(int l);
-      return 4 * ((lt_records[lt_base + l] + 3) / 4);
-    endfunction
-
-    // Folded last n bytes of literal l, the last byte lowest
-    function int folded_tail(int l, int n);
-      int value;
-      value = 0;
-      for (int j = 0; j < n; j++)
-        value = value | (rs_fold_table[index][lt_bytes[lt_off[lt_base + l] + lt_len[lt_base + l] - 1 - j]] << (8 * j));
-      return value;
-    endfunction
-
-    // Literals examined at a position: exact ones by index tail, one-byte ones by
-    // folded byte and approximate ones that can end there
-    function string check_examined();
-      int weight;
-      int short_count;
-      int long_count;
-      int tail;
-      int last;
-      int m;
-      int one_max_count;
-      int one_max_weight;
-      int approx_n;
-      int a;
-      int b;
-      string where;
-
-      // Group exact literals by folded tail, and one-byte literals by folded byte
-      for (int i = 0; i < 65536; i++) sc_tail2_head[i] = -1;
-      for (int i = 0; i < 16384; i++) sc_tail3_head[i] = -1;
-      for (int b = 0; b < 256; b++) begin
-        sc_one_count[b] = 0;
-        sc_one_weight[b] = 0;
-      end
-      approx_n = 0;
-      for (int l = 0; l < lt_size; l++) begin
-        if (lt_kind[lt_base + l] == KIND_APPROX) begin
-          if (approx_n < MAX_APPROX) sc_approx_list[approx_n] = l;
-          approx_n++;
-          continue;
-        end
-        if (lt_len[lt_base + l] == 1) begin
-          last = rs_fold_table[index][lt_bytes[lt_off[lt_base + l]]];
-          sc_one_count[last]++;
-          sc_one_weight[last] += this.weight_of(l);
-        end else if (lt_len[lt_base + l] == 2) begin
-          tail = this.folded_tail(l, 2);
-          sc_tail_next[l] = sc_tail2_head[tail];
-          sc_tail2_head[tail] = l;
-        end else begin
-          tail = this.folded_tail(l, 3);
-          sc_tail_next[l] = sc_tail3_head[tail % 16384];
-          sc_tail3_head[tail % 16384] = l;
-        end
-      end
-      one_max_count = 0;
-      one_max_weight = 0;
-      for (int b = 0; b < 256; b++) begin
-        if (sc_one_count[b] > one_max_count) one_max_count = sc_one_count[b];
-        if (sc_one_weight[b] > one_max_weight) one_max_weight = sc_one_weight[b];
-      end
-
-      // Check a position ending in the tail of each exact literal of two bytes or more
-      for (int l = 0; l < lt_size; l++) begin
-        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
-        weight = 0;
-        short_count = 0;
-        long_count = 0;
-        if (lt_len[lt_base + l] >= 3) begin
-          tail = this.folded_tail(l, 3);
-          m = sc_tail3_head[tail % 16384];
-          while (m >= 0) begin
-            if (this.folded_tail(m, 3) == tail) begin
-              weight += this.weight_of(m);
-              if (lt_len[lt_base + m] >= 4) long_count++;
-            end
-            m = sc_tail_next[m];
-          end
-        end
-        m = sc_tail2_head[this.folded_tail(l, 2)];
-        while (m >= 0) begin
-          weight += this.weight_of(m);
-          m = sc_tail_next[m];
-        end
-        last = rs_fold_table[index][lt_bytes[lt_off[lt_base + l] + lt_len[lt_base + l] - 1]];
-        weight += sc_one_weight[last];
-        short_count += sc_one_count[last];
-        for (int i = 0; i < approx_n; i++) begin
-          a = sc_approx_list[i];
-          if (suffix_distance(lt_off[lt_base + a], lt_len[lt_base + a],
-                              lt_off[lt_base + l] + lt_len[lt_base + l] - ((lt_len[lt_base + l] >= 3) ? 3 : 2),
-                              (lt_len[lt_base + l] >= 3) ? 3 : 2, index) <= 1) begin
-            weight += this.weight_of(a);
-            short_count++;
-          end
-        end
-        where = $sformatf("at the tail of literal %0d", l);
-        if (weight > MAX_EVENTS_PER_POS)
-          return $sformatf("literals examined per position: %0d records %s", weight, where);
-        if (short_count > MAX_SHORT_EXAMINED)
-          return $sformatf("literals examined per position: %0d one-byte and approximate %s", short_count, where);
-        if (long_count > MAX_LONG_EXAMINED)
-          return $sformatf("literals examined per position: %0d of four bytes or more %s", long_count, where);
-      end
-
-      // Check a position where an approximate literal ends, with any byte there
-      for (int i = 0; i < approx_n; i++) begin
-        a = sc_approx_list[i];
-        weight = one_max_weight;
-        short_count = one_max_count;
-        for (int j = 0; j < approx_n; j++) begin
-          b = sc_approx_list[j];
-          if (b == a || suffix_distance(lt_off[lt_base + a], lt_len[lt_base + a], lt_off[lt_base + b],
-                                        lt_len[lt_base + b], index) <= 2) begin
-            weight += this.weight_of(b);
-            short_count++;
-          end
-        end
-        where = $sformatf("where approximate literal %0d ends", a);
-        if (weight > MAX_EVENTS_PER_POS)
-          return $sformatf("literals examined per position: %0d records %s", weight, where);
-        if (short_count > MAX_SHORT_EXAMINED)
-          return $sformatf("literals examined per position: %0d one-byte and approximate %s", short_count, where);
-      end
-
-      // Check one-byte literals alone
-      if (one_max_weight > MAX_EVENTS_PER_POS)
-        return $sformatf("literals examined per position: %0d records of one-byte literals", one_max_weight);
-      if (one_max_count > MAX_SHORT_EXAMINED)
-        return $sformatf("literals examined per position: %0d one-byte literals of one byte value", one_max_count);
-      return "";
     endfunction
 
     function bit [31:0] literal_value(int l);

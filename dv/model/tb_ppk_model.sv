@@ -405,25 +405,22 @@ module tb;
         refuse("13 records at one position", set, "component events per position");
       end
     end
-    // Count literals examined at one position by tail
-    for (int count = 2; count <= 3; count++) begin
-      set = new();
-      for (int r = 0; r < count; r++) begin
-        rule = new(r);
-        if (r == 0) text = "index.php";
-        else if (r == 1) text = "admin.php";
-        else text = "login.php";
-        comp = literal(LIT_EXACT, text);
-        rule.add(comp);
-        set.add(rule);
-      end
-      if (count == 2) begin
-        message = set.build();
-        check(message == "", "two literals of one tail", $sformatf("build returned '%s'", message));
-      end else begin
-        refuse("three literals of one tail", set, "literals examined per position");
-      end
+    // Accept literals that share an index tail
+    set = new();
+    for (int r = 0; r < 4; r++) begin
+      rule = new(r);
+      if (r == 0) text = "index.php";
+      else if (r == 1) text = "admin.php";
+      else if (r == 2) text = "login.php";
+      else text = "shell.php";
+      comp = literal(LIT_EXACT, text);
+      rule.add(comp);
+      set.add(rule);
     end
+    message = set.build();
+    check(message == "", "four literals of one tail", $sformatf("build returned '%s'", message));
+
+    // Accept approximate literals that can end together
     set = new();
     for (int r = 0; r < 3; r++) begin
       rule = new(r);
@@ -434,37 +431,8 @@ module tb;
       rule.add(comp);
       set.add(rule);
     end
-    refuse("three approximate literals that can end together", set, "literals examined per position");
-    set = new();
-    for (int r = 0; r < 4; r++) begin
-      rule = new(r);
-      if (r < 3) text = "xab";
-      else text = "ab";
-      comp = literal(LIT_EXACT, text);
-      rule.add(comp);
-      set.add(rule);
-    end
-    rule = new(4);
-    comp = literal(LIT_EXACT, "zxab");
-    rule.add(comp);
-    set.add(rule);
     message = set.build();
-    check(message == "", "12 records examined at one tail", $sformatf("build returned '%s'", message));
-    set = new();
-    for (int r = 0; r < 3; r++) begin
-      rule = new(r);
-      if (r == 0) text = "xab";
-      else if (r == 1) text = "ab";
-      else text = "b";
-      comp = literal(LIT_EXACT, text);
-      rule.add(comp);
-      set.add(rule);
-    end
-    rule = new(3);
-    comp = literal(LIT_EXACT, "zxab");
-    rule.add(comp);
-    set.add(rule);
-    refuse("16 records examined at one tail", set, "literals examined per position");
+    check(message == "", "three approximate literals that can end together", $sformatf("build returned '%s'", message));
 
     // Place a literal longer than 40 bytes within two store words
     set = new();

@@ -3,7 +3,7 @@
   localparam int FLOOR_BYTES = 1000;
   localparam int FLOOR_JOBS_PER_LANE = 2;
   localparam int FLOOR_ROWS_LOG2 = 9;
-  localparam int FLOOR_LONG_PER_END = 2;
+  localparam int FLOOR_LONG_PER_END = 8;
 
   real floor_lowest;
 
@@ -163,7 +163,7 @@
     return rs;
   endfunction
 
-  // Literal word reads: two 64-byte literals per pattern end share their last
+  // Literal word reads: eight 64-byte literals per pattern end share their last
   // four bytes, each starting a word of bank 0, with pads moving them there
   function automatic ppk_ruleset floor_word_reads();
     ppk_ruleset rs;
