@@ -665,7 +665,17 @@ position is sent as the hold.
 
 Each store is a ``ppk_store_xbar`` of 16 single-port banks. A word's bank is
 the XOR of the 4-bit groups of its address and its row the address above
-the low four bits, so the words of one row spread over all banks. Each bank
+the low four bits, so the words of one row spread over all banks. Before
+that, the word's offset in its slot's region is placed by the image key
+(``store_place`` in ``ppk_pkg``): in every whole 16-word block of the region
+the low four offset bits are XORed with a keyed mix of the block number (an
+add and two 4-bit substitutions), and the last partial block is left as it
+is. The placement is a bijection inside the region, so the regions of other
+slots are untouched, and without the key the bank of a literal word or a
+component record cannot be predicted from its offset. The ruleset manager
+places the store words it writes, and the verifier places the index rows,
+literal words and record words it reads, with the region sizes the ruleset
+manager passes in the slot layout. Each bank
 grants one port by round-robin and serves every port asking for the same
 row in that cycle, and the data returns two cycles after the grant. Load
 writes take a bank only in a cycle that no port requests it.

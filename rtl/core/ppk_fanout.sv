@@ -14,6 +14,8 @@ module ppk_fanout
     input  logic [       TAG_W-1:0] in_tag,
     input  logic [       POS_W-1:0] in_pos,
     input  logic [ RULE_ADDR_W-1:0] in_rule_base,
+    input  logic [STORE_BLOCK_W-1:0] in_rule_blocks,
+    input  logic [            31:0] in_key,
     input  logic [       REC_W-1:0] in_rec,
     input  logic [FANOUT_CNT_W-1:0] in_cnt,
     input  logic [   LIT_LEN_W-1:0] in_lit_len,
@@ -83,14 +85,15 @@ module ppk_fanout
 
   // Words holding records rec to rec + cnt - 1
   assign cnt_used = in_has_records ? in_cnt : '0;
-  assign first_word = in_rule_base + RULE_ADDR_W'(in_rec >> 1);
+  assign first_word = RULE_ADDR_W'(in_rec >> 1);
   assign span = (FANOUT_CNT_W + 1)'(in_rec[0]) + (FANOUT_CNT_W + 1)'(cnt_used);
 
   always_comb begin
     for (int word = 0; word < WORDS; word++) begin
       read_in_req_valid[word] = (cnt_used != '0) &&
                                 ((FANOUT_CNT_W + 1)'(RECS_PER_WORD * word) < span);
-      read_in_req_addr[word] = first_word + RULE_ADDR_W'(word);
+      read_in_req_addr[word] = in_rule_base +
+                               store_place(first_word + RULE_ADDR_W'(word), in_rule_blocks, in_key);
     end
     read_in_meta.head.tag = in_tag;
     read_in_meta.head.pos = in_pos;

@@ -84,6 +84,8 @@ package ppk_pkg;
   localparam int unsigned RULE_STORE_WORDS = 16384;
   localparam int unsigned RULE_ADDR_W = $clog2(RULE_STORE_WORDS);
   localparam int unsigned MAX_INDEX_ROWS = 2048;
+  localparam int unsigned STORE_BANK_W = $clog2(STORE_BANKS);
+  localparam int unsigned STORE_BLOCK_W = RULE_ADDR_W - STORE_BANK_W + 1;
   localparam int unsigned HISTORY_BYTES = 256;
   localparam int unsigned TAIL_BYTES = 64;
   localparam int unsigned REPLAY_BYTES = 32;
@@ -504,6 +506,8 @@ package ppk_pkg;
     logic [LIT_ADDR_W-1:0] lit_base;
     logic [3:0] index_rows_log2;
     logic [RULE_ADDR_W-1:0] rule_base;
+    logic [STORE_BLOCK_W-1:0] lit_blocks;
+    logic [STORE_BLOCK_W-1:0] rule_blocks;
   } ppk_slot_layout_t;
 
   typedef struct packed {
@@ -681,6 +685,54 @@ package ppk_pkg;
     logic [31:0] mixed;
     mixed = value ^ key ^ {len_class, 30'd0};
     return mixed[11:0] ^ mixed[23:12] ^ {4'd0, mixed[31:24]} ^ {mixed[7:0], 4'd0};
+  endfunction
+
+  // Four-bit substitution of the bank mix
+  function automatic logic [3:0] store_bank_sbox(input logic [3:0] value);
+    logic [3:0] result;
+    unique case (value)
+      4'h0: result = 4'hC;
+      4'h1: result = 4'h5;
+      4'h2: result = 4'h6;
+      4'h3: result = 4'hB;
+      4'h4: result = 4'h9;
+      4'h5: result = 4'h0;
+      4'h6: result = 4'hA;
+      4'h7: result = 4'hD;
+      4'h8: result = 4'h3;
+      4'h9: result = 4'hE;
+      4'hA: result = 4'hF;
+      4'hB: result = 4'h8;
+      4'hC: result = 4'h4;
+      4'hD: result = 4'h7;
+      4'hE: result = 4'h1;
+      default: result = 4'h2;
+    endcase
+    return result;
+  endfunction
+
+  // Keyed bank offset of one 16-word block of a store region
+  function automatic logic [STORE_BANK_W-1:0] store_bank_mix(
+      input logic [STORE_BLOCK_W-2:0] block, input logic [31:0] key);
+    logic [STORE_BLOCK_W-2:0] mixed;
+    logic [3:0] folded;
+    mixed = (block ^ key[9:0]) + key[19:10];
+    folded = mixed[3:0] ^ mixed[7:4] ^ {2'd0, mixed[9:8]} ^ key[23:20];
+    return store_bank_sbox(store_bank_sbox(folded) ^ key[27:24]) ^ key[31:28];
+  endfunction
+
+  // Region word of a store word offset, permuted inside each full block of the region
+  function automatic logic [RULE_ADDR_W-1:0] store_place(input logic [RULE_ADDR_W-1:0] offset,
+                                                         input logic [STORE_BLOCK_W-1:0] blocks,
+                                                         input logic [31:0] key);
+    logic [STORE_BLOCK_W-2:0] block;
+    logic [STORE_BANK_W-1:0] word;
+    block = offset[RULE_ADDR_W-1:STORE_BANK_W];
+    word = offset[STORE_BANK_W-1:0];
+    if ({1'b0, block} < blocks) begin
+      word = word ^ store_bank_mix(block, key);
+    end
+    return {block, word};
   endfunction
 
   // Prefilter mask index from a folded byte pair

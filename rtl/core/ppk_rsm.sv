@@ -247,6 +247,8 @@ module ppk_rsm
     assign rsm_verify_layout[slot].lit_base = lit_region_q[slot][LIT_ADDR_W-1:0];
     assign rsm_verify_layout[slot].index_rows_log2 = layout_rows_log2_q[slot];
     assign rsm_verify_layout[slot].rule_base = rule_region_q[slot][RULE_ADDR_W-1:0];
+    assign rsm_verify_layout[slot].lit_blocks = lit_region_q[slot][16+STORE_BANK_W+:STORE_BLOCK_W];
+    assign rsm_verify_layout[slot].rule_blocks = rule_region_q[slot][16+STORE_BANK_W+:STORE_BLOCK_W];
   end
 
   assign rsm_csr_idle = !load_busy && !cmd_head_valid && !fill_busy;

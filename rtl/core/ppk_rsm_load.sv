@@ -153,7 +153,9 @@ module ppk_rsm_load
   ppk_store_wr_t                      store_q;
   logic                               store_load;
   logic                               store_rule_q;
-  logic            [ RULE_ADDR_W-1:0] store_addr_q;
+  logic            [ RULE_ADDR_W-1:0] store_offset_q;
+  logic            [ RULE_ADDR_W-1:0] store_base;
+  logic            [STORE_BLOCK_W-1:0] store_blocks;
   logic            [            15:0] store_left_q;
   logic                               drained;
 
@@ -389,10 +391,15 @@ module ppk_rsm_load
     end
   end
 
+  // Place each word in its region by the image key
+  assign store_base = RULE_ADDR_W'(store_rule_q ? rule_region_q.base : lit_region_q.base);
+  assign store_blocks = STORE_BLOCK_W'((store_rule_q ? rule_region_q.words : lit_region_q.words) >>
+                                       STORE_BANK_W);
+
   always_ff @(posedge clk) begin
     if (store_load) begin
       store_q.store <= ppk_store_e'(store_rule_q ? STORE_RULE : STORE_LIT);
-      store_q.addr  <= store_addr_q;
+      store_q.addr  <= store_base + store_place(store_offset_q, store_blocks, header_q.key);
       store_q.data  <= head_data;
     end
   end
@@ -416,7 +423,7 @@ module ppk_rsm_load
       table_addr_q <= '0;
       approx_end_q <= '0;
       store_rule_q <= 1'b0;
-      store_addr_q <= '0;
+      store_offset_q <= '0;
       store_left_q <= '0;
       done_valid_q <= 1'b0;
       done_error_q <= LOAD_OK;
@@ -474,7 +481,7 @@ module ppk_rsm_load
             table_addr_q   <= table_addr_q + 1'b1;
             if (table_offset_q == OFFSET_W'(TABLE_WORDS - 1)) begin
               store_rule_q <= 1'b0;
-              store_addr_q <= RULE_ADDR_W'(lit_region_q.base);
+              store_offset_q <= '0;
               store_left_q <= header_q.lit_words;
               phase_q <= PHASE_STORE;
             end
@@ -487,13 +494,13 @@ module ppk_rsm_load
           end else if (store_load) begin
             if (store_left_q == 16'd1) begin
               store_rule_q <= 1'b1;
-              store_addr_q <= RULE_ADDR_W'(rule_region_q.base);
+              store_offset_q <= '0;
               store_left_q <= header_q.rule_words;
               if (store_rule_q) begin
                 phase_q <= PHASE_FINISH;
               end
             end else begin
-              store_addr_q <= store_addr_q + 1'b1;
+              store_offset_q <= store_offset_q + 1'b1;
               store_left_q <= store_left_q - 1'b1;
             end
           end

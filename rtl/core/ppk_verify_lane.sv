@@ -68,10 +68,12 @@ module ppk_verify_lane
     logic [LIT_ADDR_W-1:0]  lit_base;
     logic [3:0]             index_rows_log2;
     logic [RULE_ADDR_W-1:0] rule_base;
+    logic [STORE_BLOCK_W-1:0] lit_blocks;
   } layout_t;
 
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
+    logic [SLOT_W-1:0]       slot;
     logic [POS_W-1:0]        pos;
     logic                    prefilter;
     logic [REC_W-1:0]        fanout_rec;
@@ -89,6 +91,7 @@ module ppk_verify_lane
 
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
+    logic [SLOT_W-1:0]       slot;
     logic [POS_W-1:0]        pos;
     logic                    direct;
     logic                    lookup;
@@ -125,10 +128,7 @@ module ppk_verify_lane
   logic                                                 s2_move;
   logic                                                 s2_free;
   logic                                                 s3_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The slot was used for the layout lookup in the first stage
   ppk_cand_t                                            s3_cand_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   layout_t                                              s3_layout_q;
   logic             [        WIN_W-1:0]                 s3_window_q;
   logic             [             31:0]                 s3_raw_q;
@@ -186,6 +186,10 @@ module ppk_verify_lane
   logic             [        WORDS-1:0][    WORD_W-1:0] word_out_data;
   logic                                                 word_idle;
   logic             [              1:0]                 word_span;
+  logic             [             31:0]                 walk_key;
+  logic             [STORE_BLOCK_W-1:0]                 walk_lit_blocks;
+  logic             [             31:0]                 compare_key;
+  logic             [STORE_BLOCK_W-1:0]                 compare_rule_blocks;
 
   // Literal compare
   logic                                                 compare_valid_q;
@@ -264,6 +268,7 @@ module ppk_verify_lane
       s1_layout_q.lit_base <= rsm_verify_layout[lane_verify_cand.slot].lit_base;
       s1_layout_q.index_rows_log2 <= rsm_verify_layout[lane_verify_cand.slot].index_rows_log2;
       s1_layout_q.rule_base <= rsm_verify_layout[lane_verify_cand.slot].rule_base;
+      s1_layout_q.lit_blocks <= rsm_verify_layout[lane_verify_cand.slot].lit_blocks;
     end
     if (s1_move) begin
       s2_cand_q   <= s1_cand_q;
@@ -324,6 +329,7 @@ module ppk_verify_lane
     fired[2] = prefilter && (s3_cand_q.buckets[BUCKETS-1:BUCKET_LONG_LO] != '0);
     second = fired & {CLASSES_LEN{row_mask != '0}};
     index_in_meta.tag = s3_cand_q.tag;
+    index_in_meta.slot = s3_cand_q.slot;
     index_in_meta.pos = s3_cand_q.pos;
     index_in_meta.prefilter = prefilter;
     index_in_meta.fanout_rec = s3_cand_q.fanout_rec;
@@ -347,9 +353,11 @@ module ppk_verify_lane
       row = ROW_W'(index_hash(value, 2'(length_class), s3_layout_q.key)) & row_mask;
       index_in_req_valid[length_class] = fired[length_class];
       index_in_req_valid[CLASSES_LEN+length_class] = second[length_class];
-      index_in_req_addr[length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(row);
-      index_in_req_addr[CLASSES_LEN+length_class] =
-          s3_layout_q.lit_base + LIT_ADDR_W'((row + 1'b1) & row_mask);
+      index_in_req_addr[length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
+          store_place(RULE_ADDR_W'(row), s3_layout_q.lit_blocks, s3_layout_q.key));
+      index_in_req_addr[CLASSES_LEN+length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
+          store_place(RULE_ADDR_W'(ROW_W'(row + 1'b1) & row_mask), s3_layout_q.lit_blocks,
+                      s3_layout_q.key));
     end
   end
 
@@ -453,10 +461,14 @@ module ppk_verify_lane
   end
 
   // Build the literal read for the picked hit
+  assign walk_key = rsm_verify_layout[walk_meta_q.slot].key;
+  assign walk_lit_blocks = rsm_verify_layout[walk_meta_q.slot].lit_blocks;
+
   always_comb begin
     logic hit_present;
     hit_present = walk_meta_q.prefilter && (walk_hits_q != '0);
     word_in_meta.tag = walk_meta_q.tag;
+    word_in_meta.slot = walk_meta_q.slot;
     word_in_meta.pos = walk_meta_q.pos;
     word_in_meta.direct = !walk_meta_q.prefilter;
     word_in_meta.lookup = hit_present;
@@ -481,8 +493,9 @@ module ppk_verify_lane
     word_span = 2'((7'({walk_entry.granule[1:0], 3'b000}) + 7'(walk_entry.len_m1)) >> 5);
     for (int word = 0; word < WORDS; word++) begin
       word_in_req_valid[word] = word_in_meta.long_literal && (2'(word) <= word_span);
-      word_in_req_addr[word] = walk_meta_q.lit_base + LIT_ADDR_W'(walk_entry.granule >> 2) +
-                               LIT_ADDR_W'(word);
+      word_in_req_addr[word] = walk_meta_q.lit_base + LIT_ADDR_W'(store_place(
+          RULE_ADDR_W'(LIT_ADDR_W'(walk_entry.granule >> 2) + LIT_ADDR_W'(word)),
+          walk_lit_blocks, walk_key));
     end
   end
 
@@ -556,6 +569,9 @@ module ppk_verify_lane
   assign compare_done = compare_valid_q && (!forward || fanout_in_ready);
   assign window_release = compare_done && compare_item_q.last && compare_item_q.window_free;
 
+  assign compare_key = rsm_verify_layout[compare_item_q.slot].key;
+  assign compare_rule_blocks = rsm_verify_layout[compare_item_q.slot].rule_blocks;
+
   ppk_fanout #(
       .FANOUT_PORTS(FANOUT_PORTS)
   ) u_fanout (
@@ -566,6 +582,8 @@ module ppk_verify_lane
       .in_tag                  (compare_item_q.tag),
       .in_pos                  (compare_item_q.pos),
       .in_rule_base            (compare_item_q.rule_base),
+      .in_rule_blocks          (compare_rule_blocks),
+      .in_key                  (compare_key),
       .in_rec                  (compare_item_q.rec),
       .in_cnt                  (compare_item_q.cnt),
       .in_lit_len              (compare_item_q.lit_len),

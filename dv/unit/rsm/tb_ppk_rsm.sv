@@ -266,18 +266,21 @@ module tb_ppk_rsm;
     return 32'((1 + 192 + 2 * approx + lit_words + rule_words) * WORD_BYTES);
   endfunction
 
-  // Check the store words a load sent
+  // Check the store words a load sent, each placed in its region by the key
   task automatic check_stores(input int unsigned first_log, input int unsigned image,
                               input int unsigned approx, input int unsigned lit_base,
                               input int unsigned lit_words, input int unsigned rule_base,
-                              input int unsigned rule_words);
+                              input int unsigned rule_words, input logic [31:0] key,
+                              input int unsigned lit_region_words,
+                              input int unsigned rule_region_words);
     int unsigned   bad;
     ppk_store_wr_t entry;
     bad = 0;
     for (int unsigned word = 0; word < lit_words + rule_words; word++) begin
       entry = store_log[(first_log+word)%LOG_DEPTH];
       if (word < lit_words) begin
-        if ((entry.store != STORE_LIT) || (entry.addr != RULE_ADDR_W'(lit_base + word)) ||
+        if ((entry.store != STORE_LIT) || (entry.addr != RULE_ADDR_W'(lit_base) + store_place(
+            RULE_ADDR_W'(word), STORE_BLOCK_W'(lit_region_words / STORE_BANKS), key)) ||
             (entry.data != pattern(
                 image, 193 + 2 * approx + word
             ))) begin
@@ -285,7 +288,9 @@ module tb_ppk_rsm;
         end
       end else begin
         if ((entry.store != STORE_RULE) ||
-            (entry.addr != RULE_ADDR_W'(rule_base + word - lit_words)) ||
+            (entry.addr != RULE_ADDR_W'(rule_base) + store_place(
+                RULE_ADDR_W'(word - lit_words), STORE_BLOCK_W'(rule_region_words / STORE_BANKS),
+                key)) ||
             (entry.data != pattern(
                 image, 193 + 2 * approx + word
             ))) begin
@@ -399,11 +404,13 @@ module tb_ppk_rsm;
           (rsm_all_slot_status[0].error == LOAD_OK) && (rsm_all_slot_status[0].epoch == 8'd1),
         "slot 0 active with epoch 1");
     check(store_count - first_log == 12, "slot 0 sent 12 store words");
-    check_stores(first_log, 1, 3, 100, 8, 40, 4);
+    check_stores(first_log, 1, 3, 100, 8, 40, 4, 32'hC0FFEE01, 16, 8);
     check(
         rsm_verify_layout[0].active && (rsm_verify_layout[0].key == 32'hC0FFEE01) &&
           (rsm_verify_layout[0].lit_base == 12'd100) && (rsm_verify_layout[0].rule_base == 14'd40) &&
-          (rsm_verify_layout[0].index_rows_log2 == 4'd2),
+          (rsm_verify_layout[0].index_rows_log2 == 4'd2) &&
+          (rsm_verify_layout[0].lit_blocks == STORE_BLOCK_W'(1)) &&
+          (rsm_verify_layout[0].rule_blocks == STORE_BLOCK_W'(0)),
         "slot 0 layout");
     check(outstanding_max > 8, $sformatf("several bursts in flight (%0d beats)", outstanding_max));
     command(0, SLOT_CMD_LOAD, MEM_BASE, image_bytes(3, 8, 4), region(100, 16), region(40, 8));

@@ -220,6 +220,73 @@ module tb_verify;
     end
   endtask
 
+  // Region sizes in whole 16-word blocks, as the ruleset manager passes them
+  function automatic logic [STORE_BLOCK_W-1:0] lit_blocks();
+    return STORE_BLOCK_W'(lit_words / STORE_BANKS);
+  endfunction
+
+  function automatic logic [STORE_BLOCK_W-1:0] rule_blocks();
+    return STORE_BLOCK_W'(rule_words() / STORE_BANKS);
+  endfunction
+
+  function automatic int unsigned rule_words();
+    return (record_count + 230) / 2;
+  endfunction
+
+  // Check that placement keeps every word of both regions apart and moves banks with the key
+  task automatic check_placement();
+    logic [RULE_ADDR_W-1:0] place;
+    logic [RULE_ADDR_W-1:0] other;
+    bit                     taken          [RULE_STORE_WORDS];
+    int                     collisions;
+    int                     outside;
+    int                     moved;
+    int                     unkeyed;
+    collisions = 0;
+    outside = 0;
+    moved = 0;
+    unkeyed = 0;
+    for (int index = 0; index < RULE_STORE_WORDS; index++) begin
+      taken[index] = 1'b0;
+    end
+    for (int index = 0; index < int'(lit_words); index++) begin
+      place = store_place(RULE_ADDR_W'(index), lit_blocks(), key);
+      other = store_place(RULE_ADDR_W'(index), lit_blocks(), ~key);
+      if (place >= RULE_ADDR_W'(lit_words)) begin
+        outside++;
+      end else if (taken[place]) begin
+        collisions++;
+      end else begin
+        taken[place] = 1'b1;
+      end
+      if (place != other) begin
+        moved++;
+      end
+      if (place != RULE_ADDR_W'(index)) begin
+        unkeyed++;
+      end
+    end
+    for (int index = 0; index < RULE_STORE_WORDS; index++) begin
+      taken[index] = 1'b0;
+    end
+    for (int index = 0; index < int'(rule_words()); index++) begin
+      place = store_place(RULE_ADDR_W'(index), rule_blocks(), key);
+      if (place >= RULE_ADDR_W'(rule_words())) begin
+        outside++;
+      end else if (taken[place]) begin
+        collisions++;
+      end else begin
+        taken[place] = 1'b1;
+      end
+    end
+    $display("  placement: %0d of %0d literal words off their unkeyed place, %0d moved by another key",
+             unkeyed, lit_words, moved);
+    check("placement: no two words share a place, none leaves its region",
+          (collisions == 0) && (outside == 0));
+    check("placement: words move with the key", (moved > int'(lit_words) / 2) &&
+          (unkeyed > int'(lit_words) / 2));
+  endtask
+
   // Write both store regions through the ruleset manager port
   task automatic load_stores();
     logic [WORD_W-1:0] word;
@@ -229,17 +296,19 @@ module tb_verify;
       end
       store_wr_valid <= 1'b1;
       store_wr.store <= STORE_LIT;
-      store_wr.addr  <= RULE_ADDR_W'(LIT_BASE + index);
+      store_wr.addr  <= RULE_ADDR_W'(LIT_BASE) +
+                        store_place(RULE_ADDR_W'(index), lit_blocks(), key);
       store_wr.data  <= word;
       do begin
         @(negedge clk);
       end while (!store_wr_ready);
       @(posedge clk);
     end
-    for (int index = 0; index < (record_count + 230) / 2; index++) begin
+    for (int index = 0; index < int'(rule_words()); index++) begin
       store_wr_valid <= 1'b1;
       store_wr.store <= STORE_RULE;
-      store_wr.addr  <= RULE_ADDR_W'(RULE_BASE + index);
+      store_wr.addr  <= RULE_ADDR_W'(RULE_BASE) +
+                        store_place(RULE_ADDR_W'(index), rule_blocks(), key);
       store_wr.data  <= {records[2*index+1], records[2*index]};
       do begin
         @(negedge clk);
@@ -250,9 +319,10 @@ module tb_verify;
     @(posedge clk);
   endtask
 
+  // Keep the byte outside the loop: Icarus crashes on a loop-body local with an early return
   function automatic logic lit_matches(input int lane, input int lit, input int pos);
+    logic [7:0] value;
     for (int position = 0; position < lit_len[lit]; position++) begin
-      logic [7:0] value;
       if (pos - lit_len[lit] + 1 < BASE) begin
         return 1'b0;
       end
@@ -327,7 +397,9 @@ module tb_verify;
         item.fanout_cnt = FANOUT_CNT_W'(1 + ($urandom % 8));
         item.lit_len = (item.kind == CAND_ONE_BYTE) ? LIT_LEN_W'(1) : LIT_LEN_W'(4 + $urandom % 29);
         item.len_mask = (item.kind == CAND_ONE_BYTE) ? 3'b010 : 3'(1 + $urandom % 7);
-        items[lane][item_count[lane]++] = item;
+        // Count apart from the index, which Icarus crashes on
+        items[lane][item_count[lane]] = item;
+        item_count[lane]++;
         expect_records(lane, tag, pos, int'(item.fanout_rec), int'(item.fanout_cnt),
                        int'(item.lit_len), item.len_mask);
       end
@@ -344,7 +416,9 @@ module tb_verify;
         item.buckets = 16'($urandom) & 16'h8421;
       end
       if (item.buckets != '0) begin
-        items[lane][item_count[lane]++] = item;
+        // Count apart from the index, which Icarus crashes on
+        items[lane][item_count[lane]] = item;
+        item_count[lane]++;
         for (int index = 0; index < lit_count; index++) begin
           logic fired;
           fired = (lit_len[index] == 2) ? (item.buckets[3:0] != '0) :
@@ -537,8 +611,11 @@ module tb_verify;
     layout[2].lit_base = LIT_ADDR_W'(LIT_BASE);
     layout[2].index_rows_log2 = 4'(ROWS_LOG2);
     layout[2].rule_base = RULE_ADDR_W'(RULE_BASE);
+    layout[2].lit_blocks = lit_blocks();
+    layout[2].rule_blocks = rule_blocks();
     $display("  %0d literals, %0d rows with more, %0d literal words, %0d records", lit_count,
              overflow_rows, lit_words, record_count);
+    check_placement();
     load_stores();
     check("store loaded", idle);
 
