@@ -100,6 +100,9 @@ module ppk_rsm_load
   logic            [             3:0] burst_room;
   logic            [             3:0] burst_beats;
   logic                               launch;
+  logic            [  AXI_ADDR_W-9:0] page_next_q;
+  logic                               page_ready_q;
+  logic            [             8:0] page_offset_next;
   logic                               req_accept;
 
   // Receive state
@@ -173,7 +176,7 @@ module ppk_rsm_load
   // Issue bursts within the buffer credit, never across 256 bytes
   assign burst_room = 4'(BURST_BEATS) - {1'b0, issue_addr_q[7:5]};
   assign burst_beats = (issue_left_q < BEATS_W'(burst_room)) ? issue_left_q[3:0] : burst_room;
-  assign launch = issuing_q && !req_valid_q && (issue_left_q != '0) &&
+  assign launch = issuing_q && !req_valid_q && page_ready_q && (issue_left_q != '0) &&
                   (credit_q >= CREDIT_W'(burst_beats));
   assign req_accept = req_valid_q && axi_rsm_rd_req_ready;
 
@@ -198,6 +201,24 @@ module ppk_rsm_load
     end
   end
 
+  // Step the address inside its 256-byte page; the next page is counted a cycle ahead
+  // A burst ends at most at the page end, so only the low byte needs an adder on the launch
+  // path. The page increment is registered, and a launch waits a cycle after any address
+  // change so that it is current.
+  assign page_offset_next = {1'b0, issue_addr_q[7:0]} + {burst_beats, 5'd0};
+
+  always_ff @(posedge clk) begin
+    page_next_q <= issue_addr_q[AXI_ADDR_W-1:8] + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_ready_q <= 1'b0;
+    end else begin
+      page_ready_q <= !(rsm_load_start_valid && load_rsm_start_ready) && !launch;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issuing_q <= 1'b0;
@@ -211,7 +232,8 @@ module ppk_rsm_load
                                               fit_bad_q || overlap_bad_q)) || read_error_q) begin
       issuing_q <= 1'b0;
     end else if (launch) begin
-      issue_addr_q <= issue_addr_q + AXI_ADDR_W'({burst_beats, 5'd0});
+      issue_addr_q <= {page_offset_next[8] ? page_next_q : issue_addr_q[AXI_ADDR_W-1:8],
+                       page_offset_next[7:0]};
       issue_left_q <= issue_left_q - BEATS_W'(burst_beats);
     end
   end
