@@ -40,7 +40,7 @@ module ppk_verify
   localparam int unsigned INDEX_PORTS = 3;
   localparam int unsigned WORD_PORTS = 2;
   localparam int unsigned LANE_LIT_PORTS = INDEX_PORTS + WORD_PORTS;
-  localparam int unsigned LANE_RULE_PORTS = 2;
+  localparam int unsigned LANE_RULE_PORTS = 3;
   localparam int unsigned LIT_PORTS = LANES * LANE_LIT_PORTS;
   localparam int unsigned RULE_PORTS = LANES * LANE_RULE_PORTS;
 

@@ -37,35 +37,37 @@ module ppk_verify_read
   localparam int unsigned PTR_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned REQ_W = (REQS > 1) ? $clog2(REQS) : 1;
-  localparam int unsigned RETURN_DELAY = 2;
+  localparam int unsigned SHARE = (REQS + PORTS - 1) / PORTS;
+  localparam int unsigned SHARE_SLOTS = 1 << $clog2(SHARE);
+  localparam int unsigned QUEUE_DEPTH = 1 << $clog2(ENTRIES * SHARE_SLOTS);
+  localparam int unsigned QUEUE_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  logic [ META_W-1:0]             meta_q             [ENTRIES];
-  logic [   REQS-1:0][ADDR_W-1:0] addr_q             [ENTRIES];
-  logic [   REQS-1:0][WORD_W-1:0] data_q             [ENTRIES];
-  logic [ENTRIES-1:0][  REQS-1:0] pending_q;
-  logic [ENTRIES-1:0]             issued_q;
-  logic [ENTRIES-1:0][       1:0] wait_q;
-  logic [  PTR_W-1:0]             head_q;
-  logic [  PTR_W-1:0]             tail_q;
-  logic [  PTR_W-1:0]             issue_q;
-  logic [COUNT_W-1:0]             count_q;
-  logic [COUNT_W-1:0]             unissued_q;
-  logic [  PORTS-1:0]             tag_first_valid_q;
-  logic [  PORTS-1:0][ PTR_W-1:0] tag_first_entry_q;
-  logic [  PORTS-1:0][ REQ_W-1:0] tag_first_req_q;
-  logic [  PORTS-1:0]             tag_second_valid_q;
-  logic [  PORTS-1:0][ PTR_W-1:0] tag_second_entry_q;
-  logic [  PORTS-1:0][ REQ_W-1:0] tag_second_req_q;
+  typedef struct packed {
+    logic [PTR_W-1:0]  entry;
+    logic [REQ_W-1:0]  req;
+    logic [ADDR_W-1:0] addr;
+  } read_t;
 
-  logic                           push;
-  logic                           pop;
-  logic                           issue_valid;
-  logic [   REQS-1:0]             issue_pending;
-  logic [   REQS-1:0]             granted;
-  logic [   REQS-1:0]             remaining;
-  logic                           issue_done;
-  logic                           issue_granted;
-  logic [  PORTS-1:0][ REQ_W-1:0] port_req_index;
+  // Items in order with their words
+  logic  [ META_W-1:0]             meta_q            [ENTRIES];
+  logic  [   REQS-1:0][WORD_W-1:0] data_q            [ENTRIES];
+  logic  [ENTRIES-1:0][  REQS-1:0] outstanding_q;
+  logic  [  PTR_W-1:0]             head_q;
+  logic  [  PTR_W-1:0]             tail_q;
+  logic  [COUNT_W-1:0]             count_q;
+  logic                            push;
+  logic                            pop;
+
+  // Returns in flight
+  logic  [  PORTS-1:0]             queue_pop;
+  read_t [  PORTS-1:0]             queue_head;
+  logic  [  PORTS-1:0]             tag_first_valid_q;
+  read_t [  PORTS-1:0]             tag_first_q;
+  logic  [  PORTS-1:0]             tag_second_valid_q;
+  read_t [  PORTS-1:0]             tag_second_q;
+  logic  [ENTRIES*REQS-1:0]        returned;
+  logic  [ENTRIES*REQS*PORTS-1:0]  returned_port;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(ENTRIES - 1)) ? '0 : ptr + 1'b1;
@@ -73,84 +75,71 @@ module ppk_verify_read
 
   assign in_ready = (count_q != COUNT_W'(ENTRIES));
   assign push = in_valid && in_ready;
-  assign out_valid = (count_q != '0) && issued_q[head_q] && (wait_q[head_q] == '0);
+  assign out_valid = (count_q != '0) && (outstanding_q[head_q] == '0);
   assign pop = out_valid && out_ready;
   assign out_meta = meta_q[head_q];
   assign out_data = data_q[head_q];
   assign idle = (count_q == '0);
 
-  // Present the oldest unissued item, one read per port
-  assign issue_valid = (unissued_q != '0);
-  assign issue_pending = issue_valid ? pending_q[issue_q] : '0;
+  // One read queue per port, read r of an item on port r mod PORTS
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    read_t                      queue_q     [QUEUE_DEPTH];
+    logic  [      QUEUE_W-1:0] read_ptr_q;
+    logic  [      QUEUE_W-1:0] write_ptr_q;
+    logic  [QUEUE_COUNT_W-1:0] used_q;
+    logic  [        SHARE-1:0] share_valid;
+    read_t                      share_read  [      SHARE];
+    logic  [QUEUE_COUNT_W-1:0] share_count;
 
-  always_comb begin
-    port_req_valid = '0;
-    port_req_addr  = '0;
-    port_req_index = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      for (int req = REQS - 1; req >= 0; req--) begin
-        if (((req % PORTS) == port) && issue_pending[req]) begin
-          port_req_valid[port] = 1'b1;
-          port_req_addr[port]  = addr_q[issue_q][req];
-          port_req_index[port] = REQ_W'(req);
+    // Pack the item's reads of this port in order
+    always_comb begin
+      read_t value;
+      share_count = '0;
+      share_valid = '0;
+      for (int slot = 0; slot < SHARE; slot++) begin
+        share_read[slot] = '0;
+      end
+      for (int req = port; req < REQS; req += PORTS) begin
+        value.entry = tail_q;
+        value.req = REQ_W'(req);
+        value.addr = in_req_addr[req];
+        for (int slot = 0; slot < SHARE; slot++) begin
+          if (in_req_valid[req] && (share_count == QUEUE_COUNT_W'(slot))) begin
+            share_valid[slot] = 1'b1;
+            share_read[slot] = value;
+          end
         end
+        share_count = share_count + QUEUE_COUNT_W'(in_req_valid[req]);
       end
     end
-  end
 
-  always_comb begin
-    granted = '0;
-    for (int port = 0; port < PORTS; port++) begin
-      if (port_req_valid[port] && port_req_grant[port]) begin
-        granted[port_req_index[port]] = 1'b1;
+    // Present the head; a grant pops it
+    assign queue_head[port] = queue_q[read_ptr_q];
+    assign port_req_valid[port] = (used_q != '0);
+    assign port_req_addr[port] = queue_head[port].addr;
+    assign queue_pop[port] = port_req_valid[port] && port_req_grant[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_ptr_q  <= '0;
+        write_ptr_q <= '0;
+        used_q      <= '0;
+      end else begin
+        if (queue_pop[port]) begin
+          read_ptr_q <= read_ptr_q + 1'b1;
+        end
+        if (push) begin
+          write_ptr_q <= write_ptr_q + QUEUE_W'(share_count);
+        end
+        used_q <= used_q + (push ? share_count : '0) - QUEUE_COUNT_W'(queue_pop[port]);
       end
     end
-  end
 
-  assign remaining = issue_pending & ~granted;
-  assign issue_done = issue_valid && (remaining == '0);
-  assign issue_granted = (granted != '0);
-
-  // Track pointers and item state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q <= '0;
-      tail_q <= '0;
-      issue_q <= '0;
-      count_q <= '0;
-      unissued_q <= '0;
-      pending_q <= '0;
-      issued_q <= '0;
-      wait_q <= '0;
-    end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (wait_q[entry] != '0) begin
-          wait_q[entry] <= wait_q[entry] - 1'b1;
+    always_ff @(posedge clk) begin
+      for (int slot = 0; slot < SHARE; slot++) begin
+        if (push && share_valid[slot]) begin
+          queue_q[write_ptr_q+QUEUE_W'(slot)] <= share_read[slot];
         end
-      end
-      if (issue_valid) begin
-        pending_q[issue_q] <= remaining;
-      end
-      if (issue_done) begin
-        issued_q[issue_q] <= 1'b1;
-        issue_q <= next_ptr(issue_q);
-        if (issue_granted) begin
-          wait_q[issue_q] <= 2'(RETURN_DELAY);
-        end
-      end
-      if (push) begin
-        pending_q[tail_q] <= in_req_valid;
-        issued_q[tail_q] <= 1'b0;
-        tail_q <= next_ptr(tail_q);
-      end
-      if (pop) begin
-        head_q <= next_ptr(head_q);
-      end
-      if (push != pop) begin
-        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
-      end
-      if (push != issue_done) begin
-        unissued_q <= push ? unissued_q + 1'b1 : unissued_q - 1'b1;
       end
     end
   end
@@ -161,29 +150,64 @@ module ppk_verify_read
       tag_first_valid_q  <= '0;
       tag_second_valid_q <= '0;
     end else begin
-      tag_first_valid_q  <= port_req_valid & port_req_grant;
+      tag_first_valid_q  <= queue_pop;
       tag_second_valid_q <= tag_first_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int port = 0; port < PORTS; port++) begin
-      tag_first_entry_q[port] <= issue_q;
+    tag_first_q  <= queue_head;
+    tag_second_q <= tag_first_q;
+  end
+
+  // Decode each return to its entry and read, bit (entry, read) of the item table
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int req = 0; req < REQS; req++) begin
+        for (int port = 0; port < PORTS; port++) begin
+          returned_port[(entry*REQS+req)*PORTS+port] =
+              tag_second_valid_q[port] && (tag_second_q[port].entry == PTR_W'(entry)) &&
+              (tag_second_q[port].req == REQ_W'(req));
+        end
+        returned[entry*REQS+req] = (returned_port[(entry*REQS+req)*PORTS+:PORTS] != '0);
+      end
     end
-    tag_first_req_q <= port_req_index;
-    tag_second_entry_q <= tag_first_entry_q;
-    tag_second_req_q <= tag_first_req_q;
+  end
+
+  // Track items and the reads each still waits for
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q & ~returned;
+      if (push) begin
+        outstanding_q[tail_q] <= in_req_valid;
+        tail_q <= next_ptr(tail_q);
+      end
+      if (pop) begin
+        head_q <= next_ptr(head_q);
+      end
+      if (push != pop) begin
+        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
   end
 
   // Store item fields and returned words
   always_ff @(posedge clk) begin
     if (push) begin
       meta_q[tail_q] <= in_meta;
-      addr_q[tail_q] <= in_req_addr;
     end
-    for (int port = 0; port < PORTS; port++) begin
-      if (tag_second_valid_q[port]) begin
-        data_q[tag_second_entry_q[port]][tag_second_req_q[port]] <= port_resp_data[port];
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int req = 0; req < REQS; req++) begin
+        for (int port = 0; port < PORTS; port++) begin
+          if (returned_port[(entry*REQS+req)*PORTS+port]) begin
+            data_q[entry][req] <= port_resp_data[port];
+          end
+        end
       end
     end
   end
