@@ -649,16 +649,21 @@ pipeline takes one candidate per cycle and keeps items in order throughout:
        when the first row's entry 0 has ``more``, walked one per cycle
    * - word read
      - up to three literal words on two ports for a literal of four bytes or
-       more
+       more (two within the ruleset limits)
    * - compare
      - the literal aligned to end at byte 63 and compared with the raw or
        folded window
    * - fanout
-     - up to five rule store words on two ports, up to four events per cycle
+     - up to five rule store words on three ports, up to four events per cycle
 
 One-byte and approximate items skip the index and word reads. Each read
-step is a ``ppk_verify_read`` of four items that issues the oldest item's
-reads as the ports are granted and returns items in order. The lane
+step is a ``ppk_verify_read`` of four items. As an item enters, its reads go
+into one queue per port (read r to port r mod the number of ports), and each
+port presents its own queue head from flops and pops it when granted, so one
+port can run ahead into younger items while another still serves an older
+one. An item records which reads it still waits for, and the returns clear
+them. Items leave in order once all their words are in, and an item without
+reads passes in one cycle. The lane
 watermark is passed on to the tracker once every item taken before it has
 left the fanout. While a candidate is in the intake or history stage its
 position is sent as the hold.
@@ -694,7 +699,66 @@ writes take a bank only in a cycle that no port requests it.
    * - rule
      - 16,384 × 256 bits
      - 16 × 1,024
-     - 8 (two per lane)
+     - 12 (three per lane)
+
+The lane floor of 0.25 bytes per cycle leaves four cycles per position, and
+every verifier stage is sized to need at most three of them on any input
+within the ruleset limits of the specification. The limits hold a position to
+one prefilter item and at most two one-byte or approximate items, at most
+three literals examined (tail hits and direct items together), at most two of
+them of four bytes or more, and at most 12 component records when each
+literal's count is rounded up to a multiple of four. The second index row of
+each fired class is read with the first, without waiting for ``more``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Rate
+     - Work per position at the limits
+     - Cycles
+   * - intake, history, hash
+     - one item per cycle
+     - three items
+     - 3
+   * - index read
+     - one item per cycle, three ports
+     - six rows, three items
+     - 3
+   * - tail walk
+     - one hit or item per cycle
+     - three
+     - 3
+   * - word read
+     - one item per cycle, two ports
+     - four words (two per long literal), three items
+     - 3
+   * - compare
+     - one item per cycle
+     - three
+     - 3
+   * - fanout read
+     - one item per cycle, three ports
+     - at most nine words (five for eight records from an odd record), at
+       most three per port
+     - 3
+   * - event send
+     - four events of one item per cycle
+     - sum of rounded record counts over four
+     - 3
+   * - tracker
+     - four events per cycle
+     - 12 events
+     - 3
+
+Per lane these figures assume no bank conflict. Four lanes at the limits
+issue up to 40 literal store reads and 36 rule store reads per position into
+16 banks of each store, so the literal store averages 2.5 reads per bank per
+position and a random spread of the keyed placement can push a lane past
+three cycles. That four-lane figure is not derived here, and it is measured
+only as far as ``perf_floor`` (``make test``) drives the lanes. Reads that
+all meet in one bank cost up to 40 cycles per position, and the keyed placement
+keeps that out of reach of payload chosen without the key.
 
 Tracker
 -------
