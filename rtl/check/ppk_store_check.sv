@@ -1,6 +1,8 @@
 // Store crossbar checker
 
-module ppk_store_check #(
+module ppk_store_check
+  import ppk_pkg::*;
+#(
     parameter int unsigned PORTS  = 4,
     parameter int unsigned BANKS  = 16,
     parameter int unsigned ADDR_W = 12
@@ -9,6 +11,7 @@ module ppk_store_check #(
     input logic                         rst_n,
     input logic [PORTS-1:0]             port_req_valid,
     input logic [PORTS-1:0][ADDR_W-1:0] port_req_addr,
+    input logic [PORTS-1:0][ BANKS-1:0] port_req_bank,
     input logic [PORTS-1:0]             port_req_grant,
     input logic                         write_valid,
     input logic                         write_ready,
@@ -21,6 +24,13 @@ module ppk_store_check #(
   // Grant only what is asked
   assert property (@(posedge clk) disable iff (!rst_n) ((port_req_grant & ~port_req_valid) == '0))
   else $error("grant without request");
+
+  // The bank a port brings is the fold of its address
+  for (genvar port = 0; port < PORTS; port++) begin : g_bank_of
+    assert property (@(posedge clk) disable iff (!rst_n) port_req_valid[port] |->
+        (port_req_bank[port] == (BANKS'(1) << store_bank(RULE_ADDR_W'(port_req_addr[port])))))
+    else $error("port bank differs from its address");
+  end
 
   // Take the write only when its bank is free
   assert property (@(posedge clk) disable iff (!rst_n) (write_valid && write_ready) |-> ($countones(

@@ -22,6 +22,7 @@ bind ppk_store_xbar ppk_store_check #(
     .rst_n          (rst_n),
     .port_req_valid (port_req_valid),
     .port_req_addr  (port_req_addr),
+    .port_req_bank  (port_req_bank),
     .port_req_grant (port_req_grant),
     .write_valid    (write_valid),
     .write_ready    (write_ready),

@@ -26,6 +26,7 @@ module ppk_fanout
     // Rule store ports
     output logic [FANOUT_PORTS-1:0]                  rule_req_valid,
     output logic [FANOUT_PORTS-1:0][RULE_ADDR_W-1:0] rule_req_addr,
+    output logic [FANOUT_PORTS-1:0][STORE_BANKS-1:0] rule_req_bank,
     input  logic [FANOUT_PORTS-1:0]                  rule_req_grant,
     input  logic [FANOUT_PORTS-1:0][     WORD_W-1:0] rule_resp_data,
 
@@ -120,6 +121,7 @@ module ppk_fanout
       .in_req_addr   (read_in_req_addr),
       .port_req_valid(rule_req_valid),
       .port_req_addr (rule_req_addr),
+      .port_req_bank (rule_req_bank),
       .port_req_grant(rule_req_grant),
       .port_resp_data(rule_resp_data),
       .out_valid     (read_out_valid),

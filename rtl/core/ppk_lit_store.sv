@@ -17,12 +17,14 @@ module ppk_lit_store
     // Literal store reads
     input  logic [LIT_PORTS-1:0]                 lit_req_valid,
     input  logic [LIT_PORTS-1:0][LIT_ADDR_W-1:0] lit_req_addr,
+    input  logic [LIT_PORTS-1:0][STORE_BANKS-1:0] lit_req_bank,
     output logic [LIT_PORTS-1:0]                 lit_req_grant,
     output logic [LIT_PORTS-1:0][    WORD_W-1:0] lit_resp_data,
 
     // Rule store reads
     input  logic [RULE_PORTS-1:0]                  rule_req_valid,
     input  logic [RULE_PORTS-1:0][RULE_ADDR_W-1:0] rule_req_addr,
+    input  logic [RULE_PORTS-1:0][STORE_BANKS-1:0] rule_req_bank,
     output logic [RULE_PORTS-1:0]                  rule_req_grant,
     output logic [RULE_PORTS-1:0][     WORD_W-1:0] rule_resp_data,
 
@@ -56,6 +58,7 @@ module ppk_lit_store
       .rst_n          (rst_n),
       .port_req_valid (lit_req_valid),
       .port_req_addr  (lit_req_addr),
+      .port_req_bank  (lit_req_bank),
       .port_req_grant (lit_req_grant),
       .port_resp_data (lit_resp_data),
       .write_valid    (lit_write_valid),
@@ -76,6 +79,7 @@ module ppk_lit_store
       .rst_n          (rst_n),
       .port_req_valid (rule_req_valid),
       .port_req_addr  (rule_req_addr),
+      .port_req_bank  (rule_req_bank),
       .port_req_grant (rule_req_grant),
       .port_resp_data (rule_resp_data),
       .write_valid    (rule_write_valid),

@@ -687,6 +687,16 @@ package ppk_pkg;
     return mixed[11:0] ^ mixed[23:12] ^ {4'd0, mixed[31:24]} ^ {mixed[7:0], 4'd0};
   endfunction
 
+  // Store bank of a word address, the XOR of its 4-bit groups
+  function automatic logic [STORE_BANK_W-1:0] store_bank(input logic [RULE_ADDR_W-1:0] addr);
+    logic [STORE_BANK_W-1:0] folded;
+    folded = '0;
+    for (int group = 0; group < RULE_ADDR_W; group += STORE_BANK_W) begin
+      folded ^= STORE_BANK_W'(addr >> group);
+    end
+    return folded;
+  endfunction
+
   // Four-bit substitution of the bank mix
   function automatic logic [3:0] store_bank_sbox(input logic [3:0] value);
     logic [3:0] result;

@@ -14,6 +14,7 @@ module ppk_store_xbar
     // Read ports, data two cycles after the grant
     input  logic [PORTS-1:0]             port_req_valid,
     input  logic [PORTS-1:0][ADDR_W-1:0] port_req_addr,
+    input  logic [PORTS-1:0][ BANKS-1:0] port_req_bank,
     output logic [PORTS-1:0]             port_req_grant,
     output logic [PORTS-1:0][WORD_W-1:0] port_resp_data,
 
@@ -30,7 +31,6 @@ module ppk_store_xbar
 
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned ROW_W = ADDR_W - BANK_W;
-  localparam int unsigned GROUPS = (ADDR_W + BANK_W - 1) / BANK_W;
 
   logic [ PORTS-1:0][BANK_W-1:0] port_bank;
   logic [ PORTS-1:0][ ROW_W-1:0] port_row;
@@ -42,25 +42,16 @@ module ppk_store_xbar
   logic [ PORTS-1:0][BANK_W-1:0] grant_bank_q;
 
   // Spread words over banks by folding the address, a bijection per row
-  function automatic logic [BANK_W-1:0] bank_of(input logic [ADDR_W-1:0] addr);
-    logic [GROUPS*BANK_W-1:0] padded;
-    logic [       BANK_W-1:0] folded;
-    padded = (GROUPS * BANK_W)'(addr);
-    folded = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      folded ^= padded[group*BANK_W+:BANK_W];
-    end
-    return folded;
-  endfunction
-
+  // Each port also brings the one-hot bank, folded as its read was queued, so that the
+  // request decode stays off the grant loop.
   always_comb begin
     logic [ADDR_W-1:0] addr;
     for (int port = 0; port < PORTS; port++) begin
       addr = port_req_addr[port];
-      port_bank[port] = bank_of(addr);
+      port_bank[port] = BANK_W'(store_bank(RULE_ADDR_W'(addr)));
       port_row[port] = addr[ADDR_W-1:BANK_W];
     end
-    write_bank = bank_of(write_addr);
+    write_bank = BANK_W'(store_bank(RULE_ADDR_W'(write_addr)));
     write_row  = write_addr[ADDR_W-1:BANK_W];
   end
 
@@ -74,7 +65,7 @@ module ppk_store_xbar
 
     always_comb begin
       for (int port = 0; port < PORTS; port++) begin
-        request[port] = port_req_valid[port] && (port_bank[port] == BANK_W'(bank));
+        request[port] = port_req_valid[port] && port_req_bank[port][bank];
       end
     end
 

@@ -46,10 +46,12 @@ module ppk_verify
 
   logic [      LANES-1:0][ LANE_LIT_PORTS-1:0]                  lane_lit_req_valid;
   logic [      LANES-1:0][ LANE_LIT_PORTS-1:0][ LIT_ADDR_W-1:0] lane_lit_req_addr;
+  logic [      LANES-1:0][ LANE_LIT_PORTS-1:0][STORE_BANKS-1:0] lane_lit_req_bank;
   logic [      LANES-1:0][ LANE_LIT_PORTS-1:0]                  lane_lit_req_grant;
   logic [      LANES-1:0][ LANE_LIT_PORTS-1:0][     WORD_W-1:0] lane_lit_resp_data;
   logic [      LANES-1:0][LANE_RULE_PORTS-1:0]                  lane_rule_req_valid;
   logic [      LANES-1:0][LANE_RULE_PORTS-1:0][RULE_ADDR_W-1:0] lane_rule_req_addr;
+  logic [      LANES-1:0][LANE_RULE_PORTS-1:0][STORE_BANKS-1:0] lane_rule_req_bank;
   logic [      LANES-1:0][LANE_RULE_PORTS-1:0]                  lane_rule_req_grant;
   logic [      LANES-1:0][LANE_RULE_PORTS-1:0][     WORD_W-1:0] lane_rule_resp_data;
   logic [      LANES-1:0]                                       lane_idle;
@@ -83,10 +85,12 @@ module ppk_verify
         .verify_lane_hold_pos    (verify_lane_hold_pos[lane]),
         .lit_req_valid           (lane_lit_req_valid[lane]),
         .lit_req_addr            (lane_lit_req_addr[lane]),
+        .lit_req_bank            (lane_lit_req_bank[lane]),
         .lit_req_grant           (lane_lit_req_grant[lane]),
         .lit_resp_data           (lane_lit_resp_data[lane]),
         .rule_req_valid          (lane_rule_req_valid[lane]),
         .rule_req_addr           (lane_rule_req_addr[lane]),
+        .rule_req_bank           (lane_rule_req_bank[lane]),
         .rule_req_grant          (lane_rule_req_grant[lane]),
         .rule_resp_data          (lane_rule_resp_data[lane]),
         .verify_track_event_valid(verify_track_event_valid[lane]),
@@ -111,10 +115,12 @@ module ppk_verify
       .store_wr       (rsm_verify_store_wr),
       .lit_req_valid  (lane_lit_req_valid),
       .lit_req_addr   (lane_lit_req_addr),
+      .lit_req_bank   (lane_lit_req_bank),
       .lit_req_grant  (lane_lit_req_grant),
       .lit_resp_data  (lane_lit_resp_data),
       .rule_req_valid (lane_rule_req_valid),
       .rule_req_addr  (lane_rule_req_addr),
+      .rule_req_bank  (lane_rule_req_bank),
       .rule_req_grant (lane_rule_req_grant),
       .rule_resp_data (lane_rule_resp_data),
       .lit_bank_grant (lit_bank_grant),

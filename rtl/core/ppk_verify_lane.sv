@@ -30,12 +30,14 @@ module ppk_verify_lane
     // Literal store ports, index rows first
     output logic [LIT_PORTS-1:0]                 lit_req_valid,
     output logic [LIT_PORTS-1:0][LIT_ADDR_W-1:0] lit_req_addr,
+    output logic [LIT_PORTS-1:0][STORE_BANKS-1:0] lit_req_bank,
     input  logic [LIT_PORTS-1:0]                 lit_req_grant,
     input  logic [LIT_PORTS-1:0][    WORD_W-1:0] lit_resp_data,
 
     // Rule store ports
     output logic [FANOUT_PORTS-1:0]                  rule_req_valid,
     output logic [FANOUT_PORTS-1:0][RULE_ADDR_W-1:0] rule_req_addr,
+    output logic [FANOUT_PORTS-1:0][STORE_BANKS-1:0] rule_req_bank,
     input  logic [FANOUT_PORTS-1:0]                  rule_req_grant,
     input  logic [FANOUT_PORTS-1:0][     WORD_W-1:0] rule_resp_data,
 
@@ -186,10 +188,10 @@ module ppk_verify_lane
   logic             [        WORDS-1:0][    WORD_W-1:0] word_out_data;
   logic                                                 word_idle;
   logic             [              1:0]                 word_span;
-  logic             [             31:0]                 walk_key;
-  logic             [STORE_BLOCK_W-1:0]                 walk_lit_blocks;
-  logic             [             31:0]                 compare_key;
-  logic             [STORE_BLOCK_W-1:0]                 compare_rule_blocks;
+  logic             [             31:0]                 walk_key_q;
+  logic             [STORE_BLOCK_W-1:0]                 walk_lit_blocks_q;
+  logic             [             31:0]                 compare_key_q;
+  logic             [STORE_BLOCK_W-1:0]                 compare_rule_blocks_q;
 
   // Literal compare
   logic                                                 compare_valid_q;
@@ -377,6 +379,7 @@ module ppk_verify_lane
       .in_req_addr   (index_in_req_addr),
       .port_req_valid(lit_req_valid[INDEX_PORTS-1:0]),
       .port_req_addr (lit_req_addr[INDEX_PORTS-1:0]),
+      .port_req_bank (lit_req_bank[INDEX_PORTS-1:0]),
       .port_req_grant(lit_req_grant[INDEX_PORTS-1:0]),
       .port_resp_data(lit_resp_data[INDEX_PORTS-1:0]),
       .out_valid     (index_out_valid),
@@ -457,13 +460,12 @@ module ppk_verify_lane
     if (walk_load && index_out_valid) begin
       walk_meta_q <= index_out_meta;
       walk_entries_q <= walk_entries;
+      walk_key_q <= rsm_verify_layout[index_out_meta.slot].key;
+      walk_lit_blocks_q <= rsm_verify_layout[index_out_meta.slot].lit_blocks;
     end
   end
 
   // Build the literal read for the picked hit
-  assign walk_key = rsm_verify_layout[walk_meta_q.slot].key;
-  assign walk_lit_blocks = rsm_verify_layout[walk_meta_q.slot].lit_blocks;
-
   always_comb begin
     logic hit_present;
     hit_present = walk_meta_q.prefilter && (walk_hits_q != '0);
@@ -495,7 +497,7 @@ module ppk_verify_lane
       word_in_req_valid[word] = word_in_meta.long_literal && (2'(word) <= word_span);
       word_in_req_addr[word] = walk_meta_q.lit_base + LIT_ADDR_W'(store_place(
           RULE_ADDR_W'(LIT_ADDR_W'(walk_entry.granule >> 2) + LIT_ADDR_W'(word)),
-          walk_lit_blocks, walk_key));
+          walk_lit_blocks_q, walk_key_q));
     end
   end
 
@@ -515,6 +517,7 @@ module ppk_verify_lane
       .in_req_addr   (word_in_req_addr),
       .port_req_valid(lit_req_valid[LIT_PORTS-1:INDEX_PORTS]),
       .port_req_addr (lit_req_addr[LIT_PORTS-1:INDEX_PORTS]),
+      .port_req_bank (lit_req_bank[LIT_PORTS-1:INDEX_PORTS]),
       .port_req_grant(lit_req_grant[LIT_PORTS-1:INDEX_PORTS]),
       .port_resp_data(lit_resp_data[LIT_PORTS-1:INDEX_PORTS]),
       .out_valid     (word_out_valid),
@@ -546,8 +549,10 @@ module ppk_verify_lane
 
   always_ff @(posedge clk) begin
     if (compare_load && word_out_valid) begin
-      compare_item_q  <= word_out_meta;
+      compare_item_q <= word_out_meta;
       compare_bytes_q <= aligned;
+      compare_key_q <= rsm_verify_layout[word_out_meta.slot].key;
+      compare_rule_blocks_q <= rsm_verify_layout[word_out_meta.slot].rule_blocks;
     end
   end
 
@@ -569,9 +574,6 @@ module ppk_verify_lane
   assign compare_done = compare_valid_q && (!forward || fanout_in_ready);
   assign window_release = compare_done && compare_item_q.last && compare_item_q.window_free;
 
-  assign compare_key = rsm_verify_layout[compare_item_q.slot].key;
-  assign compare_rule_blocks = rsm_verify_layout[compare_item_q.slot].rule_blocks;
-
   ppk_fanout #(
       .FANOUT_PORTS(FANOUT_PORTS)
   ) u_fanout (
@@ -582,8 +584,8 @@ module ppk_verify_lane
       .in_tag                  (compare_item_q.tag),
       .in_pos                  (compare_item_q.pos),
       .in_rule_base            (compare_item_q.rule_base),
-      .in_rule_blocks          (compare_rule_blocks),
-      .in_key                  (compare_key),
+      .in_rule_blocks          (compare_rule_blocks_q),
+      .in_key                  (compare_key_q),
       .in_rec                  (compare_item_q.rec),
       .in_cnt                  (compare_item_q.cnt),
       .in_lit_len              (compare_item_q.lit_len),
@@ -592,6 +594,7 @@ module ppk_verify_lane
       .in_last                 (compare_item_q.last),
       .rule_req_valid          (rule_req_valid),
       .rule_req_addr           (rule_req_addr),
+      .rule_req_bank           (rule_req_bank),
       .rule_req_grant          (rule_req_grant),
       .rule_resp_data          (rule_resp_data),
       .fanout_track_event_valid(verify_track_event_valid),

@@ -22,6 +22,7 @@ module ppk_verify_read
     // Store ports
     output logic [PORTS-1:0]             port_req_valid,
     output logic [PORTS-1:0][ADDR_W-1:0] port_req_addr,
+    output logic [PORTS-1:0][STORE_BANKS-1:0] port_req_bank,
     input  logic [PORTS-1:0]             port_req_grant,
     input  logic [PORTS-1:0][WORD_W-1:0] port_resp_data,
 
@@ -44,9 +45,10 @@ module ppk_verify_read
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   typedef struct packed {
-    logic [PTR_W-1:0]  entry;
-    logic [REQ_W-1:0]  req;
-    logic [ADDR_W-1:0] addr;
+    logic [PTR_W-1:0]       entry;
+    logic [REQ_W-1:0]       req;
+    logic [STORE_BANKS-1:0] bank;
+    logic [ADDR_W-1:0]      addr;
   } read_t;
 
   // Items in order with their words
@@ -90,6 +92,8 @@ module ppk_verify_read
     logic  [        SHARE-1:0] share_valid;
     read_t                      share_read  [      SHARE];
     logic  [QUEUE_COUNT_W-1:0] share_count;
+    logic  [QUEUE_COUNT_W-1:0] used_kept;
+    logic  [QUEUE_COUNT_W-1:0] used_after_pop;
 
     // Pack the item's reads of this port in order
     always_comb begin
@@ -103,6 +107,7 @@ module ppk_verify_read
         value.entry = tail_q;
         value.req = REQ_W'(req);
         value.addr = in_req_addr[req];
+        value.bank = STORE_BANKS'(1) << store_bank(RULE_ADDR_W'(in_req_addr[req]));
         for (int slot = 0; slot < SHARE; slot++) begin
           if (in_req_valid[req] && (share_count == QUEUE_COUNT_W'(slot))) begin
             share_valid[slot] = 1'b1;
@@ -113,10 +118,15 @@ module ppk_verify_read
       end
     end
 
+    // Count both outcomes ahead of the grant, which arrives late through the crossbar
+    assign used_kept = used_q + (push ? share_count : '0);
+    assign used_after_pop = used_kept - 1'b1;
+
     // Present the head; a grant pops it
     assign queue_head[port] = queue_q[read_ptr_q];
     assign port_req_valid[port] = (used_q != '0);
     assign port_req_addr[port] = queue_head[port].addr;
+    assign port_req_bank[port] = queue_head[port].bank;
     assign queue_pop[port] = port_req_valid[port] && port_req_grant[port];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -131,7 +141,7 @@ module ppk_verify_read
         if (push) begin
           write_ptr_q <= write_ptr_q + QUEUE_W'(share_count);
         end
-        used_q <= used_q + (push ? share_count : '0) - QUEUE_COUNT_W'(queue_pop[port]);
+        used_q <= queue_pop[port] ? used_after_pop : used_kept;
       end
     end
 
