@@ -680,10 +680,12 @@ slots are untouched, and without the key the bank of a literal word or a
 component record cannot be predicted from its offset. The ruleset manager
 places the store words it writes, and the verifier places the index rows,
 literal words and record words it reads, with the region sizes the ruleset
-manager passes in the slot layout. Each bank
-grants one port by round-robin and serves every port asking for the same
-row in that cycle, and the data returns two cycles after the grant. Load
-writes take a bank only in a cycle that no port requests it.
+manager passes in the slot layout. A read step folds the bank as it queues
+a read and presents it one-hot beside the address, so the crossbar decodes
+no address on the grant path. Each bank grants one port by round-robin and
+serves every port asking for the same row in that cycle, and the data
+returns two cycles after the grant. Load writes take a bank only in a cycle
+that no port requests it.
 
 .. list-table::
    :header-rows: 1
