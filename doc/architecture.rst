@@ -704,63 +704,69 @@ that no port requests it.
      - 12 (three per lane)
 
 The lane floor of 0.25 bytes per cycle leaves four cycles per position, and
-every verifier stage is sized to need at most three of them on any input
-within the ruleset limits of the specification. The limits hold a position to
-one prefilter item and at most two one-byte or approximate items, at most
-three literals examined (tail hits and direct items together), at most two of
-them of four bytes or more, and at most 12 component records when each
-literal's count is rounded up to a multiple of four. The second index row of
-each fired class is read with the first, without waiting for ``more``.
+the specification holds every stage to three of them within the ruleset
+limits. The table gives what each verifier stage of one lane needs per
+position at those limits, without bank conflicts. A position brings one
+prefilter item and d one-byte or approximate items, and its prefilter item
+makes h tail hits. The limits bound d only through the 12 component events
+(d at most 12) and h only through the eight entries of each class's two rows
+(h at most 24), and a literal's bytes span at most two words.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Rate
-     - Work per position at the limits
-     - Cycles
+     - Cycles per position
+     - At most
    * - intake, history, hash
      - one item per cycle
-     - three items
-     - 3
+     - 1 + d
+     - 13
    * - index read
      - one item per cycle, three ports
-     - six rows, three items
-     - 3
+     - the larger of 1 + d and 2 (six rows)
+     - 13
    * - tail walk
      - one hit or item per cycle
-     - three
-     - 3
+     - the larger of h and 1, plus d
+     - 25
    * - word read
      - one item per cycle, two ports
-     - four words (two per long literal), three items
-     - 3
+     - the larger of h and 1, plus d (two words per hit)
+     - 25
    * - compare
      - one item per cycle
-     - three
-     - 3
+     - the larger of h and 1, plus d
+     - 25
    * - fanout read
      - one item per cycle, three ports
-     - at most nine words (five for eight records from an odd record), at
-       most three per port
-     - 3
+     - one per literal passed on, and at most two for eight records
+     - 13
    * - event send
      - four events of one item per cycle
-     - sum of rounded record counts over four
-     - 3
+     - the sum over literals passed on of their records over four, rounded
+       up
+     - 13
    * - tracker
      - four events per cycle
-     - 12 events
+     - events over four, rounded up
      - 3
 
-Per lane these figures assume no bank conflict. Four lanes at the limits
-issue up to 40 literal store reads and 36 rule store reads per position into
-16 banks of each store, so the literal store averages 2.5 reads per bank per
-position and a random spread of the keyed placement can push a lane past
-three cycles. That four-lane figure is not derived here, and it is measured
-only as far as ``perf_floor`` (``make test``) drives the lanes. Reads that
-all meet in one bank cost up to 40 cycles per position, and the keyed placement
-keeps that out of reach of payload chosen without the key.
+Only the tracker is within three cycles at the limits. Every other stage
+needs about one cycle per literal examined, so a position where four or more
+literals are examined exceeds the budget. ``perf_floor`` is such an input
+(literals "ab", "bab", "abab" and "abababab" are all examined at every "b"),
+and it measures 0.22 bytes per cycle on its lowest lane. Meeting the
+specification needs the walk, word read, compare, fanout and event send to
+take two literals per cycle, or literals that share a tail to share store
+words.
+
+Four lanes issue up to 4 × (6 + 2h) literal store reads and the rule store
+words of their literals per position into 16 banks of each store. The keyed
+placement spreads them at random, and reads that all meet in one bank cost a
+cycle each. The four-lane figure is measured only as far as ``perf_floor``
+(``make test``) drives the lanes.
 
 Tracker
 -------

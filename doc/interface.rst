@@ -994,10 +994,6 @@ rates are stated for rulesets within them.
        63
    * - index rows read for one length class at one position
      - 2 (at most 8 entries)
-   * - literals examined at one position (see below)
-     - component records at most 12, each literal's count rounded up to a
-       multiple of four; at most two one-byte or approximate literals and at
-       most two literals of four bytes or more
    * - literal store words holding the bytes of one literal
      - 1 or 2 (8 × granule offset in its word + length at most 64)
    * - index rows
@@ -1007,28 +1003,13 @@ rates are stated for rulesets within them.
    * - rule store words of an image
      - the slot's rule region, at most 16,384
 
-The literals examined at a position are every exact literal whose index
-entry's tail matches the position's last bytes (the last two folded bytes for
-a literal of two bytes, the last three for longer ones), whether or not the
-whole literal matches, together with every one-byte and approximate literal
-that can end there. The image builder rounds each such literal's number of
-component records up to a multiple of four and refuses a ruleset where these
-sum to more than 12 at any position, where more than two one-byte and
-approximate literals can end at one position, or where more than two
-literals of four bytes or more are examined at one position. At most three
-literals are therefore examined at a position, at most 12 component events
-fire there and at most four literal words are read. It also places the bytes
-of every literal longer than 40 bytes so that they span at most two words.
-
-Note that the count is by tail, not by what can match. Three literals
-'index.php', 'admin.php' and 'login.php' are refused, because on a payload
-ending in 'php' all three are examined, although at most one of them can
-match there. Two such literals are accepted.
-
 The work one position can cause is bounded by these limits: one index row
 read per fired length class and at most one more for a full row, one or two
-literal words per tail hit, at most three literals examined and at most 12
-component events. The tracker takes four events a cycle, so a position costs
+literal words per tail hit, and at most 8 component records per literal, with
+at most 12 component events per position in total. The image builder refuses
+a ruleset where more than 12 component records can fire at one position, and
+places the bytes of every literal longer than 40 bytes so that they span at
+most two words. The tracker takes four events a cycle, so a position costs
 it at most three cycles, and every other stage of a lane is held to the same
 three cycles by these limits. That leaves one cycle in four for bubbles at
 the lane floor.
