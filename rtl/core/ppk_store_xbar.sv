@@ -63,10 +63,8 @@ module ppk_store_xbar
     logic             enable;
     logic [ROW_W-1:0] row;
 
-    always_comb begin
-      for (int port = 0; port < PORTS; port++) begin
-        request[port] = port_req_valid[port] && port_req_bank[port][bank];
-      end
+    for (genvar port = 0; port < PORTS; port++) begin : g_request
+      assign request[port] = port_req_valid[port] && port_req_bank[port][bank];
     end
 
     ppk_rr_arb #(
