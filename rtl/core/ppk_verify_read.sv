@@ -43,6 +43,7 @@ module ppk_verify_read
   localparam int unsigned QUEUE_DEPTH = 1 << $clog2(ENTRIES * SHARE_SLOTS);
   localparam int unsigned QUEUE_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned QUEUE_PTR_W = QUEUE_W + 1;
 
   typedef struct packed {
     logic [PTR_W-1:0]       entry;
@@ -86,14 +87,11 @@ module ppk_verify_read
   // One read queue per port, read r of an item on port r mod PORTS
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     read_t                      queue_q     [QUEUE_DEPTH];
-    logic  [      QUEUE_W-1:0] read_ptr_q;
-    logic  [      QUEUE_W-1:0] write_ptr_q;
-    logic  [QUEUE_COUNT_W-1:0] used_q;
+    logic  [  QUEUE_PTR_W-1:0] read_ptr_q;
+    logic  [  QUEUE_PTR_W-1:0] write_ptr_q;
     logic  [        SHARE-1:0] share_valid;
     read_t                      share_read  [      SHARE];
     logic  [QUEUE_COUNT_W-1:0] share_count;
-    logic  [QUEUE_COUNT_W-1:0] used_kept;
-    logic  [QUEUE_COUNT_W-1:0] used_after_pop;
 
     // Pack the item's reads of this port in order
     always_comb begin
@@ -118,13 +116,11 @@ module ppk_verify_read
       end
     end
 
-    // Count both outcomes ahead of the grant, which arrives late through the crossbar
-    assign used_kept = used_q + (push ? share_count : '0);
-    assign used_after_pop = used_kept - 1'b1;
-
     // Present the head; a grant pops it
-    assign queue_head[port] = queue_q[read_ptr_q];
-    assign port_req_valid[port] = (used_q != '0);
+    // Pointers carry a wrap bit, so the grant, which arrives late through the crossbar,
+    // only steps the read pointer and needs no count.
+    assign queue_head[port] = queue_q[read_ptr_q[QUEUE_W-1:0]];
+    assign port_req_valid[port] = (read_ptr_q != write_ptr_q);
     assign port_req_addr[port] = queue_head[port].addr;
     assign port_req_bank[port] = queue_head[port].bank;
     assign queue_pop[port] = port_req_valid[port] && port_req_grant[port];
@@ -133,22 +129,20 @@ module ppk_verify_read
       if (!rst_n) begin
         read_ptr_q  <= '0;
         write_ptr_q <= '0;
-        used_q      <= '0;
       end else begin
         if (queue_pop[port]) begin
           read_ptr_q <= read_ptr_q + 1'b1;
         end
         if (push) begin
-          write_ptr_q <= write_ptr_q + QUEUE_W'(share_count);
+          write_ptr_q <= write_ptr_q + QUEUE_PTR_W'(share_count);
         end
-        used_q <= queue_pop[port] ? used_after_pop : used_kept;
       end
     end
 
     always_ff @(posedge clk) begin
       for (int slot = 0; slot < SHARE; slot++) begin
         if (push && share_valid[slot]) begin
-          queue_q[write_ptr_q+QUEUE_W'(slot)] <= share_read[slot];
+          queue_q[write_ptr_q[QUEUE_W-1:0]+QUEUE_W'(slot)] <= share_read[slot];
         end
       end
     end
