@@ -17,8 +17,12 @@ verify-verilator:
 	  $(RTL) $(CHECK) $(TB) -Mdir verify_obj -o tb
 	./verify_obj/tb +seed=$(SEED)
 
+# Icarus has no concurrent assertions, so the checkers stay out
 verify-icarus:
-	iverilog -g2012 -s tb_verify -o verify.vvp $(RTL) $(TB)
+	@echo "verify unit: Icarus build"
+	iverilog -g2012 -s tb_verify -o verify.vvp $(RTL) $(TB) > icarus_build.log 2>&1 || \
+	  (grep -v sorry icarus_build.log; exit 1)
+	@echo "verify unit: Icarus run, seed $(SEED)"
 	vvp -n verify.vvp +seed=$(SEED)
 
 verify-sim:
