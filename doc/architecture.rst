@@ -789,12 +789,12 @@ makes h tail hits. The limits bound d only through the 12 component events
 
 Only the tracker is within three cycles at the limits. Every other stage
 needs about one cycle per literal examined, so a position where four or more
-literals are examined exceeds the budget. ``perf_floor`` is such an input
-(literals "ab", "bab", "abab" and "abababab" are all examined at every "b"),
-and it measures 0.22 bytes per cycle on its lowest lane. Meeting the
+literals are examined exceeds the budget, as at every "b" of an "abab"
+payload scanned for "ab", "bab", "abab" and "abababab". Meeting the
 specification needs the walk, word read, compare, fanout and event send to
 take two literals per cycle, or literals that share a tail to share store
-words.
+words. In ``perf_floor`` (``make test``) the lanes' stall counters put the
+shortfall on the tracker and none of it on the verifier.
 
 Four lanes issue up to 4 × (6 + 2h) literal store reads and the rule store
 words of their literals per position into 16 banks of each store. The keyed
