@@ -94,9 +94,11 @@ module ppk_verify_read
     logic  [QUEUE_COUNT_W-1:0] share_count;
 
     // Pack the item's reads of this port in order
+    // Count in a local, so the block is not sensitive to its own output
     always_comb begin
-      read_t value;
-      share_count = '0;
+      read_t                    value;
+      logic [QUEUE_COUNT_W-1:0] count;
+      count = '0;
       share_valid = '0;
       for (int slot = 0; slot < SHARE; slot++) begin
         share_read[slot] = '0;
@@ -107,13 +109,14 @@ module ppk_verify_read
         value.addr = in_req_addr[req];
         value.bank = STORE_BANKS'(1) << store_bank(RULE_ADDR_W'(in_req_addr[req]));
         for (int slot = 0; slot < SHARE; slot++) begin
-          if (in_req_valid[req] && (share_count == QUEUE_COUNT_W'(slot))) begin
+          if (in_req_valid[req] && (count == QUEUE_COUNT_W'(slot))) begin
             share_valid[slot] = 1'b1;
             share_read[slot] = value;
           end
         end
-        share_count = share_count + QUEUE_COUNT_W'(in_req_valid[req]);
+        count = count + QUEUE_COUNT_W'(in_req_valid[req]);
       end
+      share_count = count;
     end
 
     // Present the head; a grant pops it
