@@ -766,26 +766,43 @@ pipeline takes one candidate per cycle and keeps items in order throughout:
        when the first row's entry 0 has ``more``, walked one per cycle
    * - word read
      - up to three literal words on two ports for a literal of four bytes or
-       more
+       more (two within the ruleset limits)
    * - compare
      - the literal aligned to end at byte 63 and compared with the raw or
        folded window, and refused when it is longer than the valid history
    * - fanout
-     - up to five rule store words on two ports, up to four events per cycle
+     - up to five rule store words on three ports, up to four events per cycle
 
 One-byte and approximate items skip the index and word reads. Each read
-step is a ``ppk_verify_read`` of four items that issues the oldest item's
-reads as the ports are granted and returns items in order. The lane
+step is a ``ppk_verify_read`` of four items. As an item enters, its reads go
+into one queue per port (read r to port r mod the number of ports), and each
+port presents its own queue head from flops and pops it when granted, so one
+port can run ahead into younger items while another still serves an older
+one. An item records which reads it still waits for, and the returns clear
+them. Items leave in order once all their words are in, and an item without
+reads passes in one cycle. The lane
 watermark is passed on to the tracker once every item taken before it has
 left the fanout. While a candidate is in the intake or history stage its
 position is sent as the hold.
 
 Each store is a ``ppk_store_xbar`` of 16 single-port banks. A word's bank is
 the XOR of the 4-bit groups of its address and its row the address above
-the low four bits, so the words of one row spread over all banks. Each bank
-grants one port by round-robin and serves every port asking for the same
-row in that cycle, and the data returns two cycles after the grant. Load
-writes take a bank only in a cycle that no port requests it.
+the low four bits, so the words of one row spread over all banks. Before
+that, the word's offset in its slot's region is placed by the image key
+(``store_place`` in ``ppk_pkg``): in every whole 16-word block of the region
+the low four offset bits are XORed with a keyed mix of the block number (an
+add and two 4-bit substitutions), and the last partial block is left as it
+is. The placement is a bijection inside the region, so the regions of other
+slots are untouched, and without the key the bank of a literal word or a
+component record cannot be predicted from its offset. The ruleset manager
+places the store words it writes, and the verifier places the index rows,
+literal words and record words it reads, with the region sizes the ruleset
+manager passes in the slot layout. A read step folds the bank as it queues
+a read and presents it one-hot beside the address, so the crossbar decodes
+no address on the grant path. Each bank grants one port by round-robin and
+serves every port asking for the same row in that cycle, and the data
+returns two cycles after the grant. Load writes take a bank only in a cycle
+that no port requests it.
 
 .. list-table::
    :header-rows: 1
@@ -801,7 +818,72 @@ writes take a bank only in a cycle that no port requests it.
    * - rule
      - 16,384 × 256 bits
      - 16 × 1,024
-     - 8 (two per lane)
+     - 12 (three per lane)
+
+The lane floor of 0.25 bytes per cycle leaves four cycles per position, and
+the specification holds every stage to three of them within the ruleset
+limits. The table gives what each verifier stage of one lane needs per
+position at those limits, without bank conflicts. A position brings one
+prefilter item and d one-byte or approximate items, and its prefilter item
+makes h tail hits. The limits bound d only through the 12 component events
+(d at most 12) and h only through the eight entries of each class's two rows
+(h at most 24), and a literal's bytes span at most two words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Rate
+     - Cycles per position
+     - At most
+   * - intake, history, hash
+     - one item per cycle
+     - 1 + d
+     - 13
+   * - index read
+     - one item per cycle, three ports
+     - the larger of 1 + d and 2 (six rows)
+     - 13
+   * - tail walk
+     - one hit or item per cycle
+     - the larger of h and 1, plus d
+     - 25
+   * - word read
+     - one item per cycle, two ports
+     - the larger of h and 1, plus d (two words per hit)
+     - 25
+   * - compare
+     - one item per cycle
+     - the larger of h and 1, plus d
+     - 25
+   * - fanout read
+     - one item per cycle, three ports
+     - one per literal passed on, and at most two for eight records
+     - 13
+   * - event send
+     - four events of one item per cycle
+     - the sum over literals passed on of their records over four, rounded
+       up
+     - 13
+   * - tracker
+     - four events per cycle
+     - events over four, rounded up
+     - 3
+
+Only the tracker is within three cycles at the limits. Every other stage
+needs about one cycle per literal examined, so a position where four or more
+literals are examined exceeds the budget, as at every "b" of an "abab"
+payload scanned for "ab", "bab", "abab" and "abababab". Meeting the
+specification needs the walk, word read, compare, fanout and event send to
+take two literals per cycle, or literals that share a tail to share store
+words. In ``perf_floor`` (``make test``) the lanes' stall counters put the
+shortfall on the tracker and none of it on the verifier.
+
+Four lanes issue up to 4 × (6 + 2h) literal store reads and the rule store
+words of their literals per position into 16 banks of each store. The keyed
+placement spreads them at random, and reads that all meet in one bank cost a
+cycle each. The four-lane figure is measured only as far as ``perf_floor``
+(``make test``) drives the lanes.
 
 Tracker
 -------

@@ -100,6 +100,9 @@ module ppk_rsm_load
   logic            [             3:0] burst_room;
   logic            [             3:0] burst_beats;
   logic                               launch;
+  logic            [  AXI_ADDR_W-9:0] page_next_q;
+  logic                               page_ready_q;
+  logic            [             8:0] page_offset_next;
   logic                               req_accept;
 
   // Receive state
@@ -153,7 +156,9 @@ module ppk_rsm_load
   ppk_store_wr_t                      store_q;
   logic                               store_load;
   logic                               store_rule_q;
-  logic            [ RULE_ADDR_W-1:0] store_addr_q;
+  logic            [ RULE_ADDR_W-1:0] store_offset_q;
+  logic            [ RULE_ADDR_W-1:0] store_base;
+  logic            [STORE_BLOCK_W-1:0] store_blocks;
   logic            [            15:0] store_left_q;
   logic                               drained;
 
@@ -171,7 +176,7 @@ module ppk_rsm_load
   // Issue bursts within the buffer credit, never across 256 bytes
   assign burst_room = 4'(BURST_BEATS) - {1'b0, issue_addr_q[7:5]};
   assign burst_beats = (issue_left_q < BEATS_W'(burst_room)) ? issue_left_q[3:0] : burst_room;
-  assign launch = issuing_q && !req_valid_q && (issue_left_q != '0) &&
+  assign launch = issuing_q && !req_valid_q && page_ready_q && (issue_left_q != '0) &&
                   (credit_q >= CREDIT_W'(burst_beats));
   assign req_accept = req_valid_q && axi_rsm_rd_req_ready;
 
@@ -196,6 +201,24 @@ module ppk_rsm_load
     end
   end
 
+  // Step the address inside its 256-byte page; the next page is counted a cycle ahead
+  // A burst ends at most at the page end, so only the low byte needs an adder on the launch
+  // path. The page increment is registered, and a launch waits a cycle after any address
+  // change so that it is current.
+  assign page_offset_next = {1'b0, issue_addr_q[7:0]} + {burst_beats, 5'd0};
+
+  always_ff @(posedge clk) begin
+    page_next_q <= issue_addr_q[AXI_ADDR_W-1:8] + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_ready_q <= 1'b0;
+    end else begin
+      page_ready_q <= !(rsm_load_start_valid && load_rsm_start_ready) && !launch;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issuing_q <= 1'b0;
@@ -209,7 +232,8 @@ module ppk_rsm_load
                                               fit_bad_q || overlap_bad_q)) || read_error_q) begin
       issuing_q <= 1'b0;
     end else if (launch) begin
-      issue_addr_q <= issue_addr_q + AXI_ADDR_W'({burst_beats, 5'd0});
+      issue_addr_q <= {page_offset_next[8] ? page_next_q : issue_addr_q[AXI_ADDR_W-1:8],
+                       page_offset_next[7:0]};
       issue_left_q <= issue_left_q - BEATS_W'(burst_beats);
     end
   end
@@ -389,10 +413,15 @@ module ppk_rsm_load
     end
   end
 
+  // Place each word in its region by the image key
+  assign store_base = RULE_ADDR_W'(store_rule_q ? rule_region_q.base : lit_region_q.base);
+  assign store_blocks = STORE_BLOCK_W'((store_rule_q ? rule_region_q.words : lit_region_q.words) >>
+                                       STORE_BANK_W);
+
   always_ff @(posedge clk) begin
     if (store_load) begin
       store_q.store <= ppk_store_e'(store_rule_q ? STORE_RULE : STORE_LIT);
-      store_q.addr  <= store_addr_q;
+      store_q.addr  <= store_base + store_place(store_offset_q, store_blocks, header_q.key);
       store_q.data  <= head_data;
     end
   end
@@ -416,7 +445,7 @@ module ppk_rsm_load
       table_addr_q <= '0;
       approx_end_q <= '0;
       store_rule_q <= 1'b0;
-      store_addr_q <= '0;
+      store_offset_q <= '0;
       store_left_q <= '0;
       done_valid_q <= 1'b0;
       done_error_q <= LOAD_OK;
@@ -474,7 +503,7 @@ module ppk_rsm_load
             table_addr_q   <= table_addr_q + 1'b1;
             if (table_offset_q == OFFSET_W'(TABLE_WORDS - 1)) begin
               store_rule_q <= 1'b0;
-              store_addr_q <= RULE_ADDR_W'(lit_region_q.base);
+              store_offset_q <= '0;
               store_left_q <= header_q.lit_words;
               phase_q <= PHASE_STORE;
             end
@@ -487,13 +516,13 @@ module ppk_rsm_load
           end else if (store_load) begin
             if (store_left_q == 16'd1) begin
               store_rule_q <= 1'b1;
-              store_addr_q <= RULE_ADDR_W'(rule_region_q.base);
+              store_offset_q <= '0;
               store_left_q <= header_q.rule_words;
               if (store_rule_q) begin
                 phase_q <= PHASE_FINISH;
               end
             end else begin
-              store_addr_q <= store_addr_q + 1'b1;
+              store_offset_q <= store_offset_q + 1'b1;
               store_left_q <= store_left_q - 1'b1;
             end
           end

@@ -31,12 +31,14 @@ module ppk_verify_lane
     // Literal store ports, index rows first
     output logic [LIT_PORTS-1:0]                 lit_req_valid,
     output logic [LIT_PORTS-1:0][LIT_ADDR_W-1:0] lit_req_addr,
+    output logic [LIT_PORTS-1:0][STORE_BANKS-1:0] lit_req_bank,
     input  logic [LIT_PORTS-1:0]                 lit_req_grant,
     input  logic [LIT_PORTS-1:0][    WORD_W-1:0] lit_resp_data,
 
     // Rule store ports
     output logic [FANOUT_PORTS-1:0]                  rule_req_valid,
     output logic [FANOUT_PORTS-1:0][RULE_ADDR_W-1:0] rule_req_addr,
+    output logic [FANOUT_PORTS-1:0][STORE_BANKS-1:0] rule_req_bank,
     input  logic [FANOUT_PORTS-1:0]                  rule_req_grant,
     input  logic [FANOUT_PORTS-1:0][     WORD_W-1:0] rule_resp_data,
 
@@ -69,10 +71,12 @@ module ppk_verify_lane
     logic [LIT_ADDR_W-1:0]  lit_base;
     logic [3:0]             index_rows_log2;
     logic [RULE_ADDR_W-1:0] rule_base;
+    logic [STORE_BLOCK_W-1:0] lit_blocks;
   } layout_t;
 
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
+    logic [SLOT_W-1:0]       slot;
     logic [POS_W-1:0]        pos;
     logic                    prefilter;
     logic [REC_W-1:0]        fanout_rec;
@@ -90,6 +94,7 @@ module ppk_verify_lane
 
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
+    logic [SLOT_W-1:0]       slot;
     logic [POS_W-1:0]        pos;
     logic                    direct;
     logic                    lookup;
@@ -126,10 +131,7 @@ module ppk_verify_lane
   logic                                                 s2_move;
   logic                                                 s2_free;
   logic                                                 s3_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The slot was used for the layout lookup in the first stage
   ppk_cand_t                                            s3_cand_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   layout_t                                              s3_layout_q;
   logic             [        WIN_W-1:0]                 s3_window_q;
   logic             [             31:0]                 s3_raw_q;
@@ -188,6 +190,10 @@ module ppk_verify_lane
   logic             [        WORDS-1:0][    WORD_W-1:0] word_out_data;
   logic                                                 word_idle;
   logic             [              1:0]                 word_span;
+  logic             [             31:0]                 walk_key_q;
+  logic             [STORE_BLOCK_W-1:0]                 walk_lit_blocks_q;
+  logic             [             31:0]                 compare_key_q;
+  logic             [STORE_BLOCK_W-1:0]                 compare_rule_blocks_q;
 
   // Literal compare
   logic                                                 compare_valid_q;
@@ -267,6 +273,7 @@ module ppk_verify_lane
       s1_layout_q.lit_base <= rsm_verify_layout[lane_verify_cand.slot].lit_base;
       s1_layout_q.index_rows_log2 <= rsm_verify_layout[lane_verify_cand.slot].index_rows_log2;
       s1_layout_q.rule_base <= rsm_verify_layout[lane_verify_cand.slot].rule_base;
+      s1_layout_q.lit_blocks <= rsm_verify_layout[lane_verify_cand.slot].lit_blocks;
     end
     if (s1_move) begin
       s2_cand_q   <= s1_cand_q;
@@ -328,6 +335,7 @@ module ppk_verify_lane
     fired[2] = prefilter && (s3_cand_q.buckets[BUCKETS-1:BUCKET_LONG_LO] != '0);
     second = fired & {CLASSES_LEN{row_mask != '0}};
     index_in_meta.tag = s3_cand_q.tag;
+    index_in_meta.slot = s3_cand_q.slot;
     index_in_meta.pos = s3_cand_q.pos;
     index_in_meta.prefilter = prefilter;
     index_in_meta.fanout_rec = s3_cand_q.fanout_rec;
@@ -351,9 +359,11 @@ module ppk_verify_lane
       row = ROW_W'(index_hash(value, 2'(length_class), s3_layout_q.key)) & row_mask;
       index_in_req_valid[length_class] = fired[length_class];
       index_in_req_valid[CLASSES_LEN+length_class] = second[length_class];
-      index_in_req_addr[length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(row);
-      index_in_req_addr[CLASSES_LEN+length_class] =
-          s3_layout_q.lit_base + LIT_ADDR_W'((row + 1'b1) & row_mask);
+      index_in_req_addr[length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
+          store_place(RULE_ADDR_W'(row), s3_layout_q.lit_blocks, s3_layout_q.key));
+      index_in_req_addr[CLASSES_LEN+length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
+          store_place(RULE_ADDR_W'(ROW_W'(row + 1'b1) & row_mask), s3_layout_q.lit_blocks,
+                      s3_layout_q.key));
     end
   end
 
@@ -373,6 +383,7 @@ module ppk_verify_lane
       .in_req_addr   (index_in_req_addr),
       .port_req_valid(lit_req_valid[INDEX_PORTS-1:0]),
       .port_req_addr (lit_req_addr[INDEX_PORTS-1:0]),
+      .port_req_bank (lit_req_bank[INDEX_PORTS-1:0]),
       .port_req_grant(lit_req_grant[INDEX_PORTS-1:0]),
       .port_resp_data(lit_resp_data[INDEX_PORTS-1:0]),
       .out_valid     (index_out_valid),
@@ -453,6 +464,8 @@ module ppk_verify_lane
     if (walk_load && index_out_valid) begin
       walk_meta_q <= index_out_meta;
       walk_entries_q <= walk_entries;
+      walk_key_q <= rsm_verify_layout[index_out_meta.slot].key;
+      walk_lit_blocks_q <= rsm_verify_layout[index_out_meta.slot].lit_blocks;
     end
   end
 
@@ -461,6 +474,7 @@ module ppk_verify_lane
     logic hit_present;
     hit_present = walk_meta_q.prefilter && (walk_hits_q != '0);
     word_in_meta.tag = walk_meta_q.tag;
+    word_in_meta.slot = walk_meta_q.slot;
     word_in_meta.pos = walk_meta_q.pos;
     word_in_meta.direct = !walk_meta_q.prefilter;
     word_in_meta.lookup = hit_present;
@@ -485,8 +499,9 @@ module ppk_verify_lane
     word_span = 2'((7'({walk_entry.granule[1:0], 3'b000}) + 7'(walk_entry.len_m1)) >> 5);
     for (int word = 0; word < WORDS; word++) begin
       word_in_req_valid[word] = word_in_meta.long_literal && (2'(word) <= word_span);
-      word_in_req_addr[word] = walk_meta_q.lit_base + LIT_ADDR_W'(walk_entry.granule >> 2) +
-                               LIT_ADDR_W'(word);
+      word_in_req_addr[word] = walk_meta_q.lit_base + LIT_ADDR_W'(store_place(
+          RULE_ADDR_W'(LIT_ADDR_W'(walk_entry.granule >> 2) + LIT_ADDR_W'(word)),
+          walk_lit_blocks_q, walk_key_q));
     end
   end
 
@@ -506,6 +521,7 @@ module ppk_verify_lane
       .in_req_addr   (word_in_req_addr),
       .port_req_valid(lit_req_valid[LIT_PORTS-1:INDEX_PORTS]),
       .port_req_addr (lit_req_addr[LIT_PORTS-1:INDEX_PORTS]),
+      .port_req_bank (lit_req_bank[LIT_PORTS-1:INDEX_PORTS]),
       .port_req_grant(lit_req_grant[LIT_PORTS-1:INDEX_PORTS]),
       .port_resp_data(lit_resp_data[LIT_PORTS-1:INDEX_PORTS]),
       .out_valid     (word_out_valid),
@@ -537,8 +553,10 @@ module ppk_verify_lane
 
   always_ff @(posedge clk) begin
     if (compare_load && word_out_valid) begin
-      compare_item_q  <= word_out_meta;
+      compare_item_q <= word_out_meta;
       compare_bytes_q <= aligned;
+      compare_key_q <= rsm_verify_layout[word_out_meta.slot].key;
+      compare_rule_blocks_q <= rsm_verify_layout[word_out_meta.slot].rule_blocks;
     end
   end
 
@@ -573,6 +591,8 @@ module ppk_verify_lane
       .in_tag                  (compare_item_q.tag),
       .in_pos                  (compare_item_q.pos),
       .in_rule_base            (compare_item_q.rule_base),
+      .in_rule_blocks          (compare_rule_blocks_q),
+      .in_key                  (compare_key_q),
       .in_rec                  (compare_item_q.rec),
       .in_cnt                  (compare_item_q.cnt),
       .in_lit_len              (compare_item_q.lit_len),
@@ -581,6 +601,7 @@ module ppk_verify_lane
       .in_last                 (compare_item_q.last),
       .rule_req_valid          (rule_req_valid),
       .rule_req_addr           (rule_req_addr),
+      .rule_req_bank           (rule_req_bank),
       .rule_req_grant          (rule_req_grant),
       .rule_resp_data          (rule_resp_data),
       .fanout_track_event_valid(verify_track_event_valid),
