@@ -921,14 +921,14 @@ module ppk_track
   // Aim each insert at its entry, and keep the allocations as one-hots for the next group
   always_comb begin
     logic [TRACK_ENTRIES-1:0] place_row;
-    logic [TRACK_ENTRIES-1:0] pick_row;
+    logic [TRACK_ENTRIES-1:0] alloc_pick_row;
     logic [       EVENTS-1:0] hit_row;
     logic [       EVENTS-1:0] new_row;
     for (int index = 0; index < TRACK_ENTRIES; index++) begin
       for (int slot = 0; slot < EVENTS; slot++) begin
         place_row = place_hit_d[slot];
-        pick_row = alloc_pick[slot];
-        new_row[slot] = want_alloc[slot] && alloc_ok[slot] && pick_row[index];
+        alloc_pick_row = alloc_pick[slot];
+        new_row[slot] = want_alloc[slot] && alloc_ok[slot] && alloc_pick_row[index];
         hit_row[slot] = want_insert[slot] && (want_alloc[slot] ? new_row[slot] : place_row[index]);
       end
       entry_insert_hit[index] = hit_row;
