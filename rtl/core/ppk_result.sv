@@ -219,6 +219,7 @@ module ppk_result
   logic         [             TAG_W-1:0]                    release_next;
   logic                                                     release_valid_q;
   logic         [             TAG_W-1:0]                    release_tag_q;
+  logic         [             TAG_W-1:0]                    release_start_q;
 
   // Accept jobs; the dispatcher owns the tags, so there is always room
   assign result_dispatch_job_ready = job_ready_q;
@@ -526,15 +527,18 @@ module ppk_result
       .count    (data_job_count)
   );
 
-  // Join the record and the save per tag. Several joins can close in one cycle, so the lowest
-  // pending tag is released each cycle.
+  // Join the record and the save per tag. Several joins can close in one cycle, so one pending
+  // tag is released each cycle, taken round robin from the tag after the last one released. A
+  // fixed priority would let a stream of malformed jobs on the low tags hold a high tag for ever.
   assign release_pending = record_done_q & saved_q;
 
   always_comb begin
+    logic [TAG_W-1:0] tag;
     release_next = '0;
-    for (int tag = JOB_TAGS - 1; tag >= 0; tag--) begin
+    for (int offset = JOB_TAGS - 1; offset >= 0; offset--) begin
+      tag = release_start_q + TAG_W'(offset);
       if (release_pending[tag]) begin
-        release_next = TAG_W'(tag);
+        release_next = tag;
       end
     end
   end
@@ -545,10 +549,12 @@ module ppk_result
       saved_q <= '0;
       release_valid_q <= 1'b0;
       release_tag_q <= '0;
+      release_start_q <= '0;
     end else begin
       release_valid_q <= (release_pending != '0);
       if (release_pending != '0) begin
         release_tag_q <= release_next;
+        release_start_q <= release_next + TAG_W'(1);
         record_done_q[release_next] <= 1'b0;
         saved_q[release_next] <= 1'b0;
       end
