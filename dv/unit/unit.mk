@@ -26,7 +26,9 @@ UNIT_RUNS := \
   model_icarus:model:model-test-icarus
 
 # Known issues of the unit runs, each with its reason
-UNIT_KNOWN_ISSUES :=
+# Icarus passes the verifier unit test's first case, then spends over 15 minutes in the
+# testbench building the second case's lane items, so it stops at its wall-clock limit
+UNIT_KNOWN_ISSUES := unit/verify_icarus
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

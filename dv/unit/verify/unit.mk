@@ -11,6 +11,9 @@ CHECK := $(addprefix $(ROOT)/rtl/check/,ppk_handshake_check.sv ppk_fifo_check.sv
          ppk_verify_check.sv ppk_store_check.sv ppk_approx_check.sv ppk_verify_bind.sv)
 TB := $(ROOT)/dv/unit/verify/tb_verify.sv
 
+# Icarus builds the second case's lane items slowly, so its run has a wall-clock limit
+ICARUS_LIMIT ?= 300
+
 .PHONY: verify-verilator verify-icarus verify-sim
 verify-verilator:
 	verilator --binary $(VERILATOR_COVERAGE) --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_verify \
@@ -22,8 +25,9 @@ verify-icarus:
 	@echo "verify unit: Icarus build"
 	iverilog -g2012 -s tb_verify -o verify.vvp $(RTL) $(TB) > icarus_build.log 2>&1 || \
 	  (grep -v sorry icarus_build.log; exit 1)
-	@echo "verify unit: Icarus run, seed $(SEED)"
-	vvp -n verify.vvp +seed=$(SEED)
+	@echo "verify unit: Icarus run, seed $(SEED), stopped after $(ICARUS_LIMIT) s"
+	timeout $(ICARUS_LIMIT) vvp -n verify.vvp +seed=$(SEED) || \
+	  { status=$$?; [ $$status -ne 124 ] || echo "FAIL: Icarus run stopped after $(ICARUS_LIMIT) s"; exit $$status; }
 
 verify-sim:
 	printf '%s\n' $(RTL) $(CHECK) > verify.f
