@@ -19,15 +19,20 @@ MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Macro channels
+# Every store macro has its pins on its left edge on M4, a track at each pin
+# pitch, so the halo is wide across that edge and narrow above and below.
+# The placement blockage takes the wider value on every side.
+export MACRO_PLACE_HALO = 12 4
 
 # Floorplan
-# The macros take about 70% of the synthesized area, so the standard cells
-# fill about a third of the rest of the core at this utilization.
-export CORE_UTILIZATION = 60
+# The macros take about 70% of the synthesized area and their halos about as
+# much again, so the standard cells fill about a quarter of what is left.
+export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.55
+export PLACE_DENSITY = 0.50
 
 # Reset timing before placement
 export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_untimed.tcl
