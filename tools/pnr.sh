@@ -66,7 +66,8 @@ equiv() {
   # Write the reference beside a copy of the routed netlist
   echo "pnr: equivalence reference in $work/in"
   mkdir -p "$work/in"
-  gatesyn ref --top ppk_top $libs $EQUIV_BLACKBOX $defines -f "$file_list" \
+  # The macro models declare the black boxes' ports
+  gatesyn ref --top ppk_top $libs $EQUIV_BLACKBOX $defines -f "$file_list" $EQUIV_MODELS \
     --findings "$work/in/ref.findings" -o "$work/in/ref.v"
   cp "$netlist" "$work/in/net.v"
   rm -rf "$work/in/stages"

@@ -16,6 +16,7 @@ foreach lib {
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
   fakeram7_256x256.lib
   fakeram7_64x256.lib
+  fakeram7_128x64.lib
   fakeregfile_128x64.lib
   fakeregfile_64x64.lib
 } {
@@ -45,6 +46,11 @@ foreach define $defines {
 read_rtl -top ppk_top {*}$sources
 set_design_rules -same_polarity
 set_thread_count $::env(SYNTH_THREADS)
+
+# Keep large modules apart, optimized across their borders, for figures by unit
+if {[info exists ::env(SYNTH_KEEP_SIZE)]} {
+  set_keep_hierarchy -all -min_size $::env(SYNTH_KEEP_SIZE) -across
+}
 link_design ppk_top
 read_sdc syn/constraints.sdc
 
@@ -64,3 +70,48 @@ report_worst_slack -max
 report_worst_slack -min
 report_checks -path_count 20 -format end
 report_checks -path_count 3
+
+# Sum cells, flops and macros and find the worst endpoint of each kept instance
+if {[info exists ::env(SYNTH_KEEP_SIZE)]} {
+  set units [dict create]
+  foreach cell [get_cells -hierarchical *] {
+    set unit [file dirname [get_full_name $cell]]
+    set ref [get_property $cell ref_name]
+    dict incr units $unit
+    if {[string match DFF* $ref]} {
+      dict incr flops $unit
+    } elseif {[string match fake* $ref]} {
+      dict incr macros $unit
+    }
+  }
+  foreach unit [lsort [dict keys $units]] {
+    foreach count {flops macros} {
+      if {![info exists $count] || ![dict exists [set $count] $unit]} {
+        dict set $count $unit 0
+      }
+    }
+    puts [format "unit cells %-48s %9d cells %8d flops %4d macros" $unit \
+      [dict get $units $unit] [dict get $flops $unit] [dict get $macros $unit]]
+  }
+
+  # Group the lanes, so that one path stands for the same unit of every lane
+  set worst [dict create]
+  foreach pin [all_registers -data_pins] {
+    set slack [get_property $pin slack_max]
+    if {$slack >= 1e29} {
+      continue
+    }
+    set unit [regsub -all {g_lane\[[0-9]+\]} [file dirname [file dirname [get_full_name $pin]]] {g_lane[*]}]
+    if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
+      dict set worst $unit [list $slack $pin]
+    }
+  }
+  set ranked [lsort -real -index 1 [lmap {unit entry} $worst {list $unit [lindex $entry 0] [lindex $entry 1]}]]
+  foreach entry $ranked {
+    puts [format "unit slack %-48s %10.1f" [lindex $entry 0] [lindex $entry 1]]
+  }
+  puts "Worst path of each of the 20 worst units"
+  foreach entry [lrange $ranked 0 19] {
+    report_checks -to [lindex $entry 2] -format end
+  }
+}

@@ -7,15 +7,17 @@ TEAM_SIM_FIRST_ERROR = --stop-after-errors 1
 export TEAM_SIM
 
 ELAB = gatesyn lint --rules chip --no-latches
-ELAB_BLACKBOX = --blackbox fakeram7_256x256 --blackbox fakeram7_64x256 \
+ELAB_BLACKBOX = --blackbox fakeram7_256x256 --blackbox fakeram7_64x256 --blackbox fakeram7_128x64 \
                 --blackbox fakeregfile_128x64 --blackbox fakeregfile_64x64
+ELAB_MODELS = $(abspath $(wildcard syn/models/*.v))
 
 SYNTH = gatesyn
-SYNTH_RUN = SYNTH_THREADS=$(JOBS) gatesyn tools/synth.tcl
+SYNTH_JOBS ?= 2
+SYNTH_RUN = SYNTH_THREADS=$(SYNTH_JOBS) SYNTH_KEEP_SIZE=20000 nice -n 10 gatesyn tools/synth.tcl
 PNR_EXE = /usr/local/bin/laypnr
 EQUIV = eqcheck
 
 PNR_JOBS = 3
 PNR_SYNTH = SYNTH_THREADS=$(PNR_JOBS) SYNTH_STAGES=$(PNR_BUILD)/synth/stages nice -n 10 gatesyn tools/synth.tcl
 PNR_LAYOUT = PNR_EXE=$(PNR_EXE) PNR_CORES=$(PNR_JOBS) nice -n 10 tools/pnr.sh layout
-PNR_EQUIV = EQUIV_BLACKBOX="$(ELAB_BLACKBOX)" nice -n 10 tools/pnr.sh equiv
+PNR_EQUIV = EQUIV_BLACKBOX="$(ELAB_BLACKBOX)" EQUIV_MODELS="$(ELAB_MODELS)" nice -n 10 tools/pnr.sh equiv
