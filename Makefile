@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal mutants synth pnr coverage clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal mutants synth synth-reduced pnr coverage clean
 
 all: lint elab test
 
@@ -60,12 +60,18 @@ formal:
 	@echo "formal: dispatcher ordering"
 	cd formal/dispatch && sby -f dispatch.sby --prefix $(BUILD)/formal/dispatch
 
-# Full-size synthesis at the slow corner
+# Synthesis at the slow corner, full and reduced builds, with cells and slack by unit
 synth:
 	@mkdir -p $(BUILD)/synth
 	@echo "synth: full design, log in $(BUILD)/synth/synth.log"
 	$(SYNTH_RUN) $(RTL_F) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1
 	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth/synth.log
+
+synth-reduced:
+	@mkdir -p $(BUILD)/synth-reduced
+	@echo "synth-reduced: reduced build, log in $(BUILD)/synth-reduced/synth.log"
+	$(SYNTH_RUN) $(RTL_F) $(BUILD)/synth-reduced PPK_REDUCED > $(BUILD)/synth-reduced/synth.log 2>&1
+	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth-reduced/synth.log
 
 DV_BUILD := $(BUILD)/test
 UNIT_BUILD := $(BUILD)/test/unit
