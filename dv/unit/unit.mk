@@ -9,6 +9,8 @@ UNIT_RUNS := \
   dispatch_icarus:dispatch:dispatch-unit-icarus \
   rsm_verilator:rsm:verilator \
   rsm_icarus:rsm:icarus \
+  ram_icarus:ram:icarus \
+  ram_macros_icarus:ram:icarus-macros \
   ctx_verilator:ctx:ctx-verilator \
   verify_verilator:verify:verify-verilator \
   approx_verilator:approx:approx-verilator \

@@ -15,71 +15,182 @@ module ppk_ram_1r1w #(
 );
 
 `ifdef PPK_SRAM_MACROS
-  localparam int unsigned MACRO_WIDTH = 64;
-  localparam int unsigned MACRO_DEPTH = (DEPTH % 128 == 0) ? 128 : 64;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > 4096) && (WIDTH % MACRO_WIDTH == 0) &&
-                             (DEPTH % MACRO_DEPTH == 0);
-  localparam bit MAPPED = USE_MACRO;
+  localparam int unsigned MACRO_COUNT = 3;
+
+  // Look up the depth, width and area (0.01 um2 units) of a candidate macro
+  function automatic int unsigned macro_depth(int unsigned index);
+    case (index)
+      0 : return 128;  // fakeregfile_128x64
+      1 : return 64;  // fakeregfile_64x64
+      2 : return 32;  // fakeregfile_32x46
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned index);
+    case (index)
+      0 : return 64;
+      1 : return 64;
+      2 : return 46;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_area(int unsigned index);
+    case (index)
+      0 : return 28090;
+      1 : return 23408;
+      2 : return 10214;
+      default: return 32'hffff_ffff;
+    endcase
+  endfunction
+
+  // Pick the macro that leaves the fewest unused bits, then the least area,
+  // then the fewest tiles
+  function automatic int unsigned best_macro();
+    int unsigned     columns;
+    int unsigned     rows;
+    longint unsigned tiles;
+    longint unsigned waste;
+    longint unsigned area;
+    longint unsigned best_waste;
+    longint unsigned best_area;
+    longint unsigned best_tiles;
+    int unsigned     best;
+
+    best = 0;
+    best_waste = '1;
+    best_area = '1;
+    best_tiles = '1;
+    for (int unsigned index = 0; index < MACRO_COUNT; index++) begin
+      columns = (WIDTH + macro_width(index) - 1) / macro_width(index);
+      rows = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
+      tiles = 64'(columns) * 64'(rows);
+      waste = tiles * 64'(macro_depth(index)) * 64'(macro_width(index)) - 64'(WIDTH) * 64'(DEPTH);
+      area = tiles * 64'(macro_area(index));
+      if ((waste < best_waste) ||
+          (waste == best_waste && area < best_area) ||
+          (waste == best_waste && area == best_area && tiles < best_tiles)) begin
+        best = index;
+        best_waste = waste;
+        best_area = area;
+        best_tiles = tiles;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned MACRO = best_macro();
+  localparam int unsigned MACRO_DEPTH = macro_depth(MACRO);
+  localparam int unsigned MACRO_WIDTH = macro_width(MACRO);
+  localparam bit MAPPED = (WIDTH * DEPTH > 4096);
 `else
   localparam bit MAPPED = 1'b0;
 `endif
 
 `ifdef PPK_SRAM_MACROS
   if (MAPPED) begin : g_macro
-    localparam int unsigned COLUMNS = WIDTH / MACRO_WIDTH;
-    localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned ROW_WIDTH = COLUMNS * MACRO_WIDTH;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned MUX_ROWS = 2**$clog2(ROWS);
 
-    logic [ROWS-1:0][WIDTH-1:0] row_data;
-    logic [ROW_W-1:0]           read_row_q;
-    logic [ROW_W-1:0]           read_row;
-    logic [ROW_W-1:0]           write_row;
+    logic [MACRO_ADDR_W-1:0]               macro_read_addr;
+    logic [MACRO_ADDR_W-1:0]               macro_write_addr;
+    logic [ROW_WIDTH-1:0]                  macro_write_data;
+    logic [MUX_ROWS-1:0][ROW_WIDTH-1:0]    row_data;
+    logic [ROW_W-1:0]                      read_row;
+    logic [ROW_W-1:0]                      write_row;
+
+    assign macro_read_addr = MACRO_ADDR_W'(read_addr);
+    assign macro_write_addr = MACRO_ADDR_W'(write_addr);
+    assign macro_write_data = ROW_WIDTH'(write_data);
 
     if (ROWS > 1) begin : g_rows
-      assign read_row = read_addr[ADDR_W-1:MACRO_ADDR_W];
-      assign write_row = write_addr[ADDR_W-1:MACRO_ADDR_W];
+      logic [ROW_W-1:0] read_row_q;
+
+      assign read_row = ROW_W'(read_addr >> MACRO_ADDR_W);
+      assign write_row = ROW_W'(write_addr >> MACRO_ADDR_W);
+
+      // Remember the row of a read for the read mux
+      always_ff @(posedge clk) begin
+        if (read) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign read_data = WIDTH'(row_data[read_row_q]);
     end else begin : g_one_row
       assign read_row = '0;
       assign write_row = '0;
+      assign read_data = WIDTH'(row_data[0]);
     end
 
-    // Remember the row for the read mux
-    always_ff @(posedge clk) begin
-      if (read) begin
-        read_row_q <= read_row;
-      end
+    // Tie off the rows past the last macro
+    for (genvar row = ROWS; row < MUX_ROWS; row++) begin : g_unused_row
+      assign row_data[row] = '0;
     end
-
-    assign read_data = row_data[read_row_q];
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_read;
+      logic row_write;
+
+      assign row_read = read && (read_row == ROW_W'(row));
+      assign row_write = write && (write_row == ROW_W'(row));
+
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (MACRO_DEPTH == 128) begin : g_128
-          fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .wclk     (clk),
-            .ren_in   (read && (read_row == ROW_W'(row))),
-            .raddr_in (read_addr[MACRO_ADDR_W-1:0]),
-            .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in   (write && (write_row == ROW_W'(row))),
-            .waddr_in (write_addr[MACRO_ADDR_W-1:0]),
-            .wdata_in (write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
-          );
-        end else begin : g_64
-          fakeregfile_64x64 u_macro (
-            .rclk     (clk),
-            .wclk     (clk),
-            .ren_in   (read && (read_row == ROW_W'(row))),
-            .raddr_in (read_addr[MACRO_ADDR_W-1:0]),
-            .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in   (write && (write_row == ROW_W'(row))),
-            .waddr_in (write_addr[MACRO_ADDR_W-1:0]),
-            .wdata_in (write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
-          );
-        end
+        logic [MACRO_WIDTH-1:0] tile_write_data;
+        logic [MACRO_WIDTH-1:0] tile_read_data;
+
+        assign tile_write_data = macro_write_data[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH] = tile_read_data;
+
+        case (MACRO)
+          0: begin : g_fakeregfile_128x64
+            fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (row_read),
+              .raddr_in (macro_read_addr),
+              .rdata_out(tile_read_data),
+              .wen_in   (row_write),
+              .waddr_in (macro_write_addr),
+              .wdata_in (tile_write_data),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
+            );
+          end
+          1: begin : g_fakeregfile_64x64
+            fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (row_read),
+              .raddr_in (macro_read_addr),
+              .rdata_out(tile_read_data),
+              .wen_in   (row_write),
+              .waddr_in (macro_write_addr),
+              .wdata_in (tile_write_data),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
+            );
+          end
+          2: begin : g_fakeregfile_32x46
+            fakeregfile_32x46 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (row_read),
+              .raddr_in (macro_read_addr),
+              .rdata_out(tile_read_data),
+              .wen_in   (row_write),
+              .waddr_in (macro_write_addr),
+              .wdata_in (tile_write_data),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
+            );
+          end
+          default: begin : g_none
+            assign tile_read_data = '0;
+          end
+        endcase
       end
     end
   end
@@ -87,6 +198,14 @@ module ppk_ram_1r1w #(
 
   if (!MAPPED) begin : g_array
     logic [WIDTH-1:0] memory_q [DEPTH];
+    logic [WIDTH-1:0] memory_read;
+
+    // Guard the read where the depth leaves addresses unused
+    if (DEPTH == 2**ADDR_W) begin : g_read
+      assign memory_read = memory_q[read_addr];
+    end else begin : g_guarded_read
+      assign memory_read = (read_addr < ADDR_W'(DEPTH)) ? memory_q[read_addr] : '0;
+    end
 
     // Registered read; a read of the address being written returns old data
     always_ff @(posedge clk) begin
@@ -94,7 +213,7 @@ module ppk_ram_1r1w #(
         memory_q[write_addr] <= write_data;
       end
       if (read) begin
-        read_data <= memory_q[read_addr];
+        read_data <= memory_read;
       end
     end
   end
