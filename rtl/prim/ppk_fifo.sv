@@ -27,10 +27,17 @@ module ppk_fifo #(
 
   assign in_ready = (count_q != COUNT_W'(DEPTH));
   assign out_valid = (count_q != '0);
-  assign out_data = store_q[read_ptr_q];
   assign count = count_q;
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
+
+  // Guard the read where the depth leaves pointer values unused
+  // The pointer wraps at the last entry, so the guard never changes the data.
+  if (DEPTH == 2**PTR_W) begin : g_read
+    assign out_data = store_q[read_ptr_q];
+  end else begin : g_guarded_read
+    assign out_data = (read_ptr_q < PTR_W'(DEPTH)) ? store_q[read_ptr_q] : '0;
+  end
 
   // Advance pointers
   always_ff @(posedge clk or negedge rst_n) begin
