@@ -848,10 +848,19 @@ one read and one write port, and a read of the address being written
 returns the old data. ``ppk_reset_sync`` asserts at once and releases after
 two clock edges.
 
-With ``PPK_SRAM_MACROS`` defined, ``ppk_ram_sp`` maps an array of more than
-4,096 bits onto 256 × 256 or 64 × 256 single-port macros, and
-``ppk_ram_1r1w`` onto 128 × 64 or 64 × 64 two-port register file macros,
-with a registered row select for the read mux.
+With ``PPK_SRAM_MACROS`` defined, each wrapper maps an array of more than
+4,096 bits onto a grid of one ASAP7 macro, columns across the width and rows
+down the depth. ``ppk_ram_sp`` chooses among the single-port macros
+(``fakeram7_*`` and ``fakeram_*``, no write mask) and ``ppk_ram_1r1w`` among
+the one-read one-write register files (``fakeregfile_*``). The wrapper takes
+the macro that leaves the fewest unused bits in its grid, then the one with
+the least macro area, then the one with the fewest macros. Unused columns
+are written with zeros and unused rows are never selected. A registered row
+select drives the read mux, and in ``ppk_ram_sp`` it changes on a read only,
+so the read data holds across a write as in the array. Simulation models of
+the macros that the design uses are in ``syn/models``, and the RAM unit test
+(``dv/unit/ram``) runs the same traffic through the arrays and through the
+models.
 
 Memories
 --------
@@ -914,9 +923,9 @@ Verification
 ------------
 
 Each unit with its own testbench has a folder in ``dv/unit`` (``dispatch``,
-``rsm``, ``ctx``, ``verify``, ``approx``, ``track`` and ``lane``) with a
-make fragment, and ``dv/unit/unit.mk`` runs them all (``make test`` runs
-these and then the top-level tests). The top-level testbench is in
+``rsm``, ``ctx``, ``verify``, ``approx``, ``track``, ``lane`` and ``ram``)
+with a make fragment, and ``dv/unit/unit.mk`` runs them all (``make test``
+runs these and then the top-level tests). The top-level testbench is in
 ``dv/tb``. It drives the register port with host tasks and serves the
 manager port from a memory model with random latency, backpressure,
 reordering across IDs and injected errors. The tests are in ``dv/tests``,
