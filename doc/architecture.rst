@@ -36,10 +36,12 @@ Units
      - eight-entry windows per ring, flow-busy table, completion entry
        reservation, lane choice, job tags
    * - ``ppk_axi_mgr``
-     - read and write arbitration among the clients, AXI IDs, write buffering
+     - read and write arbitration among the clients, AXI IDs, write
+       buffering, data beats by client
    * - ``ppk_dma``
-     - payload reads per lane within the run-ahead limit, error status
-   * - ``ppk_ctx_mgr``, ``ppk_ctx_pick``, ``ppk_ctx_banks``,
+     - payload reads per lane within the run-ahead limit, pacing of each
+       job's last read, error status
+   * - ``ppk_ctx_mgr``, ``ppk_ctx_cmd``, ``ppk_ctx_pick``, ``ppk_ctx_banks``,
        ``ppk_ctx_fill``, ``ppk_ctx_load``, ``ppk_ctx_save``, ``ppk_ctx_wb``
      - 64-entry context cache, fills, write-backs, lane load and save
        streams, context commands, context slot references
@@ -170,12 +172,14 @@ beat 0 (the header) first, then tail, class failure and entry beats by
 index, ``last`` on the final one. It clears the header's ``valid`` when the
 job has FLOW_START, the context is not valid or its generation differs, and
 then sends the header alone. A failed read sends the header alone with
-``error``. The cache entry stays pinned until the job's save is committed.
+``error``, and so does a miss that finds no entry it could ever evict. The
+cache entry stays pinned until the job's save is committed.
 
 The lane saves with ``lane_ctx_save_req`` (tag, flow, kind) followed, for
 kind ``SAVE_WRITE``, by the context beats in any order with the header last
 (``last``). ``SAVE_DISCARD`` (after a context read error) sends no beats and
-leaves the entry as it was. ``SAVE_DROP`` (FLOW_END) sends no beats and
+leaves the entry as it was. A job that got no entry can only discard, and
+its save touches no entry. ``SAVE_DROP`` (FLOW_END) sends no beats and
 invalidates the context. The context manager pulses ``ctx_lane_save_done``
 one cycle after the save has been committed to the cache. At the commit it
 compares the old header with the new one and sends ``ctx_rsm_ref_dec`` for
@@ -203,7 +207,11 @@ next cycle the 64 bytes ending at that position in
 ``lane_verify_hist_data`` (the byte at the position in bits [511:504]) and
 the same bytes folded by the decoder in ``lane_verify_hist_folded``, so the
 verifier hashes and compares nocase literals without a fold table of its
-own. Bytes before the flow's restart point read as zero in both.
+own. Bytes before the flow's restart point read as zero in both, and
+``lane_verify_hist_len`` gives the number of bytes, 0 to 64, that end at the
+position and lie after the restart point. The verifier confirms an indexed
+literal only when its length is at most that number, so no literal matches
+across a restart point, even one made of zero bytes.
 While ``verify_lane_hold_valid`` is high, the lane keeps every byte at or
 after ``verify_lane_hold_pos − 63`` in its history window and stalls instead
 of overwriting one.
@@ -344,7 +352,9 @@ at 0.0093 jobs per cycle, so about eight are in use on average.
 The dispatcher picks one job per cycle. A candidate is registered one cycle
 before it is picked, so it cannot have seen the pick of the cycle before.
 Three measures cover that cycle. A ring whose candidate has the flow picked
-in the previous cycle does not request. In the pick cycle the window leaves
+in the previous cycle does not request. The flows are compared folded to 10
+bits (the upper half XOR the lower), from a register of their own, so a
+false match only holds a ring back for one cycle. In the pick cycle the window leaves
 the picked place out of its next candidate, and a younger place of the same
 flow is still held by its same-flow mask. The completion ring's room is
 computed for one and for two more entries, and the window of the picked ring
@@ -374,7 +384,10 @@ ID {client index (2 bits), client tag (4 bits)}, ``arsize`` 5, INCR bursts,
 ``arcache`` 4'b0011 and ``arprot`` 0. The manager never splits a burst, so
 every client sizes its reads to stay within a 256-byte block. Read data goes
 through a ``ppk_skid`` and is routed by the ID's client bits, one beat per
-cycle. A client that stalls its beats stalls every read client, which is why
+cycle. ``axi_csr_chan_beat`` (``ppk_chan_beat_t``) marks, one cycle after
+the handshake on the memory port, the client of each accepted R beat (by
+its ID) and of each accepted W beat (by the issue order). Bit k of the
+struct is counted by ``CHAN_PERF[k]``. A client that stalls its beats stalls every read client, which is why
 every client must accept its beats without waiting on the manager port.
 
 Each write client has a request FIFO of four and a data FIFO of 16 beats
@@ -403,7 +416,20 @@ candidate fits in the lane's reservation, whose info ring has room, and
 while fewer than 32 reads are outstanding in all. The reservation counts the
 beats requested, plus injected beats, less the beats consumed by the lane
 and the beats dropped. Its limit is ``RUN_AHEAD`` / 32 clamped to 8 to 64
-beats. The lane number is the client tag, so each lane's reads return in
+beats.
+
+The last beat of a job is read on its own, and that read is paced so that
+it arrives when the lane has little left to scan. It is issued only when
+the reservation plus that beat is at most two more than the beats the lane
+consumed in the last 176 cycles (11 buckets of 16 cycles, about one read
+latency at 180 cycles of memory latency), or than 14 when the lane consumed
+fewer. The lane then holds one to two beats when the last one arrives,
+whatever its scan rate. Every other read is limited by the reservation
+alone. The reads of the lane's next job wait behind the held read, but
+while it is held the lane has about one read latency of payload ahead of
+it. At a lower memory latency the window overestimates what the lane
+consumes while the read is in flight, so the last read leaves earlier and
+more beats wait when it arrives. The lane number is the client tag, so each lane's reads return in
 issue order and the info ring tells which read each beat belongs to. Each
 returned beat is shaped into a ``ppk_payload_t`` with ``first`` and
 ``count`` from the read's byte range and ``last`` on the final beat of the
@@ -439,12 +465,16 @@ entry and then the highest age. The picker is a two-stage tree over eight
 groups of eight, so its choice is two cycles old and is checked again
 before use. Every age counts up, saturating, on each lookup and restarts
 when the entry is used. A miss with no usable victim waits in the lookup
-stage until one appears. Note that the interface specification asks instead
-for such a job to complete with CTX_ERROR.
+stage until one appears, unless every entry is pinned or is dirty (or
+under write-back) after a failed write-back. The job then gets the header
+alone with ``error`` without an entry, as after a failed read, and no
+context read error is reported, because no read failed.
 
 ``ppk_ctx_fill`` has four fill slots. Each issues the context's four
 256-byte reads back to back (client tag = fill slot) and writes every beat
-into the banks as it returns. The header is captured as it passes, and the
+into the banks as it returns. Fill and write-back slots keep the flow, not
+the address, and add the registered ``CTX_BASE`` when the request is formed,
+so that no address adder follows the victim or write-back pick. The header is captured as it passes, and the
 entry's header state is loaded when the 32nd beat arrives. A whole context
 is always read, so an uncached switch costs one read latency.
 
@@ -467,10 +497,13 @@ stays present and can be hit while its write-back is in flight, so a miss
 never reads an older copy from memory. Dirty is cleared at the start and set
 again by an error response or a later save. The write-back chooses, in
 order, the target of an INVALIDATE, an entry of a running FLUSH, and, when
-more than 48 entries are dirty, the oldest dirty entry.
+more than 48 entries are dirty, the oldest dirty entry among those whose
+last write-back did not fail, else the oldest dirty entry. A failed entry
+is thereby retried only after every other dirty entry has been tried.
 
-FLUSH marks every entry that is dirty, or becomes dirty in that cycle, and
-completes when all of them have been written back. INVALIDATE looks the
+Commands run in ``ppk_ctx_cmd``. FLUSH marks every entry that is dirty, or
+becomes dirty in that cycle, and completes when all of them have been
+written back. INVALIDATE looks the
 flow up. A hit on an idle entry clears its header valid, sets it dirty,
 releases its slot reference and writes the header back. A hit on a pinned,
 filling or saving entry waits and looks up again. A miss fills the context
@@ -528,13 +561,41 @@ Job queue and table banks
 ``ppk_lane_ctrl`` keeps the two queued jobs with an allocation and a retire
 pointer, and two table banks, each with a slot, an epoch and valid and
 filling flags. The oldest job without a bank takes a bank that holds or is
-filling its slot and epoch, or else a bank that no unfinished job uses,
-which it asks ``ppk_rsm_fill`` to fill. A job starts when its context is in
+filling its slot and epoch, or else a bank that no unfinished job uses and
+whose approximate hits have all left the matcher's queue, which it asks
+``ppk_rsm_fill`` to fill. The queue check is needed because the matcher reads
+a hit's fanout from the bank only when the hit reaches the serializer. A job starts when its context is in
 and folded, its bank is valid, the tracker's two-entry job FIFO has room and
 the input stage is ready. The tracker gets ``TRACK_CLEAR`` when the context
 does not continue, on a gap or on a state reset. The lane also measures the
 switch time for ``PERF[11]`` when the next job's context, bank and payload
 were ready as the previous job ended.
+
+Every cycle the lane reports one of the nine ``LANE_PERF`` states on
+``lane_csr_state`` (``ppk_lane_state_e``), registered once in the lane, so
+the code describes the cycle before. The state is taken in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Condition in the lane
+   * - scan
+     - the input stage emits at least one payload byte
+   * - replay
+     - the input stage emits replayed tail bytes
+   * - idle
+     - no job is queued
+   * - tracker, verifier
+     - a job runs and its beat is held, by a full class FIFO (tracker) or by
+       any other sink (verifier)
+   * - payload
+     - a job runs without emitting, or the next job has no payload buffered
+   * - context, bank, tracker
+     - the next job waits for its context, its bank or room in the tracker's
+       job FIFO
+   * - end
+     - every queued job has been scanned and waits for its tracker or save
 
 Context load
 ~~~~~~~~~~~~
@@ -562,9 +623,15 @@ Input buffer, aligner and trimmer
 with one read in flight, and the stage presents up to four bytes per cycle,
 stitching the end of one beat to the start of the next.
 
-At a job start with a restored tail, the last 32 bytes of the tail are
-replayed four per cycle (at most eight cycles) with their outputs suppressed
-downstream, so the prefilter and approximate states are rebuilt. Payload
+At a job start with a restored tail, the last bytes of the tail are replayed
+four per cycle with their outputs suppressed downstream, so the prefilter
+and approximate states are rebuilt. The replay is as long as the job's bank
+needs, which the approximate matcher reports per bank: 12 bytes (three
+cycles) for the prefilter, whose bucket state depends on the last eight
+positions and each hash on the byte before, or the bank's longest
+approximate literal rounded up to four bytes, at most 32 (eight cycles),
+because a match with one inserted byte that ends at the first new byte
+starts that many bytes back. Payload
 bytes before the scan start are trimmed while the replay runs. Those older
 than the tail are skipped a beat at a time, and those within it are compared
 four per cycle with the tail and counted as mismatches (16 bits,
@@ -633,8 +700,18 @@ consumes the tracker beats without forwarding them. The header carries the
 slot, epoch, generation, next expected offset, tail length and entry count,
 and sets ``loss_valid`` with the job's last offset when the job has
 RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET. Dropped entries add OVERFLOW.
-After ``ctx_lane_save_done`` it sends ``lane_result_done`` and the queue
-place is freed.
+The save unit registers every field of the job it uses, the tail included,
+when it takes the job, and the job's queue place is freed in that cycle, so
+the next job can be dispatched and its payload and context fetched while the
+save runs. The tracker drops the entries of every tag but the job it takes
+and the one before it, so a job dispatched into a place freed this way
+waits to start until the save has streamed the older job's tracker entries.
+The lane sends ``lane_result_done`` as soon as the tracker's last entry beat
+has passed, because the dropped flag that adds OVERFLOW is known then, and
+sends the tail and header after it. ``ctx_lane_save_done`` is passed to the
+result writer as ``lane_result_saved_valid`` with the job's tag. The result
+writer keeps the flow busy until it has both, so no job of the flow being
+saved is dispatched meanwhile.
 
 Approximate matcher
 -------------------
@@ -642,7 +719,9 @@ Approximate matcher
 ``ppk_approx`` holds two banks of 64 patterns of 32 bytes with their length,
 nocase flag and fanout in flops, written by the bank fill. A fill clears the
 present flags of its bank, and an info word with a length outside 4 to 32
-leaves the literal disabled. A beat is taken only when the hit queue has
+leaves the literal disabled. The matcher keeps the longest present literal of
+each bank, which sets the bank's replay length, and reports a bank as busy
+while a beat of it is in stage A or B or in the hit queue. A beat is taken only when the hit queue has
 room for every beat in flight.
 
 Stage A runs four bit-parallel steps per cycle for every literal, after
@@ -652,8 +731,12 @@ prefix, a prefix with one substitution, one with a deleted pattern byte and
 one with an inserted byte, and a restart loads the start state. The deletion,
 substitution and insertion vectors at bit L give the length mask (L − 1, L,
 L + 1) of each position. Stage B registers the masks, and beats with a hit
-enter a four-entry queue. A serializer sends one hit per cycle as a
-``CAND_APPROX`` candidate, lowest position first and then lowest literal.
+enter a four-entry queue, the hit test being made on stage B's registers to
+keep it off the step chain. A serializer sends one hit per cycle as a
+``CAND_APPROX`` candidate, lowest position first and then lowest literal. It
+selects the length mask and fanout with the one-hot pick rather than an
+encoded index, which keeps an encoder and a 256-way multiplexer off the
+path from the queue to the candidate register.
 Replayed bytes advance the state but never hit. The watermark is the oldest
 position that may still hold an unsent hit.
 
@@ -683,26 +766,43 @@ pipeline takes one candidate per cycle and keeps items in order throughout:
        when the first row's entry 0 has ``more``, walked one per cycle
    * - word read
      - up to three literal words on two ports for a literal of four bytes or
-       more
+       more (two within the ruleset limits)
    * - compare
      - the literal aligned to end at byte 63 and compared with the raw or
-       folded window
+       folded window, and refused when it is longer than the valid history
    * - fanout
-     - up to five rule store words on two ports, up to four events per cycle
+     - up to five rule store words on three ports, up to four events per cycle
 
 One-byte and approximate items skip the index and word reads. Each read
-step is a ``ppk_verify_read`` of four items that issues the oldest item's
-reads as the ports are granted and returns items in order. The lane
+step is a ``ppk_verify_read`` of four items. As an item enters, its reads go
+into one queue per port (read r to port r mod the number of ports), and each
+port presents its own queue head from flops and pops it when granted, so one
+port can run ahead into younger items while another still serves an older
+one. An item records which reads it still waits for, and the returns clear
+them. Items leave in order once all their words are in, and an item without
+reads passes in one cycle. The lane
 watermark is passed on to the tracker once every item taken before it has
 left the fanout. While a candidate is in the intake or history stage its
 position is sent as the hold.
 
 Each store is a ``ppk_store_xbar`` of 16 single-port banks. A word's bank is
 the XOR of the 4-bit groups of its address and its row the address above
-the low four bits, so the words of one row spread over all banks. Each bank
-grants one port by round-robin and serves every port asking for the same
-row in that cycle, and the data returns two cycles after the grant. Load
-writes take a bank only in a cycle that no port requests it.
+the low four bits, so the words of one row spread over all banks. Before
+that, the word's offset in its slot's region is placed by the image key
+(``store_place`` in ``ppk_pkg``): in every whole 16-word block of the region
+the low four offset bits are XORed with a keyed mix of the block number (an
+add and two 4-bit substitutions), and the last partial block is left as it
+is. The placement is a bijection inside the region, so the regions of other
+slots are untouched, and without the key the bank of a literal word or a
+component record cannot be predicted from its offset. The ruleset manager
+places the store words it writes, and the verifier places the index rows,
+literal words and record words it reads, with the region sizes the ruleset
+manager passes in the slot layout. A read step folds the bank as it queues
+a read and presents it one-hot beside the address, so the crossbar decodes
+no address on the grant path. Each bank grants one port by round-robin and
+serves every port asking for the same row in that cycle, and the data
+returns two cycles after the grant. Load writes take a bank only in a cycle
+that no port requests it.
 
 .. list-table::
    :header-rows: 1
@@ -718,14 +818,79 @@ writes take a bank only in a cycle that no port requests it.
    * - rule
      - 16,384 × 256 bits
      - 16 × 1,024
-     - 8 (two per lane)
+     - 12 (three per lane)
+
+The lane floor of 0.25 bytes per cycle leaves four cycles per position, and
+the specification holds every stage to three of them within the ruleset
+limits. The table gives what each verifier stage of one lane needs per
+position at those limits, without bank conflicts. A position brings one
+prefilter item and d one-byte or approximate items, and its prefilter item
+makes h tail hits. The limits bound d only through the 12 component events
+(d at most 12) and h only through the eight entries of each class's two rows
+(h at most 24), and a literal's bytes span at most two words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Rate
+     - Cycles per position
+     - At most
+   * - intake, history, hash
+     - one item per cycle
+     - 1 + d
+     - 13
+   * - index read
+     - one item per cycle, three ports
+     - the larger of 1 + d and 2 (six rows)
+     - 13
+   * - tail walk
+     - one hit or item per cycle
+     - the larger of h and 1, plus d
+     - 25
+   * - word read
+     - one item per cycle, two ports
+     - the larger of h and 1, plus d (two words per hit)
+     - 25
+   * - compare
+     - one item per cycle
+     - the larger of h and 1, plus d
+     - 25
+   * - fanout read
+     - one item per cycle, three ports
+     - one per literal passed on, and at most two for eight records
+     - 13
+   * - event send
+     - four events of one item per cycle
+     - the sum over literals passed on of their records over four, rounded
+       up
+     - 13
+   * - tracker
+     - four events per cycle
+     - events over four, rounded up
+     - 3
+
+Only the tracker is within three cycles at the limits. Every other stage
+needs about one cycle per literal examined, so a position where four or more
+literals are examined exceeds the budget, as at every "b" of an "abab"
+payload scanned for "ab", "bab", "abab" and "abababab". Meeting the
+specification needs the walk, word read, compare, fanout and event send to
+take two literals per cycle, or literals that share a tail to share store
+words. In ``perf_floor`` (``make test``) the lanes' stall counters put the
+shortfall on the tracker and none of it on the verifier.
+
+Four lanes issue up to 4 × (6 + 2h) literal store reads and the rule store
+words of their literals per position into 16 banks of each store. The keyed
+placement spreads them at random, and reads that all meet in one bank cost a
+cycle each. The four-lane figure is measured only as far as ``perf_floor``
+(``make test``) drives the lanes.
 
 Tracker
 -------
 
-``ppk_track`` takes events into a 16-beat FIFO (four events per beat) and
-class beats into a two-entry FIFO, and latches the verifier watermark per
-tag. Its scheduler applies up to four class positions per cycle, in order,
+``ppk_track`` takes events into a 16-beat FIFO (four events per beat),
+followed by a register for the head beat, and class beats into a two-entry
+FIFO, and latches the verifier watermark per tag. Its scheduler applies up to four class positions per cycle, in order,
 below the watermark and no more than three positions past the oldest
 unprocessed event, and then issues the group of events that end at the
 oldest position once that position's class failures are in. The scheduler's
@@ -758,7 +923,9 @@ cycle:
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component inserts its end into its own entry, allocating one of four
-       free entries picked in the cycle before; the end's age and the first
+       free entries picked in the cycle before (the highest free
+       entry goes to a restore and the four lowest of the rest to
+       allocations, both found in log steps); the end's age and the first
        failing byte of the link-out class after it are formed here from the
        history up to this cycle
 
@@ -805,9 +972,10 @@ when the FIFO has room for the last components of the groups in stages B to
 D and four more. ``track_lane_done`` is raised after the job's last class
 beat once the registered advance is applied, no event is in flight and the
 FIFO is empty. A match enters the FIFO four cycles after its group is
-issued, two more than with a single update stage, so the job end, the
+issued, two more than with a single update stage, and an event reaches
+issue one cycle later through the head register, so the job end, the
 completion record, the save and the start of the tracker's next job come up
-to two cycles later.
+to three cycles later.
 
 Result writer
 -------------

@@ -755,6 +755,7 @@ and keeps the cached copy valid and dirty, so it is retried later and the
 older copy in memory is never read back in its place. When a job's context
 misses and every cache entry is pinned or dirty with a failing write-back, the
 job completes as for a context read error (CTX_ERROR) instead of waiting.
+Such a job reads nothing, so it sets no ``ERR_STATUS`` bit of its own.
 
 ``CTX_CMD`` FLUSH writes back every dirty cached context. INVALIDATE makes
 flow f's context not valid in the cache and in memory and releases its slot
@@ -997,6 +998,8 @@ rates are stated for rulesets within them.
        63
    * - index rows read for one length class at one position
      - 2 (at most 8 entries)
+   * - literal store words holding the bytes of one literal
+     - 1 or 2 (8 × granule offset in its word + length at most 64)
    * - index rows
      - 2^0 to 2^11
    * - literal store words of an image
@@ -1008,10 +1011,12 @@ The work one position can cause is bounded by these limits: one index row
 read per fired length class and at most one more for a full row, one or two
 literal words per tail hit, and at most 8 component records per literal, with
 at most 12 component events per position in total. The image builder refuses
-a ruleset where more than 12 component records can fire at one position. The
-tracker takes four events a cycle, so a position costs it at most three
-cycles, and every other stage of a lane is held to the same three cycles by
-these limits. That leaves one cycle in four for bubbles at the lane floor.
+a ruleset where more than 12 component records can fire at one position, and
+places the bytes of every literal longer than 40 bytes so that they span at
+most two words. The tracker takes four events a cycle, so a position costs
+it at most three cycles, and every other stage of a lane is held to the same
+three cycles by these limits. That leaves one cycle in four for bubbles at
+the lane floor.
 
 The index hash and the bank placement of literal words and component records
 are keyed by the image key, so payload cannot aim every lane's reads at one

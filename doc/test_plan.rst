@@ -43,8 +43,10 @@ Icarus.
        reduced build
    * - lane
      - ``tb_lane``
-     - ``ppk_lane`` with input, decoder, prefilter, history, candidates and
-       context assembly
+     - ``ppk_lane`` with input, decoder, prefilter, history, candidates,
+       context assembly and the approximate matcher, whose hits are compared
+       with every distance-one match and checked for order against the other
+       items and the watermark
 
 Top-level tests are run by ``make top``. The simulator runs every test of
 ``DV_TESTS`` in ``dv/dv.mk`` on the full build and a smoke subset on the
@@ -138,8 +140,9 @@ model's don't-care flags.
    * - A ruleset retired while flows' contexts hold its epoch, drained by a
        move to another slot, a restart and INVALIDATE
      - ``retire_saved``
-   * - Payload read errors (SLVERR and DECERR) in mid-job on some lanes
-       while the other lanes scan
+   * - Payload read errors (SLVERR and DECERR) in mid-job, each while a
+       job of another flow reads its payload (the test checks this from the
+       read log)
      - ``dma_error``
 
 Performance tests
@@ -169,17 +172,19 @@ counter reads zero, or when a lane's nine counters do not add up to
        take 2 % or more of that time, or when there is more than one match
        per KiB.
    * - ``perf_floor``
-     - Five cases, each with one job of 2,000 bytes per lane, all lanes at
-       once, each lane on its own alternating pair of letters: the
-       candidate stream (every length class fires at every position),
-       verifier index reads (each class reads a full row and the next),
-       literal word reads (eight 64-byte literals end at each position,
-       every one starting a word in bank 0, so all lanes collide in two
-       banks), fanout reads (12 records at each position, starting at odd
-       records) and component events (12 events at each position, each
-       adding an end to a live bitmap or interval entry). Per lane, bytes
-       over cycles from the first payload beat to the completion record,
-       at least 0.25.
+     - Five cases, each with two jobs of 1,000 bytes per lane queued at
+       once, so that every lane scans, each job on one of four alternating
+       pairs of letters: the candidate stream (every length class fires at
+       every position), verifier index reads (each class reads a full row
+       and the next), literal word reads (eight 64-byte literals are examined
+       at each position, every one starting a word in bank 0, so all lanes
+       collide in two banks), fanout reads (12 records at each position,
+       starting at odd records) and component events (12 events at each
+       position, each adding an end to a live bitmap or interval entry).
+       Each lane's bytes are the bytes scanned shared out by its scan
+       cycles, and its rate is those bytes over its cycles in the scan,
+       replay, end, verifier and tracker states, at least 0.25. A lane that
+       scans nothing fails the case.
    * - ``perf_switch``
      - ``PERF[11]`` after 160 jobs of 8 flows on four lanes, every job
        leaving tracker entries live, at most 8. Then 8 flows whose saved

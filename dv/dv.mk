@@ -27,22 +27,24 @@ DV_TESTS_ICARUS_REDUCED := reg_reset
 # Tests of DV_TESTS that one simulator cannot run, left out of make test-all with the
 # reason given here
 DV_SKIP_VERILATOR :=
-DV_SKIP_ICARUS :=
+
+# Icarus fails code generation of the whole testbench with the reference model, without a
+# location (a size limit, not a construct), so under Icarus the testbench leaves out the
+# model and every test that needs it and reports "no test named" for them
+DV_ICARUS_NO_MODEL := reg_reset reg_access reset_first_cycle reset_alone malformed
+DV_SKIP_ICARUS := $(filter-out $(DV_ICARUS_NO_MODEL),$(DV_TESTS))
 DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
 DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
 # Known issues, as simulator/build/test, each with its reason:
-#   perf_scan       the scan rate is below 14 bytes per cycle, and LANE_PERF reads zero
-#   perf_floor      lanes fall below 0.25 bytes per cycle on literal word reads with bank
-#                   collisions, fanout reads and the candidate stream, and LANE_PERF reads zero
-#   perf_switch     PERF[11] shows 11 cycles against 8, and the uncached switch cannot be
-#                   measured while LANE_PERF reads zero
-#   perf_latency    completion takes up to 177 cycles after the last payload beat against 96
-#   ctx_no_victim   a context miss with every entry dirty behind a failing write-back waits
-#                   instead of completing with CTX_ERROR
-#   restart_prefix  bytes before a flow start or a gap take part in matches
+#   perf_scan       9.97 bytes per cycle against 14
+#   perf_floor      every lane scans 0.13 bytes per cycle against 0.25 on literal word reads
+#                   with bank collisions, 0.17 on index reads and 0.18 on fanout reads
+#   perf_switch     PERF[11] shows 11 cycles against 8, and the uncached switch takes 279
+#                   cycles against 230
+#   perf_latency    completion takes up to 178 cycles after the last payload beat against 96
 DV_KNOWN_ISSUES := team/full/perf_scan team/full/perf_floor team/full/perf_switch \
-                   team/full/perf_latency team/full/ctx_no_victim team/full/restart_prefix
+                   team/full/perf_latency
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
@@ -88,15 +90,19 @@ top-verilator top-icarus top-team:
 	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(DV_TEAM_STATE)' DV_ONLY=$(@:top-%=%) dv-results
 	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY=$(@:top-%=%) dv-summary
 
-# Every test of DV_TESTS in Verilator and Icarus; results already newer than their model
-# are kept
+# Every test of DV_TESTS in Verilator and Icarus, or in the simulators named by
+# DV_ALL_SIMS; results already newer than their model are kept
+DV_ALL_SIMS ?= verilator icarus
+
 top-all:
 	@$(MAKE) --no-print-directory -f $(DV_MK) -k -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
-	  DV_ONLY="verilator icarus" DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' \
+	  DV_ONLY="$(DV_ALL_SIMS)" DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' \
 	  DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' dv-results
-	@for test in $(DV_SKIP_VERILATOR); do echo "skipped: verilator/full/$$test, see DV_SKIP_VERILATOR"; done
-	@for test in $(DV_SKIP_ICARUS); do echo "skipped: icarus/full/$$test, see DV_SKIP_ICARUS"; done
-	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY="verilator icarus" \
+	@for test in $(if $(filter verilator,$(DV_ALL_SIMS)),$(DV_SKIP_VERILATOR)); do \
+	  echo "skipped: verilator/full/$$test, see DV_SKIP_VERILATOR"; done
+	@for test in $(if $(filter icarus,$(DV_ALL_SIMS)),$(DV_SKIP_ICARUS)); do \
+	  echo "skipped: icarus/full/$$test, see DV_SKIP_ICARUS"; done
+	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY="$(DV_ALL_SIMS)" \
 	  DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' dv-summary
 
 # Result files, one per simulator, build and test

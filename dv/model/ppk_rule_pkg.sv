@@ -18,6 +18,7 @@ package ppk_rule_pkg;
   localparam int MAX_ANCHOR = 65535;
   localparam int MAX_BITMAP_HORIZON = 63;
   localparam int MAX_EVENTS_PER_POS = 12;
+  localparam int SPAN_CHECKED_LEN = 40;
   localparam int MAX_ROWS_LOG2 = 11;
   localparam int LIT_STORE_WORDS = 4096;
   localparam int RULE_STORE_WORDS = 16384;
@@ -829,6 +830,12 @@ package ppk_rule_pkg;
         entry[7] = lt_kind[lt_base + l] == KIND_NOCASE;
         for (int j = 0; j < 3 && j < n; j++) entry[8 + 8 * j +: 8] = lt_bytes[off + n - 1 - j];
         if (n >= 4) begin
+
+          // Skip granules so that a long literal spans at most two words
+          while (n > SPAN_CHECKED_LEN && 8 * (granule % 4) + n > 64) begin
+            for (int j = 0; j < 8; j++) sc_lit_area.push_back(8'h00);
+            granule++;
+          end
           entry[45:32] = granule;
           for (int j = 0; j < 8 * ((n + 7) / 8); j++) sc_lit_area.push_back(j < n ? lt_bytes[off + j] : 8'h00);
           granule += (n + 7) / 8;

@@ -22,6 +22,7 @@ bind ppk_store_xbar ppk_store_check #(
     .rst_n          (rst_n),
     .port_req_valid (port_req_valid),
     .port_req_addr  (port_req_addr),
+    .port_req_bank  (port_req_bank),
     .port_req_grant (port_req_grant),
     .write_valid    (write_valid),
     .write_ready    (write_ready),
@@ -41,7 +42,10 @@ bind ppk_approx ppk_approx_check u_approx_check (
     .in_tag        (in_tag),
     .in_restart    (in_restart),
     .queue_in_valid(queue_in_valid),
-    .queue_in_ready(queue_in_ready)
+    .queue_in_ready(queue_in_ready),
+    .table_wr_valid(table_wr_valid),
+    .table_wr      (table_wr),
+    .bank_busy     (bank_busy)
 );
 
 bind ppk_verify_read ppk_handshake_check #(

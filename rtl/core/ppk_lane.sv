@@ -89,6 +89,8 @@ module ppk_lane
     output logic           lane_result_done_valid,
     input  logic           result_lane_done_ready,
     output ppk_lane_done_t lane_result_done,
+    output logic           lane_result_saved_valid,
+    output logic [TAG_W-1:0] lane_result_saved_tag,
 
     // Performance and status
     output logic        lane_csr_switch_valid,
@@ -208,6 +210,7 @@ module ppk_lane
   ppk_cand_t                                              approx_cand;
   ppk_watermark_t                                         approx_watermark;
   logic           [           1:0]                        approx_bank_busy;
+  logic           [           1:0][                  5:0] approx_replay_bytes;
 
   // Candidate groups and progress
   logic                                                   item_valid;
@@ -243,7 +246,8 @@ module ppk_lane
   logic           [          31:0]                        save_bytes;
   logic           [          15:0]                        save_mismatch;
   logic                                                   save_entry;
-  logic                                                   save_finished;
+  logic                                                   save_streaming;
+  logic                                                   save_busy;
 
   // Job queue, banks and sequencing
   ppk_lane_ctrl u_ctrl (
@@ -329,7 +333,7 @@ module ppk_lane
       .save_bytes      (save_bytes),
       .save_mismatch   (save_mismatch),
       .save_entry      (save_entry),
-      .save_finished   (save_finished),
+      .save_streaming  (save_streaming),
       .switch_valid    (lane_csr_switch_valid),
       .switch_cycles   (lane_csr_switch_cycles),
       .stall           (lane_csr_stall),
@@ -392,6 +396,7 @@ module ppk_lane
       .start_offset   (start_offset),
       .start_scan_from(start_scan_from),
       .start_tail_len (start_tail_len),
+      .bank_replay    (approx_replay_bytes),
       .run_entry      (run_entry),
       .run_tail       (ctx_tail[run_entry]),
       .cycle_budget   (csr_all_cfg.cycle_budget),
@@ -544,7 +549,8 @@ module ppk_lane
       .approx_cand_ready(approx_cand_ready),
       .approx_cand      (approx_cand),
       .approx_watermark (approx_watermark),
-      .bank_busy        (approx_bank_busy)
+      .bank_busy        (approx_bank_busy),
+      .replay_bytes     (approx_replay_bytes)
   );
 
   // Candidate stream
@@ -608,7 +614,8 @@ module ppk_lane
       .job_mismatch   (save_mismatch),
       .job_tail       (save_tail[save_entry]),
       .job_tail_len   (save_tail_len[save_entry]),
-      .finished       (save_finished),
+      .streaming      (save_streaming),
+      .busy           (save_busy),
       .track_req_valid(lane_track_save_req_valid),
       .track_req_ready(track_lane_save_req_ready),
       .track_req_tag  (lane_track_save_tag),
@@ -626,11 +633,14 @@ module ppk_lane
       .ctx_done       (ctx_lane_save_done),
       .result_valid   (lane_result_done_valid),
       .result_ready   (result_lane_done_ready),
-      .result         (lane_result_done)
+      .result         (lane_result_done),
+      .saved_valid    (lane_result_saved_valid),
+      .saved_tag      (lane_result_saved_tag)
   );
 
   // Performance
   assign lane_csr_bytes = perf_bytes;
-  assign lane_csr_idle  = queue_idle && !pipe_busy && !merge_busy && !lane_rsm_fill_req_valid;
+  assign lane_csr_idle  = queue_idle && !save_busy && !pipe_busy && !merge_busy &&
+                          !lane_rsm_fill_req_valid;
 
 endmodule

@@ -59,6 +59,8 @@ module ppk_track
   logic                                            event_fifo_valid;
   logic                                            event_fifo_ready;
   logic            [EVENT_BEAT_W-1:0]              event_fifo_data;
+  logic                                            event_head_valid_q;
+  logic            [EVENT_BEAT_W-1:0]              event_head_q;
   logic            [      EVENTS-1:0]              head_valid;
   ppk_event_t      [      EVENTS-1:0]              head_event;
   logic            [      EVENTS-1:0]              head_used_q;
@@ -113,11 +115,28 @@ module ppk_track
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign {head_valid, head_event} = event_fifo_data;
+  // Hold the head beat in a register, so the scheduler starts from flops, not the FIFO's read mux
+  assign event_fifo_ready = !event_head_valid_q || event_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_head_valid_q <= 1'b0;
+    end else if (event_fifo_ready) begin
+      event_head_valid_q <= event_fifo_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_fifo_ready && event_fifo_valid) begin
+      event_head_q <= event_fifo_data;
+    end
+  end
+
+  assign {head_valid, head_event} = event_head_q;
   assign class_head = class_fifo_data;
   assign head_bytes = class_head.valid;
   assign head_classes = class_head.classes;
-  assign head_left = event_fifo_valid ? (head_valid & ~head_used_q) : '0;
+  assign head_left = event_head_valid_q ? (head_valid & ~head_used_q) : '0;
 
   // Gather the head beat's events that end at its lowest remaining position
   always_comb begin
@@ -143,122 +162,126 @@ module ppk_track
   // --------------------------------------------------------------------------
   // Watermarks, latched per tag so a verifier running ahead is not lost
 
-  ppk_watermark_t                                            mark_last_q;
-  logic               [     JOB_TAGS-1:0][        POS_W-1:0] mark_pos_q;
-  logic               [     JOB_TAGS-1:0]                    mark_passed_q;
-  logic               [     JOB_TAGS-1:0]                    mark_stale_q;
-  logic                                                      mark_change;
-  logic               [     JOB_TAGS-1:0][        POS_W-1:0] mark_pos_d;
-  logic                                                      event_mark_valid_q;
-  logic                                                      event_mark_new_q;
-  logic               [        TAG_W-1:0]                    event_mark_tag_q;
-  logic               [        POS_W-1:0]                    event_mark_pos_q;
+  ppk_watermark_t                                                        mark_last_q;
+  logic               [     JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_q;
+  logic               [     JOB_TAGS-1:0]                                mark_passed_q;
+  logic               [     JOB_TAGS-1:0]                                mark_stale_q;
+  logic                                                                  mark_change;
+  logic               [     JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_d;
+  logic                                                                  event_mark_valid_q;
+  logic                                                                  event_mark_new_q;
+  logic               [        TAG_W-1:0]                                event_mark_tag_q;
+  logic               [        POS_W-1:0]                                event_mark_pos_q;
 
   // --------------------------------------------------------------------------
   // Job state
 
-  logic                                                      job_active_q;
-  logic               [        TAG_W-1:0]                    cur_tag_q;
-  logic               [        TAG_W-1:0]                    prev_tag_q;
-  logic                                                      prev_valid_q;
-  logic               [        POS_W-1:0]                    cur_base_q;
-  logic               [          POS_W:0]                    cur_next_q;
-  logic                                                      last_seen_q;
-  logic                                                      retrigger_q;
-  logic                                                      overflow_q;
-  logic                                                      done_valid_q;
-  logic                                                      job_take;
-  logic                                                      done_take;
-  logic                                                      done_set;
-  logic               [     JOB_TAGS-1:0]                    load_lost_q;
-  logic               [          POS_W:0]                    mark_limit;
+  logic                                                                  job_active_q;
+  logic               [        TAG_W-1:0]                                cur_tag_q;
+  logic               [        TAG_W-1:0]                                prev_tag_q;
+  logic                                                                  prev_valid_q;
+  logic               [        POS_W-1:0]                                cur_base_q;
+  logic               [          POS_W:0]                                cur_next_q;
+  logic                                                                  last_seen_q;
+  logic                                                                  retrigger_q;
+  logic                                                                  overflow_q;
+  logic                                                                  done_valid_q;
+  logic                                                                  job_take;
+  logic                                                                  done_take;
+  logic                                                                  done_set;
+  logic               [     JOB_TAGS-1:0]                                load_lost_q;
+  logic               [          POS_W:0]                                mark_limit;
 
   // --------------------------------------------------------------------------
   // Scheduler
 
-  logic                                                      class_current;
-  logic                                                      event_current;
-  logic               [   LANE_BYTES-1:0]                    byte_apply;
-  logic               [   LANE_BYTES-1:0]                    byte_pending;
-  logic               [        POS_W-1:0]                    advance_pos;
-  logic               [          POS_W:0]                    advance_next;
-  logic                                                      beat_finished;
-  ppk_track_advance_t                                        advance;
-  logic               [      CLASSES-1:0][   LANE_BYTES-1:0] advance_fail;
-  ppk_track_advance_t                                        advance_q;
-  logic               [      CLASSES-1:0][   LANE_BYTES-1:0] advance_fail_q;
-  logic               [        POS_W-1:0]                    track_pos_q;
-  logic                                                      issue;
-  logic                                                      match_room;
+  logic                                                                  class_current;
+  logic                                                                  event_current;
+  logic               [   LANE_BYTES-1:0]                                byte_apply;
+  logic               [   LANE_BYTES-1:0]                                byte_pending;
+  logic               [        POS_W-1:0]                                advance_pos;
+  logic               [          POS_W:0]                                advance_next;
+  logic                                                                  beat_finished;
+  ppk_track_advance_t                                                    advance;
+  logic               [      CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail;
+  ppk_track_advance_t                                                    advance_q;
+  logic               [      CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail_q;
+  logic               [        POS_W-1:0]                                track_pos_q;
+  logic                                                                  issue;
+  logic                                                                  match_room;
 
   // --------------------------------------------------------------------------
   // Pipeline
 
-  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_a;
-  logic               [  MATCH_CNT_W-1:0]                                 last_a;
-  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_b_q;
-  logic                                                                   group_b_q;
-  logic               [  MATCH_CNT_W-1:0]                                 last_b_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              look_hit_a;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_a;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              look_hit_b_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_b_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              look_hit_b;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_b;
-  ppk_track_entry_t   [       EVENTS-1:0]                                 look_entry;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_a;
+  logic               [  MATCH_CNT_W-1:0]                                last_a;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_b_q;
+  logic                                                                  group_b_q;
+  logic               [  MATCH_CNT_W-1:0]                                last_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b;
+  ppk_track_entry_t   [       EVENTS-1:0]                                look_entry;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_b;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_b;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_b;
-  logic               [       EVENTS-1:0][     BITMAP_W-1:0]              hist_in_b;
-  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_c_q;
-  logic                                                                   group_c_q;
-  logic               [  MATCH_CNT_W-1:0]                                 last_c_q;
-  ppk_track_entry_t   [       EVENTS-1:0]                                 entry_c_q;
-  logic               [       POSM_W-1:0]                                 pos_c_q;
+  logic               [       EVENTS-1:0][     BITMAP_W-1:0]             hist_in_b;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_c_q;
+  logic                                                                  group_c_q;
+  logic               [  MATCH_CNT_W-1:0]                                last_c_q;
+  ppk_track_entry_t   [       EVENTS-1:0]                                entry_c_q;
+  logic               [       POSM_W-1:0]                                pos_c_q;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_c_q;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_c_q;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_c_q;
-  logic               [       EVENTS-1:0][     BITMAP_W-1:0]              hist_in_c_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_c_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_c;
-  logic               [       EVENTS-1:0][     FORWARDS-1:0]              forward_valid;
+  logic               [       EVENTS-1:0][     BITMAP_W-1:0]             hist_in_c_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c;
+  logic               [       EVENTS-1:0][     FORWARDS-1:0]             forward_valid;
   logic               [       EVENTS-1:0][     FORWARDS-1:0][ AGE_W-1:0] forward_age;
-  logic               [       EVENTS-1:0]                                 satisfied;
-  ppk_track_slot_t    [       EVENTS-1:0]                                 slot_d_q;
-  logic                                                                   group_d_q;
-  logic               [  MATCH_CNT_W-1:0]                                 last_d_q;
-  logic               [       EVENTS-1:0]                                 satisfied_d_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_d_q;
-  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]              place_hit_d;
-  logic               [       EVENTS-1:0]                                 place_found;
-  logic               [       EVENTS-1:0][        AGE_W-1:0]              end_age;
-  logic               [       POSM_W-1:0]                                 group_end_d;
-  logic               [        AGE_W-1:0]                                 group_age_d;
-  logic               [       EVENTS-1:0]                                 cap_valid;
-  logic               [       EVENTS-1:0][       POSM_W-1:0]              cap;
-  logic               [       EVENTS-1:0]                                 want_match;
-  logic               [       EVENTS-1:0]                                 want_insert;
-  logic               [       EVENTS-1:0]                                 want_alloc;
-  logic               [       EVENTS-1:0]                                 alloc_ok;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0]              alloc_index;
-  logic                                                                   alloc_denied;
-  ppk_track_insert_t  [       EVENTS-1:0]                                 insert;
-  logic               [       EVENTS-1:0]                                 alloc_made_q;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0]              alloc_index_q;
-  logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0]              alloc_key_q;
-  logic               [       EVENTS-1:0]                                 forward_valid_q;
-  logic               [       EVENTS-1:0][       POSM_W-1:0]              forward_end_q;
+  logic               [       EVENTS-1:0]                                satisfied;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_d_q;
+  logic                                                                  group_d_q;
+  logic               [  MATCH_CNT_W-1:0]                                last_d_q;
+  logic               [       EVENTS-1:0]                                satisfied_d_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d;
+  logic               [       EVENTS-1:0][       EVENTS-1:0]             same_key_c;
+  logic               [       EVENTS-1:0][       EVENTS-1:0]             same_key_d_q;
+  logic               [TRACK_ENTRIES-1:0][       EVENTS-1:0]             entry_alloc;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             alloc_row;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             alloc_row_q;
+  logic               [       EVENTS-1:0]                                place_found;
+  logic               [       EVENTS-1:0][        AGE_W-1:0]             end_age;
+  logic               [       POSM_W-1:0]                                group_end_d;
+  logic               [        AGE_W-1:0]                                group_age_d;
+  logic               [       EVENTS-1:0]                                cap_valid;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             cap;
+  logic               [       EVENTS-1:0]                                want_match;
+  logic               [       EVENTS-1:0]                                want_insert;
+  logic               [       EVENTS-1:0]                                want_alloc;
+  logic               [       EVENTS-1:0]                                alloc_ok;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             alloc_pick;
+  logic                                                                  alloc_denied;
+  ppk_track_insert_t  [       EVENTS-1:0]                                insert;
+  logic               [       EVENTS-1:0]                                alloc_made_q;
+  logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0]             alloc_key_q;
+  logic               [       EVENTS-1:0]                                forward_valid_q;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             forward_end_q;
 
   // Point a one-hot at an entry allocated last cycle under the key
   function automatic logic [TRACK_ENTRIES-1:0] take_alloc(
       input logic [TRACK_ENTRIES-1:0] row, input logic [RULE_W+COMP_W-1:0] key,
       input logic [EVENTS-1:0] made, input logic [EVENTS-1:0][RULE_W+COMP_W-1:0] made_key,
-      input logic [EVENTS-1:0][ENTRY_W-1:0] made_index);
+      input logic [EVENTS-1:0][TRACK_ENTRIES-1:0] made_row);
     logic [TRACK_ENTRIES-1:0] result;
     result = row;
     for (int other = 0; other < EVENTS; other++) begin
       if (made[other] && (made_key[other] == key)) begin
-        result = TRACK_ENTRIES'(1) << made_index[other];
+        result = made_row[other];
       end
     end
     return result;
@@ -267,42 +290,47 @@ module ppk_track
   // --------------------------------------------------------------------------
   // Entries
 
-  ppk_track_entry_t   [TRACK_ENTRIES-1:0]                    entries;
-  logic               [TRACK_ENTRIES-1:0]                    entry_valid;
-  logic               [TRACK_ENTRIES-1:0][       EVENTS-1:0] entry_insert_hit;
-  logic               [TRACK_ENTRIES-1:0]                    entry_load;
-  logic               [TRACK_ENTRIES-1:0]                    entry_retrigger;
-  logic               [TRACK_ENTRIES-1:0]                    entry_overflow;
-  logic               [TRACK_ENTRIES-1:0]                    release_mask;
-  logic               [TRACK_ENTRIES-1:0]                    sweep_mask;
-  logic                                                      clear_valid;
-  logic               [       EVENTS-1:0]                    cand_valid_q;
-  logic               [       EVENTS-1:0][      ENTRY_W-1:0] cand_index_q;
-  logic                                                      load_cand_valid_q;
-  logic               [      ENTRY_W-1:0]                    load_cand_index_q;
-  logic               [TRACK_ENTRIES-1:0]                    cand_mask_q;
-  logic               [  ENTRY_CNT_W-1:0]                    free_count_q;
-  logic                                                      load_valid;
-  ppk_track_entry_t                                          load_entry;
-  logic                                                      load_drop;
-  logic               [        TAG_W-1:0]                    load_tag;
+  ppk_track_entry_t [TRACK_ENTRIES-1:0]                    entries;
+  logic             [TRACK_ENTRIES-1:0]                    entry_valid;
+  logic             [TRACK_ENTRIES-1:0][       EVENTS-1:0] entry_insert_hit;
+  logic             [TRACK_ENTRIES-1:0]                    entry_load;
+  logic             [TRACK_ENTRIES-1:0]                    entry_retrigger;
+  logic             [TRACK_ENTRIES-1:0]                    entry_overflow;
+  logic             [TRACK_ENTRIES-1:0]                    release_mask;
+  logic             [TRACK_ENTRIES-1:0]                    sweep_mask;
+  logic                                                    clear_valid;
+  logic             [       EVENTS-1:0]                    cand_valid_q;
+  logic             [       EVENTS-1:0][TRACK_ENTRIES-1:0] cand_row_q;
+  logic                                                    load_cand_valid_q;
+  logic             [TRACK_ENTRIES-1:0]                    load_cand_row_q;
+  logic             [TRACK_ENTRIES-1:0]                    cand_mask_q;
+  logic             [TRACK_ENTRIES-1:0]                    pick_mask;
+  logic             [       EVENTS-1:0]                    pick_found;
+  logic             [       EVENTS-1:0][TRACK_ENTRIES-1:0] pick_row;
+  logic                                                    load_pick_found;
+  logic             [TRACK_ENTRIES-1:0]                    load_pick_row;
+  logic             [  ENTRY_CNT_W-1:0]                    free_count_q;
+  logic                                                    load_valid;
+  ppk_track_entry_t                                        load_entry;
+  logic                                                    load_drop;
+  logic             [        TAG_W-1:0]                    load_tag;
 
   // --------------------------------------------------------------------------
   // Class history, save and matches
 
-  logic               [      CLASSES-1:0][       HIST_W-1:0] hist;
-  logic                                                      restore_valid;
-  logic               [              1:0]                    restore_beat;
-  logic               [              1:0]                    save_beat;
-  logic               [       WORD_W-1:0]                    save_data;
-  logic                                                      save_busy;
-  logic                                                      save_allowed;
-  ppk_match_t         [  MATCH_DEPTH-1:0]                    match_q;
-  logic               [  MATCH_PTR_W-1:0]                    match_write_q;
-  logic               [  MATCH_PTR_W-1:0]                    match_read_q;
-  logic               [  MATCH_CNT_W-1:0]                    match_count_q;
-  logic               [  MATCH_CNT_W-1:0]                    match_pushes;
-  logic                                                      match_pop;
+  logic             [      CLASSES-1:0][       HIST_W-1:0] hist;
+  logic                                                    restore_valid;
+  logic             [              1:0]                    restore_beat;
+  logic             [              1:0]                    save_beat;
+  logic             [       WORD_W-1:0]                    save_data;
+  logic                                                    save_busy;
+  logic                                                    save_allowed;
+  ppk_match_t       [  MATCH_DEPTH-1:0]                    match_q;
+  logic             [  MATCH_PTR_W-1:0]                    match_write_q;
+  logic             [  MATCH_PTR_W-1:0]                    match_read_q;
+  logic             [  MATCH_CNT_W-1:0]                    match_count_q;
+  logic             [  MATCH_CNT_W-1:0]                    match_pushes;
+  logic                                                    match_pop;
 
   // ==========================================================================
   // Watermark table
@@ -476,7 +504,6 @@ module ppk_track
 
   // Consume the head beat once its last group is issued
   assign event_pop = issue && (group_mask == head_left);
-  assign event_fifo_ready = event_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -611,12 +638,25 @@ module ppk_track
       one = slot_b_q[slot];
       look_hit_b[slot] = '0;
       if (one.comp != '0) begin
-        look_hit_b[slot] = take_alloc(look_hit_b_q[slot] & entry_valid,
-                                      {one.rule, one.comp - COMP_W'(1)}, alloc_made_q, alloc_key_q,
-                                      alloc_index_q);
+        look_hit_b[slot] = take_alloc(
+          look_hit_b_q[slot] & entry_valid,
+          {
+            one.rule, one.comp - COMP_W'(1)
+          },
+          alloc_made_q,
+          alloc_key_q,
+          alloc_row_q
+        );
       end
-      place_hit_b[slot] = take_alloc(place_hit_b_q[slot] & entry_valid, {one.rule, one.comp},
-                                     alloc_made_q, alloc_key_q, alloc_index_q);
+      place_hit_b[slot] = take_alloc(
+        place_hit_b_q[slot] & entry_valid,
+        {
+          one.rule, one.comp
+        },
+        alloc_made_q,
+        alloc_key_q,
+        alloc_row_q
+      );
     end
   end
 
@@ -657,8 +697,8 @@ module ppk_track
       event_age = POSM_W'(track_pos_q) - one.end_pos;
       for (int start = 0; start < STARTS; start++) begin
         start_row[start] = event_age + POSM_W'(back[start]);
-        near_row[start] = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_min);
-        far_row[start] = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_max);
+        near_row[start]  = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_min);
+        far_row[start]   = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_max);
       end
       start_age_b[slot] = start_row;
       near_age_b[slot] = near_row;
@@ -719,7 +759,7 @@ module ppk_track
       forward_valid[slot] = valid_row;
       forward_age[slot] = age_row;
       place_hit_c[slot] = take_alloc(place_hit_c_q[slot], {one.rule, one.comp}, alloc_made_q,
-                                     alloc_key_q, alloc_index_q);
+                                     alloc_key_q, alloc_row_q);
     end
   end
 
@@ -748,28 +788,52 @@ module ppk_track
     end
   end
 
+  // Compare keys with the group now in stage D, whose allocations stage D will take over
+  always_comb begin
+    // Whole-record copies, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    ppk_track_slot_t other;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [EVENTS-1:0] match_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_c_q[slot];
+      for (int source = 0; source < EVENTS; source++) begin
+        other = slot_d_q[source];
+        match_row[source] = {one.rule, one.comp} == {other.rule, other.comp};
+      end
+      same_key_c[slot] = match_row;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (group_c_q) begin
       slot_d_q <= slot_c_q;
       satisfied_d_q <= satisfied;
       place_hit_d_q <= place_hit_c;
+      same_key_d_q <= same_key_c;
     end
   end
 
   // ==========================================================================
   // Stage D: match, allocate and insert
 
-  // Drop entries freed since stage B and add those allocated last cycle
+  // Drop entries freed since stage B and add those allocated last cycle, whose keys stage C
+  // compared already
   always_comb begin
-    // Whole-record copy, so only some fields are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    ppk_track_slot_t one;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [TRACK_ENTRIES-1:0] place_row;
+    logic [       EVENTS-1:0] match_row;
     for (int slot = 0; slot < EVENTS; slot++) begin
-      one = slot_d_q[slot];
-      place_hit_d[slot] = take_alloc(place_hit_d_q[slot] & entry_valid, {one.rule, one.comp},
-                                     alloc_made_q, alloc_key_q, alloc_index_q);
-      place_found[slot] = |place_hit_d[slot];
+      place_row = place_hit_d_q[slot] & entry_valid;
+      place_found[slot] = (place_row != '0);
+      match_row = same_key_d_q[slot];
+      for (int other = 0; other < EVENTS; other++) begin
+        if (alloc_made_q[other] && match_row[other]) begin
+          place_row = alloc_row_q[other];
+          place_found[slot] = 1'b1;
+        end
+      end
+      place_hit_d[slot] = place_row;
     end
   end
 
@@ -792,13 +856,18 @@ module ppk_track
     end
   end
 
-  // Find the first failing byte of the outgoing link after each end, up to this position
+  // Find the first failing byte of the outgoing link after each end, up to this position and
+  // then in this cycle's advance, which the entries would otherwise apply themselves
   always_comb begin
     // Whole-record copy, so only some fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     ppk_track_slot_t one;
     logic [HIST_W-1:0] row;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [CLASSES-1:0] fail_any;
+    logic [CLASSES-1:0][POSM_W-1:0] fail_first;
+    fail_any   = advance_q.fail_any;
+    fail_first = advance_q.fail_first;
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_d_q[slot];
       row = hist[one.out_key.class_id];
@@ -809,6 +878,11 @@ module ppk_track
           cap_valid[slot] = 1'b1;
           cap[slot] = POSM_W'(track_pos_q) - POSM_W'(age);
         end
+      end
+      if (!cap_valid[slot] && advance_q.valid && one.out_key.class_en &&
+          fail_any[one.out_key.class_id]) begin
+        cap_valid[slot] = 1'b1;
+        cap[slot] = fail_first[one.out_key.class_id];
       end
     end
   end
@@ -829,7 +903,7 @@ module ppk_track
       want_insert[slot] = group_d_q && satisfied_d_q[slot] && !one.last;
       want_alloc[slot] = want_insert[slot] && !place_found[slot];
       alloc_ok[slot] = 1'b0;
-      alloc_index[slot] = cand_index_q[rank[EVENT_W-1:0]];
+      alloc_pick[slot] = cand_row_q[rank[EVENT_W-1:0]];
       if (want_alloc[slot]) begin
         alloc_ok[slot] = cand_valid_q[rank[EVENT_W-1:0]] &&
             (free_count_q >= ENTRY_CNT_W'(EVENT_RESERVE));
@@ -844,26 +918,45 @@ module ppk_track
     end
   end
 
+  // Aim each insert at its entry, and keep the allocations as one-hots for the next group
   always_comb begin
     logic [TRACK_ENTRIES-1:0] place_row;
+    logic [TRACK_ENTRIES-1:0] pick_row;
     logic [       EVENTS-1:0] hit_row;
+    logic [       EVENTS-1:0] new_row;
     for (int index = 0; index < TRACK_ENTRIES; index++) begin
       for (int slot = 0; slot < EVENTS; slot++) begin
         place_row = place_hit_d[slot];
-        hit_row[slot] = want_insert[slot] && (want_alloc[slot] ?
-            (alloc_ok[slot] && (alloc_index[slot] == ENTRY_W'(index))) : place_row[index]);
+        pick_row = alloc_pick[slot];
+        new_row[slot] = want_alloc[slot] && alloc_ok[slot] && pick_row[index];
+        hit_row[slot] = want_insert[slot] && (want_alloc[slot] ? new_row[slot] : place_row[index]);
       end
       entry_insert_hit[index] = hit_row;
-      entry_load[index] = load_valid && (load_cand_index_q == ENTRY_W'(index));
+      entry_alloc[index] = new_row;
+      entry_load[index] = load_valid && load_cand_row_q[index];
+    end
+  end
+
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0] new_row;
+    logic [       EVENTS-1:0] alloc_row_index;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        alloc_row_index = entry_alloc[index];
+        new_row[index] = alloc_row_index[slot];
+      end
+      alloc_row[slot] = new_row;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_made_q <= '0;
+      alloc_row_q <= '0;
       forward_valid_q <= '0;
     end else begin
       alloc_made_q <= want_alloc & alloc_ok;
+      alloc_row_q <= alloc_row;
       forward_valid_q <= want_insert;
     end
   end
@@ -875,7 +968,6 @@ module ppk_track
     /* verilator lint_on UNUSEDSIGNAL */
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_d_q[slot];
-      alloc_index_q[slot] <= alloc_index[slot];
       alloc_key_q[slot]   <= {one.rule, one.comp};
       forward_end_q[slot] <= one.end_pos;
     end
@@ -924,48 +1016,72 @@ module ppk_track
     end
   end
 
-  // Pick free entries for the next cycle, skipping this cycle's picks
+  // Pick free entries for the next cycle, skipping this cycle's picks: the highest for a
+  // restore and the four lowest of the rest for allocations, found in log steps. A restore
+  // goes first, because allocations wait for 34 free entries anyway.
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0]      avail;
+    logic [TRACK_ENTRIES-1:0][2:0] below;
+    logic [TRACK_ENTRIES-1:0][2:0] prior;
+    logic [TRACK_ENTRIES-1:0]      spare;
+    logic [TRACK_ENTRIES-1:0]      above;
+    logic [TRACK_ENTRIES-1:0]      onehot;
+    logic [              3:0]      sum;
+    avail = ~entry_valid & ~cand_mask_q;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      below[index] = 3'(avail[index]);
+    end
+    for (int shift = 1; shift < TRACK_ENTRIES; shift = shift * 2) begin
+      prior = below;
+      for (int index = shift; index < TRACK_ENTRIES; index++) begin
+        sum = 4'(prior[index]) + 4'(prior[index-shift]);
+        below[index] = (sum > 4'(EVENTS + 1)) ? 3'(EVENTS + 1) : 3'(sum);
+      end
+    end
+    above = avail >> 1;
+    for (int shift = 1; shift < TRACK_ENTRIES; shift = shift * 2) begin
+      above = above | (above >> shift);
+    end
+    spare = avail & ~above;
+    load_pick_found = (spare != '0);
+    load_pick_row = spare;
+    pick_mask = spare;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        onehot[index] = avail[index] && !spare[index] && (below[index] == 3'(slot + 1));
+      end
+      pick_found[slot] = (onehot != '0);
+      pick_row[slot] = onehot;
+      pick_mask = pick_mask | onehot;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [TRACK_ENTRIES-1:0] avail;
-    logic [  ENTRY_CNT_W-1:0] free_count;
-    logic                     found;
+    logic [ENTRY_CNT_W-1:0] free_count;
     if (!rst_n) begin
       cand_valid_q <= '0;
-      cand_index_q <= '0;
+      cand_row_q <= '0;
       load_cand_valid_q <= 1'b0;
-      load_cand_index_q <= '0;
+      load_cand_row_q <= '0;
       cand_mask_q <= '0;
       free_count_q <= '0;
     end else begin
-      avail = ~entry_valid & ~cand_mask_q;
       free_count = '0;
       for (int index = 0; index < TRACK_ENTRIES; index++) begin
         free_count = free_count + ENTRY_CNT_W'(!entry_valid[index]);
       end
       free_count_q <= free_count;
-      cand_mask_q  <= '0;
+      cand_mask_q  <= pick_mask;
       for (int slot = 0; slot < EVENTS; slot++) begin
-        found = 1'b0;
         cand_valid_q[slot] <= 1'b0;
-        for (int index = 0; index < TRACK_ENTRIES; index++) begin
-          if (!found && avail[index]) begin
-            found = 1'b1;
-            avail[index] = 1'b0;
-            cand_valid_q[slot] <= 1'b1;
-            cand_index_q[slot] <= ENTRY_W'(index);
-            cand_mask_q[index] <= 1'b1;
-          end
+        if (pick_found[slot]) begin
+          cand_valid_q[slot] <= 1'b1;
+          cand_row_q[slot]   <= pick_row[slot];
         end
       end
-      found = 1'b0;
-      load_cand_valid_q <= 1'b0;
-      for (int index = TRACK_ENTRIES - 1; index >= 0; index--) begin
-        if (!found && avail[index]) begin
-          found = 1'b1;
-          load_cand_valid_q  <= 1'b1;
-          load_cand_index_q  <= ENTRY_W'(index);
-          cand_mask_q[index] <= 1'b1;
-        end
+      load_cand_valid_q <= load_pick_found;
+      if (load_pick_found) begin
+        load_cand_row_q <= load_pick_row;
       end
     end
   end
@@ -1037,7 +1153,7 @@ module ppk_track
 
   // Step a FIFO pointer, which wraps at a depth that is not a power of two
   function automatic logic [MATCH_PTR_W-1:0] match_step(input logic [MATCH_PTR_W-1:0] pointer,
-                                                         input logic [MATCH_CNT_W-1:0] count);
+                                                        input logic [MATCH_CNT_W-1:0] count);
     logic [MATCH_PTR_W:0] sum;
     sum = (MATCH_PTR_W + 1)'(pointer) + (MATCH_PTR_W + 1)'(count);
     if (sum >= (MATCH_PTR_W + 1)'(MATCH_DEPTH)) begin
@@ -1155,7 +1271,7 @@ module ppk_track
   assign track_lane_done_valid = done_valid_q;
 
   assign track_csr_idle = !job_active_q && !save_busy && !event_fifo_valid &&
-      !class_fifo_valid && !group_b_q && !group_c_q && !group_d_q && !advance_q.valid &&
-      (match_count_q == '0);
+      !event_head_valid_q && !class_fifo_valid && !group_b_q && !group_c_q && !group_d_q &&
+      !advance_q.valid && (match_count_q == '0);
 
 endmodule
