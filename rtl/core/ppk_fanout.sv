@@ -141,13 +141,21 @@ module ppk_fanout
   assign read_out_ready = emit_load;
 
   always_comb begin
-    ppk_event_t track_event;
+    ppk_event_t         track_event;
+    logic [INDEX_W-1:0] rec_index;
     for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
       track_event.tag = emit_item_q.tag;
       track_event.end_pos = emit_item_q.pos;
       track_event.lit_len = emit_item_q.lit_len;
       track_event.len_mask = emit_item_q.len_mask;
-      track_event.rec = ppk_comp_rec_t'(emit_recs_q[emit_index_q+INDEX_W'(slot)]);
+
+      // Give zeros past the last record, which only slots without a valid reach
+      rec_index = emit_index_q + INDEX_W'(slot);
+      if ((RECS == 2 ** INDEX_W) || (rec_index < INDEX_W'(RECS))) begin
+        track_event.rec = ppk_comp_rec_t'(emit_recs_q[rec_index]);
+      end else begin
+        track_event.rec = '0;
+      end
       fanout_track_event[slot] = track_event;
       fanout_track_event_valid[slot] = emit_valid_q && (FANOUT_CNT_W'(slot) < emit_left_q);
     end
