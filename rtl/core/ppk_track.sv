@@ -1195,7 +1195,9 @@ module ppk_track
   end
 
   assign track_result_match_valid = (match_count_q != '0);
-  assign track_result_match = match_q[match_read_q];
+  // Guard the read past the last entry, which the wrapping pointer never reaches
+  assign track_result_match = (match_read_q < MATCH_PTR_W'(MATCH_DEPTH)) ? match_q[match_read_q] :
+      '0;
 
   // ==========================================================================
   // Job start and end
