@@ -1087,6 +1087,310 @@ context cache tags, the decoder's folded values (2 × 256 bytes per lane),
 the verifier's history windows (8 × 128 bytes per lane), the tracker class
 history (16 × 128 bits per lane) and the result beat buffers.
 
+Implementation
+--------------
+
+Both builds are synthesized at the slow corner of ASAP7 (RVT cells, SS
+libraries) against the clock of 2,780 ps. ``make synth`` synthesizes the
+full build into ``build/synth`` and ``make synth-reduced`` the reduced build
+into ``build/synth-reduced``. Every module of about 20,000 gates or more is
+kept as an instance of its own, with logic optimized across its borders, and
+the end of the log lists the cells, flops and macros of each kept instance
+and the worst setup slack of each unit. A smaller module is counted in the
+kept module that holds it, so the lane's control, candidate stream and scan
+glue share a row.
+
+Cells and flops
+~~~~~~~~~~~~~~~
+
+Each figure pair is before and after the tracker and lane rework of this
+release: before is the RTL ahead of that work, after is commit 5842c51, both
+synthesized by the same script with the hierarchy kept as above. The slack
+is the worst setup slack of the unit in ps, full build then reduced build,
+measured after the RAM mapping below by ``make synth`` and
+``make synth-reduced`` at commit 89959f1. Cells include the macros. Lane
+rows give one lane, and the full build has four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Full build cells
+     - Full build flops
+     - Reduced build cells
+     - Reduced build flops
+     - Worst slack, full / reduced
+   * - Registers and rings (``ppk_csr``, ``ppk_ring_fetch``)
+     - 33,293 / 40,188
+     - 7,742 / 9,108
+     - 33,039 / 35,302
+     - 7,730 / 8,220
+     - −158 / −526
+   * - Dispatcher
+     - 34,272 / 36,677
+     - 6,524 / 7,037
+     - 34,184 / 36,337
+     - 6,426 / 6,969
+     - −299 / −334
+   * - AXI manager and DMA
+     - 52,645 / 49,294
+     - 14,954 / 14,961
+     - 30,386 / 32,564
+     - 9,847 / 9,855
+     - −259 / −443
+   * - Context manager
+     - 58,694 / 57,830
+     - 12,009 / 11,653
+     - 29,492 / 28,320
+     - 5,857 / 5,456
+     - −5 / −480
+   * - Ruleset manager
+     - 15,526 / 15,845
+     - 3,673 / 3,673
+     - 14,818 / 15,942
+     - 3,657 / 3,657
+     - −273 / −525
+   * - Result writer
+     - 72,203 / 72,666
+     - 18,629 / 18,721
+     - 39,295 / 39,685
+     - 10,677 / 10,769
+     - −31 / −280
+   * - Verifier with its stores
+     - 504,776 / 506,641
+     - 122,872 / 123,064
+     - 120,410 / 126,749
+     - 30,754 / 30,802
+     - −534 / −337
+   * - Top-level logic
+     - 31,921 / 31,509
+     - 410 / 410
+     - 24,179 / 25,432
+     - 1,729 / 1,729
+     - 1,523 / −443
+   * - Lane input buffer
+     - 11,320 / 11,049
+     - 1,765 / 1,765
+     - 10,710 / 10,680
+     - 1,765 / 1,765
+     - −660 / −356
+   * - Lane scan (decoder and prefilter)
+     - 8,691 / 8,721
+     - 4,121 / 4,121
+     - 8,696 / 8,686
+     - 4,121 / 4,121
+     - 461 / 469
+   * - Lane history
+     - 43,970 / 44,951
+     - 6,913 / 6,913
+     - 42,152 / 41,426
+     - 6,913 / 6,913
+     - −89 / 81
+   * - Lane approximate matcher
+     - 339,361 / 345,434
+     - 48,750 / 48,627
+     - 337,434 / 345,822
+     - 48,750 / 48,627
+     - −585 / −294
+   * - Lane control, candidate stream and scan glue
+     - 30,757 / 30,890
+     - 4,002 / 4,005
+     - 23,435 / 23,761
+     - 4,003 / 4,006
+     - −372 / −362
+   * - Lane context
+     - 17,214 / 17,412
+     - 2,748 / 2,748
+     - 18,370 / 17,868
+     - 2,748 / 2,748
+     - −266 / 225
+   * - Tracker
+     - 583,311 / 615,001
+     - 48,594 / 52,441
+     - 213,360 / 208,870
+     - 22,277 / 25,260
+     - −1,229 / −693
+   * - Tracker save
+     - 18,976 / 18,806
+     - 538 / 538
+     - 5,390 / 5,229
+     - 345 / 345
+     - −1,229 / −693
+   * - Total
+     - 5,017,730 / 5,179,706
+     - 656,537 / 673,259
+     - 985,350 / 1,002,673
+     - 167,599 / 171,242
+     - −1,229 / −693
+
+The slack of a row is that of its worst kept instance. In the reduced build
+the DMA falls below the size that is kept apart, so its path (−443 ps) is
+also the worst of the top-level logic. The same synthesis of commit 5842c51
+gave a worst slack of −1,120 ps on the full build and −602 ps on the
+reduced build, against −1,229 and −693 ps here, so a change of 100 ps on the
+tracker is within what a small change elsewhere moves it.
+
+In the full build the tracker holds 47% of the cells and the approximate
+matcher 27%. The tracker's 128-entry tables grew by about 32,000 cells per
+lane in the rework. In the reduced build the approximate matcher is the
+largest unit, because its pattern store is not scaled down with the tracker
+tables.
+
+Worst paths
+~~~~~~~~~~~
+
+The table gives the worst path of each of the 20 worst units of the full
+build after the RAM mapping (``make synth``). Units of the four lanes are
+taken together, so each row is a different unit. Only the tracker misses the
+clock by more than 1 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Start point
+     - End point
+     - Slack (ps)
+   * - Tracker
+     - ``g_lane[n].u_track/slot_d_q[83]``
+     - ``g_lane[n].u_track/g_entry[81].u_entry.body_q[40]``
+     - −1,229
+   * - Lane input buffer
+     - ``g_lane[n].u_lane/u_input/scan_from_q[0]``
+     - ``g_lane[n].u_lane/u_input/end_pos[26]``
+     - −660
+   * - Lane approximate matcher
+     - ``g_lane[n].u_lane/u_approx/u_queue/read_ptr_q[1]``
+     - ``g_lane[n].u_lane/u_approx/out_cand_q[1]``
+     - −584
+   * - Verifier lane, index stage
+     - ``u_verify.g_lane[n].u_lane/u_word/issue_q[0]``
+     - ``u_verify.g_lane[n].u_lane/u_index/unissued_q[2]``
+     - −534
+   * - Verifier lane, word stage
+     - ``u_verify.g_lane[n].u_lane/u_word/issue_q[0]``
+     - ``u_verify.g_lane[n].u_lane/u_word/unissued_q[2]``
+     - −470
+   * - Lane control and candidate stream
+     - ``g_lane[n].u_lane/u_input/scan_from_q[0]``
+     - ``g_lane[n].u_lane/u_cand.scan_pos_q[33]``
+     - −372
+   * - Verifier lane, fanout read
+     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/issue_q[0]``
+     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/wait_q[3]``
+     - −316
+   * - Dispatcher
+     - ``u_dispatch/taken_flow_q[2]``
+     - ``u_dispatch/g_ring[7].u_window.candidate_flow_q[0]``
+     - −299
+   * - Ruleset manager
+     - ``u_ring_fetch/u_desc_check.structure_desc_q[97]``
+     - ``u_rsm/u_slots.count_q[254]``
+     - −273
+   * - Lane context
+     - ``u_ctx_mgr/g_lane[n].u_load.u_out_fifo.read_ptr_q[0]``
+     - ``g_lane[n].u_lane/u_ctx/ctx_scan_from[32]``
+     - −266
+   * - Literal store crossbar
+     - ``u_verify.g_lane[n].u_lane/u_word/issue_q[0]``
+     - ``u_verify.u_store.u_lit/grant_bank_q[62]``
+     - −266
+   * - DMA
+     - ``u_dma/g_lane[n].addr_q[1]``
+     - ``u_dma/g_lane[n].addr_q[47]``
+     - −259
+   * - Ring fetch
+     - ``u_ring_fetch/sel_ring_q[2]``
+     - ``u_ring_fetch/req_q[75]``
+     - −158
+   * - Approximate hit queue
+     - ``g_lane[n].u_lane/u_cand.u_group_fifo.read_ptr_q[1]``
+     - ``g_lane[n].u_lane/u_approx/u_queue/count_q[2]``
+     - −141
+   * - Lane history
+     - ``g_lane[n].u_lane/u_input/scan_from_q[0]``
+     - ``g_lane[n].u_lane/u_history/entry_active_q[1]``
+     - −89
+   * - Rule store crossbar
+     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/issue_q[0]``
+     - ``u_verify.u_store.u_rule/grant_bank_q[25]``
+     - −83
+   * - Descriptor body RAM
+     - ``u_dispatch/taken_flow_q[2]``
+     - ``u_dispatch/u_body/.../u_macro/raddr_in[1]``
+     - −64
+   * - Registers
+     - ``g_lane[n].u_lane/u_ctrl.switch_armed_q``
+     - ``u_csr/switch_valid_q``
+     - −57
+   * - Ruleset load buffer
+     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/issue_q[0]``
+     - ``u_rsm/u_load/store_left_q[2]``
+     - −46
+   * - Result writer lane
+     - ``u_result/g_lane[n].u_lane/done_q[67]``
+     - ``u_result/g_lane[n].u_lane/match_limit_q[3]``
+     - −31
+RAM macros
+~~~~~~~~~~
+
+The table gives the macros before and after the mapping of the RAM wrappers
+described under Primitives, for the RTL of commit 5842c51 (before) and
+89959f1 (after), from ``make synth`` and ``make synth-reduced``. Each
+prefilter bank (128 × 256 bits) now fills four 128 × 64 macros instead of
+two 64 × 256 macros, and in the reduced build so does each context cache
+bank. Every other array keeps its macro, because it already fills its grid
+exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Full build, before
+     - Full build, after
+     - Reduced build, before
+     - Reduced build, after
+   * - ``fakeram7_256x256``
+     - 98
+     - 98
+     - 90
+     - 90
+   * - ``fakeram7_64x256``
+     - 96
+     - 32
+     - 40
+     - 8
+   * - ``fakeram7_128x64``
+     - 0
+     - 128
+     - 0
+     - 64
+   * - ``fakeregfile_128x64``
+     - 17
+     - 17
+     - 16
+     - 16
+   * - ``fakeregfile_64x64``
+     - 20
+     - 20
+     - 8
+     - 8
+   * - Macros
+     - 231
+     - 295
+     - 154
+     - 186
+   * - Cells, macros included
+     - 5,179,706
+     - 5,159,781
+     - 1,002,673
+     - 992,711
+   * - Area (µm²)
+     - 1,117,945
+     - 1,063,071
+     - 456,642
+     - 429,345
+
 Verification
 ------------
 
