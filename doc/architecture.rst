@@ -1331,6 +1331,7 @@ clock by more than 1 ns.
      - ``u_result/g_lane[n].u_lane/done_q[67]``
      - ``u_result/g_lane[n].u_lane/match_limit_q[3]``
      - −31
+
 RAM macros
 ~~~~~~~~~~
 
