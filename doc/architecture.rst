@@ -1392,6 +1392,39 @@ exactly.
      - 456,642
      - 429,345
 
+Layout of the reduced build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` synthesizes the reduced build flat, with the inner stages kept
+for the equivalence check, and lays it out with the settings of
+``syn/pnr/config.mk`` and the constraints of ``syn/constraints.sdc``. Every
+store macro has all its pins on one edge, on M4, so the macro halo is 12 µm
+across that edge and 4 µm above and below it, and the core is sized for 40%
+utilization with a placement density of 0.50.
+
+The last run was made at commit 5a79e35, before the RAM mapping above (154
+macros, 990,000 cells). The die is 1,079 µm square. The table gives the slack
+after clock tree synthesis, from ``syn/pnr/corner_slack.tcl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup slack (ps)
+     - Hold slack (ps)
+   * - Slow (WC)
+     - −440 (approximate matcher's hit queue)
+     - 46
+   * - Fast (BC)
+     - 920
+     - 0
+
+Global routing routed all 1,331,758 nets with 3,071 gcell edges over their
+adjusted capacity (0.1% of the die above 100%, at worst 109% near
+(771, 637) µm). The run was stopped during the repair that follows global
+routing, so there is no detailed routing, no router DRC count and no
+equivalence check of a routed netlist yet.
+
 Verification
 ------------
 
