@@ -1422,8 +1422,9 @@ after clock tree synthesis, from ``syn/pnr/corner_slack.tcl``.
 Global routing routed all 1,331,758 nets with 3,071 gcell edges over their
 adjusted capacity (0.1% of the die above 100%, at worst 109% near
 (771, 637) µm). The run was stopped during the repair that follows global
-routing, so there is no detailed routing, no router DRC count and no
-equivalence check of a routed netlist yet.
+routing, when the slow corner's worst setup slack on the global routes was
+−281 ps (lane candidate stream). There is no detailed routing, no router DRC
+count and no equivalence check of a routed netlist yet.
 
 Verification
 ------------
