@@ -50,8 +50,11 @@ Icarus.
 
 Top-level tests are run by ``make top``. The simulator runs every test of
 ``DV_TESTS`` in ``dv/dv.mk`` on the full build and a smoke subset on the
-reduced build. Verilator and Icarus run smoke subsets only, because they
-simulate the full build at under a hundred cycles a second.
+reduced build. In ``make test`` Verilator and Icarus run smoke subsets,
+because Verilator simulates the full build at a few hundred cycles a second
+and Icarus at about ten. ``make test-all`` runs every test of ``DV_TESTS`` in
+Verilator and in Icarus, less the tests listed with their reason in
+``DV_SKIP_VERILATOR`` and ``DV_SKIP_ICARUS``.
 
 Features
 --------
@@ -285,8 +288,9 @@ The cover points are ``cover property`` statements in ``ppk_cover``, which
 is bound to ``ppk_top`` by ``ppk_cover_bind`` and listed in
 ``rtl/ppk_check.f``. They are counted only in top-level runs, because no
 unit testbench contains ``ppk_top``. The coverage run reports the count of
-each one. Verilator runs only the smoke subset, so many of them stay at zero
-there, and the last column names the tests that must hit them.
+each one. With ``COV_TOP=1`` Verilator runs only the smoke subset, so many of
+them stay at zero there, and the last column names the tests that must hit
+them. ``COV_TOP=all`` runs every test.
 
 .. list-table::
    :header-rows: 1
@@ -353,6 +357,9 @@ The output is placed in ``$(BUILD)/coverage``, and the summary is kept in
      - Adds the Verilator smoke tests of the full build (``DV_TESTS_VERILATOR``)
        and the cover points. The full build takes about ten minutes to
        compile on eight cores and is kept for the next run.
+   * - ``COV_TOP=all``
+     - Adds every Verilator test of ``make test-all`` and the cover points.
+       ``COV_REUSE=1`` keeps the runs that ``make test-all`` already made.
    * - ``COV_TOP_TESTS``
      - Top-level tests to run with ``COV_TOP=1``
    * - ``COV_SEED``
