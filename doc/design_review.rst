@@ -271,9 +271,11 @@ and their findings start at DR-23.
        a high tag is never released while the stream lasts and its flow
        stays busy.
      - serious
-     - Release pending tags round-robin from the last released tag, which
-       bounds the wait at 16 cycles.
-     - not yet run
+     - Pending tags are released round robin from the tag after the last
+       one released, which bounds the wait at 16 cycles.
+     - top-level tests ``release_pair``, ``dr07``, ``malformed`` and
+       ``wrr_rings`` pass; no test drives a malformed stream at one per
+       cycle against a held high tag yet
    * - DR-30
      - With the tracker update split into lookup, read, test and update
        stages, an entry that frees itself after the place lookup and before
