@@ -151,6 +151,8 @@ module ppk_axi_mgr
   logic                                                                         wvalid_q;
   ppk_wr_data_t                                                                 w_q;
   wr_client_index_t                                                             w_client_q;
+  logic                       [                                  RD_CLIENTS-1:0] chan_rd_beat;
+  logic                       [                                  WR_CLIENTS-1:0] chan_wr_beat;
   ppk_chan_beat_t                                                               chan_beat_q;
 
   logic                                                                         b_in_ready;
@@ -462,17 +464,23 @@ module ppk_axi_mgr
   end
 
   // Mark accepted data beats by client
+  always_comb begin
+    for (int client = 0; client < RD_CLIENTS; client++) begin
+      chan_rd_beat[client] = m_axi_rvalid && m_axi_rready &&
+                             (r_in_beat.client == client_index_t'(client));
+    end
+    for (int client = 0; client < WR_CLIENTS; client++) begin
+      chan_wr_beat[client] = m_axi_wvalid && m_axi_wready &&
+                             (w_client_q == wr_client_index_t'(client));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_beat_q <= '0;
     end else begin
-      chan_beat_q <= '0;
-      if (m_axi_rvalid && m_axi_rready) begin
-        chan_beat_q.rd[r_in_beat.client] <= 1'b1;
-      end
-      if (m_axi_wvalid && m_axi_wready) begin
-        chan_beat_q.wr[w_client_q] <= 1'b1;
-      end
+      chan_beat_q.rd <= chan_rd_beat;
+      chan_beat_q.wr <= chan_wr_beat;
     end
   end
 

@@ -111,6 +111,7 @@ module ppk_csr
 
   // Lane state and manager port counters
   logic            [        LANES-1:0][LANE_STATES-1:0][31:0] lane_perf_q;
+  logic            [LANES*LANE_STATES-1:0][31:0]               lane_perf_flat;
   ppk_lane_state_e [        LANES-1:0]                        lane_state_q;
   logic            [CHAN_COUNTERS-1:0][           31:0]       chan_perf_q;
   ppk_chan_beat_t                                             chan_beat_q;
@@ -525,6 +526,8 @@ module ppk_csr
   end
 
   // Read mux
+  assign lane_perf_flat = lane_perf_q;
+
   always_comb begin
     logic             [        3:0] group;
     logic             [INDEX_W-1:0] index;
@@ -580,7 +583,7 @@ module ppk_csr
           for (int lane = 0; lane < LANES; lane++) begin
             for (int state = 0; state < LANE_STATES; state++) begin
               if ((perf_lane == 2'(lane)) && (perf_state == 4'(state))) begin
-                read_data = lane_perf_q[lane][state];
+                read_data = lane_perf_flat[lane*LANE_STATES+state];
               end
             end
           end

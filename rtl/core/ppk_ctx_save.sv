@@ -104,7 +104,11 @@ module ppk_ctx_save
 
   always_ff @(posedge clk) begin
     if (save_accept) begin
-      kind_q  <= req_none ? SAVE_DISCARD : lane_ctx_save_req.kind;
+      if (req_none) begin
+        kind_q <= SAVE_DISCARD;
+      end else begin
+        kind_q <= lane_ctx_save_req.kind;
+      end
       entry_q <= req_entry;
       none_q  <= req_none;
     end

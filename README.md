@@ -34,8 +34,9 @@ written in SystemVerilog for one clock of 2.78 ns (about 360 MHz) on ASAP7.
 
 - Four lanes of 4 bytes per cycle, each testing every literal at all four
   alignments through a bucketed shift-or prefilter on a hashed byte pair.
-- A shared literal verifier with a 128 KiB banked literal store, a keyed index
-  hash and fanout of each literal to up to eight rule components.
+- A shared literal verifier with a 128 KiB banked literal store, an index
+  hash and bank placement keyed by the image key, and fanout of each literal
+  to up to eight rule components.
 - Rules of up to 16 components: exact, case-insensitive and distance-one
   approximate literals, gaps of up to 4,095 bytes with byte classes, and
   offset, depth and within anchors.
@@ -47,7 +48,10 @@ written in SystemVerilog for one clock of 2.78 ns (about 360 MHz) on ASAP7.
 - Eight ruleset slots with epochs and reference counts, loaded while the
   other slots scan.
 - 16 job rings and 16 completion rings with weighted round-robin, an
-  8-descriptor look-ahead per ring, match limits and a cycle budget per job.
+  8-descriptor look-ahead per ring, one dispatch a cycle, match limits and a
+  cycle budget per job.
+- Performance counters, among them the cycles of each lane in each of nine
+  states and the manager port's data beats by source.
 
 Rules without a literal are outside this engine. The interface, registers
 and formats are specified in [doc/interface.rst](doc/interface.rst), the
@@ -67,11 +71,15 @@ make lint elab test
 build, `make elab` reads the whole design as synthesis does and refuses
 latches, combinational loops, undriven and multiply driven nets, and `make
 test` runs the unit tests and the top-level tests and ends with one line
-`N passed, N failed`. CI (`.ci/run`) runs these together with `make formal`
+`N passed, N failed`. A test on the known-issues list below is reported and
+does not fail the run. CI (`.ci/run`) runs these together with `make formal`
 (the proofs), `make mutants` (the mutation table in `mutants/table.tsv`) and
 `make coverage COV_TOP=1` (line and branch coverage and the cover points of
-`doc/test_plan.rst`). Outside CI, `make synth` synthesizes the full design and
-`make pnr` lays out the reduced build. Every output goes to `build/`.
+`doc/test_plan.rst`). Outside CI, `make test-all` runs every top-level test
+in Verilator and in Icarus, `make coverage COV_TOP=all` adds every Verilator
+test to the coverage run, `make synth` and `make synth-reduced` synthesize
+the two builds, and `make pnr` lays out the reduced build. Every output goes
+to `build/`.
 
 The full build has four lanes and 128-entry tracker tables. The reduced build
 (`PPK_REDUCED`, file list `rtl/ppk_reduced.f`) has one lane and 32-entry
@@ -79,8 +87,9 @@ tables. It is the build that `make pnr` lays out, because the full design is
 far past 40,000 cells.
 
 The top-level tests run in the simulator named in `tools/`, in Verilator and
-in Icarus. The simulator runs every test; Verilator and Icarus run a smoke
-subset, because both simulate the full design slowly. The tools that run each
+in Icarus. In `make test` the simulator runs every test, and Verilator and
+Icarus run a smoke subset, because Verilator simulates the full design at a
+few hundred cycles a second and Icarus at about ten. The tools that run each
 step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
