@@ -1108,7 +1108,7 @@ release: before is the RTL ahead of that work, after is commit 5842c51, both
 synthesized by the same script with the hierarchy kept as above. The slack
 is the worst setup slack of the unit in ps, full build then reduced build,
 measured after the RAM mapping below by ``make synth`` and
-``make synth-reduced`` at commit 89959f1. Cells include the macros. Lane
+``make synth-reduced`` on the released RTL. Cells include the macros. Lane
 rows give one lane, and the full build has four.
 
 .. list-table::
@@ -1125,110 +1125,111 @@ rows give one lane, and the full build has four.
      - 7,742 / 9,108
      - 33,039 / 35,302
      - 7,730 / 8,220
-     - −158 / −526
+     - −266 / −237
    * - Dispatcher
      - 34,272 / 36,677
      - 6,524 / 7,037
      - 34,184 / 36,337
      - 6,426 / 6,969
-     - −299 / −334
+     - −350 / 165
    * - AXI manager and DMA
      - 52,645 / 49,294
      - 14,954 / 14,961
      - 30,386 / 32,564
      - 9,847 / 9,855
-     - −259 / −443
+     - −254 / 344
    * - Context manager
      - 58,694 / 57,830
      - 12,009 / 11,653
      - 29,492 / 28,320
      - 5,857 / 5,456
-     - −5 / −480
+     - 137 / 157
    * - Ruleset manager
      - 15,526 / 15,845
      - 3,673 / 3,673
      - 14,818 / 15,942
      - 3,657 / 3,657
-     - −273 / −525
+     - −291 / −270
    * - Result writer
      - 72,203 / 72,666
      - 18,629 / 18,721
      - 39,295 / 39,685
      - 10,677 / 10,769
-     - −31 / −280
+     - 15 / 469
    * - Verifier with its stores
      - 504,776 / 506,641
      - 122,872 / 123,064
      - 120,410 / 126,749
      - 30,754 / 30,802
-     - −534 / −337
+     - −240 / −195
    * - Top-level logic
      - 31,921 / 31,509
      - 410 / 410
      - 24,179 / 25,432
      - 1,729 / 1,729
-     - 1,523 / −443
+     - 1,485 / −50
    * - Lane input buffer
      - 11,320 / 11,049
      - 1,765 / 1,765
      - 10,710 / 10,680
      - 1,765 / 1,765
-     - −660 / −356
+     - 19 / −84
    * - Lane scan (decoder and prefilter)
      - 8,691 / 8,721
      - 4,121 / 4,121
      - 8,696 / 8,686
      - 4,121 / 4,121
-     - 461 / 469
+     - 556 / 536
    * - Lane history
      - 43,970 / 44,951
      - 6,913 / 6,913
      - 42,152 / 41,426
      - 6,913 / 6,913
-     - −89 / 81
+     - 269 / 204
    * - Lane approximate matcher
      - 339,361 / 345,434
      - 48,750 / 48,627
      - 337,434 / 345,822
      - 48,750 / 48,627
-     - −585 / −294
+     - −57 / 90
    * - Lane control, candidate stream and scan glue
      - 30,757 / 30,890
      - 4,002 / 4,005
      - 23,435 / 23,761
      - 4,003 / 4,006
-     - −372 / −362
+     - −68 / −219
    * - Lane context
      - 17,214 / 17,412
      - 2,748 / 2,748
      - 18,370 / 17,868
      - 2,748 / 2,748
-     - −266 / 225
+     - 399 / 469
    * - Tracker
      - 583,311 / 615,001
      - 48,594 / 52,441
      - 213,360 / 208,870
      - 22,277 / 25,260
-     - −1,229 / −693
+     - −382 / −29
    * - Tracker save
      - 18,976 / 18,806
      - 538 / 538
      - 5,390 / 5,229
      - 345 / 345
-     - −1,229 / −693
+     - 29 / 1,182
    * - Total
      - 5,017,730 / 5,179,706
      - 656,537 / 673,259
      - 985,350 / 1,002,673
      - 167,599 / 171,242
-     - −1,229 / −693
+     - −382 / −270
 
 The slack of a row is that of its worst kept instance. In the reduced build
-the DMA falls below the size that is kept apart, so its path (−443 ps) is
-also the worst of the top-level logic. The same synthesis of commit 5842c51
-gave a worst slack of −1,120 ps on the full build and −602 ps on the
-reduced build, against −1,229 and −693 ps here, so a change of 100 ps on the
-tracker is within what a small change elsewhere moves it.
+the DMA falls below the size that is kept apart, so its path is counted in
+the top-level logic. The released RTL gives 5,217,481 cells with 295 macros
+and a worst slack of −382 ps (tracker) on the full build, and 1,013,684
+cells with 186 macros and −270 ps (ruleset manager) on the reduced build.
+Before the rework the same synthesis gave −1,412 ps and −1,100 ps, both on
+the tracker's entry update.
 
 In the full build the tracker holds 47% of the cells and the approximate
 matcher 27%. The tracker's 128-entry tables grew by about 32,000 cells per
@@ -1240,9 +1241,9 @@ Worst paths
 ~~~~~~~~~~~
 
 The table gives the worst path of each of the 20 worst units of the full
-build after the RAM mapping (``make synth``). Units of the four lanes are
-taken together, so each row is a different unit. Only the tracker misses the
-clock by more than 1 ns.
+build on the released RTL (``make synth``). Units of the four lanes are
+taken together, so each row is a different unit, and the lane index is
+written n. Eleven units miss the clock, by at most 382 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1252,85 +1253,85 @@ clock by more than 1 ns.
      - End point
      - Slack (ps)
    * - Tracker
-     - ``g_lane[n].u_track/slot_d_q[83]``
-     - ``g_lane[n].u_track/g_entry[81].u_entry.body_q[40]``
-     - −1,229
-   * - Lane input buffer
-     - ``g_lane[n].u_lane/u_input/scan_from_q[0]``
-     - ``g_lane[n].u_lane/u_input/end_pos[26]``
-     - −660
-   * - Lane approximate matcher
-     - ``g_lane[n].u_lane/u_approx/u_queue/read_ptr_q[1]``
-     - ``g_lane[n].u_lane/u_approx/out_cand_q[1]``
-     - −584
-   * - Verifier lane, index stage
-     - ``u_verify.g_lane[n].u_lane/u_word/issue_q[0]``
-     - ``u_verify.g_lane[n].u_lane/u_index/unissued_q[2]``
-     - −534
-   * - Verifier lane, word stage
-     - ``u_verify.g_lane[n].u_lane/u_word/issue_q[0]``
-     - ``u_verify.g_lane[n].u_lane/u_word/unissued_q[2]``
-     - −470
-   * - Lane control and candidate stream
-     - ``g_lane[n].u_lane/u_input/scan_from_q[0]``
-     - ``g_lane[n].u_lane/u_cand.scan_pos_q[33]``
-     - −372
-   * - Verifier lane, fanout read
-     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/issue_q[0]``
-     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/wait_q[3]``
-     - −316
+     - ``g_lane[n].u_track/head_used_q[0]``
+     - ``g_lane[n].u_track/cur_next_q[16]``
+     - −382
    * - Dispatcher
-     - ``u_dispatch/taken_flow_q[2]``
-     - ``u_dispatch/g_ring[7].u_window.candidate_flow_q[0]``
-     - −299
+     - ``u_dispatch/taken_hash_q[4]``
+     - ``u_dispatch/g_ring[8].u_window.candidate_flow_q[3]``
+     - −350
    * - Ruleset manager
-     - ``u_ring_fetch/u_desc_check.structure_desc_q[97]``
+     - ``u_ring_fetch/u_desc_check.total_q[15]``
      - ``u_rsm/u_slots.count_q[254]``
-     - −273
-   * - Lane context
-     - ``u_ctx_mgr/g_lane[n].u_load.u_out_fifo.read_ptr_q[0]``
-     - ``g_lane[n].u_lane/u_ctx/ctx_scan_from[32]``
+     - −291
+   * - Ring fetch
+     - ``u_ring_fetch/sel_ring_q[1]``
+     - ``u_ring_fetch/req_q[75]``
      - −266
-   * - Literal store crossbar
-     - ``u_verify.g_lane[n].u_lane/u_word/issue_q[0]``
-     - ``u_verify.u_store.u_lit/grant_bank_q[62]``
-     - −266
-   * - DMA
+   * - Payload DMA
      - ``u_dma/g_lane[n].addr_q[1]``
      - ``u_dma/g_lane[n].addr_q[47]``
-     - −259
-   * - Ring fetch
-     - ``u_ring_fetch/sel_ring_q[2]``
-     - ``u_ring_fetch/req_q[75]``
-     - −158
-   * - Approximate hit queue
+     - −254
+   * - Verifier lane, index stage
+     - ``u_verify.g_lane[n].u_lane/s3_layout_q[55]``
+     - ``u_verify.g_lane[n].u_lane/u_index/g_port[2].queue_q[0][24]``
+     - −239
+   * - Verifier lane, word stage
+     - ``u_verify.g_lane[n].u_lane/walk_hits_q[5]``
+     - ``u_verify.g_lane[n].u_lane/u_word/g_port[1].queue_q[1][22]``
+     - −226
+   * - Verifier lane, fanout read
+     - ``u_verify.g_lane[n].u_lane/compare_item_q[20]``
+     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/g_port[2].queue_q[4][23]``
+     - −150
+   * - Lane candidate stream
      - ``g_lane[n].u_lane/u_cand.u_group_fifo.read_ptr_q[1]``
-     - ``g_lane[n].u_lane/u_approx/u_queue/count_q[2]``
-     - −141
-   * - Lane history
-     - ``g_lane[n].u_lane/u_input/scan_from_q[0]``
-     - ``g_lane[n].u_lane/u_history/entry_active_q[1]``
-     - −89
-   * - Rule store crossbar
-     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/issue_q[0]``
-     - ``u_verify.u_store.u_rule/grant_bank_q[25]``
-     - −83
-   * - Descriptor body RAM
-     - ``u_dispatch/taken_flow_q[2]``
-     - ``u_dispatch/u_body/.../u_macro/raddr_in[1]``
-     - −64
-   * - Registers
-     - ``g_lane[n].u_lane/u_ctrl.switch_armed_q``
-     - ``u_csr/switch_valid_q``
+     - ``g_lane[n].u_lane/u_cand.watermark[8]``
+     - −68
+   * - Lane approximate matcher
+     - ``g_lane[n].u_lane/u_cand.u_group_fifo.read_ptr_q[1]``
+     - ``g_lane[n].u_lane/u_approx/sent_q[241]``
      - −57
-   * - Ruleset load buffer
-     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/issue_q[0]``
-     - ``u_rsm/u_load/store_left_q[2]``
-     - −46
+   * - Literal store crossbar
+     - ``u_verify.g_lane[n].u_lane/u_index/g_port[1].read_ptr_q[0]``
+     - ``u_verify.u_store.u_lit/grant_bank_q[69]``
+     - −24
    * - Result writer lane
-     - ``u_result/g_lane[n].u_lane/done_q[67]``
-     - ``u_result/g_lane[n].u_lane/match_limit_q[3]``
-     - −31
+     - ``u_result/g_lane[n].u_lane/active_q``
+     - ``u_result/g_lane[n].u_lane/addr_q[63]``
+     - 15
+   * - Lane input buffer
+     - ``g_lane[n].u_lane/u_input/pos_q[0]``
+     - ``g_lane[n].u_lane/u_input/end_mismatch[15]``
+     - 19
+   * - Verifier lane, compare stage
+     - ``u_verify.g_lane[n].u_lane/compare_item_q[50]``
+     - ``u_verify.g_lane[n].u_lane/compare_bytes_q[2]``
+     - 21
+   * - Tracker save
+     - ``g_lane[n].u_track/u_save/pending_q[125]``
+     - ``g_lane[n].u_track/u_save/out_q[44]``
+     - 29
+   * - Context write-back
+     - ``u_ctx_mgr/u_cmd.flush_ready_q[61]``
+     - ``u_ctx_mgr/u_wb/bursts_q[2]``
+     - 29
+   * - Register block
+     - ``g_lane[n].u_lane/u_input/perf_first_byte``
+     - ``u_csr/switch_cycles_q[0]``
+     - 56
+   * - Ruleset load
+     - ``u_rsm/u_load/header_q[64]``
+     - ``u_rsm/u_load/store_q[269]``
+     - 91
+   * - Context manager
+     - ``u_ctx_mgr/u_fill.done_error_q``
+     - ``u_ctx_mgr/error_addr_q[62]``
+     - 137
+   * - Result writer
+     - ``u_result/build_tail_q[0]``
+     - ``u_result/req_q[75]``
+     - 186
 
 RAM macros
 ~~~~~~~~~~
