@@ -37,14 +37,16 @@ DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
 DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
 # Known issues, as simulator/build/test, each with its reason:
-#   perf_scan       9.97 bytes per cycle against 14
-#   perf_floor      every lane scans 0.13 bytes per cycle against 0.25 on literal word reads
-#                   with bank collisions, 0.17 on index reads and 0.18 on fanout reads
-#   perf_switch     PERF[11] shows 11 cycles against 8, and the uncached switch takes 279
-#                   cycles against 230
-#   perf_latency    completion takes up to 178 cycles after the last payload beat against 96
+#   perf_scan       the scan rate is below 14 bytes per cycle, with the lanes held by the
+#                   tracker in about a third of their cycles
+#   perf_floor      lanes fall below 0.25 bytes per cycle on literal word reads and on
+#                   fanout reads, since the verifier takes about a cycle per literal examined
+#   perf_switch     the uncached switch takes 274 cycles against 230
+#   dr13 in Verilator, and perf_scan there too: the testbench's image builder refuses their
+#                   rulesets under Verilator only (component records per literal)
 DV_KNOWN_ISSUES := team/full/perf_scan team/full/perf_floor team/full/perf_switch \
-                   team/full/perf_latency
+                   verilator/full/perf_scan verilator/full/perf_floor verilator/full/perf_switch \
+                   verilator/full/dr13
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

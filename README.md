@@ -94,39 +94,46 @@ step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
+Every figure below was measured on this release's RTL unless its row says
+otherwise. Top-level figures are from seed 1 in the simulator.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained scan rate (test `perf_scan`) | at least 14 bytes per cycle | 9.93 bytes per cycle | `make test` |
-| Lane floor (test `perf_floor`) | at least 0.25 bytes per cycle per lane | 0.22 (lowest lane) | `make test` |
-| Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 11 cycles | `make test` |
-| Uncached flow switch (test `perf_switch`, upper bound seen at the ports) | at most 230 cycles | 253 cycles or less | `make test` |
-| Completion latency (test `perf_latency`) | at most 96 cycles | 177 worst, 147 mean | `make test` |
-| Top-level and unit runs | all pass | 65 runs pass; one more, the tracker unit test in Icarus, is a known issue | `make test` |
-| Line and branch coverage of the RTL | 90% | 97.5% lines, 95.5% branches | `make coverage COV_TOP=1` |
-| Cover points | all hit | 9 of 28 | `make coverage COV_TOP=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 12 killed, 1 proved equivalent, 2 equivalent by argument only, 2 waived, 13 waiting | `make mutants`, `make mutants-equiv` |
+| Sustained scan rate (test `perf_scan`) | at least 14 bytes per cycle | 9.96 bytes per cycle; each lane scans in 62% of its cycles and is held by the tracker in 34% | `make test` |
+| Lane floor (test `perf_floor`) | at least 0.25 bytes per cycle per lane | 0.09 on the literal word read case, 0.24 on the fanout read case; the candidate stream (0.26), index read (0.26) and component event (0.29) cases meet it | `make test` |
+| Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 6 cycles | `make test` |
+| Uncached flow switch (test `perf_switch`) | at most 230 cycles | 274 cycles: 190 waiting for payload, 81 for the context, 3 replaying | `make test` |
+| Completion latency (test `perf_latency`) | at most 96 cycles | 77 worst, 58 mean | `make test` |
+| Unit and top-level runs | all pass | RUNS_PLACEHOLDER | `make test` |
+| Every top-level test in Verilator | all pass | 33 of 35 passed on the RTL as it stood before the last merges of this release; the tests added in this release were not run there | `make test-all` |
+| Every top-level test in Icarus | all pass | 5 tests run; the others are listed in `DV_SKIP_ICARUS` with their reason | `make test-all` |
+| Line and branch coverage of the RTL | 90% | 97.4% lines, 95.2% branches with the smoke tests; 98.5% and 96.8% with every Verilator test, on the RTL before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
+| Cover points | all hit | 12 of 28 with the smoke tests; 22 of 28 with every Verilator test, on the RTL before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 25 killed, 1 proved equivalent (M21), 2 equivalent by argument only (M27, M28), none waived, none waiting; M14 (does not build in the simulator) and M29 (line gone) left the table | `make mutants`, `make mutants-equiv` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof, depth 12 | `make formal` |
-| Full design at the slow corner, 2,780 ps | no negative slack | 4.92 million cells, worst slack −1,598 ps (tracker) | `make synth` |
+| Full design at the slow corner, 2,780 ps | no negative slack | 5,217,481 cells, 295 macros, worst slack −382 ps (tracker) | `make synth` |
+| Reduced build at the slow corner, 2,780 ps | no negative slack | 1,013,684 cells, 186 macros, worst slack −270 ps (ruleset manager) | `make synth-reduced` |
+| Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed, clock tree built and globally routed; stopped in the repair after global routing, so no detailed routing yet | `make pnr` |
 
-The synthesis figure was measured on the RTL as it stood before the last
-tracker and lane fixes of this release, and has not been rerun since.
+Per-unit cells, flops, slack and the worst paths are in the implementation
+section of [doc/architecture.rst](doc/architecture.rst).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Scan rate, lane floor, flow switches and completion latency miss their targets | Measured as above; the lane's per-job overhead and the verifier's work per position have not been tuned yet |
-| The design misses 2,780 ps at the slow corner by about 1.6 ns | The tracker's entry update across four positions and four events is one stage; it needs another pipeline stage |
-| `make pnr` has not completed a layout | On the reduced build (990,315 cells, 154 macros, 60% utilization) global routing failed on congestion beside the verifier's store macros; after clock tree synthesis the slow corner missed setup by 907 ps on the tracker and hold was met at both corners. No routed netlist, so no router DRC count and no equivalence check |
-| Store banks are not keyed by the image key | Only the index hash is keyed; the bank is a fixed fold of the word address, so the exposure of the design review's DR-14 case is larger than specified |
-| A context miss with every cache entry pinned or failing its write-back waits | The specification asks for a CTX_ERROR completion instead; a memory that keeps failing write-backs can hold a job |
-| The dispatcher dispatches at most one job every two cycles | The specification of the unit rate is one job per cycle; the rates needed by the scan targets are far lower |
-| The tracker unit test fails four checks in Icarus | Verilator and the simulator pass the same test; the cause is not found (run `unit/track_icarus`) |
-| The verifier unit test is not run in Icarus, the lane unit test neither | The verifier testbench crashes Icarus at time zero, and the lane test runs past 20 minutes in Icarus |
-| 19 of the 28 cover points are not hit | The coverage run uses the unit tests and the Verilator smoke tests only |
-| 13 mutants wait for a catching test, and M27 and M28 are equivalent by argument but not proved | The waiting rows' units have no unit test and the top-level tests are not yet wired into the mutation runner; eqy did not decide M27 and M28 in the time tried, so the runner accepts them on their written argument |
-| A queued approximate hit reads its fanout from a bank that may have been refilled | A narrow hazard when a lane's shadow bank is refilled before its hit queue drains |
-| A literal made of zero bytes can match the zero bytes that the history returns before a flow's restart point | The history window does not mark bytes before the restart point |
-| No directed test yet for the design review's DR-17, DR-18 and DR-21 cases, or a hitless replacement at the largest sizes | The scoreboard and the tracker unit test cover parts of them |
-| `ppk_ctx_mgr.sv` is about 860 lines of logic | It is over the 600-line split guide; the command state machine can move out |
+| Scan rate 9.96 against 14 bytes per cycle (`team/full/perf_scan`) | After two attempts the lanes are still held by the tracker in about a third of their cycles; neither the dispatcher, the job tags nor the completion credits limit the rate |
+| Lane floor 0.09 against 0.25 bytes per cycle (`team/full/perf_floor`) | The verifier stages take about one cycle per literal examined at a position, so eight long literals that end together cost about eight cycles; the rule store words per position are not bounded either (design review DR-36, DR-37 and DR-39) |
+| Uncached flow switch 274 against 230 cycles (`team/full/perf_switch`) | The context read is not started before dispatch, the tail is folded serially and the job waits for every tracker entry; the early context load was reviewed (DR-32 to DR-34) but not built |
+| The clock of 2,780 ps is missed by 382 ps (full build) and 270 ps (reduced build) | After two attempts eleven units still miss in synthesis, worst the tracker's scheduler into its position register, then the dispatcher's window pick (−350 ps), the slot reference count (−291 ps), the ring fetch (−266 ps), the DMA's address adder (−254 ps) and the verifier's index and word queues (−240 and −226 ps) |
+| `make pnr` has not completed a layout | The second attempt (154 macros, 40% utilization, halos of 12 and 4 µm) routed every net globally with 0.1% of the die over capacity, and was stopped in the repair after global routing with −281 ps of setup slack at the slow corner; there is no detailed routing, router DRC count or equivalence check. It ran on the RTL before the RAM mapping and the last timing fixes |
+| The approximate matcher takes about 336,000 cells a lane | Its 64 patterns of 32 bytes are held in flops and compared at every step, which makes it a third of the reduced build |
+| M27 and M28 are equivalent by argument only | eqy did not finish reading and partitioning the tracker in the time tried, so the runner accepts both on their written argument |
+| Icarus runs 5 of the top-level tests | Icarus cannot generate code for the testbench with the reference model linked in; the tests that need the model are listed in `DV_SKIP_ICARUS` |
+| The verifier unit test in Icarus stops at its 300 s limit (`unit/verify_icarus`) | Icarus passes its first case and then spends over 15 minutes in the testbench building the second case's lane items |
+| `dr13` and `perf_scan` fail in Verilator under `make test-all` | The testbench's image builder refuses their rulesets under Verilator only ("component records per literal"); the simulator builds and runs both |
+| 6 of the 28 cover points are not hit with every Verilator test | `match_limit` and `overlap_mismatch` read zero although their conditions occur, so the cover properties may sample the wrong signal; `overflow`, `state_loss`, `result_error` and `cpl_ring_full` were not created by any test in that run |
+| The lane state counters never show the verifier state | In the floor tests, cycles in which the verifier holds the lane are counted as tracker cycles, so the breakdown does not separate the two |
+| The perf tests read the lane state counters and `PERF[0]` at different times | Their sums differ by up to about 170 cycles in `perf_switch`; the figures above are not affected |
+| No directed test drives a stream of malformed jobs against a held job tag | The round-robin release of design review DR-29 is covered only by the release and ordering tests |
