@@ -109,7 +109,7 @@ and their findings start at DR-23.
        bytes (768 by default), and the last beat of each job is read on its
        own once the lane's consumption over the last 176 cycles covers what
        is ahead of it, so one to two beats wait when it arrives.
-     - top-level test ``perf_latency`` (passes; 83 cycles worst and 65 mean
+     - top-level test ``perf_latency`` (passes; 77 cycles worst and 58 mean
        against 96, seed 1, in the simulator, ``make test``)
    * - DR-13
      - Eight slots of 8,192 literals cannot fit the 128 KiB literal store,
@@ -126,14 +126,14 @@ and their findings start at DR-23.
      - Index hash and bank placement are keyed by the image key. The
        residual exposure to an attacker who knows the key is a known
        weakness.
-     - top-level test ``perf_floor`` fails. Its literal word read case
-       starts 16 long literals on words of bank 0, so the word reads of all
-       four lanes collide in two banks, and every lane scans 0.13 bytes per
-       cycle there against 0.25. The index read case gives 0.17 and the
-       fanout case 0.18, while the candidate stream (0.26) and component
-       event (0.32) cases meet the floor (make target
-       ``$(BUILD)/test/team/full/perf_floor.result``, seed 1). The store banks
-       are not yet keyed in hardware, only the index hash is.
+     - top-level test ``perf_floor`` fails. The store banks are now keyed in
+       hardware, and its literal word read case, with eight 64-byte literals
+       examined at each position on all four lanes, scans 0.09 bytes per
+       cycle against 0.25, because the verifier takes about a cycle per
+       literal examined. The fanout read case gives 0.24, while the
+       candidate stream (0.26), index read (0.26) and component event (0.29)
+       cases meet the floor (``make test``, seed 1)
+
    * - DR-15
      - Restoring and saving tracker entries over a 32 B port costs up to 64
        cycles at a cached switch.
