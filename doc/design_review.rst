@@ -54,7 +54,7 @@ and their findings start at DR-23.
      - serious
      - A miss reads the whole context in four bursts issued together.
      - top-level test ``perf_switch`` measures the uncached switch through
-       ``LANE_PERF`` as the specification defines it and fails: 279 cycles
+       ``LANE_PERF`` as the specification defines it and fails: 274 cycles
        against 230, of which 190 wait for the payload and 81 for the context
        (make target ``$(BUILD)/test/team/full/perf_switch.result``, seed 1)
    * - DR-06
@@ -140,10 +140,9 @@ and their findings start at DR-23.
      - serious
      - Entries carry a flow tag; the next flow's entries load in the
        background and the old flow's save after the switch.
-     - top-level test ``perf_switch`` fails: ``PERF[11]`` shows 11 cycles
-       against 8 with tracker entries live in both flows
-       (make target ``$(BUILD)/test/team/full/perf_switch.result``,
-       seed 1)
+     - top-level test ``perf_switch``: ``PERF[11]`` shows 6 cycles against
+       8 with tracker entries live in both flows; the test fails on its
+       uncached part (``make test``, seed 1)
    * - DR-16
      - The prefilter memory row understated the SRAM for four reads per
        cycle.

@@ -125,6 +125,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 |---|---|
 | Scan rate 9.96 against 14 bytes per cycle (`team/full/perf_scan`) | After two attempts the lanes are still held by the tracker in about a third of their cycles; neither the dispatcher, the job tags nor the completion credits limit the rate |
 | Lane floor 0.09 against 0.25 bytes per cycle (`team/full/perf_floor`) | The verifier stages take about one cycle per literal examined at a position, so eight long literals that end together cost about eight cycles; the rule store words per position are not bounded either (design review DR-36, DR-37 and DR-39) |
+| A cached flow switch stays above 8 cycles on a lane whose bank holds approximate literals of 29 bytes or more | The replay must cover the longest approximate literal, and a second set of matcher states to avoid it would cost about 8,400 flops a lane (design review DR-40) |
 | Uncached flow switch 274 against 230 cycles (`team/full/perf_switch`) | The context read is not started before dispatch, the tail is folded serially and the job waits for every tracker entry; the early context load was reviewed (DR-32 to DR-34) but not built |
 | The clock of 2,780 ps is missed by 382 ps (full build) and 270 ps (reduced build) | After two attempts eleven units still miss in synthesis, worst the tracker's scheduler into its position register, then the dispatcher's window pick (−350 ps), the slot reference count (−291 ps), the ring fetch (−266 ps), the DMA's address adder (−254 ps) and the verifier's index and word queues (−240 and −226 ps) |
 | `make pnr` has not completed a layout | The second attempt (154 macros, 40% utilization, halos of 12 and 4 µm) routed every net globally with 0.1% of the die over capacity, and was stopped in the repair after global routing with −281 ps of setup slack at the slow corner; there is no detailed routing, router DRC count or equivalence check. It ran on the RTL before the RAM mapping and the last timing fixes |
