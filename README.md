@@ -104,11 +104,11 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 6 cycles | `make test` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 274 cycles: 190 waiting for payload, 81 for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 77 worst, 58 mean | `make test` |
-| Unit and top-level runs | all pass | RUNS_PLACEHOLDER | `make test` |
+| Unit and top-level runs | all pass | 74 pass; 4 more are known issues below (`perf_scan`, `perf_floor`, `perf_switch` and the verifier unit test in Icarus) | `make test` |
 | Every top-level test in Verilator | all pass | 33 of 35 passed on the RTL as it stood before the last merges of this release; the tests added in this release were not run there | `make test-all` |
 | Every top-level test in Icarus | all pass | 5 tests run; the others are listed in `DV_SKIP_ICARUS` with their reason | `make test-all` |
 | Line and branch coverage of the RTL | 90% | 97.4% lines, 95.2% branches with the smoke tests; 98.5% and 96.8% with every Verilator test, on the RTL before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
-| Cover points | all hit | 12 of 28 with the smoke tests; 22 of 28 with every Verilator test, on the RTL before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
+| Cover points | all hit | 10 of 28 with the smoke tests; 22 of 28 with every Verilator test, on the RTL before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 25 killed, 1 proved equivalent (M21), 2 equivalent by argument only (M27, M28), none waived, none waiting; M14 (does not build in the simulator) and M29 (line gone) left the table | `make mutants`, `make mutants-equiv` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof, depth 12 | `make formal` |
