@@ -259,6 +259,7 @@ module ppk_tb_top;
   `include "ppk_test_floor.svh"
   `include "ppk_test_flow.svh"
   `include "ppk_test_hang.svh"
+  `include "ppk_test_release.svh"
 `endif
 
   task automatic tb_finish();
@@ -331,6 +332,7 @@ module ppk_tb_top;
   `PPK_TEST(split_class)
   `PPK_TEST(hitless_replace)
   `PPK_TEST(release_pair)
+  `PPK_TEST(malformed_stream)
 `endif
 
   initial begin
