@@ -272,9 +272,14 @@ and their findings start at DR-23.
      - serious
      - Pending tags are released round robin from the tag after the last
        one released, which bounds the wait at 16 cycles.
-     - top-level tests ``release_pair``, ``dr07``, ``malformed`` and
-       ``wrr_rings`` pass; no test drives a malformed stream at one per
-       cycle against a held high tag yet
+     - top-level tests ``release_pair``, ``dr07``, ``malformed``,
+       ``wrr_rings`` and ``malformed_stream`` pass. In
+       ``malformed_stream`` the flow of a job on tag 15 was released 17
+       cycles after its record, against 9 on an idle engine and a bound
+       of 36. The engine takes malformed records at two in three cycles,
+       so the stream of one per cycle that the case needs cannot be
+       driven, and the test does not tell release by lowest tag from
+       round-robin release.
    * - DR-30
      - With the tracker update split into lookup, read, test and update
        stages, an entry that frees itself after the place lookup and before

@@ -280,6 +280,27 @@ named in the record but missing from ``DV_TESTS`` is marked as not written.
    * - DR-22
      - dispatch
      - ``dr07``
+   * - DR-29
+     - none
+     - ``malformed_stream``
+
+``malformed_stream`` holds tags 0 to 14 with malformed jobs behind a closed
+write address channel, so that a lane job of 4,096 bytes on ring 15 takes tag
+15. The next job of that flow and 160 malformed jobs on eight rings are
+queued behind it, and the channel is opened shortly before the long job ends.
+The long job's save is reported after its record, so its tag falls due while
+malformed records of lower tags are taken as fast as the engine takes them.
+The test measures the cycles from the long job's record to the first payload
+read of the next job of its flow. It allows the same path on an idle engine
+plus 16 cycles of release wait, one grant to each of the eight streaming
+rings and one to each of the other three read clients. It also fails when
+the held job does not have tag 15, or when the stream leaves two cycles in a
+row without a record of a lower tag while the flow waits.
+
+Note that the engine takes malformed records at two in three cycles with the
+memory always ready. Release by lowest tag would then also let the held tag
+go within a few cycles, so the test checks the bound but cannot tell the two
+release orders apart.
 
 Cover points
 ------------
