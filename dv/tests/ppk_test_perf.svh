@@ -56,32 +56,74 @@
     return lane_count[lane*LANE_STATE_COUNT+state];
   endfunction
 
-  // Clear PERF[0] first so that every lane counter covers a part of its span
+  // Register port handshakes: both halves of the last write, and the last read address
+  longint unsigned perf_write_taken;
+  longint unsigned perf_read_taken;
+  bit              perf_aw_taken = 0;
+  bit              perf_w_taken = 0;
+
+  always @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) perf_read_taken <= tb_cycle;
+    if ((perf_aw_taken || (s_axil_awvalid && s_axil_awready))
+        && (perf_w_taken || (s_axil_wvalid && s_axil_wready))) begin
+      perf_write_taken <= tb_cycle;
+      perf_aw_taken <= 0;
+      perf_w_taken <= 0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) perf_aw_taken <= 1;
+      if (s_axil_wvalid && s_axil_wready) perf_w_taken <= 1;
+    end
+  end
+
+  // Clear and read times of PERF[0] and of each lane's idle counter
+  longint unsigned perf0_cleared;
+  longint unsigned perf0_read;
+  longint unsigned idle_cleared [LANES];
+  longint unsigned idle_read [LANES];
+
+  // Clear PERF[0] first so that every lane counter covers a part of its span. The engine
+  // is idle, so each lane counts only its idle state until the last clear.
   task automatic perf_counters_clear();
+    tb_wait_idle(50000, "idle before the counters are cleared");
     perf_clear_first = tb_cycle;
     reg_write(perf_reg(PERF_CYCLES), 32'h0);
+    perf0_cleared = perf_write_taken;
     for (int lane = 0; lane < LANES; lane++)
-      for (int state = 0; state < LANE_STATE_COUNT; state++) reg_write(lane_perf_reg(lane, state), 32'h0);
+      for (int state = 0; state < LANE_STATE_COUNT; state++) begin
+        reg_write(lane_perf_reg(lane, state), 32'h0);
+        if (state == LS_IDLE) idle_cleared[lane] = perf_write_taken;
+      end
     for (int channel = 0; channel < CHAN_COUNT; channel++)
       reg_write(REG_CHAN_PERF_BASE + 16'(4 * channel), 32'h0);
     perf_clear_last = tb_cycle;
   endtask
 
-  // Read every counter, PERF[0] last, check that each lane's states add up and print them
+  // Read every counter, PERF[0] last, check that each lane's states add up and print them.
+  // With the engine idle at the clear and at the read, a lane's states trail PERF[0] by
+  // exactly the cycles from the PERF[0] clear to the lane's idle counter clear, and from
+  // the idle counter read to the PERF[0] read. Both are taken from the register port
+  // handshakes, which is exact while the engine applies writes and samples reads of every
+  // counter register at the same delay after the handshake.
   task automatic perf_counters_read(input string what);
     longint unsigned read_first;
     longint unsigned skew;
     longint unsigned sum;
+    longint signed offset;
+    longint signed residue;
     logic [31:0] value;
     string line;
     bit any;
+    tb_wait_idle(50000, {what, ": idle before the counters are read"});
     read_first = tb_cycle;
     for (int lane = 0; lane < LANES; lane++)
-      for (int state = 0; state < LANE_STATE_COUNT; state++)
+      for (int state = 0; state < LANE_STATE_COUNT; state++) begin
         reg_read(lane_perf_reg(lane, state), lane_count[lane*LANE_STATE_COUNT+state]);
+        if (state == LS_IDLE) idle_read[lane] = perf_read_taken;
+      end
     for (int channel = 0; channel < CHAN_COUNT; channel++)
       reg_read(REG_CHAN_PERF_BASE + 16'(4 * channel), chan_count[channel]);
     reg_read(perf_reg(PERF_CYCLES), perf_cycles);
+    perf0_read = perf_read_taken;
     skew = (perf_clear_last - perf_clear_first) + (tb_cycle - read_first) + 16;
 
     any = 0;
@@ -94,10 +136,16 @@
         line = {line, $sformatf(" %s %0d", lane_state_name(state), value)};
       end
       if (sum != 0) any = 1;
-      tb_note($sformatf("%s (sum %0d, PERF[0] %0d)", line, sum, perf_cycles));
+      offset = longint'(idle_cleared[lane] - perf0_cleared) + longint'(perf0_read - idle_read[lane]);
+      residue = longint'(perf_cycles) - longint'(sum) - offset;
+      tb_note($sformatf("%s (sum %0d, PERF[0] %0d, access offset %0d, residue %0d)", line, sum,
+                        perf_cycles, offset, residue));
       if (sum > longint'(perf_cycles) || longint'(perf_cycles) - sum > skew)
         tb_error($sformatf("%s: lane %0d states add up to %0d against PERF[0] %0d, allowed skew %0d",
                            what, lane, sum, perf_cycles, skew));
+      if (residue != 0)
+        tb_error($sformatf("%s: lane %0d states add up to %0d, PERF[0] %0d less the access offset %0d is %0d",
+                           what, lane, sum, perf_cycles, offset, longint'(perf_cycles) - offset));
     end
     line = $sformatf("%s, manager port beats:", what);
     for (int channel = 0; channel < CHAN_COUNT; channel++)
