@@ -274,7 +274,7 @@ and their findings start at DR-23.
        one released, which bounds the wait at 16 cycles.
      - top-level tests ``release_pair``, ``dr07``, ``malformed``,
        ``wrr_rings`` and ``malformed_stream`` pass. In
-       ``malformed_stream`` the flow of a job on tag 15 was released 17
+       ``malformed_stream`` at seed 1 the flow of a job on tag 15 was released 17
        cycles after its record, against 9 on an idle engine and a bound
        of 36. The engine takes malformed records at two in three cycles,
        so the stream of one per cycle that the case needs cannot be

@@ -156,8 +156,19 @@ targets) and fail when one is missed. Each one clears ``PERF[0]``, the nine
 ``LANE_PERF`` counters of every lane and the six ``CHAN_PERF`` counters
 before its measurement, reads them after it and prints each lane's cycles per
 state and the manager port beats per source. A test fails when every lane
-counter reads zero, or when a lane's nine counters do not add up to
-``PERF[0]`` within the cycles that the clearing and reading took.
+counter reads zero.
+
+The counters are cleared and read only while ``STATUS.IDLE`` is set, with
+``PERF[0]`` cleared first and read last. Every lane then counts only its
+idle state while the registers are accessed, so a lane's nine counters add
+up to exactly ``PERF[0]`` less two offsets: the cycles from the ``PERF[0]``
+clear to the lane's idle counter clear, and from the idle counter read to the
+``PERF[0]`` read. The testbench takes both offsets from the register port
+handshakes (the cycle a write's address and data have both been accepted, and
+the cycle a read address is accepted) and fails a lane whose sum differs by
+any cycle. The check does not depend on how a lane's busy cycles are split
+between the states. It assumes that the engine applies a write and samples a
+read of every counter register at the same delay after the handshake.
 
 .. list-table::
    :header-rows: 1
