@@ -97,7 +97,7 @@ and their findings start at DR-23.
      - serious
      - The prefilter index is a hash of the folded byte pair, and one-byte
        literals go through the decoder.
-     - top-level test ``perf_scan`` fails: 9.97 bytes per cycle against 14
+     - top-level test ``perf_scan`` fails: 9.96 bytes per cycle against 14
        (make target ``$(BUILD)/test/team/full/perf_scan.result``,
        seed 1), and the
        candidate stream case of ``perf_floor``
@@ -263,7 +263,10 @@ and their findings start at DR-23.
      - The budget counts 57 cycles for the last burst, and the latency
        measurement reports its parts (last byte scanned, tracker done,
        record address).
-     - top-level test ``perf_latency`` with the split reported; not yet run
+     - top-level test ``perf_latency`` passes with 77 cycles worst and 58
+       mean (``make test``, seed 1). It prints the last result write, the
+       record address and the lanes' end state cycles, but not yet the
+       cycle of the last byte scanned or of the tracker's done
    * - DR-29
      - Releasing the lowest pending tag first lets malformed descriptors
        arriving at one per cycle keep a low tag pending in every cycle, so
@@ -338,10 +341,12 @@ and their findings start at DR-23.
        slack, so it is issued once the reserve is at most one beat above
        the beats consumed in the last 176 cycles (23 beats at 4 bytes per
        cycle).
-     - top-level tests ``perf_scan`` (9.84 bytes per cycle with the rule,
-       9.93 without), ``perf_latency`` (83 cycles worst and 65 mean, 177
-       and 147 without) and ``perf_switch`` (uncached switch 255 cycles
-       with the rule, 253 without)
+     - top-level tests ``perf_scan``, ``perf_latency`` and ``perf_switch``.
+       When the rule was built they gave 9.84 bytes per cycle (9.93
+       without the rule), 83 cycles worst and 65 mean (177 and 147
+       without) and an uncached switch of 255 cycles (253 without). On
+       the released RTL they give 9.96, 77 and 58, and 274 (``make
+       test``, seed 1)
    * - DR-36
      - The new per-position limit on the literals the verifier examines
        refuses ordinary rulesets. Four literals such as 'index.php',
@@ -373,17 +378,19 @@ and their findings start at DR-23.
      - The even start is dropped. A third fanout port per lane carries the
        extra word of an odd start, and the rule store capacity is
        unchanged.
-     - not yet run
+     - top-level test ``hitless_replace`` loads two rulesets of 4,096
+       rules of four components side by side and passes (``make test``)
    * - DR-39
      - With three fanout ports and odd starts, three literals that end
        together ('aa', 'aaa', 'aaaa', four records each) read nine rule
        store words at every position. The same queue model gives about 4.5
        cycles per position on four lanes, below the lane floor.
      - serious
-     - Bound the rule store words per position at six, counting the extra
-       word of an odd start, and start the record lists of literals that
-       can end together on an even record.
-     - not yet run
+     - Proposed but not built: bound the rule store words per position at
+       six, counting the extra word of an odd start, and start the record
+       lists of literals that can end together on an even record. The
+       words per position stay unbounded, a known issue of the lane floor.
+     - none, because the bound is not built
    * - DR-40
      - A bank with an approximate literal of 32 bytes still replays 32
        bytes, and the three cycles that the tracker holds the lane at a job
@@ -393,8 +400,9 @@ and their findings start at DR-23.
        approximate literals). Banks with approximate literals of 29 bytes
        or more keep a switch above 8 cycles, a known issue, because a
        second set of matcher states would cost about 8,400 flops per lane.
-     - lane unit test and top-level test ``perf_switch`` on a slot without
-       approximate literals; not yet run
+     - top-level test ``perf_switch``, whose ruleset has no approximate
+       literal, gives a cached switch of 6 cycles (``make test``, seed 1).
+       No test yet measures a bank with a long approximate literal
    * - DR-41
      - Freeing the lane queue place when the save starts lets the job after
        next start while the first job's tracker entries are still being

@@ -4,9 +4,16 @@ Pupuke-DPI test plan
 The engine is verified at two levels. Unit testbenches drive the hardest
 units alone with their checkers bound in, and the top-level testbench
 (``ppk_tb_top``) runs whole jobs from doorbell to completion against the
-reference model. Expected matches always come from the model, and every
-handshake, FIFO and invariant carries a concurrent assertion in a bound
-checker under ``rtl/check``.
+reference model. Expected matches always come from the model.
+Concurrent assertions on handshakes, FIFOs and invariants sit in checkers
+under ``rtl/check``, bound to 21 units and to the FIFO and skid primitives.
+The submodules without a checker of their own are checked only through
+their parent's assertions and the tests: the tracker's entry, interval,
+link, class and save stages, the lane's decoder, prefilter, history,
+candidate, scan, context and save stages, the context manager's command,
+bank, pick, fill, load, save and write-back modules, the ruleset manager's
+load and fill, the verifier's top with its fanout and literal store, and
+the descriptor check.
 
 Tests
 -----
@@ -204,8 +211,8 @@ counter reads zero, or when a lane's nine counters do not add up to
 Design review cases
 -------------------
 
-Each row of the design review record is covered by the tests below. A test
-named in the record but missing from ``DV_TESTS`` is marked as not written.
+Each row of the design review record names the tests that exercise it
+below. A row whose case has no test yet says so, with the reason.
 
 .. list-table::
    :header-rows: 1
@@ -280,6 +287,55 @@ named in the record but missing from ``DV_TESTS`` is marked as not written.
    * - DR-22
      - dispatch
      - ``dr07``
+   * - DR-23
+     - none
+     - none directed; the result writer's checker asserts release within 16
+       cycles in every top-level test
+   * - DR-24
+     - none
+     - not written
+   * - DR-25
+     - lane
+     - none
+   * - DR-26
+     - dispatch
+     - none; the dispatcher ordering proof and the unit test ``rate``
+   * - DR-27
+     - none
+     - not written
+   * - DR-28
+     - none
+     - ``perf_latency``
+   * - DR-29
+     - none
+     - ``release_pair``, ``dr07``, ``malformed``, ``wrr_rings``
+   * - DR-30
+     - track
+     - not written
+   * - DR-31
+     - track
+     - the tracker checker in every test that contains the tracker
+   * - DR-32, DR-33, DR-34
+     - none
+     - none, because the early context load is not built
+   * - DR-35
+     - none
+     - ``perf_scan``, ``perf_latency``, ``perf_switch``
+   * - DR-36, DR-37
+     - none
+     - ``perf_floor``
+   * - DR-38
+     - none
+     - ``hitless_replace``
+   * - DR-39
+     - none
+     - none, because the bound is not built
+   * - DR-40
+     - lane
+     - ``perf_switch``
+   * - DR-41
+     - lane
+     - none
 
 Cover points
 ------------
