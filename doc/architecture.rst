@@ -998,8 +998,9 @@ the client tag, so a job's results and its record share one AXI ID. The tag
 and the slot reference are released once the record's request is taken and
 the lane has reported the save. Each tag keeps a record bit and a save bit
 (set at dispatch for a malformed job). Several tags can complete both in one
-cycle, so the lowest such tag is released each cycle, one cycle after it
-completes. A tag has at most one record in flight. Outstanding result writes are counted
+cycle, so one such tag is released each cycle, round robin from the tag
+after the last one released, which bounds the wait at 16 cycles (DR-29). A
+tag has at most one record in flight. Outstanding result writes are counted
 per tag. An error response before the record is issued sets RESULT_ERROR,
 and any error sets ``ERR_STATUS`` bit 2, or bit 1 for the record itself.
 
