@@ -128,5 +128,15 @@ bind ppk_lane_ctrl ppk_lane_ctrl_check u_ctrl_check (
     .entry_tag       (entry_tag),
     .track_done_valid(track_done_valid),
     .track_done      (track_done),
-    .save_finished   (retire)
+    .save_finished   (retire),
+    .perf_scan       (perf_scan),
+    .perf_replay     (perf_replay),
+    .perf_running    (perf_running),
+    .perf_held       (perf_held),
+    .perf_hold_verifier(perf_hold_verifier),
+    .perf_hold_history(perf_hold_history),
+    .perf_hold_tracker(perf_hold_tracker),
+    .perf_mark_wait  (perf_mark_wait),
+    .perf_event_wait (perf_event_wait),
+    .state           (state)
 );

@@ -62,6 +62,7 @@ module ppk_lane
     output logic           [   LIT_LEN_W-1:0] lane_verify_hist_len,
     input  logic                              verify_lane_hold_valid,
     input  logic           [       POS_W-1:0] verify_lane_hold_pos,
+    input  logic                              verify_lane_event_wait,
 
     // Tracker
     output logic                        lane_track_job_valid,
@@ -84,6 +85,7 @@ module ppk_lane
     input  logic                        track_lane_done_valid,
     output logic                        lane_track_done_ready,
     input  ppk_track_done_t             track_lane_done,
+    input  logic                        track_lane_mark_wait,
 
     // Result writer
     output logic           lane_result_done_valid,
@@ -160,6 +162,8 @@ module ppk_lane
   logic                                                   perf_replay;
   logic                                                   perf_running;
   logic                                                   perf_staged;
+  logic                                                   perf_hold_verifier;
+  logic                                                   perf_hold_history;
   logic                                                   perf_hold_tracker;
 
   // Presented bytes
@@ -307,7 +311,11 @@ module ppk_lane
       .perf_running    (perf_running),
       .perf_staged     (perf_staged),
       .perf_held       (beat_valid && !beat_ready),
+      .perf_hold_verifier(perf_hold_verifier),
+      .perf_hold_history(perf_hold_history),
       .perf_hold_tracker(perf_hold_tracker),
+      .perf_mark_wait  (track_lane_mark_wait),
+      .perf_event_wait (verify_lane_event_wait),
       .track_job_valid (lane_track_job_valid),
       .track_job_ready (track_lane_job_ready),
       .track_job       (lane_track_job),
@@ -493,6 +501,8 @@ module ppk_lane
       .progress_end      (progress_end),
       .progress_last     (progress_last),
       .pipe_busy         (pipe_busy),
+      .hold_verifier     (perf_hold_verifier),
+      .hold_history      (perf_hold_history),
       .hold_tracker      (perf_hold_tracker)
   );
 

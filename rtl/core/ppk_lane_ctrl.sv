@@ -77,7 +77,12 @@ module ppk_lane_ctrl
     input logic             perf_running,
     input logic             perf_staged,
     input logic             perf_held,
+    input logic             perf_hold_verifier,
+    input logic             perf_hold_history,
     input logic             perf_hold_tracker,
+    // Registered at the tracker and the verifier, so a cycle behind the others
+    input logic             perf_mark_wait,
+    input logic             perf_event_wait,
 
     // Tracker job and done
     output logic            track_job_valid,
@@ -194,6 +199,12 @@ module ppk_lane_ctrl
   logic                                  waiting;
   logic             [ 1:0]               save_wait_q;
   ppk_lane_state_e                       state_next;
+  logic                                  held_next;
+  ppk_lane_state_e                       early_state_q;
+  logic                                  held_q;
+  logic                                  hold_verifier_q;
+  logic                                  hold_tracker_q;
+  ppk_lane_state_e                       held_state;
   ppk_lane_state_e                       state_q;
 
   always_comb begin
@@ -515,16 +526,16 @@ module ppk_lane_ctrl
   assign waiting = valid_q[start_entry] && !started_q[start_entry];
 
   always_comb begin
+    held_next = 1'b0;
     if (perf_scan) begin
       state_next = LANE_SCAN;
     end else if (perf_replay) begin
       state_next = LANE_REPLAY;
     end else if (count_q == '0) begin
       state_next = LANE_IDLE;
-    end else if (perf_running && perf_held && perf_hold_tracker) begin
-      state_next = LANE_TRACKER;
     end else if (perf_running && perf_held) begin
       state_next = LANE_VERIFIER;
+      held_next  = 1'b1;
     end else if (perf_running) begin
       state_next = LANE_PAYLOAD;
     end else if (waiting && !payload_waiting && !perf_staged) begin
@@ -542,11 +553,41 @@ module ppk_lane_ctrl
     end
   end
 
+  // Stage the state and the hold causes to meet the tracker's and verifier's registered ones
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_state_q <= LANE_IDLE;
+      held_q <= 1'b0;
+      hold_verifier_q <= 1'b0;
+      hold_tracker_q <= 1'b0;
+    end else begin
+      early_state_q <= state_next;
+      held_q <= held_next;
+      hold_verifier_q <= perf_hold_verifier || perf_hold_history;
+      hold_tracker_q <= perf_hold_tracker;
+    end
+  end
+
+  // Name the unit that holds the beat. A tracker that waits only for the verifier's mark is
+  // held by the verifier, and a verifier whose events the tracker refuses is held by the
+  // tracker. A beat held only by a table write waits for its bank.
+  always_comb begin
+    if ((hold_verifier_q || (hold_tracker_q && perf_mark_wait)) && !perf_event_wait) begin
+      held_state = LANE_VERIFIER;
+    end else if (hold_verifier_q || hold_tracker_q) begin
+      held_state = LANE_TRACKER;
+    end else begin
+      held_state = LANE_BANK;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= LANE_IDLE;
+    end else if (held_q) begin
+      state_q <= held_state;
     end else begin
-      state_q <= state_next;
+      state_q <= early_state_q;
     end
   end
 

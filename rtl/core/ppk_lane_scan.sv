@@ -82,6 +82,10 @@ module ppk_lane_scan
     output logic             progress_last,
 
     output logic pipe_busy,
+
+    // Hold causes for the lane state
+    output logic hold_verifier,
+    output logic hold_history,
     output logic hold_tracker
 );
 
@@ -263,6 +267,10 @@ module ppk_lane_scan
   assign shift_stall = shift_valid_q && shift_has_item && !item_ready;
   assign advance = !decode_stall && !shift_stall && !(beat_valid && decode_blocked);
   assign beat_ready = advance;
+
+  // Name each sink that holds the pipeline, for the lane state only
+  assign hold_verifier = shift_stall || (decode_valid_q && approx_push && !approx_push_ready);
+  assign hold_history = decode_valid_q && !hist_write_allowed;
   assign hold_tracker = decode_valid_q && class_push && !class_push_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

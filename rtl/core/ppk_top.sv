@@ -193,6 +193,7 @@ module ppk_top
   logic              [LANES-1:0]     track_verify_event_ready;
   ppk_event_t        [LANES-1:0][EVENTS_PER_CYCLE-1:0] verify_track_event;
   ppk_watermark_t    [LANES-1:0]     verify_track_watermark;
+  logic              [LANES-1:0]     verify_lane_event_wait;
   logic              [LANES-1:0]     verify_csr_candidate;
   logic              [LANES-1:0]     verify_csr_confirm;
   logic              [LANES-1:0][2:0] verify_csr_events;
@@ -218,6 +219,7 @@ module ppk_top
   logic              [LANES-1:0]     track_lane_done_valid;
   logic              [LANES-1:0]     lane_track_done_ready;
   ppk_track_done_t   [LANES-1:0]     track_lane_done;
+  logic              [LANES-1:0]     track_lane_mark_wait;
   logic              [LANES-1:0]     track_csr_idle;
 
   // Results
@@ -633,6 +635,7 @@ module ppk_top
     .track_verify_event_ready (track_verify_event_ready),
     .verify_track_event       (verify_track_event),
     .verify_track_watermark   (verify_track_watermark),
+    .verify_lane_event_wait   (verify_lane_event_wait),
     .verify_csr_candidate     (verify_csr_candidate),
     .verify_csr_confirm       (verify_csr_confirm),
     .verify_csr_events        (verify_csr_events),
@@ -693,6 +696,7 @@ module ppk_top
       .lane_verify_hist_len     (lane_verify_hist_len[lane]),
       .verify_lane_hold_valid   (verify_lane_hold_valid[lane]),
       .verify_lane_hold_pos     (verify_lane_hold_pos[lane]),
+      .verify_lane_event_wait   (verify_lane_event_wait[lane]),
       .lane_track_job_valid     (lane_track_job_valid[lane]),
       .track_lane_job_ready     (track_lane_job_ready[lane]),
       .lane_track_job           (lane_track_job[lane]),
@@ -713,6 +717,7 @@ module ppk_top
       .track_lane_done_valid    (track_lane_done_valid[lane]),
       .lane_track_done_ready    (lane_track_done_ready[lane]),
       .track_lane_done          (track_lane_done[lane]),
+      .track_lane_mark_wait     (track_lane_mark_wait[lane]),
       .lane_result_done_valid   (lane_result_done_valid[lane]),
       .result_lane_done_ready   (result_lane_done_ready[lane]),
       .lane_result_done         (lane_result_done[lane]),
@@ -751,6 +756,7 @@ module ppk_top
       .track_lane_done_valid    (track_lane_done_valid[lane]),
       .lane_track_done_ready    (lane_track_done_ready[lane]),
       .track_lane_done          (track_lane_done[lane]),
+      .track_lane_mark_wait     (track_lane_mark_wait[lane]),
       .verify_track_event_valid (verify_track_event_valid[lane]),
       .track_verify_event_ready (track_verify_event_ready[lane]),
       .verify_track_event       (verify_track_event[lane]),

@@ -34,6 +34,7 @@ module ppk_track
     output logic                                   track_lane_done_valid,
     input  logic                                   lane_track_done_ready,
     output ppk_track_done_t                        track_lane_done,
+    output logic                                   track_lane_mark_wait,
     input  logic            [EVENTS_PER_CYCLE-1:0] verify_track_event_valid,
     output logic                                   track_verify_event_ready,
     input  ppk_event_t      [EVENTS_PER_CYCLE-1:0] verify_track_event,
@@ -202,6 +203,8 @@ module ppk_track
   logic               [        POS_W-1:0]                                advance_pos;
   logic               [          POS_W:0]                                advance_next;
   logic                                                                  beat_finished;
+  logic                                                                  mark_wait;
+  logic                                                                  mark_wait_q;
   ppk_track_advance_t                                                    advance;
   logic               [      CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail;
   ppk_track_advance_t                                                    advance_q;
@@ -447,6 +450,34 @@ module ppk_track
   end
 
   assign class_fifo_ready = beat_finished;
+
+  // Tell the lane when the head beat waits for the verifier's mark and nothing else
+  always_comb begin
+    logic [POS_W:0] wait_pos;
+    logic           wait_found;
+    mark_wait = 1'b0;
+    wait_found = 1'b0;
+    for (int index = 0; index < LANE_BYTES; index++) begin
+      wait_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
+      if (!wait_found && byte_pending[index] && !byte_apply[index]) begin
+        wait_found = 1'b1;
+        mark_wait = class_current && (wait_pos >= mark_limit) && (!event_current ||
+            (wait_pos <= {1'b0, group_first.end_pos} + (POS_W + 1)'(AHEAD)));
+      end
+    end
+  end
+
+  // Register it off the scheduler's path, since it only feeds the lane state counters. Keep
+  // it while a beat is taken, because the lane still sees its class FIFO full then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_wait_q <= 1'b0;
+    end else if (!beat_finished) begin
+      mark_wait_q <= mark_wait;
+    end
+  end
+
+  assign track_lane_mark_wait = mark_wait_q;
 
   // Collect the failures of the positions processed this cycle
   always_comb begin

@@ -30,6 +30,7 @@ module ppk_verify
     input  logic           [LANES-1:0]                       track_verify_event_ready,
     output ppk_event_t     [LANES-1:0][EVENTS_PER_CYCLE-1:0] verify_track_event,
     output ppk_watermark_t [LANES-1:0]                       verify_track_watermark,
+    output logic           [LANES-1:0]                       verify_lane_event_wait,
 
     // Status
     output logic [LANES-1:0]      verify_csr_candidate,
@@ -99,6 +100,7 @@ module ppk_verify
         .track_verify_event_ready(track_verify_event_ready[lane]),
         .verify_track_event      (verify_track_event[lane]),
         .verify_track_watermark  (verify_track_watermark[lane]),
+        .verify_lane_event_wait  (verify_lane_event_wait[lane]),
         .verify_csr_candidate    (verify_csr_candidate[lane]),
         .verify_csr_confirm      (verify_csr_confirm[lane]),
         .verify_csr_events       (verify_csr_events[lane]),

@@ -47,6 +47,7 @@ module ppk_verify_lane
     input  logic                                  track_verify_event_ready,
     output ppk_event_t     [EVENTS_PER_CYCLE-1:0] verify_track_event,
     output ppk_watermark_t                        verify_track_watermark,
+    output logic                                  verify_lane_event_wait,
 
     // Status
     output logic       verify_csr_candidate,
@@ -223,6 +224,11 @@ module ppk_verify_lane
   logic                                                 flight_valid;
   ppk_watermark_t                                       flight_oldest;
   ppk_watermark_t                                       watermark_q;
+
+  // Lane state
+  logic                                                 event_refused;
+  logic                                                 event_taken;
+  logic                                                 event_refused_q;
 
   // Take an item when intake and windows have room
   assign s3_move = s3_valid_q && index_in_ready;
@@ -647,6 +653,22 @@ module ppk_verify_lane
   end
 
   assign verify_track_watermark = watermark_q;
+
+  // Tell the lane when the tracker refuses this lane's events, registered for its state
+  // counters. An event taken right after a refusal still counts, so that a tracker freeing
+  // one place at a time is seen to hold the lane throughout.
+  assign event_refused = (verify_track_event_valid != '0) && !track_verify_event_ready;
+  assign event_taken = (verify_track_event_valid != '0) && track_verify_event_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_refused_q <= 1'b0;
+      verify_lane_event_wait <= 1'b0;
+    end else begin
+      event_refused_q <= event_refused;
+      verify_lane_event_wait <= event_refused || (event_taken && event_refused_q);
+    end
+  end
 
   // Status
   assign verify_csr_candidate = accept;

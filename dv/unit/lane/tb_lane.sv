@@ -59,6 +59,7 @@ module tb_lane;
   logic            [      6:0] hist_len;
   logic                        hold_valid;
   logic            [     31:0] hold_pos;
+  logic                        event_wait;
   logic                        tjob_valid;
   logic                        tjob_ready;
   ppk_track_job_t              tjob;
@@ -77,6 +78,7 @@ module tb_lane;
   logic                        tdone_valid;
   logic                        tdone_ready;
   ppk_track_done_t             tdone;
+  logic                        mark_wait;
   logic                        result_valid;
   logic                        result_ready;
   ppk_lane_done_t              result;
@@ -130,6 +132,7 @@ module tb_lane;
       .lane_verify_hist_len     (hist_len),
       .verify_lane_hold_valid   (hold_valid),
       .verify_lane_hold_pos     (hold_pos),
+      .verify_lane_event_wait   (event_wait),
       .lane_track_job_valid     (tjob_valid),
       .track_lane_job_ready     (tjob_ready),
       .lane_track_job           (tjob),
@@ -150,6 +153,7 @@ module tb_lane;
       .track_lane_done_valid    (tdone_valid),
       .lane_track_done_ready    (tdone_ready),
       .track_lane_done          (tdone),
+      .track_lane_mark_wait     (mark_wait),
       .lane_result_done_valid   (result_valid),
       .result_lane_done_ready   (result_ready),
       .lane_result_done         (result),
@@ -977,6 +981,7 @@ module tb_lane;
       hold_valid <= (vq_pos.size() != 0);
       hold_pos   <= (vq_pos.size() != 0) ? 32'(vq_pos[0]) : 32'd0;
       cand_ready <= (pick(8) != 0);
+      event_wait <= (pick(8) == 0);
     end
   end
 
@@ -1053,6 +1058,7 @@ module tb_lane;
       end
       tjob_ready  <= (pick(3) != 0);
       class_ready <= (pick(5) != 0);
+      mark_wait   <= (pick(2) != 0);
       tctx_ready  <= (pick(2) != 0);
     end
   end
@@ -1275,17 +1281,19 @@ module tb_lane;
     end
   end
 
-  // Lane state: exactly one of nine, and scan exactly when bytes are counted
-  int state_cycles[LANE_STATES];
+  // Lane state: exactly one of nine, and scan exactly when bytes were counted a cycle before
+  int         state_cycles[LANE_STATES];
+  logic [2:0] perf_bytes_q;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (int'(lane_state) >= LANE_STATES) fail($sformatf("lane state %0d", lane_state));
       else state_cycles[int'(lane_state)]++;
-      if ((lane_state == LANE_SCAN) != (perf_bytes != '0)) begin
-        fail($sformatf("lane state %0d with %0d bytes counted", lane_state, perf_bytes));
+      if ((lane_state == LANE_SCAN) != (perf_bytes_q != '0)) begin
+        fail($sformatf("lane state %0d with %0d bytes counted", lane_state, perf_bytes_q));
       end
     end
+    perf_bytes_q <= rst_n ? perf_bytes : '0;
   end
 
   // Flow switch reports
@@ -1382,7 +1390,9 @@ module tb_lane;
     hist_pos = '0;
     hold_valid = 1'b0;
     hold_pos = '0;
+    event_wait = 1'b0;
     tjob_ready = 1'b0;
+    mark_wait = 1'b0;
     class_ready = 1'b0;
     tctx_ready = 1'b0;
     tdone_valid = 1'b0;
@@ -1523,6 +1533,8 @@ module tb_lane;
     $display("lane states: scan %0d replay %0d idle %0d payload %0d context %0d bank %0d end %0d verifier %0d tracker %0d",
              state_cycles[0], state_cycles[1], state_cycles[2], state_cycles[3], state_cycles[4],
              state_cycles[5], state_cycles[6], state_cycles[7], state_cycles[8]);
+    if (state_cycles[LANE_VERIFIER] == 0) fail("lane never held by the verifier");
+    if (state_cycles[LANE_TRACKER] == 0) fail("lane never held by the tracker");
     $display("measured: worst cached flow switch on sparse jobs %0d cycles, target 8", switch_worst);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
