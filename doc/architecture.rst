@@ -232,6 +232,14 @@ final beat (which may have no valid byte). On
 beats on ``track_lane_save``, ``last`` on the final one, with the entry count
 and a dropped flag (more entries than ``CTX_MAX_ENTRIES``).
 
+For the lane's state counters only, the verifier raises
+``verify_lane_event_wait`` for a cycle in which the lane's events wait for
+the tracker's event FIFO, or are taken right after such a cycle. The tracker
+raises ``track_lane_mark_wait`` for a cycle in which its oldest class beat
+waits for the verifier's watermark and for nothing else, and keeps the
+value through a cycle in which it takes a beat. Both signals are registered,
+so they describe the cycle before.
+
 Register block and interrupts
 -----------------------------
 
@@ -572,8 +580,10 @@ switch time for ``PERF[11]`` when the next job's context, bank and payload
 were ready as the previous job ended.
 
 Every cycle the lane reports one of the nine ``LANE_PERF`` states on
-``lane_csr_state`` (``ppk_lane_state_e``), registered once in the lane, so
-the code describes the cycle before. The state is taken in this order:
+``lane_csr_state`` (``ppk_lane_state_e``), registered twice in the lane, so
+the code describes the cycle two before. The second register is there to
+meet the tracker's and verifier's hold causes, which arrive registered. The
+state is taken in this order:
 
 .. list-table::
    :header-rows: 1
@@ -586,9 +596,8 @@ the code describes the cycle before. The state is taken in this order:
      - the input stage emits replayed tail bytes
    * - idle
      - no job is queued
-   * - tracker, verifier
-     - a job runs and its beat is held, by a full class FIFO (tracker) or by
-       any other sink (verifier)
+   * - verifier, tracker, bank
+     - a job runs and its beat is held, as the next table shows
    * - payload
      - a job runs without emitting, or the next job has no payload buffered
    * - context, bank, tracker
@@ -596,6 +605,31 @@ the code describes the cycle before. The state is taken in this order:
        job FIFO
    * - end
      - every queued job has been scanned and waits for its tracker or save
+
+A held beat is counted against the first unit in this table that holds it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - The beat is held because
+   * - tracker
+     - the verifier, the history window or the class FIFO holds it while
+       the verifier's events for the lane wait for the tracker's event FIFO
+       (``verify_lane_event_wait``)
+   * - verifier
+     - the candidate queue, the approximate matcher's queue or the history
+       window is full, or the class FIFO is full while the tracker waits
+       only for the verifier's watermark (``track_lane_mark_wait``)
+   * - tracker
+     - the class FIFO is full for any other reason
+   * - bank
+     - a table write to the beat's bank blocks the decoder or prefilter
+       lookup
+
+The tracker takes a class beat only once the verifier's watermark has passed
+it, so a class FIFO that fills while the verifier is the slower unit counts
+as the verifier.
 
 Context load
 ~~~~~~~~~~~~
