@@ -38,7 +38,7 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
 # Known issues, as simulator/build/test, each with its reason:
 #   perf_scan       the scan rate is below 14 bytes per cycle, with the lanes held by the
-#                   tracker in about a third of their cycles
+#                   verifier in about a third of their cycles
 #   perf_floor      lanes fall below 0.25 bytes per cycle on literal word reads and on
 #                   fanout reads, since the verifier takes about a cycle per literal examined
 #   perf_switch     the uncached switch takes 274 cycles against 230
