@@ -235,9 +235,20 @@ module ppk_tb_top;
       tb_finish();
     end
 
+  // A random start state can begin with the engine's internal reset already asserted. The
+  // fall of rst_n at power-on is then no edge for its flops, which keep their start value
+  // until the first clock edge, so every check of reset starts after that edge.
+`ifndef __ICARUS__
+  initial begin
+    $assertoff(0, u_dut);
+    @(posedge clk);
+    #1 $asserton(0, u_dut);
+  end
+`endif
+
   // Check that no port transfers while the engine is in reset
   always @(posedge clk)
-    if (tb_in_reset && !rst_n) begin
+    if (tb_in_reset && !rst_n && tb_cycle > 0) begin
       if ({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
            m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready} !== '0)
         tb_error("a ready or valid output is not low during reset");
