@@ -271,6 +271,7 @@ module ppk_tb_top;
   `include "ppk_test_flow.svh"
   `include "ppk_test_hang.svh"
   `include "ppk_test_release.svh"
+  `include "ppk_test_rows.svh"
 `endif
 
   task automatic tb_finish();
@@ -344,6 +345,7 @@ module ppk_tb_top;
   `PPK_TEST(hitless_replace)
   `PPK_TEST(release_pair)
   `PPK_TEST(malformed_stream)
+  `PPK_TEST(dr24)
 `endif
 
   initial begin
