@@ -155,3 +155,148 @@
       end
     end
   endtask
+
+  // Newest history tail of each DR-27 flow, the newest byte last
+  byte unsigned rows_tail [8][64];
+  int           rows_tail_count [8];
+
+  function automatic void rows_tail_add(input int index);
+    for (int i = 0; i < tb_payload_len; i++) begin
+      for (int b = 0; b < 63; b++) rows_tail[index][b] = rows_tail[index][b+1];
+      rows_tail[index][63] = tb_payload[i];
+    end
+    rows_tail_count[index] += tb_payload_len;
+    if (rows_tail_count[index] > 64) rows_tail_count[index] = 64;
+  endfunction
+
+  // DR-27: after the last record and IDLE, FLUSH writes the newest context and
+  // SL_COUNT no longer counts the job
+  task automatic test_dr27();
+    ppk_ruleset rs;
+    logic [31:0] data;
+    bit live [8];
+    int flows = 6;
+    int rounds = 40;
+    int rules = 24;
+    int index;
+    int flow;
+    int job;
+    int plants;
+    int kind;
+    int saved;
+    int counted_late = 0;
+    int ended = 0;
+    longint unsigned read_start;
+    longint unsigned counted_from;
+    longint unsigned record_at;
+    longint unsigned late_most = 0;
+    longint unsigned read_pairs = 0;
+    longint unsigned read_cycles = 0;
+    longint unsigned idle_seen;
+    longint unsigned wait_least = '1;
+    longint unsigned wait_most = 0;
+    bit valid;
+    bit loss_valid;
+    int slot;
+    int epoch;
+    int entries;
+    int tail_count;
+    logic [31:0] generation;
+    logic [31:0] next_offset;
+    logic [31:0] loss_offset;
+    logic [31:0] flow_id;
+    tb_cycle_limit = 4000000;
+    tb_memory_stress();
+    tb_init(4, 5);
+    rs = rows_entry_set(32'hD227_0001, rules, 400);
+    tb_load(0, rs);
+    for (int f = 0; f < flows; f++) live[f] = 0;
+
+    for (int round = 0; round < rounds; round++) begin
+      index = $urandom_range(flows - 1, 0);
+      flow = 3000 + index;
+      kind = live[index] ? $urandom_range(6, 0) : 0;
+
+      // One job, its saved entries kept live to the end by first components near its end.
+      // A write channel that is always ready lets the record out as early as it can go.
+      if (round % 2) tb_memory_fixed($urandom_range(8, 1));
+      else tb_memory_stress();
+      tb_random_payload($urandom_range(2000, 16), "abcdefgh");
+      plants = (tb_payload_len > 240) ? $urandom_range(rules, 0) : 0;
+      for (int k = 0; k < plants; k++) tb_plant_spread(2 * k, tb_payload_len - 8 - 9 * k);
+      tb_plant_spread(2 * $urandom_range(rules - 1, 0) + 1, 0);
+      if (!live[index]) begin
+        submit_next(round % 4, flow, 0, 1, 16);
+        rows_tail_count[index] = 0;
+      end else begin
+        tb_submit(round % 4, 32'(flow), 0, tb_slot_epoch[0], (kind == 6) ? 2 : 0,
+                  flow_next[flow % 1024], 16, job_dummy);
+        flow_next[flow % 1024] += tb_payload_len;
+      end
+      job = int'((tb_job_serial - 1) % JOBS);
+      rows_tail_add(index);
+      live[index] = (kind != 6);
+      if (kind == 6) ended++;
+
+      // Read SL_COUNT and STATUS in turn until IDLE, noting the last read that still
+      // counted the job
+      saved = 0;
+      for (int f = 0; f < flows; f++) saved += live[f];
+      counted_from = 0;
+      do begin
+        read_start = tb_cycle;
+        reg_read(sl_reg(0, SL_COUNT), data);
+        if (data != 32'(saved)) counted_from = read_start;
+        reg_read(REG_STATUS, data);
+        read_pairs++;
+        read_cycles += tb_cycle - read_start;
+      end while (!data[0] && tb_cycle - job_submit_cycle[job] < 100000);
+      idle_seen = tb_cycle;
+      if (!data[0]) tb_error($sformatf("round %0d: no IDLE after the job of flow %0d", round, flow));
+
+      // SL_COUNT once IDLE is seen, then FLUSH
+      reg_read(sl_reg(0, SL_COUNT), data);
+      if (data != 32'(saved))
+        tb_error($sformatf("round %0d: SL_COUNT %0d at IDLE with %0d saved contexts", round, data,
+                           saved));
+      reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+      reg_poll(REG_STATUS, 32'h4, 32'h0, 50000, "FLUSH done", data);
+      tb_wait_idle(50000, "idle after FLUSH");
+
+      // Place the record write against the reads
+      if (job_state[job] != JOB_DONE) begin
+        tb_error($sformatf("round %0d: IDLE seen before the record of flow %0d", round, flow));
+        continue;
+      end
+      record_at = record_write(job);
+      if (idle_seen - record_at < wait_least) wait_least = idle_seen - record_at;
+      if (idle_seen - record_at > wait_most) wait_most = idle_seen - record_at;
+      if (counted_from > record_at) begin
+        counted_late++;
+        if (counted_from - record_at > late_most) late_most = counted_from - record_at;
+      end
+
+      if (!live[index]) continue;
+      rows_header(flow, valid, loss_valid, slot, epoch, entries, generation, next_offset,
+                  loss_offset, flow_id, tail_count);
+      if (!valid || generation != tb_generation || slot != 0 || epoch != tb_slot_epoch[0]
+          || flow_id != 32'(flow) || next_offset != flow_next[flow % 1024]
+          || tail_count != rows_tail_count[index])
+        tb_error($sformatf("round %0d: flow %0d context after FLUSH: valid %0d generation 0x%08h slot %0d epoch %0d flow %0d next %0d tail %0d, expected next %0d tail %0d",
+                           round, flow, valid, generation, slot, epoch, flow_id, next_offset,
+                           tail_count, flow_next[flow % 1024], rows_tail_count[index]));
+      for (int b = 64 - rows_tail_count[index]; b < 64; b++)
+        if (u_mem.read8(tb_ctx_base + 64'd1024 * flow + 32 + b) != rows_tail[index][b]) begin
+          tb_error($sformatf("round %0d: flow %0d history tail byte %0d is 0x%02h, the stream has 0x%02h",
+                             round, flow, b, u_mem.read8(tb_ctx_base + 64'd1024 * flow + 32 + b),
+                             rows_tail[index][b]));
+          break;
+        end
+    end
+
+    tb_note($sformatf("%0d rounds, %0d with FLOW_END: IDLE read %0d to %0d cycles after the record write",
+                      rounds, ended, wait_least, wait_most));
+    tb_note($sformatf("SL_COUNT still counted the job after its record write in %0d rounds, by up to %0d cycles",
+                      counted_late, late_most));
+    tb_note($sformatf("SL_COUNT read every %0d cycles while waiting", read_cycles / read_pairs));
+  endtask
