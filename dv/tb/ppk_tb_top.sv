@@ -345,6 +345,7 @@ module ppk_tb_top;
   `PPK_TEST(hitless_replace)
   `PPK_TEST(release_pair)
   `PPK_TEST(malformed_stream)
+  `PPK_TEST(dr23)
   `PPK_TEST(dr24)
   `PPK_TEST(dr27)
 `endif

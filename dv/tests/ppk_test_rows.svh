@@ -1,5 +1,7 @@
 // Design review rows DR-23, DR-24 and DR-27
 
+  localparam int ROWS_CENSUS_JOBS = 24;
+  localparam int ROWS_CENSUS_RINGS = 8;
   localparam int ROWS_SAVED_MAX = 25;
 
   // Rule r joins spread literals 2r and 2r+1, the second up to gap_max bytes later
@@ -50,6 +52,43 @@
     loss_offset = u_mem.read32(addr + 12);
     flow_id = u_mem.read32(addr + 16);
     tail_count = int'(u_mem.read8(addr + 20));
+  endtask
+
+  // Distinct tags on the records of malformed jobs queued behind a closed write channel.
+  // Every tag is taken while the records wait, so a tag that was never released is
+  // missing from the count.
+  task automatic rows_tag_census(input int first_flow, input string what, output int tags);
+    bit seen [JOB_TAGS];
+    int first;
+    int entry;
+    int count = ROWS_CENSUS_JOBS;
+    int missing;
+    for (int t = 0; t < JOB_TAGS; t++) seen[t] = 0;
+    first = int'(tb_job_serial % JOBS);
+    u_mem.aw_ready_pct = 0;
+    tb_hold_doorbell = 1;
+    for (int i = 0; i < count; i++)
+      submit_malformed(i % ROWS_CENSUS_RINGS, 32'(first_flow + i), 0, 0, 0, 32'h0, 0, 0, 0, 0);
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    wait_cycles(3000);
+    u_mem.aw_ready_pct = 100;
+    tb_drain(50000, what);
+
+    // Count the tags of the records
+    missing = 0;
+    for (int i = 0; i < count; i++) begin
+      entry = release_record_entry((first + i) % JOBS);
+      if (entry < 0) missing++;
+      else seen[u_mem.wlog_id[entry][CLIENT_TAG_W-1:0]] = 1;
+    end
+    tags = 0;
+    for (int t = 0; t < JOB_TAGS; t++) tags += seen[t];
+    tb_note($sformatf("%s: %0d malformed records carried %0d distinct tags of %0d", what,
+                      count - missing, tags, JOB_TAGS));
+    if (missing > 0) tb_error($sformatf("%s: %0d records not found in the write log", what, missing));
+    if (tags != JOB_TAGS)
+      tb_error($sformatf("%s: only %0d of %0d tags in use", what, tags, JOB_TAGS));
   endtask
 
   // DR-24: a job that ends with more live entries than a context holds sets OVERFLOW
@@ -299,4 +338,92 @@
     tb_note($sformatf("SL_COUNT still counted the job after its record write in %0d rounds, by up to %0d cycles",
                       counted_late, late_most));
     tb_note($sformatf("SL_COUNT read every %0d cycles while waiting", read_cycles / read_pairs));
+  endtask
+
+  // DR-23: a record and another tag's save report in one cycle release both tags
+  task automatic test_dr23();
+    ppk_ruleset rs;
+    logic [31:0] data;
+    int flows = 12;
+    int rounds = 8;
+    int jobs = 96;
+    int ready;
+    int index;
+    int flow;
+    int tags;
+    bit spaced;
+    int lane_jobs = 0;
+    int malformed_jobs = 0;
+    tb_cycle_limit = 4000000;
+    tb_memory_stress();
+    tb_init(ROWS_CENSUS_RINGS, 6);
+    rs = tb_signature_set(16, 32'hD223_0001);
+    tb_rule2(rs, 100, LIT_EXACT, "left", LIT_EXACT, "right", 0, 400, LINK_AUTO, -1);
+    tb_load(0, rs);
+
+    // Measure the tags on a fresh engine
+    rows_tag_census(2700, "census before the traffic", tags);
+    tb_memory_stress();
+
+    // Start every flow with one lane job. A flow keeps to one ring, so that the model
+    // sees its jobs in completion order.
+    for (int f = 0; f < flows; f++) begin
+      tb_random_payload($urandom_range(64, 8), "abcdefgh");
+      submit_next(f % ROWS_CENSUS_RINGS, 2600 + f, 0, 1, 16);
+    end
+    tb_drain(100000, "first jobs");
+
+    // Mix short lane jobs, whose saves are reported after their records, with malformed
+    // jobs, whose records close their tags at once
+    for (int round = 0; round < rounds; round++) begin
+      ready = $urandom_range(100, 15);
+      spaced = round % 2;
+      tb_note($sformatf("round %0d: %0d jobs over %0d flows, write channel %0d%% ready, %s", round,
+                        jobs, flows, ready, spaced ? "random spacing" : "one burst"));
+      u_mem.aw_ready_pct = ready;
+      u_mem.w_ready_pct = ready;
+      tb_hold_doorbell = !spaced;
+      for (int i = 0; i < jobs; i++) begin
+        index = $urandom_range(flows - 1, 0);
+        flow = 2600 + index;
+        if ($urandom_range(2, 0) == 0) begin
+          submit_malformed(index % ROWS_CENSUS_RINGS, 32'(flow), 0, 0, 0, 32'h0, 0, 0, 0, 0);
+          malformed_jobs++;
+        end else begin
+          tb_random_payload($urandom_range(96, 1), "abcdefgh");
+          if (i % 3 == 0) tb_plant(tb_signature(i % 16), 0);
+          if (i % 5 == 0) tb_plant("left", 0);
+          submit_next(index % ROWS_CENSUS_RINGS, flow, 0, 0, 16);
+          lane_jobs++;
+        end
+        if (spaced) wait_cycles($urandom_range(12, 0));
+      end
+      tb_hold_doorbell = 0;
+      if (!spaced) tb_doorbells();
+      tb_drain(400000, "mixed jobs");
+      tb_wait_idle(20000, "idle after the mixed jobs");
+      reg_read(sl_reg(0, SL_COUNT), data);
+      tb_note($sformatf("round %0d: SL_COUNT %0d at IDLE", round, data));
+      if (data != 32'(flows))
+        tb_error($sformatf("round %0d: SL_COUNT %0d with %0d saved contexts and no job in flight",
+                           round, data, flows));
+    end
+    tb_note($sformatf("%0d lane jobs and %0d malformed jobs completed", lane_jobs, malformed_jobs));
+
+    // Measure the tags again, then end every flow and drain the slot
+    tb_memory_stress();
+    rows_tag_census(2800, "census after the traffic", tags);
+    tb_memory_stress();
+    for (int f = 0; f < flows; f++) begin
+      tb_random_payload(16, "abcdefgh");
+      tb_submit(f % ROWS_CENSUS_RINGS, 32'(2600 + f), 0, tb_slot_epoch[0], 2, flow_next[(2600 + f) % 1024], 16,
+                job_dummy);
+    end
+    tb_drain(100000, "FLOW_END jobs");
+    tb_wait_idle(20000, "idle after FLOW_END");
+    reg_read(sl_reg(0, SL_COUNT), data);
+    tb_note($sformatf("SL_COUNT %0d after every flow ended", data));
+    if (data != 0) tb_error($sformatf("SL_COUNT %0d after every flow ended", data));
+    tb_retire(0);
+    tb_wait_slot(0, SLOT_FREE, 20000, "slot 0 FREE after RETIRE");
   endtask
