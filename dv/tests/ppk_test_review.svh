@@ -527,6 +527,30 @@
     end
   endtask
 
+  // Matches of one joined pair: one per class whose bytes fill the whole gap
+  function automatic int split_expected(input ppk_ruleset rs, input string leading,
+                                        input string trailing);
+    string gap;
+    int count;
+    bit fits;
+    bit [15:0] classes;
+    if (leading.substr(0, 1) == "ab" && trailing.substr(trailing.len() - 2, trailing.len() - 1) == "cd"
+        || leading.substr(0, 1) == "pq" && trailing.substr(trailing.len() - 2, trailing.len() - 1) == "rs")
+      gap = {leading.substr(2, leading.len() - 1), trailing.substr(0, trailing.len() - 3)};
+    else
+      return 0;
+    count = 0;
+    for (int c = 0; c < 8; c++) begin
+      fits = 1;
+      for (int b = 0; b < gap.len(); b++) begin
+        classes = rs.byte_class(gap[b]);
+        fits &= classes[c];
+      end
+      count += fits;
+    end
+    return count;
+  endfunction
+
   // DR-21: class failures of one job gate the gap into the next, per class, after a switch
   task automatic test_split_class();
     ppk_ruleset rs;
@@ -535,6 +559,10 @@
     int flow;
     int first_job;
     int matched;
+    int expected;
+    int group_expected [2];
+    int group_matched [2];
+    int job;
     tb_cycle_limit = 3000000;
     tb_memory_stress();
     tb_init(2, 6);
@@ -592,6 +620,24 @@
       matched = 0;
       for (int j = first_job; j < first_job + 24; j++) matched += job_match_count[j % JOBS];
       tb_note($sformatf("%0d matches over the 24 joined pairs", matched));
+
+      // Each pair's count from the classes of its gap bytes, by rule group
+      group_expected = '{0, 0};
+      group_matched = '{0, 0};
+      for (int i = 0; i < 6; i++)
+        for (int j = 0; j < 4; j++) begin
+          job = (first_job + 4 * i + j) % JOBS;
+          expected = split_expected(rs, leading[i], trailing[j]);
+          group_expected[i / 4] += expected;
+          group_matched[i / 4] += job_match_count[job];
+          if (job_match_count[job] != 32'(expected))
+            tb_error($sformatf("pair '%s' then '%s': %0d matches, %0d classes fill the gap",
+                               leading[i], trailing[j], job_match_count[job], expected));
+        end
+      tb_note($sformatf("'ab' rules %0d of %0d expected matches, 'pq' rules %0d of %0d",
+                        group_matched[0], group_expected[0], group_matched[1], group_expected[1]));
+      if (group_expected[0] == 0 || group_expected[1] == 0)
+        tb_error("a rule group has no expected match, so the pairs test nothing");
     end
   endtask
 
