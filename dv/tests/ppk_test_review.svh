@@ -509,6 +509,9 @@
                           round, 1910 + 4 * round + lane, job_status[(second[lane] + JOBS - 1) % JOBS],
                           1900 + lane, job_status[second[lane]], job_match_count[second[lane]]));
       for (int lane = 0; lane < LANES; lane++) begin
+        if (!job_status[(second[lane] + JOBS - 1) % JOBS][ST_OVERFLOW])
+          tb_error($sformatf("round %0d: filling flow %0d opened 120 entries without OVERFLOW",
+                             round, 1910 + 4 * round + lane));
         if (job_status[second[lane]] != 16'h0)
           tb_error($sformatf("round %0d: flow %0d completed with status 0x%04h after a full tracker",
                              round, 1900 + lane, job_status[second[lane]]));
