@@ -727,6 +727,9 @@
       if (text != "") tb_error($sformatf("builder refused set %0d: %s", s, text));
       tb_note($sformatf("set %0d: %0d literal words, %0d rule words", s, sets[s].lit_words,
                         sets[s].rule_words));
+      if (sets[s].rule_words != 8192)
+        tb_error($sformatf("set %0d needs %0d rule words, not the 8,192 of its region", s,
+                           sets[s].rule_words));
     end
     lit_words = sets[0].lit_words;
     if (sets[1].lit_words != lit_words || 2 * lit_words > ppk_pkg::LIT_STORE_WORDS)
