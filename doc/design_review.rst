@@ -209,8 +209,10 @@ and their findings start at DR-23.
        together with its slot reference. A checker asserts that a pending
        tag is released within 16 cycles.
      - result writer checker (release within 16 cycles, no second save
-       report) in every top-level test; the directed test of a record
-       issued in the cycle of another tag's save is not written yet
+       report) in every top-level test, and top-level test ``dr23``
+       (passes at seeds 1 to 3). The test gives the case many chances at
+       random spacing, but the cycle of a save report cannot be seen from
+       outside, so it does not show that the two events met
    * - DR-24
      - A job that ends with more live tracker entries than a context holds
        has its completion record issued before the save reports the dropped
@@ -219,7 +221,7 @@ and their findings start at DR-23.
      - The lane reports the job done only after the tracker's save beats
        have passed, where the dropped flag is known. The tracker may later
        return the flag with its done instead.
-     - not yet run
+     - top-level test ``dr24`` (passes at seeds 1 to 3)
    * - DR-25
      - With the completion record moved ahead of the save, the lane queue
        place is freed before the save is taken. A third job enters the
@@ -253,7 +255,10 @@ and their findings start at DR-23.
        record is issued and the save taken, that the job counts as in
        flight (``STATUS.IDLE`` low) until then, and that a FLUSH meant to
        leave memory current is written after IDLE.
-     - not yet run
+     - top-level test ``dr27`` (passes at seeds 1 to 3). Reading
+       ``SL_COUNT`` every 7 cycles, it never saw a job still counted after
+       its record write, so the case of a save trailing the record was not
+       seen
    * - DR-28
      - The completion latency budget assumed about 48 unscanned bytes at
        the last payload beat. The last read returns up to 256 bytes at 32

@@ -63,6 +63,13 @@ and Icarus at about ten. ``make test-all`` runs every test of ``DV_TESTS`` in
 Verilator and in Icarus, less the tests listed with their reason in
 ``DV_SKIP_VERILATOR`` and ``DV_SKIP_ICARUS``.
 
+The simulator starts the design from a random two-state state drawn from
+``SEED``. The engine's internal reset can then start asserted, and the fall
+of ``rst_n`` at power-on is no edge for its flops, which keep their start
+value until the first clock edge. The testbench's reset check and the
+design's assertions therefore start after that edge. Resets asserted later
+in a test are checked from their first clock edge.
+
 Features
 --------
 
@@ -300,11 +307,11 @@ below. A row whose case has no test yet says so, with the reason.
      - ``dr07``
    * - DR-23
      - none
-     - none directed; the result writer's checker asserts release within 16
+     - ``dr23``, and the result writer's checker asserts release within 16
        cycles in every top-level test
    * - DR-24
      - none
-     - not written
+     - ``dr24``
    * - DR-25
      - lane
      - none
@@ -313,7 +320,7 @@ below. A row whose case has no test yet says so, with the reason.
      - none; the dispatcher ordering proof and the unit test ``rate``
    * - DR-27
      - none
-     - not written
+     - ``dr27``
    * - DR-28
      - none
      - ``perf_latency``
@@ -366,6 +373,33 @@ Note that the engine takes malformed records at two in three cycles with the
 memory always ready. Release by lowest tag would then also let the held tag
 go within a few cycles, so the test checks the bound but cannot tell the two
 release orders apart.
+
+``dr23`` mixes short lane jobs with malformed jobs of the same twelve flows,
+in bursts and at random spacing, with the write channel between 15 and 100
+percent ready. A lane job's save is reported after its record and a
+malformed job's record closes its tag at once, so the two can fall due in
+one cycle. A tag that is never released holds its flow and its slot
+reference, so every job must complete, ``SL_COUNT`` must equal the saved
+contexts at each IDLE and reach zero after FLOW_END, and the slot must become
+FREE after RETIRE. Before and after the traffic, 24 malformed jobs wait
+behind a closed write channel, and their records must carry all 16 tags.
+The cycle of a save report cannot be seen at the ports, so the test cannot
+tell how often the two events met.
+
+``dr24`` ends jobs with 24 to 48 live tracker entries, the last one opened
+up to 40 bytes before the end of the job. Above 25 entries the job's own
+record must carry OVERFLOW, and after a FLUSH its header in memory must
+hold 25 entries, with loss_valid set and loss_offset at the job's last
+byte. At 24 and 25 entries the record has no OVERFLOW, and the next job of
+the flow is clean and finds every match.
+
+``dr27`` runs 40 single jobs over six flows, some with FLOW_END. While each
+job runs, ``SL_COUNT`` and ``STATUS`` are read in turn, about every 7
+cycles. Once IDLE is read, ``SL_COUNT`` must equal the number of saved
+contexts, and after a FLUSH the flow's header and history tail in memory
+must match the stream. At seeds 1 to 3 no read counted a job after its
+record write, so the test shows the state at IDLE but did not see a save
+that trailed its record.
 
 Cover points
 ------------
