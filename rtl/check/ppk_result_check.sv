@@ -21,6 +21,9 @@ module ppk_result_check
     input ppk_wr_data_t                            result_axi_wr_data,
     input logic                                    axi_result_wr_resp_valid,
     input ppk_wr_resp_t                            axi_result_wr_resp,
+    input logic                                    result_csr_cpl_error,
+    input logic                                    result_csr_result_error,
+    input logic          [AXI_ADDR_W-1:0]          result_csr_error_addr,
     input logic                                    malformed_in_ready,
     input logic                                    result_csr_idle,
     input logic          [   LANES-1:0]            lane_result_saved_valid,
@@ -31,6 +34,8 @@ module ppk_result_check
 );
 
   localparam int unsigned WAIT_W = $clog2(JOB_TAGS + 2);
+  localparam int unsigned SENT_DEPTH = 64;
+  localparam int unsigned SENT_W = $clog2(SENT_DEPTH);
 
   logic [JOB_TAGS-1:0]             held_q;
   logic [JOB_TAGS-1:0]             malformed_q;
@@ -44,6 +49,11 @@ module ppk_result_check
   logic                            req_accept;
   logic                            data_accept;
   logic [JOB_TAGS-1:0][WAIT_W-1:0] pending_wait_q;
+  logic [AXI_ADDR_W-1:0]           sent_addr_q   [JOB_TAGS][SENT_DEPTH];
+  logic [JOB_TAGS-1:0][SENT_W-1:0] sent_head_q;
+  logic [JOB_TAGS-1:0][SENT_W-1:0] sent_tail_q;
+  logic [         1:0]             failed_q;
+  logic [         1:0][AXI_ADDR_W-1:0] failed_addr_q;
 
   assign job_accept  = dispatch_result_job_valid && result_dispatch_job_ready;
   assign req_accept  = result_axi_wr_req_valid && axi_result_wr_req_ready;
@@ -181,5 +191,50 @@ module ppk_result_check
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_result_wr_resp_valid |-> (writes_q[axi_result_wr_resp.tag[TAG_W-1:0]] != '0))
   else $error("write response with nothing outstanding on its tag");
+
+  // Keep each tag's write addresses in issue order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_head_q <= '0;
+      sent_tail_q <= '0;
+      failed_q <= '0;
+    end else begin
+      if (req_accept) begin
+        sent_tail_q[result_axi_wr_req.tag[TAG_W-1:0]] <=
+            sent_tail_q[result_axi_wr_req.tag[TAG_W-1:0]] + 1'b1;
+      end
+      if (axi_result_wr_resp_valid) begin
+        sent_head_q[axi_result_wr_resp.tag[TAG_W-1:0]] <=
+            sent_head_q[axi_result_wr_resp.tag[TAG_W-1:0]] + 1'b1;
+      end
+      failed_q <= {failed_q[0], axi_result_wr_resp_valid && (axi_result_wr_resp.resp != AXI_RESP_OKAY)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_accept) begin
+      sent_addr_q[result_axi_wr_req.tag[TAG_W-1:0]][sent_tail_q[result_axi_wr_req.tag[TAG_W-1:0]]] <=
+          result_axi_wr_req.addr;
+    end
+    failed_addr_q[0] <= sent_addr_q[axi_result_wr_resp.tag[TAG_W-1:0]]
+                                   [sent_head_q[axi_result_wr_resp.tag[TAG_W-1:0]]];
+    failed_addr_q[1] <= failed_addr_q[0];
+  end
+
+  for (genvar tag = 0; tag < JOB_TAGS; tag++) begin : g_sent
+    assert property (@(posedge clk) disable iff (!rst_n) writes_q[tag] <= 16'(SENT_DEPTH))
+    else $error("tag %0d has over %0d writes outstanding", tag, SENT_DEPTH);
+  end
+
+  // An error response reports the address of its own write two cycles later
+  assert property (@(posedge clk) disable iff (!rst_n)
+    failed_q[1] |-> (result_csr_cpl_error || result_csr_result_error) &&
+                    (result_csr_error_addr == failed_addr_q[1]))
+  else $error("error address 0x%016h, the failed write was at 0x%016h", $sampled(result_csr_error_addr),
+              $sampled(failed_addr_q[1]));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (result_csr_cpl_error || result_csr_result_error) |-> failed_q[1])
+  else $error("write error reported without an error response");
 
 endmodule

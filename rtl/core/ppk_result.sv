@@ -66,8 +66,9 @@ module ppk_result
   localparam int unsigned SOURCES = LANES + 1;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
   localparam int unsigned MALFORMED_SOURCE = LANES;
-  localparam int unsigned OUTSTANDING_W = 8;
-  localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_LIMIT = OUTSTANDING_W'(248);
+  localparam int unsigned WRITE_ENTRIES = 2 * JOB_TAGS;
+  localparam int unsigned ENTRY_W = $clog2(WRITE_ENTRIES);
+  localparam int unsigned OUTSTANDING_W = $clog2(WRITE_ENTRIES + 1);
 
   typedef struct packed {
     logic                   cpl;
@@ -202,8 +203,6 @@ module ppk_result
   logic         [          JOB_TAGS-1:0][OUTSTANDING_W-1:0] results_new_q;
   logic         [          JOB_TAGS-1:0]                    cpl_out_q;
   logic         [          JOB_TAGS-1:0][       RING_W-1:0] cpl_ring_q;
-  logic         [          JOB_TAGS-1:0][   AXI_ADDR_W-1:0] cpl_addr_q;
-  logic         [          JOB_TAGS-1:0][   AXI_ADDR_W-1:0] cpl_result_addr_q;
   logic                                                     resp_valid_q;
   ppk_wr_resp_t                                             resp_q;
   logic                                                     irq_valid_q;
@@ -211,6 +210,20 @@ module ppk_result
   logic                                                     cpl_error_q;
   logic                                                     result_error_q;
   logic         [        AXI_ADDR_W-1:0]                    error_addr_q;
+
+  // Addresses of outstanding writes, matched to responses by tag and sequence number
+  logic         [     WRITE_ENTRIES-1:0]                    entry_valid_q;
+  logic         [     WRITE_ENTRIES-1:0][        TAG_W-1:0] entry_tag_q;
+  logic         [     WRITE_ENTRIES-1:0][      ENTRY_W-1:0] entry_seq_q;
+  logic         [     WRITE_ENTRIES-1:0][  BEAT_ADDR_W-1:0] entry_addr_q;
+  logic         [          JOB_TAGS-1:0][      ENTRY_W-1:0] issue_seq_q;
+  logic         [          JOB_TAGS-1:0][      ENTRY_W-1:0] answer_seq_q;
+  logic                                                     entry_room;
+  logic         [           ENTRY_W-1:0]                    entry_free;
+  logic                                                     entry_fill_q;
+  logic         [           ENTRY_W-1:0]                    entry_fill_index_q;
+  logic         [     WRITE_ENTRIES-1:0]                    entry_hit;
+  logic         [       BEAT_ADDR_W-1:0]                    entry_hit_addr;
 
   // Releases, once the record is issued and the context save taken
   logic         [          JOB_TAGS-1:0]                    record_done_q;
@@ -345,13 +358,7 @@ module ppk_result
   // Grant a burst or a completion; a tag has one completion in flight at most
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (head_cpl[lane]) begin
-        eligible[lane] = head_valid[lane] && !cpl_out_q[head_tag[lane]];
-      end else begin
-        eligible[lane] = head_valid[lane] &&
-                         (results_old_q[head_tag[lane]] < OUTSTANDING_LIMIT) &&
-                         (results_new_q[head_tag[lane]] < OUTSTANDING_LIMIT);
-      end
+      eligible[lane] = head_valid[lane] && !(head_cpl[lane] && cpl_out_q[head_tag[lane]]);
     end
     eligible[MALFORMED_SOURCE] = malformed_valid && !cpl_out_q[malformed_tag];
   end
@@ -459,7 +466,7 @@ module ppk_result
 
   // Build the request and the completion record; the ring base was taken in the ring stage
   // to keep its read mux off the address adder
-  assign build_move = build_valid_q && req_free && data_job_in_ready;
+  assign build_move = build_valid_q && req_free && data_job_in_ready && entry_room;
   assign build_addr = build_entry_q.cpl ? (build_base_q + AXI_ADDR_W'({build_tail_q, 5'd0})) :
                       {build_entry_q.beat_addr, 5'd0};
 
@@ -640,6 +647,68 @@ module ppk_result
   assign result_axi_wr_data_valid = data_valid_q;
   assign result_axi_wr_data = data_q;
 
+  // Reserve an address entry for each request as it is registered
+  always_comb begin
+    entry_free = '0;
+    for (int entry = WRITE_ENTRIES - 1; entry >= 0; entry--) begin
+      if (!entry_valid_q[entry]) begin
+        entry_free = ENTRY_W'(entry);
+      end
+    end
+  end
+
+  assign entry_room = (entry_valid_q != '1);
+
+  // Find the entry of a response, the oldest one of its tag
+  always_comb begin
+    entry_hit_addr = '0;
+    for (int entry = 0; entry < WRITE_ENTRIES; entry++) begin
+      entry_hit[entry] = resp_valid_q && entry_valid_q[entry] &&
+                         (entry_tag_q[entry] == resp_q.tag[TAG_W-1:0]) &&
+                         (entry_seq_q[entry] == answer_seq_q[resp_q.tag[TAG_W-1:0]]);
+      entry_hit_addr = entry_hit_addr | (entry_hit[entry] ? entry_addr_q[entry] : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+      issue_seq_q <= '0;
+      answer_seq_q <= '0;
+      entry_fill_q <= 1'b0;
+      entry_fill_index_q <= '0;
+    end else begin
+      for (int entry = 0; entry < WRITE_ENTRIES; entry++) begin
+        if (entry_hit[entry]) begin
+          entry_valid_q[entry] <= 1'b0;
+        end
+        if (build_move && (entry_free == ENTRY_W'(entry))) begin
+          entry_valid_q[entry] <= 1'b1;
+        end
+      end
+      if (build_move) begin
+        issue_seq_q[build_entry_q.tag] <= issue_seq_q[build_entry_q.tag] + 1'b1;
+        entry_fill_index_q <= entry_free;
+      end
+      if (resp_valid_q) begin
+        answer_seq_q[resp_q.tag[TAG_W-1:0]] <= answer_seq_q[resp_q.tag[TAG_W-1:0]] + 1'b1;
+      end
+      entry_fill_q <= build_move;
+    end
+  end
+
+  // Write the address from the request register a cycle later, off the address adder. The
+  // response cannot return before the request is taken, which is no earlier than that cycle.
+  always_ff @(posedge clk) begin
+    if (build_move) begin
+      entry_tag_q[entry_free] <= build_entry_q.tag;
+      entry_seq_q[entry_free] <= issue_seq_q[build_entry_q.tag];
+    end
+    if (entry_fill_q) begin
+      entry_addr_q[entry_fill_index_q] <= req_q.addr[AXI_ADDR_W-1:5];
+    end
+  end
+
   // Count outstanding writes per tag; a reused tag's results queue behind the old record
   assign result_axi_wr_resp_ready = 1'b1;
 
@@ -661,8 +730,6 @@ module ppk_result
       results_new_q <= '0;
       cpl_out_q <= '0;
       cpl_ring_q <= '0;
-      cpl_addr_q <= '0;
-      cpl_result_addr_q <= '0;
       job_result_error_q <= '0;
       irq_valid_q <= 1'b0;
       irq_ring_q <= '0;
@@ -697,8 +764,6 @@ module ppk_result
         if (req_accept && req_cpl_q && (req_q.tag == CLIENT_TAG_W'(tag))) begin
           cpl_out_q[tag] <= 1'b1;
           cpl_ring_q[tag] <= job_ring_q[tag];
-          cpl_addr_q[tag] <= req_q.addr;
-          cpl_result_addr_q[tag] <= job_result_addr_q[tag];
         end
         if (answered && !record_answered && (resp_q.resp != AXI_RESP_OKAY) && !cpl_out_q[tag]) begin
           job_result_error_q[tag] <= 1'b1;
@@ -710,13 +775,11 @@ module ppk_result
           irq_ring_q  <= cpl_ring_q[resp_q.tag[TAG_W-1:0]];
           if (resp_q.resp != AXI_RESP_OKAY) begin
             cpl_error_q  <= 1'b1;
-            error_addr_q <= cpl_addr_q[resp_q.tag[TAG_W-1:0]];
+            error_addr_q <= {entry_hit_addr, 5'd0};
           end
         end else if (resp_q.resp != AXI_RESP_OKAY) begin
           result_error_q <= 1'b1;
-          error_addr_q <= cpl_out_q[resp_q.tag[TAG_W-1:0]] ?
-                          cpl_result_addr_q[resp_q.tag[TAG_W-1:0]] :
-                          job_result_addr_q[resp_q.tag[TAG_W-1:0]];
+          error_addr_q <= {entry_hit_addr, 5'd0};
         end
       end
     end
