@@ -58,6 +58,7 @@ module ppk_ctx_fill
   logic         [          FILL_SLOTS-1:0]                 error_q;
   ppk_ctx_hdr_t [          FILL_SLOTS-1:0]                 header_q;
   logic         [          FILL_SLOTS-1:0][    FLOW_W-1:0] flow_q;
+  logic         [          FILL_SLOTS-1:0][CTX_BEAT_W-1:0] error_beat_q;
 
   slot_index_t                                             free_slot;
   logic                                                    free_any;
@@ -84,6 +85,7 @@ module ppk_ctx_fill
   logic                                                    done_error_q;
   ppk_ctx_hdr_t                                            done_header_q;
   logic         [              FLOW_W-1:0]                 done_flow_q;
+  logic         [          CTX_BEAT_W-1:0]                 done_beat_q;
 
   // Find a free slot
   always_comb begin
@@ -160,12 +162,13 @@ module ppk_ctx_fill
   assign fill_bank_addr = {entry_q[resp_slot], resp_beat[CTX_BEAT_W-1:BANK_W]};
   assign fill_bank_data = axi_fill_rd_resp.data;
 
-  // Track each slot
+  // Track each slot and the first beat with an error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q  <= '0;
       beat_q  <= '0;
       error_q <= '0;
+      error_beat_q <= '0;
     end else begin
       if (alloc_fire) begin
         busy_q[free_slot]  <= 1'b1;
@@ -176,6 +179,9 @@ module ppk_ctx_fill
         beat_q[resp_slot] <= resp_beat + 1'b1;
         if (resp_error) begin
           error_q[resp_slot] <= 1'b1;
+          if (!error_q[resp_slot]) begin
+            error_beat_q[resp_slot] <= resp_beat;
+          end
         end
         if (resp_final) begin
           busy_q[resp_slot] <= 1'b0;
@@ -209,6 +215,7 @@ module ppk_ctx_fill
       done_error_q  <= error_q[resp_slot] || resp_error;
       done_header_q <= header_q[resp_slot];
       done_flow_q   <= flow_q[resp_slot];
+      done_beat_q   <= error_q[resp_slot] ? error_beat_q[resp_slot] : resp_beat;
     end
   end
 
@@ -216,7 +223,8 @@ module ppk_ctx_fill
   assign fill_done_entry = done_entry_q;
   assign fill_done_error = done_error_q;
   assign fill_done_header = done_header_q;
-  assign fill_done_addr = ctx_base + (AXI_ADDR_W'(done_flow_q) << CTX_SHIFT);
+  assign fill_done_addr = (ctx_base + (AXI_ADDR_W'(done_flow_q) << CTX_SHIFT)) |
+                          (AXI_ADDR_W'(done_beat_q) << $clog2(WORD_BYTES));
   assign fill_idle = (busy_q == '0) && !req_valid_q && !done_valid_q;
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -55,6 +55,7 @@ module ppk_ctx_wb
   localparam int unsigned BURST_BEATS = 256 / WORD_BYTES;
   localparam int unsigned BURST_BEAT_W = $clog2(BURST_BEATS);
   localparam int unsigned BURSTS_W = CTX_BEAT_W - BURST_BEAT_W + 1;
+  localparam int unsigned BURST_INDEX_W = CTX_BEAT_W - BURST_BEAT_W;
   localparam int unsigned DATA_DEPTH = 4;
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned CTX_SHIFT = 10;
@@ -68,6 +69,8 @@ module ppk_ctx_wb
   logic         [            WB_SLOTS-1:0][BURSTS_W-1:0] bursts_q;
   logic         [            WB_SLOTS-1:0]               error_q;
   logic         [            WB_SLOTS-1:0][  FLOW_W-1:0] slot_flow_q;
+  logic         [            WB_SLOTS-1:0][BURST_INDEX_W-1:0] answered_q;
+  logic         [            WB_SLOTS-1:0][BURST_INDEX_W-1:0] error_burst_q;
   slot_index_t                                           free_slot;
   logic                                                  free_any;
   logic                                                  start_fire;
@@ -108,6 +111,7 @@ module ppk_ctx_wb
   logic         [             ENTRY_W-1:0]               done_entry_q;
   logic                                                  done_error_q;
   logic         [              FLOW_W-1:0]               done_flow_q;
+  logic         [       BURST_INDEX_W-1:0]               done_burst_q;
 
   // Find a free slot
   always_comb begin
@@ -224,7 +228,7 @@ module ppk_ctx_wb
       .count    (data_count)
   );
 
-  // Count write responses per slot
+  // Count write responses per slot, and keep the burst of the first error response
   assign wb_axi_wr_resp_ready = 1'b1;
   assign resp_fire = axi_wb_wr_resp_valid;
   assign resp_slot = slot_index_t'(axi_wb_wr_resp.tag);
@@ -235,16 +239,23 @@ module ppk_ctx_wb
       busy_q   <= '0;
       bursts_q <= '0;
       error_q  <= '0;
+      answered_q <= '0;
+      error_burst_q <= '0;
     end else begin
       if (start_fire) begin
         busy_q[free_slot] <= 1'b1;
         bursts_q[free_slot] <= BURSTS_W'((start_beats + COUNT_W'(BURST_BEATS - 1)) >> BURST_BEAT_W);
         error_q[free_slot] <= 1'b0;
+        answered_q[free_slot] <= '0;
       end
       if (resp_fire) begin
         bursts_q[resp_slot] <= bursts_q[resp_slot] - 1'b1;
+        answered_q[resp_slot] <= answered_q[resp_slot] + 1'b1;
         if (axi_wb_wr_resp.resp != AXI_RESP_OKAY) begin
           error_q[resp_slot] <= 1'b1;
+          if (!error_q[resp_slot]) begin
+            error_burst_q[resp_slot] <= answered_q[resp_slot];
+          end
         end
         if (resp_final) begin
           busy_q[resp_slot] <= 1'b0;
@@ -273,13 +284,15 @@ module ppk_ctx_wb
       done_entry_q <= slot_entry_q[resp_slot];
       done_error_q <= error_q[resp_slot] || (axi_wb_wr_resp.resp != AXI_RESP_OKAY);
       done_flow_q  <= slot_flow_q[resp_slot];
+      done_burst_q <= error_q[resp_slot] ? error_burst_q[resp_slot] : answered_q[resp_slot];
     end
   end
 
   assign wb_done_valid = done_valid_q;
   assign wb_done_entry = done_entry_q;
   assign wb_done_error = done_error_q;
-  assign wb_done_addr = ctx_base + (AXI_ADDR_W'(done_flow_q) << CTX_SHIFT);
+  assign wb_done_addr = (ctx_base + (AXI_ADDR_W'(done_flow_q) << CTX_SHIFT)) |
+                        (AXI_ADDR_W'(done_burst_q) << BURST_SHIFT);
   assign wb_idle = !active_q && (busy_q == '0) && !inflight_q && !wb_axi_wr_data_valid &&
                    !wb_axi_wr_req_valid && !done_valid_q;
 
