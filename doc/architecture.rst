@@ -262,7 +262,39 @@ after the adder, so the event of that cycle is kept.
 and ``ERR_ADDR`` is loaded only when the status goes from zero to non-zero.
 When several units fail in one cycle, ``ppk_top`` passes the address of the
 result writer first, then the context manager, the ruleset manager and the
-ring fetch. The performance events of the units are registered once before
+ring fetch.
+
+Every source reports an address inside the access that failed, as listed
+below. A write receives one response per burst, and a write error gives the
+start of the burst. Payload read errors set no ``ERR_STATUS`` bit and leave
+``ERR_ADDR`` alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ERR_STATUS`` bit
+     - Unit
+     - Address reported
+   * - 0, descriptor read
+     - ring fetch
+     - start of the failed burst (ring base plus 64 × head)
+   * - 1, completion write
+     - result writer
+     - the record
+   * - 2, result write
+     - result writer
+     - start of the failed burst
+   * - 3, context read
+     - context manager
+     - first beat of the fill with an error
+   * - 4, context write
+     - context manager
+     - start of the first failed burst of the write-back
+   * - 5, slot load
+     - ruleset manager
+     - first beat of the load with an error
+
+The performance events of the units are registered once before
 they are added, so every counter lags its event by one cycle. Each counter is
 a saturating 32-bit adder that takes up to 255 per cycle. Counter 0 counts
 only while ``STATUS.ENABLED`` is set, and counter 11 keeps the largest switch
@@ -472,8 +504,10 @@ context read error is reported, because no read failed.
 
 ``ppk_ctx_fill`` has four fill slots. Each issues the context's four
 256-byte reads back to back (client tag = fill slot) and writes every beat
-into the banks as it returns. Fill and write-back slots keep the flow, not
-the address, and add the registered ``CTX_BASE`` when the request is formed,
+into the banks as it returns. A slot keeps the index of its first beat with
+an error response, and the fill reports that beat's address. Fill and
+write-back slots keep the flow, not the address, and add the registered
+``CTX_BASE`` when the request is formed,
 so that no address adder follows the victim or write-back pick. The header is captured as it passes, and the
 entry's header state is loaded when the 32nd beat arrives. A whole context
 is always read, so an uncached switch costs one read latency.
@@ -492,7 +526,9 @@ commit updates the header state, sets the entry dirty and unpins it.
 ``ppk_ctx_wb`` reads one entry at a time, sending only the beats in use
 (the header alone for an invalid context), into a four-beat data FIFO and
 issues a write request for every 256-byte burst as its first beat is read.
-Eight write-back slots wait for responses (client tag = slot). The entry
+Eight write-back slots wait for responses (client tag = slot). A slot
+counts the responses of its bursts and keeps the index of the first one
+that failed, and the write-back reports that burst's address. The entry
 stays present and can be hit while its write-back is in flight, so a miss
 never reads an older copy from memory. Dirty is cleared at the start and set
 again by an error response or a later save. The write-back chooses, in
@@ -1002,6 +1038,17 @@ cycle, so the lowest such tag is released each cycle, one cycle after it
 completes. A tag has at most one record in flight. Outstanding result writes are counted
 per tag. An error response before the record is issued sets RESULT_ERROR,
 and any error sets ``ERR_STATUS`` bit 2, or bit 1 for the record itself.
+
+Every write, result burst or record, holds an entry of an address table
+from the cycle its request is registered until its response returns. The
+table has two entries per tag (32, or eight in the reduced build), shared by
+all tags, and the build stage waits while it is full. An entry keeps the
+tag, a sequence number counted per tag and the beat address. The address is
+written from the request register one cycle after the entry is taken, to
+keep the table off the address adder. A tag's responses return in issue
+order, so a response frees the entry whose sequence number equals the count
+of responses its tag has received, and an error response hands that
+entry's address to ``ERR_ADDR``.
 
 Primitives
 ----------
