@@ -29,7 +29,15 @@ module ppk_result_check
     input logic          [   LANES-1:0]            lane_result_saved_valid,
     input logic          [   LANES-1:0][TAG_W-1:0] lane_result_saved_tag,
     input logic          [JOB_TAGS-1:0]            saved_q,
-    input logic          [JOB_TAGS-1:0]            release_pending
+    input logic          [JOB_TAGS-1:0]            release_pending,
+    input logic                                    build_valid_q,
+    input logic                                    build_cpl,
+    input logic                                    build_move,
+    input logic                                    req_free,
+    input logic                                    data_job_in_ready,
+    input logic          [2*JOB_TAGS-1:0]          entry_valid_q,
+    input logic          [2*JOB_TAGS-1:0]          entry_hit,
+    input logic                                    resp_result
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -191,6 +199,18 @@ module ppk_result_check
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_result_wr_resp_valid |-> (writes_q[axi_result_wr_resp.tag[TAG_W-1:0]] != '0))
   else $error("write response with nothing outstanding on its tag");
+
+  // A record never waits for an address entry, and a burst always finds one
+  assert property (@(posedge clk) disable iff (!rst_n)
+    build_valid_q && build_cpl && req_free && data_job_in_ready |-> build_move)
+  else $error("completion record held at the build stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    build_move && !build_cpl |-> (entry_valid_q != '1))
+  else $error("result burst built with the address table full");
+
+  assert property (@(posedge clk) disable iff (!rst_n) resp_result |-> $onehot(entry_hit))
+  else $error("result write response matched %0d address entries", $countones(entry_hit));
 
   // Keep each tag's write addresses in issue order
   always_ff @(posedge clk or negedge rst_n) begin

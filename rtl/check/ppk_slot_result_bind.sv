@@ -74,7 +74,15 @@ bind ppk_result ppk_result_check u_result_check (
     .lane_result_saved_valid      (lane_result_saved_valid),
     .lane_result_saved_tag        (lane_result_saved_tag),
     .saved_q                      (saved_q),
-    .release_pending              (release_pending)
+    .release_pending              (release_pending),
+    .build_valid_q                (build_valid_q),
+    .build_cpl                    (build_entry_q.cpl),
+    .build_move                   (build_move),
+    .req_free                     (req_free),
+    .data_job_in_ready            (data_job_in_ready),
+    .entry_valid_q                (entry_valid_q),
+    .entry_hit                    (entry_hit),
+    .resp_result                  (resp_result)
 );
 
 bind ppk_result ppk_handshake_check #(

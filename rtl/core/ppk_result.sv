@@ -202,23 +202,30 @@ module ppk_result
   logic         [          JOB_TAGS-1:0][OUTSTANDING_W-1:0] results_old_q;
   logic         [          JOB_TAGS-1:0][OUTSTANDING_W-1:0] results_new_q;
   logic         [          JOB_TAGS-1:0]                    cpl_out_q;
+  logic         [          JOB_TAGS-1:0]                    cpl_formed_q;
   logic         [          JOB_TAGS-1:0][       RING_W-1:0] cpl_ring_q;
+  logic         [          JOB_TAGS-1:0][  BEAT_ADDR_W-1:0] cpl_addr_q;
   logic                                                     resp_valid_q;
   ppk_wr_resp_t                                             resp_q;
+  logic                                                     resp_error;
+  logic                                                     resp_record;
+  logic                                                     resp_result;
   logic                                                     irq_valid_q;
   logic         [            RING_W-1:0]                    irq_ring_q;
   logic                                                     cpl_error_q;
   logic                                                     result_error_q;
   logic         [        AXI_ADDR_W-1:0]                    error_addr_q;
 
-  // Addresses of outstanding writes, matched to responses by tag and sequence number
+  // Addresses of outstanding result bursts, matched to responses by tag and sequence number
   logic         [     WRITE_ENTRIES-1:0]                    entry_valid_q;
   logic         [     WRITE_ENTRIES-1:0][        TAG_W-1:0] entry_tag_q;
   logic         [     WRITE_ENTRIES-1:0][      ENTRY_W-1:0] entry_seq_q;
   logic         [     WRITE_ENTRIES-1:0][  BEAT_ADDR_W-1:0] entry_addr_q;
   logic         [          JOB_TAGS-1:0][      ENTRY_W-1:0] issue_seq_q;
   logic         [          JOB_TAGS-1:0][      ENTRY_W-1:0] answer_seq_q;
+  logic         [     OUTSTANDING_W-1:0]                    entries_held_q;
   logic                                                     entry_room;
+  logic                                                     entry_take;
   logic         [           ENTRY_W-1:0]                    entry_free;
   logic                                                     entry_fill_q;
   logic         [           ENTRY_W-1:0]                    entry_fill_index_q;
@@ -355,10 +362,12 @@ module ppk_result
     );
   end
 
-  // Grant a burst or a completion; a tag has one completion in flight at most
+  // Grant a burst or a completion; a tag has one completion in flight at most. A burst is
+  // granted only with an address entry held for it, so a record never waits behind one.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      eligible[lane] = head_valid[lane] && !(head_cpl[lane] && cpl_out_q[head_tag[lane]]);
+      eligible[lane] = head_valid[lane] &&
+                       (head_cpl[lane] ? !cpl_out_q[head_tag[lane]] : entry_room);
     end
     eligible[MALFORMED_SOURCE] = malformed_valid && !cpl_out_q[malformed_tag];
   end
@@ -466,7 +475,7 @@ module ppk_result
 
   // Build the request and the completion record; the ring base was taken in the ring stage
   // to keep its read mux off the address adder
-  assign build_move = build_valid_q && req_free && data_job_in_ready && entry_room;
+  assign build_move = build_valid_q && req_free && data_job_in_ready;
   assign build_addr = build_entry_q.cpl ? (build_base_q + AXI_ADDR_W'({build_tail_q, 5'd0})) :
                       {build_entry_q.beat_addr, 5'd0};
 
@@ -482,8 +491,12 @@ module ppk_result
       build_record.status = build_entry_q.status;
       build_record.status[ST_MATCH_LIMIT] = build_entry_q.status[ST_MATCH_LIMIT] ||
                                             build_entry_q.limit_hit;
+      // Take an error response registered this cycle directly, because it reaches the
+      // job's error flag only after the record has been formed
       build_record.status[ST_RESULT_ERROR] = build_entry_q.status[ST_RESULT_ERROR] ||
-                                             job_result_error_q[build_entry_q.tag];
+                                             job_result_error_q[build_entry_q.tag] ||
+                                             (resp_error &&
+                                              (resp_q.tag[TAG_W-1:0] == build_entry_q.tag));
       build_record.match_count = build_entry_q.match_count;
       build_record.written = build_entry_q.written;
       build_record.bytes_scanned = build_entry_q.bytes;
@@ -647,7 +660,25 @@ module ppk_result
   assign result_axi_wr_data_valid = data_valid_q;
   assign result_axi_wr_data = data_q;
 
-  // Reserve an address entry for each request as it is registered
+  // Classify the response; a tag's responses return in issue order, so the record's comes
+  // once no result burst ahead of it is outstanding
+  assign resp_error  = resp_valid_q && (resp_q.resp != AXI_RESP_OKAY);
+  assign resp_record = resp_valid_q && (results_old_q[resp_q.tag[TAG_W-1:0]] == '0);
+  assign resp_result = resp_valid_q && !resp_record;
+
+  // Hold an entry from the grant of a burst to its response
+  assign entry_take = grant_any && !grant_entry.cpl;
+  assign entry_room = (entries_held_q != OUTSTANDING_W'(WRITE_ENTRIES));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries_held_q <= '0;
+    end else if (entry_take != resp_result) begin
+      entries_held_q <= entry_take ? entries_held_q + 1'b1 : entries_held_q - 1'b1;
+    end
+  end
+
+  // Pick a free entry for a burst at the build stage
   always_comb begin
     entry_free = '0;
     for (int entry = WRITE_ENTRIES - 1; entry >= 0; entry--) begin
@@ -657,13 +688,11 @@ module ppk_result
     end
   end
 
-  assign entry_room = (entry_valid_q != '1);
-
-  // Find the entry of a response, the oldest one of its tag
+  // Find the entry of a result response, the oldest one of its tag
   always_comb begin
     entry_hit_addr = '0;
     for (int entry = 0; entry < WRITE_ENTRIES; entry++) begin
-      entry_hit[entry] = resp_valid_q && entry_valid_q[entry] &&
+      entry_hit[entry] = resp_result && entry_valid_q[entry] &&
                          (entry_tag_q[entry] == resp_q.tag[TAG_W-1:0]) &&
                          (entry_seq_q[entry] == answer_seq_q[resp_q.tag[TAG_W-1:0]]);
       entry_hit_addr = entry_hit_addr | (entry_hit[entry] ? entry_addr_q[entry] : '0);
@@ -682,30 +711,37 @@ module ppk_result
         if (entry_hit[entry]) begin
           entry_valid_q[entry] <= 1'b0;
         end
-        if (build_move && (entry_free == ENTRY_W'(entry))) begin
+        if (build_move && !build_entry_q.cpl && (entry_free == ENTRY_W'(entry))) begin
           entry_valid_q[entry] <= 1'b1;
         end
       end
-      if (build_move) begin
+      if (build_move && !build_entry_q.cpl) begin
         issue_seq_q[build_entry_q.tag] <= issue_seq_q[build_entry_q.tag] + 1'b1;
         entry_fill_index_q <= entry_free;
       end
-      if (resp_valid_q) begin
+      if (resp_result) begin
         answer_seq_q[resp_q.tag[TAG_W-1:0]] <= answer_seq_q[resp_q.tag[TAG_W-1:0]] + 1'b1;
       end
-      entry_fill_q <= build_move;
+      entry_fill_q <= build_move && !build_entry_q.cpl;
     end
   end
 
   // Write the address from the request register a cycle later, off the address adder. The
   // response cannot return before the request is taken, which is no earlier than that cycle.
   always_ff @(posedge clk) begin
-    if (build_move) begin
+    if (build_move && !build_entry_q.cpl) begin
       entry_tag_q[entry_free] <= build_entry_q.tag;
       entry_seq_q[entry_free] <= issue_seq_q[build_entry_q.tag];
     end
     if (entry_fill_q) begin
       entry_addr_q[entry_fill_index_q] <= req_q.addr[AXI_ADDR_W-1:5];
+    end
+  end
+
+  // Keep each tag's record address; a tag has one record in flight
+  always_ff @(posedge clk) begin
+    if (req_accept && req_cpl_q) begin
+      cpl_addr_q[req_q.tag] <= req_q.addr[AXI_ADDR_W-1:5];
     end
   end
 
@@ -729,6 +765,7 @@ module ppk_result
       results_old_q <= '0;
       results_new_q <= '0;
       cpl_out_q <= '0;
+      cpl_formed_q <= '0;
       cpl_ring_q <= '0;
       job_result_error_q <= '0;
       irq_valid_q <= 1'b0;
@@ -754,6 +791,7 @@ module ppk_result
           results_old_q[tag] <= results_new_q[tag] + OUTSTANDING_W'(issued);
           results_new_q[tag] <= '0;
           cpl_out_q[tag] <= 1'b0;
+          cpl_formed_q[tag] <= 1'b0;
         end else begin
           if (issued && cpl_out_q[tag]) begin
             results_new_q[tag] <= results_new_q[tag] + 1'b1;
@@ -765,22 +803,23 @@ module ppk_result
           cpl_out_q[tag] <= 1'b1;
           cpl_ring_q[tag] <= job_ring_q[tag];
         end
-        if (answered && !record_answered && (resp_q.resp != AXI_RESP_OKAY) && !cpl_out_q[tag]) begin
+        if (build_move && build_entry_q.cpl && (build_entry_q.tag == TAG_W'(tag))) begin
+          cpl_formed_q[tag] <= 1'b1;
+        end
+        if (answered && !record_answered && resp_error && !cpl_formed_q[tag]) begin
           job_result_error_q[tag] <= 1'b1;
         end
       end
-      if (resp_valid_q) begin
-        if (results_old_q[resp_q.tag[TAG_W-1:0]] == '0) begin
-          irq_valid_q <= 1'b1;
-          irq_ring_q  <= cpl_ring_q[resp_q.tag[TAG_W-1:0]];
-          if (resp_q.resp != AXI_RESP_OKAY) begin
-            cpl_error_q  <= 1'b1;
-            error_addr_q <= {entry_hit_addr, 5'd0};
-          end
-        end else if (resp_q.resp != AXI_RESP_OKAY) begin
-          result_error_q <= 1'b1;
-          error_addr_q <= {entry_hit_addr, 5'd0};
+      if (resp_record) begin
+        irq_valid_q <= 1'b1;
+        irq_ring_q  <= cpl_ring_q[resp_q.tag[TAG_W-1:0]];
+        if (resp_error) begin
+          cpl_error_q  <= 1'b1;
+          error_addr_q <= {cpl_addr_q[resp_q.tag[TAG_W-1:0]], 5'd0};
         end
+      end else if (resp_error) begin
+        result_error_q <= 1'b1;
+        error_addr_q <= {entry_hit_addr, 5'd0};
       end
     end
   end
