@@ -1036,19 +1036,39 @@ the lane has reported the save. Each tag keeps a record bit and a save bit
 (set at dispatch for a malformed job). Several tags can complete both in one
 cycle, so the lowest such tag is released each cycle, one cycle after it
 completes. A tag has at most one record in flight. Outstanding result writes are counted
-per tag. An error response before the record is issued sets RESULT_ERROR,
-and any error sets ``ERR_STATUS`` bit 2, or bit 1 for the record itself.
+per tag. An error response sets RESULT_ERROR when it is in the response
+register no later than the cycle the build stage forms the record. The
+build stage takes a response registered in that cycle directly, because
+the tag's error flag is loaded a cycle later, and the flag stops taking
+responses once the record is formed. Any error sets ``ERR_STATUS`` bit 2,
+or bit 1 for the record itself.
 
-Every write, result burst or record, holds an entry of an address table
-from the cycle its request is registered until its response returns. The
-table has two entries per tag (32, or eight in the reduced build), shared by
-all tags, and the build stage waits while it is full. An entry keeps the
-tag, a sequence number counted per tag and the beat address. The address is
-written from the request register one cycle after the entry is taken, to
-keep the table off the address adder. A tag's responses return in issue
-order, so a response frees the entry whose sequence number equals the count
-of responses its tag has received, and an error response hands that
-entry's address to ``ERR_ADDR``.
+Every result burst holds an entry of an address table from its grant until
+its response returns. The table has two entries per tag (32, or eight in the
+reduced build), shared by all tags. The arbiter counts the entries held and
+grants a burst only while one is left, so a burst waits at its lane's head
+when the table is full. Records take no entry, so a record is never held
+behind a waiting burst of another lane. Each tag keeps the address of its
+one record in flight, taken when the record's request is accepted.
+
+The entry is placed at the build stage and keeps the tag, a sequence number
+counted per tag over result bursts only, and the beat address. The address
+is written from the request register one cycle after the entry is placed,
+to keep the table off the address adder. A tag's responses return in issue
+order. A response is the record's when no result burst issued before the
+record is outstanding, and otherwise it frees the entry whose sequence
+number equals the count of result responses its tag has received. An error
+response hands the entry's address, or the tag's record address, to
+``ERR_ADDR``.
+
+The table limits the result bursts in flight to 32, so the writer sustains
+at most 32 bursts per write response latency, about 20 bytes of results per
+cycle at 400 cycles. While the table is full, the lanes' result FIFOs fill
+and the lanes stop taking matches. A job of the scan target (1,500 bytes, at
+most one match per KiB) writes at most two bursts, so the table limits that
+traffic only above about 1,700 cycles of write latency. Small jobs whose
+results cross a 256-byte boundary also need two bursts each, so all 16 tags
+can have such a job in flight at once.
 
 Primitives
 ----------

@@ -638,10 +638,12 @@ Status flags:
        job's start
    * - 12
      - RESULT_ERROR
-     - A result write of this job returned an error before its completion
-       record was issued. A later error response is reported only by
-       ``ERR_STATUS`` bit 2, because the record does not wait for the
-       result writes' responses.
+     - A result write of this job had an error response accepted on the
+       write response channel at least two cycles before the engine formed
+       the job's completion record. The record is formed at least five
+       cycles before its write address is presented. A later error
+       response is reported only by ``ERR_STATUS`` bit 2, because the
+       record does not wait for the result writes' responses.
 
 A job is clean when no flag other than OVERLAP is set. On a clean job the
 result list equals the reference match list exactly (see Match semantics).
