@@ -41,6 +41,8 @@ module ctx_memory
   bit                            read_error        [     FLOWS];
   bit                            read_error_seen   [     FLOWS];
   int                            write_error_count [     FLOWS];
+  int                            read_error_beat   [     FLOWS];
+  int                            write_error_burst [     FLOWS];
   bit                            fail_all_writes;
   int                            write_errors_sent;
   int                            read_errors_sent;
@@ -89,6 +91,8 @@ module ctx_memory
       read_error[flow] = 1'b0;
       read_error_seen[flow] = 1'b0;
       write_error_count[flow] = 0;
+      read_error_beat[flow] = BURST_MAX + 3;
+      write_error_burst[flow] = 0;
     end
     for (int word = 0; word < WORDS; word++) begin
       mem[word] = '0;
@@ -225,7 +229,8 @@ module ctx_memory
           rd_resp.tag   <= CLIENT_TAG_W'(rb_tag[slot]);
           rd_resp.last  <= (rb_beat[slot] == rb_len[slot]);
           rd_resp.resp  <= AXI_RESP_OKAY;
-          if (read_error[rb_flow[slot]] && (rb_burst[slot] == 1) && (rb_beat[slot] == 3)) begin
+          if (read_error[rb_flow[slot]] &&
+              (rb_burst[slot] * BURST_MAX + rb_beat[slot] == read_error_beat[rb_flow[slot]])) begin
             rd_resp.resp <= AXI_RESP_SLVERR;
             read_error_seen[rb_flow[slot]] = 1'b1;
             read_errors_sent++;
@@ -316,7 +321,8 @@ module ctx_memory
           if (fail_all_writes) begin
             wr_resp.resp <= AXI_RESP_SLVERR;
             write_errors_sent++;
-          end else if ((offset[9:8] == 2'd0) && (write_error_count[flow] > 0)) begin
+          end else if ((int'(offset[9:8]) == write_error_burst[flow]) &&
+                       (write_error_count[flow] > 0)) begin
             wr_resp.resp <= AXI_RESP_SLVERR;
             write_error_count[flow]--;
             write_errors_sent++;

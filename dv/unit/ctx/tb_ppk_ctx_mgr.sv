@@ -95,6 +95,8 @@ module tb_ppk_ctx_mgr;
   int                             read_error_pulses;
   int                             write_error_pulses;
   int                             last_error_flow;
+  logic          [AXI_ADDR_W-1:0] last_error_addr;
+  int                             save_entries;
   int                             hits;
   int                             misses;
   int                             loads_alone;
@@ -196,10 +198,12 @@ module tb_ppk_ctx_mgr;
       if (read_error) begin
         read_error_pulses++;
         last_error_flow = int'((error_addr - CTX_BASE) >> 10);
+        last_error_addr = error_addr;
       end
       if (write_error) begin
         write_error_pulses++;
         last_error_flow = int'((error_addr - CTX_BASE) >> 10);
+        last_error_addr = error_addr;
       end
       if (hit) begin
         hits++;
@@ -602,7 +606,7 @@ module tb_ppk_ctx_mgr;
               int'(job_item.flow),
               1'b1,
               job_item.slot_forced ? int'(job_item.slot) : int'($urandom % SLOTS),
-              $urandom % 26,
+              (save_entries >= 0) ? save_entries : int'($urandom % 26),
               GENERATION
           );
           used = used_beats(new_ctx[lane][0]);
@@ -712,6 +716,8 @@ module tb_ppk_ctx_mgr;
     jobs_done = 0;
     read_error_pulses = 0;
     write_error_pulses = 0;
+    last_error_addr = '0;
+    save_entries = -1;
     hits = 0;
     misses = 0;
     loads_alone = 0;
@@ -797,10 +803,14 @@ module tb_ppk_ctx_mgr;
     end
     errors_before = read_error_pulses;
     u_mem.read_error[FLOW_READ_ERROR] = 1'b1;
+    u_mem.read_error_beat[FLOW_READ_ERROR] = 5;
     run_one(FLOW_READ_ERROR, 1'b0, 1'b0, 1'b0, 0);
     u_mem.read_error[FLOW_READ_ERROR] = 1'b0;
     check(read_error_pulses == errors_before + 1, "read error reported once");
     check(last_error_flow == FLOW_READ_ERROR, "read error address names the flow");
+    $display("  read error on beat 5 reported at 0x%016h", last_error_addr);
+    check(last_error_addr == CTX_BASE + 64'(1024 * FLOW_READ_ERROR + 160),
+          "read error address is the failed beat's");
     ok = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
       ok = ok && (inc_count[slot] == inc_before[slot]) && (dec_count[slot] == dec_before[slot]);
@@ -827,6 +837,30 @@ module tb_ppk_ctx_mgr;
     u_mem.write_error_count[FLOW_WRITE_ERROR] = 0;
     check_refs("write-back error");
     report("write-back error");
+
+    // Fail the third of four bursts of one write-back
+    $display("test: write-back error on the third burst");
+    save_entries = CTX_MAX_ENTRIES;
+    run_one(FLOW_WRITE_ERROR, 1'b0, 1'b0, 1'b0, 0);
+    save_entries = -1;
+    check(used_beats(model_ctx[FLOW_WRITE_ERROR][0]) == CTX_BEATS,
+          "saved context fills four bursts");
+    u_mem.write_error_burst[FLOW_WRITE_ERROR] = 2;
+    u_mem.write_error_count[FLOW_WRITE_ERROR] = 1;
+    errors_before = write_error_pulses;
+    run_command(CTX_CMD_FLUSH, 0);
+    wait_idle("flush with a failing third burst");
+    check(u_mem.write_error_count[FLOW_WRITE_ERROR] == 0, "third burst answered with an error");
+    check(write_error_pulses == errors_before + 1, "write-back error reported once");
+    $display("  write error on burst 2 reported at 0x%016h", last_error_addr);
+    check(last_error_addr == CTX_BASE + 64'(1024 * FLOW_WRITE_ERROR + 512),
+          "write error address is the failed burst's");
+    u_mem.write_error_burst[FLOW_WRITE_ERROR] = 0;
+    run_command(CTX_CMD_FLUSH, 0);
+    wait_idle("flush after the failed burst");
+    check(memory_matches(FLOW_WRITE_ERROR, 1'b0), "context lands on the next flush");
+    check_refs("write-back burst error");
+    report("write-back burst error");
 
     // A miss with every entry dirty and failing its write-back completes with an error
     $display("test: miss with no victim");
