@@ -406,3 +406,110 @@ and their findings start at DR-23.
        tracker entry phase waits for that phase to end before it starts.
      - lane unit test that stalls the tracker's save stream for 30 to 90
        cycles on a third of the jobs, which fails with the hold removed
+   * - DR-42
+     - A record waits behind result bursts for an entry of the write
+       address table. With 400 cycles of write response delay, lanes 0 to
+       2 each fill a 256-byte burst every 32 cycles (one match per cycle).
+       They need about 3 × 430 / 32 = 40 entries, so the table stays full
+       and frees one entry about every 13 cycles. A one-beat job on lane 3
+       then waits for three or four freed entries at the build stage (40 to
+       55 cycles) on top of the 83 cycles measured, so its record's write
+       address comes at about 125 to 140 cycles against 96. Without the
+       table the record did not wait.
+     - minor
+     - Records take no entry. Each tag keeps the address of its one record
+       in flight, the sequence numbers count result bursts only, and the
+       arbiter grants a burst only while an entry is left, so a burst that
+       waits for an entry holds only its own lane. The result writer
+       checker asserts that a record at the build stage never waits while
+       the request register and the data queue have room, and that a burst
+       never reaches the build stage with the table full.
+     - ``perf_latency`` (passes, 77 cycles worst and 58 mean). A scratch
+       copy of ``perf_latency``, not committed, ran three lanes with a
+       match on every byte beside a one-beat job on lane 3. The lanes made
+       about 0.5 matches per cycle, so at 400 cycles of write delay 18 to
+       21 entries were held and the record came 40 to 49 cycles after the
+       last payload beat, on both sides of the change. At 1,200 cycles the
+       table stayed full (31 or 32 entries), and the record came after 40
+       to 49 cycles, against 81 to 392 before the change. The first of
+       five rounds, which also fills lane 3's banks, took 412 cycles on
+       both and is left out.
+   * - DR-43
+     - Small jobs whose results cross a 256-byte boundary (for example two
+       matches with the result buffer 8 bytes below it) need two bursts and
+       a record. With each tag's old record still in flight, 16 tags need
+       48 entries, so the job rate falls from 16 jobs per write latency to
+       about 11, a third lower.
+     - minor
+     - With records outside the table (DR-42) such jobs need two entries
+       each, which the table holds for all 16 tags. The architecture states
+       the table's limit of 32 result bursts per write response latency.
+     - none; the bound is by count and was not run
+   * - DR-44
+     - RESULT_ERROR is lost for an error response that returns between the
+       record being formed and its request being accepted. With the SLVERR
+       of tag 3's last burst in the response register in the cycle the
+       record leaves the build stage, the record is formed from the tag's
+       old error flag. The record's request is not yet accepted, so the
+       flag is set but never read, and the record's write address goes out
+       at least three cycles after the error returned. This held before the
+       table as well.
+     - minor
+     - The build stage takes an error response of the record's tag from the
+       response register directly, and the tag's error flag stops taking
+       responses once the record is formed. The interface specification
+       now says that an error response accepted at least two cycles before
+       the record is formed sets RESULT_ERROR, and that the record is
+       formed at least five cycles before its write address is presented.
+     - the verification branch's ``result_error`` test, run from an
+       uncommitted copy (passes, RESULT_ERROR on the job whose first burst
+       failed and not on the one whose last burst failed after its record).
+       The scratch run of DR-42 measured 5 to 12 cycles from a record being
+       formed to its write address. No test places an error response in the
+       cycle the record is formed, so the bypass itself is not yet run
+   * - DR-45
+     - No test checks the new context error addresses. The result writer
+       checker compares ``ERR_ADDR`` with its own copy of the failed
+       write's address, but the context unit test decoded only the flow
+       (address >> 10), so a wrong beat or burst offset of a fill or
+       write-back error passed.
+     - minor
+     - The context unit test fails beat 5 of a fill and the third of four
+       256-byte bursts of a write-back, and checks base + 1024 × flow +
+       160 and base + 1024 × flow + 512.
+     - context manager unit test in Verilator (passes)
+   * - DR-46
+     - Cases tried on the address table that hold. (1) Sequence wrap: five
+       bits and at most 32 writes of a tag outstanding, so the live numbers
+       differ (three bits and eight in the reduced build). (2) Tag reuse:
+       the numbers are never reset per job, so one job's bursts 30 and 31
+       and record 0, then the next job's bursts 1 and 2, match in order.
+       (3) The address is written from the request register in the cycle
+       after the entry is taken, and a response needs the write address,
+       the data and the response register after that. A hit and a new
+       entry in one cycle touch different entries. (4) The manager passes
+       one response per cycle and the AXI ID is {client, tag}, so order
+       across IDs does not matter. (5) A full table cannot deadlock,
+       because every entry belongs to a request whose beats are already in
+       the packer buffer or the record, and the responses do not depend on
+       the build stage. (6) The 6-bit and 4-bit counters hold at most 32
+       and 8 writes. (7) Reset clears the valid bits and both sequence
+       counters. (8) At the scan target with 400 cycles of write delay,
+       1,500-byte jobs write at most three times per 107 cycles, so about
+       12 entries are used, and the table limits only above about 1,100
+       cycles. (9) The response compare reaches ``error_addr_q`` with 685
+       ps of slack and ``entry_valid_q`` with 891 ps, and the worst path of
+       the unit is still the record address adder. (10) The fill and
+       write-back offsets are correct for responses in order within one
+       ID, and the OR is safe because bits 9 to 0 of ``CTX_BASE`` are zero.
+     - n/a
+     - none
+     - synthesis of the result writer alone, with and without the table
+       (met, 75,951 cells against 76,099). Cases (2), (5) and (8) were
+       reasoned with records in the table. After DR-42 records take no
+       number, a burst waits at the grant rather than the build stage, and
+       the scan target holds at most two bursts per job, so the table
+       limits it only above about 1,700 cycles. Synthesis after DR-42 and
+       DR-44 met with 486 ps at ``error_addr_q``, 826 ps at
+       ``entry_valid_q`` and 207 ps worst, in the lane packers (80,598
+       cells)
