@@ -465,8 +465,13 @@ and their findings start at DR-23.
        uncommitted copy (passes, RESULT_ERROR on the job whose first burst
        failed and not on the one whose last burst failed after its record).
        The scratch run of DR-42 measured 5 to 12 cycles from a record being
-       formed to its write address. No test places an error response in the
-       cycle the record is formed, so the bypass itself is not yet run
+       formed to its write address. A scratch sweep, not committed, failed
+       the first burst of 240 jobs over a range of write latencies and
+       compared every record with the rule. One record was formed two
+       cycles after its error response was accepted and had RESULT_ERROR
+       set, which the RTL before the change lost, and one formed in the
+       cycle of the response had it clear. No committed test places a
+       response at that cycle
    * - DR-45
      - No test checks the new context error addresses. The result writer
        checker compares ``ERR_ADDR`` with its own copy of the failed
