@@ -482,7 +482,9 @@ and their findings start at DR-23.
      - The context unit test fails beat 5 of a fill and the third of four
        256-byte bursts of a write-back, and checks base + 1024 × flow +
        160 and base + 1024 × flow + 512.
-     - context manager unit test in Verilator (passes)
+     - context manager unit test in Verilator (passes). A scratch copy
+       with the fill and write-back units from before the error address
+       change fails both checks, which report the start of the context
    * - DR-46
      - Cases tried on the address table that hold. (1) Sequence wrap: five
        bits and at most 32 writes of a tag outstanding, so the live numbers
