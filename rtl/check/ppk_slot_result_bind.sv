@@ -66,12 +66,23 @@ bind ppk_result ppk_result_check u_result_check (
     .result_axi_wr_data           (result_axi_wr_data),
     .axi_result_wr_resp_valid     (axi_result_wr_resp_valid),
     .axi_result_wr_resp           (axi_result_wr_resp),
+    .result_csr_cpl_error         (result_csr_cpl_error),
+    .result_csr_result_error      (result_csr_result_error),
+    .result_csr_error_addr        (result_csr_error_addr),
     .malformed_in_ready           (malformed_in_ready),
     .result_csr_idle              (result_csr_idle),
     .lane_result_saved_valid      (lane_result_saved_valid),
     .lane_result_saved_tag        (lane_result_saved_tag),
     .saved_q                      (saved_q),
-    .release_pending              (release_pending)
+    .release_pending              (release_pending),
+    .build_valid_q                (build_valid_q),
+    .build_cpl                    (build_entry_q.cpl),
+    .build_move                   (build_move),
+    .req_free                     (req_free),
+    .data_job_in_ready            (data_job_in_ready),
+    .entry_valid_q                (entry_valid_q),
+    .entry_hit                    (entry_hit),
+    .resp_result                  (resp_result)
 );
 
 bind ppk_result ppk_handshake_check #(
