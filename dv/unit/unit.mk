@@ -27,10 +27,8 @@ UNIT_RUNS := \
   model_verilator:model:model-test-verilator \
   model_icarus:model:model-test-icarus
 
-# Known issues of the unit runs, each with its reason
-# Icarus passes the verifier unit test's first case, then spends over 15 minutes in the
-# testbench building the second case's lane items, so it stops at its wall-clock limit
-UNIT_KNOWN_ISSUES := unit/verify_icarus
+# Known issues of the unit runs, each with its reason (none at present)
+UNIT_KNOWN_ISSUES :=
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

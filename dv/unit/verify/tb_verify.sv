@@ -522,8 +522,10 @@ module tb_verify;
 
   // Run every lane's items and compare with the brute-force events
   task automatic run_lanes(input string name, output int cycles);
-    int unsigned total_expected;
-    int          timeout;
+    int unsigned    total_expected;
+    int             timeout;
+    logic           done;
+    ppk_watermark_t mark;
     for (int lane = 0; lane < LANES; lane++) begin
       item_next[lane] = 0;
       received_count[lane] = 0;
@@ -535,11 +537,12 @@ module tb_verify;
     cycles  = 0;
     timeout = 0;
     @(posedge clk);
+
+    // Keep the loop body free of locals: Icarus 13 repeats the rest of the task forever
+    // after a break out of a loop body that declares a variable
     while (timeout < 2000) begin
-      logic done;
       done = 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
-        ppk_watermark_t mark;
         mark = track_watermark[lane];
         if ((item_next[lane] < item_count[lane]) || (mark.pos != POS_W'(BASE + PAYLOAD))) begin
           done = 1'b0;
@@ -559,9 +562,8 @@ module tb_verify;
     end
     repeat (4) @(posedge clk);
     for (int lane = 0; lane < LANES; lane++) begin
-      int             missing;
-      ppk_event_t     want;
-      ppk_watermark_t mark;
+      int         missing;
+      ppk_event_t want;
       missing = 0;
       mark = track_watermark[lane];
       for (int index = 0; index < expected_count[lane]; index++) begin

@@ -11,7 +11,7 @@ CHECK := $(addprefix $(ROOT)/rtl/check/,ppk_handshake_check.sv ppk_fifo_check.sv
          ppk_verify_check.sv ppk_store_check.sv ppk_approx_check.sv ppk_verify_bind.sv)
 TB := $(ROOT)/dv/unit/verify/tb_verify.sv
 
-# Icarus builds the second case's lane items slowly, so its run has a wall-clock limit
+# Stop a hung Icarus run. The run takes about 60 s on an idle core, most of it in the verifier.
 ICARUS_LIMIT ?= 300
 
 .PHONY: verify-verilator verify-icarus verify-sim
