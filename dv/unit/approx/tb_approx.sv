@@ -63,6 +63,7 @@ module tb_approx;
   logic              lit_nocase     [APPROX_LITS];
   logic        [7:0] lit_bytes      [APPROX_LITS] [APPROX_MAX_LEN];
   logic        [7:0] text           [   MAX_TEXT];
+  logic        [7:0] text_folded    [   MAX_TEXT];
   logic              text_replay    [   MAX_TEXT];
   int unsigned       text_start     [   MAX_TEXT];
   int unsigned       text_len;
@@ -84,8 +85,10 @@ module tb_approx;
     return ((value >= 8'h41) && (value <= 8'h5A)) ? value + 8'h20 : value;
   endfunction
 
-  // Edit distance at most one between text[start..end] and literal lit
-  function automatic logic within_one(input int lit, input int start, input int last);
+  // Edit distance at most one between text[start..end] and literal lit. Keep the function
+  // static, read the folded copy of the text and stop at the second edit, because Icarus
+  // otherwise spends half of this test here.
+  function logic within_one(input int lit, input int start, input int last);
     int         length;
     int         pattern_length;
     int         text_index;
@@ -99,8 +102,8 @@ module tb_approx;
     end
     if (length == pattern_length) begin
       edits = 0;
-      for (int index = 0; index < length; index++) begin
-        value = lit_nocase[lit] ? fold(text[start+index]) : text[start+index];
+      for (int index = 0; (index < length) && (edits <= 1); index++) begin
+        value = lit_nocase[lit] ? text_folded[start+index] : text[start+index];
         if (value != lit_bytes[lit][index]) begin
           edits++;
         end
@@ -110,8 +113,8 @@ module tb_approx;
     text_index = 0;
     pattern_index = 0;
     edits = 0;
-    while ((text_index < length) && (pattern_index < pattern_length)) begin
-      value = lit_nocase[lit] ? fold(text[start+text_index]) : text[start+text_index];
+    while ((text_index < length) && (pattern_index < pattern_length) && (edits <= 1)) begin
+      value = lit_nocase[lit] ? text_folded[start+text_index] : text[start+text_index];
       if (value == lit_bytes[lit][pattern_index]) begin
         text_index++;
         pattern_index++;
@@ -165,6 +168,10 @@ module tb_approx;
     logic      [2:0] mask;
     int              pos;
     ppk_cand_t       hit;
+    for (int index = 0; index < text_len; index++) begin
+      text_folded[index] = fold(text[index]);
+    end
+
     expected_count = 0;
     for (int index = 0; index < text_len; index++) begin
       if (!text_replay[index]) begin
