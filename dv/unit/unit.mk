@@ -37,7 +37,9 @@ UNIT_COVERAGE := --coverage-line --coverage-user
 
 unit: $(UNIT_RESULTS)
 
-# Run one fragment target and keep its verdict
+# Run one fragment target and keep its verdict. A run passes only with its closing count or
+# PASS line in the log, because some fragments pipe the simulator into tee and so lose its
+# exit status when it dies early.
 $(UNIT_BUILD)/%.result:
 	@mkdir -p $(UNIT_BUILD)/$*
 	@run="$(filter $*:%,$(UNIT_RUNS))"; unit=$$(echo $$run | cut -d: -f2); target=$$(echo $$run | cut -d: -f3); \
@@ -49,6 +51,7 @@ $(UNIT_BUILD)/%.result:
 	     BUILD=$(UNIT_BUILD)/$* MODEL_BUILD=$(UNIT_BUILD)/$* SEED=$(SEED) DISPATCH_SEED=$(SEED) \
 	     VERILATOR_COVERAGE="$$coverage" > run.log 2>&1 \
 	   && ! grep -qE '^(ERROR|FAIL)|%Error' run.log \
-	   && ! grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | grep -qv ' 0 failed'; then \
+	   && ! grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | grep -qv ' 0 failed' \
+	   && grep -qE '^([0-9]+ passed, 0 failed|PASS)[[:space:]]*$$' run.log; then \
 	  echo PASS > $@; echo "unit $*: passed"; \
 	else echo FAIL > $@; echo "unit $*: FAILED, see $(UNIT_BUILD)/$*/run.log"; fi
