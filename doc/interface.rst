@@ -1083,3 +1083,9 @@ Performance targets
      - Cycles from the last payload read beat of a job to its completion
        record's write address, at 180 cycles' latency, with no verifier
        backlog
+
+The dispatcher picks at most one job a cycle. A malformed job completes from
+the pick, while a lane job also needs a context lookup, so lane jobs start at
+most one every two to three cycles. The scan rate target needs about 0.0093
+lane jobs a cycle with 1,500-byte jobs, and even 64-byte jobs at 14 bytes a
+cycle need only 0.22.
