@@ -92,9 +92,17 @@
            % (1 << FLOOR_ROWS_LOG2);
   endfunction
 
-  // Bank of a store word, as the stores place it
-  function automatic int floor_bank(input int word);
-    return (word % 16) ^ ((word >> 4) % 16) ^ ((word >> 8) % 16);
+  // Bank of a word of a literal region, placed by the image key as the stores place it.
+  // The placement comes from the design package, whose store_place the unit tests check.
+  function automatic int floor_bank(input int first, input int words, input int offset, input bit [31:0] key);
+    logic [ppk_pkg::RULE_ADDR_W-1:0] base;
+    logic [ppk_pkg::RULE_ADDR_W-1:0] place;
+    logic [ppk_pkg::STORE_BLOCK_W-1:0] blocks;
+    base = first;
+    place = offset;
+    blocks = words / ppk_pkg::STORE_BANKS;
+    place = ppk_pkg::store_place(place, blocks, key);
+    return int'(ppk_pkg::store_bank(base + place));
   endfunction
 
   // Candidate stream: every length class fires at every position
@@ -164,22 +172,27 @@
   endfunction
 
   // Literal word reads: eight 64-byte literals per pattern end share their last
-  // four bytes, each starting a word of bank 0, with pads moving them there
+  // four bytes, each starting a word that the key places in bank 0, with pads
+  // moving them there
   function automatic ppk_ruleset floor_word_reads();
     ppk_ruleset rs;
     ppk_bytes target;
     ppk_bytes pad;
     int rows [LANES*2];
+    int starts [LANES*2*FLOOR_LONG_PER_END];
     bit [31:0] key;
     bit clash;
     bit forbidden;
     int row_fill [1 << FLOOR_ROWS_LOG2];
+    int count;
+    int blocks;
     int granule;
     int word;
     int need;
     int take;
     int id;
     int pad_serial;
+    count = LANES * 2 * FLOOR_LONG_PER_END;
     key = 32'hF300_0000;
     do begin
       key++;
@@ -199,38 +212,62 @@
       row_fill[(rows[g] + 1) % (1 << FLOOR_ROWS_LOG2)] = 4;
     end
 
+    // Find the words of bank 0 under the key for a region of whole blocks. The region
+    // size enters the placement, so grow it until the last target fits.
+    blocks = (1 << FLOOR_ROWS_LOG2) / ppk_pkg::STORE_BANKS + 1;
+    forever begin
+      word = 1 << FLOOR_ROWS_LOG2;
+      for (int t = 0; t < count; t++) begin
+        while (word + 1 < ppk_pkg::STORE_BANKS * blocks
+               && floor_bank(0, ppk_pkg::STORE_BANKS * blocks, word, key) != 0)
+          word++;
+        starts[t] = word;
+        word += 2;
+      end
+      if (word <= ppk_pkg::STORE_BANKS * blocks) break;
+      blocks = (word + 2 * ppk_pkg::STORE_BANKS - 1) / ppk_pkg::STORE_BANKS;
+      if (blocks > ppk_pkg::LIT_STORE_WORDS / ppk_pkg::STORE_BANKS) begin
+        tb_error("lane floor, literal word reads: the literal store has too few words in bank 0");
+        break;
+      end
+    end
+    tb_note($sformatf("lane floor, literal word reads: last long literal at word %0d of a %0d-word region",
+                      starts[count - 1], ppk_pkg::STORE_BANKS * blocks));
+
     granule = 4 * (1 << FLOOR_ROWS_LOG2);
     id = 0;
     pad_serial = 0;
-    for (int g = 0; g < LANES * 2; g++)
-      for (int i = 0; i < FLOOR_LONG_PER_END; i++) begin
-        word = (granule + 3) / 4;
-        while (floor_bank(word) != 0) word++;
-        need = 4 * word - granule;
+    for (int t = 0; t <= count; t++) begin
+      need = (t < count) ? 4 * starts[t] - granule : 4 * ppk_pkg::STORE_BANKS * blocks - granule;
 
-        // Pad with literals of whole granules in rows that stay below four entries
-        while (need > 0) begin
-          take = (need > 8) ? 8 : need;
-          do begin
-            pad = floor_never(3 + pad_serial % 8, pad_serial / 8, 8 * take);
-            pad_serial++;
-            forbidden = row_fill[floor_row(pad, key)] >= 3;
-          end while (forbidden);
-          row_fill[floor_row(pad, key)]++;
-          floor_rule1(rs, id, pad);
-          id++;
-          need -= take;
-        end
-
-        // Add the target: 55 marked bytes, then nine bytes of the pattern
-        target = new();
-        target.push(8'hC0 | 8'(g * FLOOR_LONG_PER_END + i));
-        while (target.size() < 55) target.push(8'hE5);
-        target.append(floor_pattern(g / 2, 9, g % 2), 0, 9);
-        floor_rule1(rs, id, target);
+      // Pad with literals of whole granules in rows that stay below four entries.
+      // A pad over 40 bytes must not cross a second word boundary, or the builder
+      // skips granules before it.
+      while (need > 0) begin
+        take = (granule % 4 == 0) ? 8 : 4 - granule % 4;
+        if (take > need) take = need;
+        do begin
+          pad = floor_never(3 + pad_serial % 8, pad_serial / 8, 8 * take);
+          pad_serial++;
+          forbidden = row_fill[floor_row(pad, key)] >= 3;
+        end while (forbidden);
+        row_fill[floor_row(pad, key)]++;
+        floor_rule1(rs, id, pad);
         id++;
-        granule = 4 * word + 8;
+        need -= take;
+        granule += take;
       end
+      if (t == count) break;
+
+      // Add the target: 55 marked bytes, then nine bytes of the pattern
+      target = new();
+      target.push(8'hC0 | 8'(t));
+      while (target.size() < 55) target.push(8'hE5);
+      target.append(floor_pattern(t / (2 * FLOOR_LONG_PER_END), 9, (t / FLOOR_LONG_PER_END) % 2), 0, 9);
+      floor_rule1(rs, id, target);
+      id++;
+      granule = 4 * starts[t] + 8;
+    end
     return rs;
   endfunction
 
@@ -244,7 +281,7 @@
       beat = rs.image_beat(rs.lit_beat() + e / 4);
       entry = beat[64*(e%4)+:64];
       if (entry[6:1] == 6'd63 && entry[33:32] == 2'd0
-          && floor_bank(lit_first + int'(entry[45:32]) / 4) == 0)
+          && floor_bank(lit_first, rs.lit_words, int'(entry[45:32]) / 4, rs.key) == 0)
         count++;
     end
     return count;
@@ -297,6 +334,7 @@
     ppk_bytes pattern;
     int first_job;
     int job;
+    int bank_zero;
     real rate;
 
     message = rs.build();
@@ -307,9 +345,15 @@
     tb_note($sformatf("lane floor, %s: %0d rules, %0d literal words, %0d rule words, key 0x%08h",
                       name, rs.num_rules(), rs.lit_words, rs.rule_words, rs.key));
     tb_load_regions(slot, rs, 0, rs.lit_words, 0, rs.rule_words, LOAD_OK, 1);
-    if (name == "literal word reads")
+
+    // Check from the image that every long literal starts in bank 0
+    if (name == "literal word reads") begin
+      bank_zero = floor_bank_zero_starts(rs, 0);
       tb_note($sformatf("lane floor, %s: %0d of %0d long literals start in bank 0", name,
-                        floor_bank_zero_starts(rs, 0), 2 * FLOOR_LONG_PER_END * LANES));
+                        bank_zero, 2 * FLOOR_LONG_PER_END * LANES));
+      if (bank_zero != 2 * FLOOR_LONG_PER_END * LANES)
+        tb_error($sformatf("lane floor, %s: only %0d long literals start in bank 0", name, bank_zero));
+    end
 
     // Queue two jobs per lane so that every lane scans, each job on its own pattern
     tb_hold_doorbell = 1;
