@@ -126,13 +126,14 @@ and their findings start at DR-23.
      - Index hash and bank placement are keyed by the image key. The
        residual exposure to an attacker who knows the key is a known
        weakness.
-     - top-level test ``perf_floor`` fails. The store banks are now keyed in
-       hardware, and its literal word read case, with eight 64-byte literals
-       examined at each position on all four lanes, scans 0.09 bytes per
-       cycle against 0.25, because the verifier takes about a cycle per
-       literal examined. The fanout read case gives 0.24, while the
-       candidate stream (0.26), index read (0.26) and component event (0.29)
-       cases meet the floor (``make test``, seed 1)
+     - top-level test ``perf_floor`` fails (in the simulator, ``make test``,
+       seed 1). Its literal word read case examines eight 64-byte literals
+       at each position on all four lanes, each starting in a word that the
+       image key places in bank 0, and scans 0.03 bytes per cycle against
+       0.25. Their first word reads meet in that bank, and the verifier
+       takes about a cycle per literal examined. The fanout read case gives
+       0.24, while the candidate stream (0.26), index read (0.26) and
+       component event (0.29) cases meet the floor.
 
    * - DR-15
      - Restoring and saving tracker entries over a 32 B port costs up to 64

@@ -205,14 +205,18 @@ read of every counter register at the same delay after the handshake.
        pairs of letters: the candidate stream (every length class fires at
        every position), verifier index reads (each class reads a full row
        and the next), literal word reads (eight 64-byte literals are examined
-       at each position, every one starting a word in bank 0, so all lanes
-       collide in two banks), fanout reads (12 records at each position,
-       starting at odd records) and component events (12 events at each
-       position, each adding an end to a live bitmap or interval entry).
-       Each lane's bytes are the bytes scanned shared out by its scan
-       cycles, and its rate is those bytes over its cycles in the scan,
-       replay, end, verifier and tracker states, at least 0.25. A lane that
-       scans nothing fails the case.
+       at each position, every one starting a word that the image key places
+       in bank 0, so the first word reads of all lanes collide in one bank),
+       fanout reads (12 records at each position, starting at odd records)
+       and component events (12 events at each position, each adding an end
+       to a live bitmap or interval entry). The literal word read case takes
+       the placement of the design package and fails unless the built image
+       starts all 64 of its long literals in bank 0. Each lane's bytes are
+       the bytes scanned shared out by its scan cycles, and its rate is
+       those bytes over its cycles in the scan, replay, end, verifier and
+       tracker states, at least 0.25. A lane that scans nothing fails the
+       case. The test runs in ``make test`` and is a known issue while a
+       lane stays below 0.25. The figures of each case are given with DR-14.
    * - ``perf_switch``
      - ``PERF[11]`` after 160 jobs of 8 flows on four lanes, every job
        leaving tracker entries live, at most 8. Then 8 flows whose saved
