@@ -226,9 +226,11 @@
       end
       if (word <= ppk_pkg::STORE_BANKS * blocks) break;
       blocks = (word + 2 * ppk_pkg::STORE_BANKS - 1) / ppk_pkg::STORE_BANKS;
+
+      // Return the ruleset without rules when the store is too small, so that the builder refuses it
       if (blocks > ppk_pkg::LIT_STORE_WORDS / ppk_pkg::STORE_BANKS) begin
         tb_error("lane floor, literal word reads: the literal store has too few words in bank 0");
-        break;
+        return rs;
       end
     end
     tb_note($sformatf("lane floor, literal word reads: last long literal at word %0d of a %0d-word region",
