@@ -947,7 +947,8 @@ payload scanned for "ab", "bab", "abab" and "abababab". Meeting the
 specification needs the walk, word read, compare, fanout and event send to
 take two literals per cycle, or literals that share a tail to share store
 words. In ``perf_floor`` (``make test``) the lanes' stall counters put the
-shortfall on the tracker and none of it on the verifier.
+shortfall on the verifier. In the literal word read case, for example, each
+lane spends about 61,000 of its 64,600 cycles in the verifier state.
 
 Four lanes issue up to 4 × (6 + 2h) literal store reads and the rule store
 words of their literals per position into 16 banks of each store. The keyed
