@@ -41,8 +41,10 @@ Units
    * - ``ppk_dma``
      - payload reads per lane within the run-ahead limit, pacing of each
        job's last read, error status
-   * - ``ppk_ctx_mgr``, ``ppk_ctx_cmd``, ``ppk_ctx_pick``, ``ppk_ctx_banks``,
-       ``ppk_ctx_fill``, ``ppk_ctx_load``, ``ppk_ctx_save``, ``ppk_ctx_wb``
+   * - ``ppk_ctx_mgr``, ``ppk_ctx_table``, ``ppk_ctx_lookup``,
+       ``ppk_ctx_commit``, ``ppk_ctx_cmd``, ``ppk_ctx_pick``,
+       ``ppk_ctx_banks``, ``ppk_ctx_fill``, ``ppk_ctx_load``,
+       ``ppk_ctx_save``, ``ppk_ctx_wb``
      - 64-entry context cache, fills, write-backs, lane load and save
        streams, context commands, context slot references
    * - ``ppk_rsm``, ``ppk_rsm_slots``, ``ppk_rsm_load``, ``ppk_rsm_fill``
@@ -445,18 +447,18 @@ that arrives after the job's last beat has been sent is ignored.
 Context manager
 ---------------
 
-The cache keeps, per entry in flops, the flow tag and the state flags
-present, pinned, dirty, filling, fill error, write-back busy, write-back
-reading and saving, plus the header fields it needs (valid, generation
-match, slot, number of entry beats) and an 8-bit age. The data sits in
-``ppk_ctx_banks``, eight single-port banks of 256 × 256 bits. Beat i of
-entry e is in bank i mod 8 at row {e, i / 8}, so a stream of consecutive
-beats visits every bank in turn. Each bank serves the fill port outright and
+The cache keeps, per entry in flops of ``ppk_ctx_table``, the flow tag and
+the state flags present, pinned, dirty, filling, fill error, write-back
+busy, write-back reading and saving, plus the header fields it needs
+(valid, generation match, slot, number of entry beats) and an 8-bit age.
+The data sits in ``ppk_ctx_banks``, eight single-port banks of 256 × 256
+bits. Beat i of entry e is in bank i mod 8 at row {e, i / 8}, so a stream
+of consecutive beats visits every bank in turn. Each bank serves the fill port outright and
 shares its remaining ports (four save, four load, one write-back) by
 round-robin.
 
-A lookup is accepted when the lookup stage is free. The flow is compared
-with all 64 tags and the result registered, and the decision is taken in
+A lookup is accepted when the lookup stage (``ppk_ctx_lookup``) is free.
+The flow is compared with all 64 tags and the result registered, and the decision is taken in
 the next cycle, so the manager takes a new load about every three cycles.
 On a hit the entry is pinned and a load stream is queued for the lane. On a
 miss ``ppk_ctx_pick`` offers a victim among the entries that are not
@@ -486,8 +488,9 @@ header, tail, class failures and the saved entries. Each lane also has a
 ``ppk_ctx_save`` with a two-beat FIFO. It writes the beats into the entry
 named by the job's tag as they arrive, waits while a write-back is still
 reading that entry, and commits once the header is in. Commits are granted
-one per cycle by round-robin because the reference ports are single. A
-commit updates the header state, sets the entry dirty and unpins it.
+in ``ppk_ctx_commit``, one per cycle by round-robin because the reference
+ports are single. A commit updates the header state, sets the entry dirty
+and unpins it.
 
 ``ppk_ctx_wb`` reads one entry at a time, sending only the beats in use
 (the header alone for an invalid context), into a four-beat data FIFO and

@@ -12,11 +12,14 @@ rtl/core/ppk_axi_mgr.sv
 rtl/core/ppk_csr.sv
 rtl/core/ppk_ctx_banks.sv
 rtl/core/ppk_ctx_cmd.sv
+rtl/core/ppk_ctx_commit.sv
 rtl/core/ppk_ctx_fill.sv
 rtl/core/ppk_ctx_load.sv
+rtl/core/ppk_ctx_lookup.sv
 rtl/core/ppk_ctx_mgr.sv
 rtl/core/ppk_ctx_pick.sv
 rtl/core/ppk_ctx_save.sv
+rtl/core/ppk_ctx_table.sv
 rtl/core/ppk_ctx_wb.sv
 rtl/core/ppk_decode.sv
 rtl/core/ppk_desc_check.sv

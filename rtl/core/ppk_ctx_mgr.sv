@@ -74,11 +74,6 @@ module ppk_ctx_mgr
 
   typedef logic [ENTRY_W-1:0] entry_index_t;
 
-  typedef enum logic [1:0] {
-    LOOKUP_LOAD = 2'd0,
-    LOOKUP_INVALIDATE = 2'd1
-  } ppk_ctx_lookup_e;
-
   typedef struct packed {
     entry_index_t     entry;
     logic             none;
@@ -86,66 +81,43 @@ module ppk_ctx_mgr
     logic             flow_start;
   } ppk_ctx_stream_t;
 
-  // Entry state, tags in flops
-  logic            [   ENTRIES-1:0]                    present_q;
-  logic            [   ENTRIES-1:0][       FLOW_W-1:0] flow_q;
-  logic            [   ENTRIES-1:0]                    pinned_q;
-  logic            [   ENTRIES-1:0]                    dirty_q;
-  logic            [   ENTRIES-1:0]                    filling_q;
-  logic            [   ENTRIES-1:0]                    fill_error_q;
-  logic            [   ENTRIES-1:0]                    wb_busy_q;
-  logic            [   ENTRIES-1:0]                    wb_reading_q;
-  logic            [   ENTRIES-1:0]                    saving_q;
-  logic            [   ENTRIES-1:0]                    hdr_valid_q;
-  logic            [   ENTRIES-1:0]                    hdr_gen_ok_q;
-  logic            [   ENTRIES-1:0][       SLOT_W-1:0] hdr_slot_q;
-  logic            [   ENTRIES-1:0][ENTRY_BEATS_W-1:0] entry_beats_q;
-  logic            [   ENTRIES-1:0][        AGE_W-1:0] age_q;
-  logic            [   ENTRIES-1:0]                    live;
-  logic            [   ENTRIES-1:0]                    victim_ok;
-  logic            [   ENTRIES-1:0]                    wb_ok;
-  entry_index_t    [  JOB_TAGS-1:0]                    pin_entry_q;
-  logic            [  JOB_TAGS-1:0]                    pin_none_q;
-  logic            [   ENTRIES-1:0]                    wb_failed_q;
+  // Entry state
+  logic            [   ENTRIES-1:0]                    entry_present;
+  logic            [   ENTRIES-1:0][       FLOW_W-1:0] entry_flow;
+  logic            [   ENTRIES-1:0]                    entry_pinned;
+  logic            [   ENTRIES-1:0]                    entry_dirty;
+  logic            [   ENTRIES-1:0]                    entry_filling;
+  logic            [   ENTRIES-1:0]                    entry_fill_error;
+  logic            [   ENTRIES-1:0]                    entry_wb_busy;
+  logic            [   ENTRIES-1:0]                    entry_wb_reading;
+  logic            [   ENTRIES-1:0]                    entry_saving;
+  logic            [   ENTRIES-1:0]                    entry_hdr_valid;
+  logic            [   ENTRIES-1:0][       SLOT_W-1:0] entry_slot;
+  logic            [   ENTRIES-1:0][ENTRY_BEATS_W-1:0] entry_beats;
+  logic            [   ENTRIES-1:0]                    entry_live;
+  logic            [   ENTRIES-1:0]                    entry_dirty_set;
+  logic                                                victim_found;
+  entry_index_t                                        victim_entry;
   logic                                                no_victim;
-  logic                                                refuse_fire;
+  logic                                                wb_pick_found;
+  entry_index_t                                        wb_pick_entry;
 
   // Lookup
-  logic                                                lookup_valid_q;
-  ppk_ctx_lookup_e                                     lookup_kind_q;
-  logic            [     TAG_W-1:0]                    lookup_tag_q;
-  logic            [    LANE_W-1:0]                    lookup_lane_q;
-  logic            [    FLOW_W-1:0]                    lookup_flow_q;
-  logic                                                lookup_flow_start_q;
-  logic            [   ENTRIES-1:0]                    hit_q;
-  logic                                                hit_fresh_q;
-  logic                                                hit_any;
-  entry_index_t                                        hit_entry;
-  logic                                                dispatch_fire;
-  logic                                                cmd_lookup_fire;
-  logic                                                lookup_start;
+  logic                                                lookup_busy;
   logic                                                lookup_done;
-  logic                                                tag_change;
-  logic                                                decide;
-  logic                                                stream_ready;
-
-  logic                                                victim_valid;
-  entry_index_t                                        victim_entry;
-  logic                                                victim_usable;
-  logic                                                wb_pick_valid;
-  entry_index_t                                        wb_pick_entry;
-  logic            [   ENTRIES-1:0][          AGE_W:0] victim_key;
-  logic            [   ENTRIES-1:0][          AGE_W:0] wb_key;
-
-  // Events on entries
+  logic            [    FLOW_W-1:0]                    lookup_flow;
+  logic                                                cmd_lookup_fire;
   logic                                                pin_fire;
   logic                                                alloc_fire;
   entry_index_t                                        alloc_entry;
-  logic                                                alloc_by_cmd;
   logic                                                mark_fire;
+  logic                                                mark_dec;
+  entry_index_t                                        hit_entry;
   logic                                                age_tick;
   logic                                                hit_pulse;
   logic                                                miss_pulse;
+  entry_index_t    [  JOB_TAGS-1:0]                    pin_entry;
+  logic            [  JOB_TAGS-1:0]                    pin_none;
 
   // Fill engine
   logic                                                fill_alloc_ready;
@@ -191,21 +163,18 @@ module ppk_ctx_mgr
   logic            [     LANES-1:0]                    save_accept;
   entry_index_t    [     LANES-1:0]                    save_entry;
   logic            [     LANES-1:0]                    save_none;
-  logic                                                commit_apply;
+  entry_index_t    [     LANES-1:0]                    save_req_entry;
+  logic            [     LANES-1:0]                    save_req_none;
   logic            [     LANES-1:0]                    save_idle;
   logic            [     LANES-1:0]                    commit_valid;
   logic            [     LANES-1:0]                    commit_grant;
   ppk_save_kind_e  [     LANES-1:0]                    commit_kind;
   ppk_ctx_hdr_t    [     LANES-1:0]                    commit_header;
   logic                                                commit_fire;
+  logic                                                commit_apply;
   entry_index_t                                        commit_entry;
   ppk_save_kind_e                                      commit_kind_sel;
   ppk_ctx_hdr_t                                        commit_header_sel;
-  logic                                                commit_new_live;
-  logic                                                commit_old_live;
-  logic                                                commit_inc;
-  logic                                                commit_dec;
-  logic                                                mark_dec;
 
   // Commands
   logic            [    FLOW_W-1:0]                    cmd_flow;
@@ -218,12 +187,8 @@ module ppk_ctx_mgr
   logic                                                cmd_wb_valid;
   logic                                                flush_wb_valid;
   entry_index_t                                        cmd_wb_entry;
-  logic            [   ENTRIES-1:0]                    dirty_set_mask;
 
   // Registered outputs
-  ppk_slot_ref_t                                       ref_inc_q;
-  ppk_slot_ref_t                                       ref_dec_q;
-  logic            [     LANES-1:0]                    save_done_q;
   logic                                                read_error_q;
   logic                                                write_error_q;
   logic            [AXI_ADDR_W-1:0]                    error_addr_q;
@@ -240,184 +205,109 @@ module ppk_ctx_mgr
     end
   end
 
-  // Derive per-entry eligibility
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      live[entry] = hdr_valid_q[entry] && hdr_gen_ok_q[entry] && !fill_error_q[entry];
-      victim_ok[entry] = !pinned_q[entry] && !dirty_q[entry] && !wb_busy_q[entry] &&
-                         !filling_q[entry] && !saving_q[entry];
-      wb_ok[entry] = present_q[entry] && dirty_q[entry] && !pinned_q[entry] &&
-                     !wb_busy_q[entry] && !saving_q[entry] && !filling_q[entry];
-      victim_key[entry] = {!present_q[entry], age_q[entry]};
-      wb_key[entry] = {!wb_failed_q[entry], age_q[entry]};
-    end
-  end
-
-  // Find no entry that can ever be a victim
-  assign no_victim = &(pinned_q | (wb_failed_q & (dirty_q | wb_busy_q)));
-
-  // Pick the victim and the write-back candidate in the background. The write-back
-  // prefers entries that have not failed yet, so that every dirty entry gets tried.
-  ppk_ctx_pick #(
+  // Entry table with the victim and write-back picks
+  ppk_ctx_table #(
       .ENTRIES(ENTRIES),
-      .KEY_W  (AGE_W + 1)
-  ) u_victim_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .candidate (victim_ok),
-      .key       (victim_key),
-      .best_valid(victim_valid),
-      .best_index(victim_entry)
+      .AGE_W  (AGE_W)
+  ) u_table (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_all_cfg       (csr_all_cfg),
+      .age_tick          (age_tick),
+      .alloc_valid       (alloc_fire),
+      .alloc_entry       (alloc_entry),
+      .alloc_flow        (lookup_flow),
+      .pin_valid         (pin_fire),
+      .mark_valid        (mark_fire),
+      .hit_entry         (hit_entry),
+      .fill_done_valid   (fill_done_valid),
+      .fill_done_entry   (fill_done_entry),
+      .fill_done_error   (fill_done_error),
+      .fill_done_header  (fill_done_header),
+      .wb_start_fire     (wb_start_fire),
+      .wb_start_entry    (wb_start_entry),
+      .wb_read_done_valid(wb_read_done_valid),
+      .wb_read_done_entry(wb_read_done_entry),
+      .wb_done_valid     (wb_done_valid),
+      .wb_done_entry     (wb_done_entry),
+      .wb_done_error     (wb_done_error),
+      .cmd_unpin         (cmd_unpin),
+      .cmd_free          (cmd_free),
+      .cmd_entry         (cmd_entry),
+      .save_accept       (save_accept),
+      .save_req_entry    (save_req_entry),
+      .save_req_none     (save_req_none),
+      .commit_apply      (commit_apply),
+      .commit_entry      (commit_entry),
+      .commit_kind       (commit_kind_sel),
+      .commit_header     (commit_header_sel),
+      .entry_present     (entry_present),
+      .entry_flow        (entry_flow),
+      .entry_pinned      (entry_pinned),
+      .entry_dirty       (entry_dirty),
+      .entry_filling     (entry_filling),
+      .entry_fill_error  (entry_fill_error),
+      .entry_wb_busy     (entry_wb_busy),
+      .entry_wb_reading  (entry_wb_reading),
+      .entry_saving      (entry_saving),
+      .entry_hdr_valid   (entry_hdr_valid),
+      .entry_slot        (entry_slot),
+      .entry_beats       (entry_beats),
+      .entry_live        (entry_live),
+      .entry_dirty_set   (entry_dirty_set),
+      .victim_found      (victim_found),
+      .victim_entry      (victim_entry),
+      .no_victim         (no_victim),
+      .wb_pick_found     (wb_pick_found),
+      .wb_pick_entry     (wb_pick_entry)
   );
 
-  ppk_ctx_pick #(
-      .ENTRIES(ENTRIES),
-      .KEY_W  (AGE_W + 1)
-  ) u_wb_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .candidate (wb_ok),
-      .key       (wb_key),
-      .best_valid(wb_pick_valid),
-      .best_index(wb_pick_entry)
+  // Look up each load and invalidation
+  ppk_ctx_lookup #(
+      .ENTRIES(ENTRIES)
+  ) u_lookup (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .dispatch_ctx_load_valid(dispatch_ctx_load_valid),
+      .ctx_dispatch_load_ready(ctx_dispatch_load_ready),
+      .dispatch_all_job       (dispatch_all_job),
+      .cmd_lookup_valid       (cmd_lookup_fire),
+      .cmd_flow               (cmd_flow),
+      .cmd_hold_flow          (cmd_hold_flow),
+      .cmd_hold_all           (cmd_hold_all),
+      .cmd_free               (cmd_free),
+      .entry_present          (entry_present),
+      .entry_flow             (entry_flow),
+      .entry_pinned           (entry_pinned),
+      .entry_filling          (entry_filling),
+      .entry_saving           (entry_saving),
+      .entry_live             (entry_live),
+      .victim_found           (victim_found),
+      .victim_entry           (victim_entry),
+      .no_victim              (no_victim),
+      .fill_alloc_ready       (fill_alloc_ready),
+      .commit_fire            (commit_fire),
+      .lookup_busy            (lookup_busy),
+      .lookup_done            (lookup_done),
+      .lookup_flow            (lookup_flow),
+      .pin_fire               (pin_fire),
+      .alloc_fire             (alloc_fire),
+      .alloc_entry            (alloc_entry),
+      .mark_fire              (mark_fire),
+      .mark_dec               (mark_dec),
+      .hit_entry              (hit_entry),
+      .age_tick               (age_tick),
+      .hit_pulse              (hit_pulse),
+      .miss_pulse             (miss_pulse),
+      .stream_in_ready        (stream_in_ready),
+      .stream_push            (stream_push),
+      .stream_entry           (stream_in.entry),
+      .stream_none            (stream_in.none),
+      .stream_tag             (stream_in.tag),
+      .stream_flow_start      (stream_in.flow_start),
+      .pin_entry              (pin_entry),
+      .pin_none               (pin_none)
   );
-
-  // Accept a load when the lookup stage is free
-  assign ctx_dispatch_load_ready = !lookup_valid_q && !cmd_hold_all &&
-                                   !(cmd_hold_flow && (dispatch_all_job.flow_id == cmd_flow));
-  assign dispatch_fire = dispatch_ctx_load_valid && ctx_dispatch_load_ready;
-  assign lookup_start = dispatch_fire || cmd_lookup_fire;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_valid_q <= 1'b0;
-    end else if (lookup_start) begin
-      lookup_valid_q <= 1'b1;
-    end else if (lookup_done) begin
-      lookup_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmd_lookup_fire) begin
-      lookup_kind_q <= LOOKUP_INVALIDATE;
-      lookup_flow_q <= cmd_flow;
-      lookup_flow_start_q <= 1'b0;
-    end else if (dispatch_fire) begin
-      lookup_kind_q <= LOOKUP_LOAD;
-      lookup_tag_q <= dispatch_all_job.tag;
-      lookup_lane_q <= dispatch_all_job.lane;
-      lookup_flow_q <= dispatch_all_job.flow_id;
-      lookup_flow_start_q <= dispatch_all_job.flow_start;
-    end
-  end
-
-  // Match the flow against every tag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hit_q <= '0;
-      hit_fresh_q <= 1'b0;
-    end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        hit_q[entry] <= present_q[entry] && (flow_q[entry] == lookup_flow_q);
-      end
-      hit_fresh_q <= lookup_valid_q && !lookup_start && !lookup_done && !tag_change;
-    end
-  end
-
-  always_comb begin
-    hit_any   = (hit_q != '0);
-    hit_entry = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (hit_q[entry]) begin
-        hit_entry = hit_entry | entry_index_t'(entry);
-      end
-    end
-  end
-
-  // Decide the lookup
-  assign decide = lookup_valid_q && hit_fresh_q;
-  assign victim_usable = victim_valid && victim_ok[victim_entry] && fill_alloc_ready;
-
-  always_comb begin
-    stream_ready = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lookup_lane_q == LANE_W'(lane)) begin
-        stream_ready = stream_in_ready[lane];
-      end
-    end
-  end
-
-  always_comb begin
-    pin_fire = 1'b0;
-    alloc_fire = 1'b0;
-    alloc_entry = victim_entry;
-    alloc_by_cmd = 1'b0;
-    mark_fire = 1'b0;
-    mark_dec = 1'b0;
-    refuse_fire = 1'b0;
-    lookup_done = 1'b0;
-    age_tick = 1'b0;
-    hit_pulse = 1'b0;
-    miss_pulse = 1'b0;
-    if (decide) begin
-      if (lookup_kind_q == LOOKUP_LOAD) begin
-        if (hit_any) begin
-          if (!pinned_q[hit_entry] && stream_ready) begin
-            pin_fire = 1'b1;
-            lookup_done = 1'b1;
-            age_tick = 1'b1;
-            hit_pulse = 1'b1;
-          end
-        end else if (victim_usable && stream_ready) begin
-          alloc_fire = 1'b1;
-          lookup_done = 1'b1;
-          age_tick = 1'b1;
-          miss_pulse = 1'b1;
-        end else if (no_victim && stream_ready) begin
-          refuse_fire = 1'b1;
-          lookup_done = 1'b1;
-          miss_pulse  = 1'b1;
-        end
-      end else begin
-        if (hit_any) begin
-          if (pinned_q[hit_entry] || saving_q[hit_entry] || filling_q[hit_entry]) begin
-            lookup_done = 1'b1;
-          end else if (!commit_fire) begin
-            mark_fire = 1'b1;
-            mark_dec = live[hit_entry];
-            lookup_done = 1'b1;
-          end
-        end else if (victim_usable) begin
-          alloc_fire   = 1'b1;
-          alloc_by_cmd = 1'b1;
-          lookup_done  = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign tag_change = alloc_fire || cmd_free;
-
-  // Queue each lane's load streams in dispatch order
-  assign stream_in.entry = hit_any ? hit_entry : victim_entry;
-  assign stream_in.none = refuse_fire;
-  assign stream_in.tag = lookup_tag_q;
-  assign stream_in.flow_start = lookup_flow_start_q;
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      stream_push[lane] = (pin_fire || (alloc_fire && !alloc_by_cmd) || refuse_fire) &&
-                          (lookup_lane_q == LANE_W'(lane));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pin_fire || (alloc_fire && !alloc_by_cmd) || refuse_fire) begin
-      pin_entry_q[lookup_tag_q] <= stream_in.entry;
-      pin_none_q[lookup_tag_q]  <= refuse_fire;
-    end
-  end
 
   // Fill from memory
   ppk_ctx_fill #(
@@ -430,7 +320,7 @@ module ppk_ctx_mgr
       .alloc_valid           (alloc_fire),
       .alloc_ready           (fill_alloc_ready),
       .alloc_entry           (alloc_entry),
-      .alloc_flow            (lookup_flow_q),
+      .alloc_flow            (lookup_flow),
       .fill_axi_rd_req_valid (ctx_axi_rd_req_valid),
       .axi_fill_rd_req_ready (axi_ctx_rd_req_ready),
       .fill_axi_rd_req       (ctx_axi_rd_req),
@@ -457,7 +347,7 @@ module ppk_ctx_mgr
       dirty_count_q <= '0;
       pressure_q <= 1'b0;
     end else begin
-      dirty_count_q <= (ENTRY_W + 1)'($countones(dirty_q | wb_busy_q));
+      dirty_count_q <= (ENTRY_W + 1)'($countones(entry_dirty | entry_wb_busy));
       pressure_q <= (dirty_count_q > (ENTRY_W + 1)'(DIRTY_LIMIT));
     end
   end
@@ -468,7 +358,7 @@ module ppk_ctx_mgr
     if (cmd_wb_valid || flush_wb_valid) begin
       wb_start_valid = 1'b1;
       wb_start_entry = cmd_wb_entry;
-    end else if (pressure_q && wb_pick_valid && wb_ok[wb_pick_entry]) begin
+    end else if (pressure_q && wb_pick_found) begin
       wb_start_valid = 1'b1;
       wb_start_entry = wb_pick_entry;
     end
@@ -486,11 +376,11 @@ module ppk_ctx_mgr
       .start_valid(wb_start_valid),
       .start_ready(wb_start_ready),
       .start_entry(wb_start_entry),
-      .start_flow(flow_q[wb_start_entry]),
-      .start_beats         (hdr_valid_q[wb_start_entry] ?
-                          COUNT_W'(CTX_ENTRY_BEAT) + COUNT_W'(entry_beats_q[wb_start_entry]) :
+      .start_flow(entry_flow[wb_start_entry]),
+      .start_beats         (entry_hdr_valid[wb_start_entry] ?
+                          COUNT_W'(CTX_ENTRY_BEAT) + COUNT_W'(entry_beats[wb_start_entry]) :
                           COUNT_W'(1)),
-      .start_clear_valid(!hdr_valid_q[wb_start_entry]),
+      .start_clear_valid(!entry_hdr_valid[wb_start_entry]),
       .wb_bank_valid(port_valid[WB_PORT]),
       .wb_bank_index(port_bank[WB_PORT]),
       .wb_bank_addr(port_addr[WB_PORT]),
@@ -559,9 +449,9 @@ module ppk_ctx_mgr
     // Start the stream once the fill has landed
     assign stream_head[lane] = stream_entry;
     assign stream_pop[lane] = stream_valid[lane] && load_start_ready &&
-                              (stream_entry.none || !filling_q[stream_entry.entry]);
-    assign start_error = stream_entry.none || fill_error_q[stream_entry.entry];
-    assign start_alone = stream_entry.flow_start || !live[stream_entry.entry];
+                              (stream_entry.none || !entry_filling[stream_entry.entry]);
+    assign start_error = stream_entry.none || entry_fill_error[stream_entry.entry];
+    assign start_alone = stream_entry.flow_start || !entry_live[stream_entry.entry];
 
     ppk_ctx_load #(
         .ENTRIES(ENTRIES),
@@ -575,7 +465,7 @@ module ppk_ctx_mgr
         .start_tag(stream_entry.tag),
         .start_beats        ((start_error || start_alone) ? COUNT_W'(1) :
                            COUNT_W'(CTX_ENTRY_BEAT) +
-                           COUNT_W'(entry_beats_q[stream_entry.entry])),
+                           COUNT_W'(entry_beats[stream_entry.entry])),
         .start_clear_valid(start_alone),
         .start_error(start_error),
         .load_bank_valid(port_valid[LOAD_PORT+lane]),
@@ -592,6 +482,10 @@ module ppk_ctx_mgr
     assign port_write[LOAD_PORT+lane] = 1'b0;
     assign port_data[LOAD_PORT+lane]  = '0;
 
+    // Find the entry that the save's job pinned
+    assign save_req_entry[lane] = pin_entry[lane_ctx_save_req[lane].tag];
+    assign save_req_none[lane]  = pin_none[lane_ctx_save_req[lane].tag];
+
     ppk_ctx_save #(
         .ENTRIES(ENTRIES),
         .BANKS  (BANKS)
@@ -604,12 +498,12 @@ module ppk_ctx_mgr
         .lane_ctx_save_valid    (lane_ctx_save_valid[lane]),
         .ctx_lane_save_ready    (ctx_lane_save_ready[lane]),
         .lane_ctx_save          (lane_ctx_save[lane]),
-        .req_entry              (pin_entry_q[lane_ctx_save_req[lane].tag]),
-        .req_none               (pin_none_q[lane_ctx_save_req[lane].tag]),
+        .req_entry              (save_req_entry[lane]),
+        .req_none               (save_req_none[lane]),
         .save_accept            (save_accept[lane]),
         .save_entry             (save_entry[lane]),
         .save_none              (save_none[lane]),
-        .entry_blocked          (wb_reading_q[save_entry[lane]]),
+        .entry_blocked          (entry_wb_reading[save_entry[lane]]),
         .save_bank_valid        (port_valid[SAVE_PORT+lane]),
         .save_bank_index        (port_bank[SAVE_PORT+lane]),
         .save_bank_addr         (port_addr[SAVE_PORT+lane]),
@@ -631,76 +525,33 @@ module ppk_ctx_mgr
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Commit one save per cycle, since the slot reference ports are single
-  ppk_rr_arb #(
-      .N(LANES)
-  ) u_commit_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(commit_valid),
-      .advance(1'b1),
-      .grant  (commit_grant)
+  // Commit saves and count slot references
+  ppk_ctx_commit #(
+      .ENTRIES(ENTRIES)
+  ) u_commit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_all_cfg       (csr_all_cfg),
+      .commit_valid      (commit_valid),
+      .commit_grant      (commit_grant),
+      .commit_kind       (commit_kind),
+      .commit_header     (commit_header),
+      .save_entry        (save_entry),
+      .save_none         (save_none),
+      .entry_live        (entry_live),
+      .entry_slot        (entry_slot),
+      .mark_fire         (mark_fire),
+      .mark_dec          (mark_dec),
+      .hit_entry         (hit_entry),
+      .commit_fire       (commit_fire),
+      .commit_apply      (commit_apply),
+      .commit_entry      (commit_entry),
+      .commit_kind_sel   (commit_kind_sel),
+      .commit_header_sel (commit_header_sel),
+      .ctx_rsm_ref_inc   (ctx_rsm_ref_inc),
+      .ctx_rsm_ref_dec   (ctx_rsm_ref_dec),
+      .ctx_lane_save_done(ctx_lane_save_done)
   );
-
-  assign commit_fire = (commit_valid != '0);
-
-  always_comb begin
-    commit_entry = '0;
-    commit_apply = 1'b0;
-    commit_kind_sel = SAVE_DISCARD;
-    commit_header_sel = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (commit_grant[lane]) begin
-        commit_entry = save_entry[lane];
-        commit_apply = !save_none[lane];
-        commit_kind_sel = ppk_save_kind_e'(commit_kind[lane]);
-        commit_header_sel = commit_header[lane];
-      end
-    end
-  end
-
-  // Compare the old and new slot references
-  assign commit_old_live = live[commit_entry];
-  assign commit_new_live = commit_header_sel.valid &&
-                           (commit_header_sel.generation == csr_all_cfg.generation);
-
-  always_comb begin
-    commit_inc = 1'b0;
-    commit_dec = 1'b0;
-    if (commit_apply) begin
-      case (commit_kind_sel)
-        SAVE_WRITE: begin
-          commit_inc = commit_new_live && (!commit_old_live ||
-                                           (hdr_slot_q[commit_entry] != commit_header_sel.slot));
-          commit_dec = commit_old_live && (!commit_new_live ||
-                                           (hdr_slot_q[commit_entry] != commit_header_sel.slot));
-        end
-        SAVE_DROP: begin
-          commit_dec = commit_old_live;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_inc_q   <= '0;
-      ref_dec_q   <= '0;
-      save_done_q <= '0;
-    end else begin
-      ref_inc_q.valid <= commit_inc;
-      ref_inc_q.slot <= commit_header_sel.slot;
-      ref_dec_q.valid <= commit_dec || mark_dec;
-      ref_dec_q.slot <= mark_fire ? hdr_slot_q[hit_entry] : hdr_slot_q[commit_entry];
-      save_done_q <= commit_grant & {LANES{commit_fire}};
-    end
-  end
-
-  assign ctx_rsm_ref_inc = ref_inc_q;
-  assign ctx_rsm_ref_dec = ref_dec_q;
-  assign ctx_lane_save_done = save_done_q;
 
   // Run context commands
   ppk_ctx_cmd #(
@@ -710,13 +561,13 @@ module ppk_ctx_mgr
       .rst_n             (rst_n),
       .csr_ctx_cmd       (csr_ctx_cmd),
       .ctx_csr_cmd_busy  (ctx_csr_cmd_busy),
-      .entry_pinned      (pinned_q),
-      .entry_dirty       (dirty_q),
-      .entry_filling     (filling_q),
-      .entry_saving      (saving_q),
-      .entry_wb_busy     (wb_busy_q),
-      .entry_dirty_set   (dirty_set_mask),
-      .lookup_busy       (lookup_valid_q),
+      .entry_pinned      (entry_pinned),
+      .entry_dirty       (entry_dirty),
+      .entry_filling     (entry_filling),
+      .entry_saving      (entry_saving),
+      .entry_wb_busy     (entry_wb_busy),
+      .entry_dirty_set   (entry_dirty_set),
+      .lookup_busy       (lookup_busy),
       .lookup_done       (lookup_done),
       .lookup_mark       (mark_fire),
       .lookup_alloc      (alloc_fire),
@@ -741,153 +592,6 @@ module ppk_ctx_mgr
       .cmd_entry         (cmd_entry),
       .cmd_idle          (cmd_idle)
   );
-
-  // Mark this cycle's dirty events per entry
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      dirty_set_mask[entry] = (wb_done_valid && (wb_done_entry == entry_index_t'(entry)) &&
-                               wb_done_error) ||
-                              (mark_fire && (hit_entry == entry_index_t'(entry))) ||
-                              (commit_apply && (commit_entry == entry_index_t'(entry)) &&
-                               ((commit_kind_sel == SAVE_WRITE) ||
-                                (commit_kind_sel == SAVE_DROP)));
-    end
-  end
-
-  // Update entry state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      present_q <= '0;
-      pinned_q <= '0;
-      dirty_q <= '0;
-      filling_q <= '0;
-      fill_error_q <= '0;
-      wb_busy_q <= '0;
-      wb_reading_q <= '0;
-      saving_q <= '0;
-      hdr_valid_q <= '0;
-      hdr_gen_ok_q <= '0;
-      hdr_slot_q <= '0;
-      entry_beats_q <= '0;
-      age_q <= '0;
-      flow_q <= '0;
-      wb_failed_q <= '0;
-    end else begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        // Age every entry on each load, restart on use
-        if (age_tick && (age_q[entry] != '1)) begin
-          age_q[entry] <= age_q[entry] + 1'b1;
-        end
-
-        // New context
-        if (alloc_fire && (alloc_entry == entry_index_t'(entry))) begin
-          present_q[entry] <= 1'b1;
-          flow_q[entry] <= lookup_flow_q;
-          pinned_q[entry] <= 1'b1;
-          filling_q[entry] <= 1'b1;
-          fill_error_q[entry] <= 1'b0;
-          dirty_q[entry] <= 1'b0;
-          hdr_valid_q[entry] <= 1'b0;
-          hdr_gen_ok_q[entry] <= 1'b0;
-          age_q[entry] <= '0;
-          wb_failed_q[entry] <= 1'b0;
-        end
-
-        // Hit pins the entry
-        if (pin_fire && (hit_entry == entry_index_t'(entry))) begin
-          pinned_q[entry] <= 1'b1;
-          age_q[entry] <= '0;
-        end
-
-        // Invalidate in place
-        if (mark_fire && (hit_entry == entry_index_t'(entry))) begin
-          hdr_valid_q[entry] <= 1'b0;
-          dirty_q[entry] <= 1'b1;
-        end
-
-        // Fill landed
-        if (fill_done_valid && (fill_done_entry == entry_index_t'(entry))) begin
-          filling_q[entry] <= 1'b0;
-          fill_error_q[entry] <= fill_done_error;
-          hdr_valid_q[entry] <= !fill_done_error && fill_done_header.valid;
-          hdr_gen_ok_q[entry] <= (fill_done_header.generation == csr_all_cfg.generation);
-          hdr_slot_q[entry] <= fill_done_header.slot;
-          entry_beats_q[entry] <= clamp_entries(fill_done_header.entry_count);
-        end
-
-        // Command releases
-        if (cmd_unpin && (cmd_entry == entry_index_t'(entry))) begin
-          pinned_q[entry] <= 1'b0;
-        end
-        if (cmd_free && (cmd_entry == entry_index_t'(entry))) begin
-          present_q[entry] <= 1'b0;
-          pinned_q[entry] <= 1'b0;
-          fill_error_q[entry] <= 1'b0;
-        end
-
-        // Save in progress
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (save_accept[lane] && !pin_none_q[lane_ctx_save_req[lane].tag] &&
-              (pin_entry_q[lane_ctx_save_req[lane].tag] == entry_index_t'(entry))) begin
-            saving_q[entry] <= 1'b1;
-          end
-        end
-
-        // Save committed
-        if (commit_apply && (commit_entry == entry_index_t'(entry))) begin
-          saving_q[entry] <= 1'b0;
-          pinned_q[entry] <= 1'b0;
-          age_q[entry] <= '0;
-          case (commit_kind_sel)
-            SAVE_WRITE: begin
-              hdr_valid_q[entry] <= commit_header_sel.valid;
-              hdr_gen_ok_q[entry] <= (commit_header_sel.generation == csr_all_cfg.generation);
-              hdr_slot_q[entry] <= commit_header_sel.slot;
-              entry_beats_q[entry] <= clamp_entries(commit_header_sel.entry_count);
-              fill_error_q[entry] <= 1'b0;
-              dirty_q[entry] <= 1'b1;
-            end
-            SAVE_DROP: begin
-              hdr_valid_q[entry] <= 1'b0;
-              dirty_q[entry] <= 1'b1;
-            end
-            default: begin
-              if (fill_error_q[entry]) begin
-                present_q[entry] <= 1'b0;
-                fill_error_q[entry] <= 1'b0;
-              end
-            end
-          endcase
-        end
-
-        // Write-back progress, an error leaves the entry dirty
-        if (wb_start_fire && (wb_start_entry == entry_index_t'(entry))) begin
-          wb_busy_q[entry] <= 1'b1;
-          wb_reading_q[entry] <= 1'b1;
-          dirty_q[entry] <= 1'b0;
-        end
-        if (wb_read_done_valid && (wb_read_done_entry == entry_index_t'(entry))) begin
-          wb_reading_q[entry] <= 1'b0;
-        end
-
-        // Remember a failed write-back
-        if (wb_done_valid && (wb_done_entry == entry_index_t'(entry))) begin
-          wb_busy_q[entry]   <= 1'b0;
-          wb_failed_q[entry] <= wb_done_error;
-          if (wb_done_error) begin
-            dirty_q[entry] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  function automatic logic [ENTRY_BEATS_W-1:0] clamp_entries(input logic [7:0] count);
-    if (count > 8'(CTX_MAX_ENTRIES)) begin
-      return ENTRY_BEATS_W'(CTX_MAX_ENTRIES);
-    end
-    return ENTRY_BEATS_W'(count);
-  endfunction
 
   // Report errors and counters
   always_ff @(posedge clk or negedge rst_n) begin
@@ -916,16 +620,14 @@ module ppk_ctx_mgr
   assign ctx_csr_hit = hit_q_pulse;
   assign ctx_csr_miss = miss_q_pulse;
 
-  assign ctx_csr_idle = !lookup_valid_q && cmd_idle && fill_idle && wb_idle &&
-                        (pinned_q == '0) && (stream_valid == '0) && (load_idle == '1) &&
+  assign ctx_csr_idle = !lookup_busy && cmd_idle && fill_idle && wb_idle &&
+                        (entry_pinned == '0) && (stream_valid == '0) && (load_idle == '1) &&
                         (save_idle == '1);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the tag, lane, flow and FLOW_START of a job are used here
-  ppk_job_t unused_job;
-  assign unused_job = dispatch_all_job;
-  logic unused_cfg;
-  assign unused_cfg = ^{csr_all_cfg, stream_head, fill_done_header, commit_header_sel};
+  // Stream heads are left unread
+  logic unused_stream_head;
+  assign unused_stream_head = ^stream_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -18,6 +18,9 @@ CTX_RTL := \
   $(CTX_ROOT)/rtl/core/ppk_ctx_wb.sv \
   $(CTX_ROOT)/rtl/core/ppk_ctx_load.sv \
   $(CTX_ROOT)/rtl/core/ppk_ctx_save.sv \
+  $(CTX_ROOT)/rtl/core/ppk_ctx_table.sv \
+  $(CTX_ROOT)/rtl/core/ppk_ctx_lookup.sv \
+  $(CTX_ROOT)/rtl/core/ppk_ctx_commit.sv \
   $(CTX_ROOT)/rtl/core/ppk_ctx_mgr.sv \
   $(CTX_ROOT)/rtl/core/ppk_dma.sv \
   $(CTX_ROOT)/rtl/core/ppk_axi_mgr.sv
