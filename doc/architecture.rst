@@ -891,19 +891,21 @@ cycle each. The four-lane figure is measured only as far as ``perf_floor``
 Tracker
 -------
 
-``ppk_track`` takes events into a 16-beat FIFO (four events per beat),
-followed by a register for the head beat, and class beats into a two-entry
-FIFO, and latches the verifier watermark per tag. Its scheduler applies up to four class positions per cycle, in order,
-below the watermark and no more than three positions past the oldest
-unprocessed event, and then issues the group of events that end at the
-oldest position once that position's class failures are in. The scheduler's
+``ppk_track`` holds the job state, the entries and the match FIFO.
+``ppk_track_sched`` takes events into a 16-beat FIFO (four events per
+beat), followed by a register for the head beat, and class beats into a
+two-entry FIFO, and latches the verifier watermark per tag. Its scheduler
+applies up to four class positions per cycle, in order, below the
+watermark and no more than three positions past the oldest unprocessed
+event, and then issues the group of events that end at the oldest position
+once that position's class failures are in. The scheduler's
 advance (positions, failing bytes per class) is registered, and the entries
 and the class history apply it one cycle later. A second position register
 holds the position they have applied, and every age below is counted from
 it.
 
-A group passes four stages, one per cycle, and a new group can enter every
-cycle:
+A group passes four stages in ``ppk_track_stages``, one per cycle, and a
+new group can enter every cycle:
 
 .. list-table::
    :header-rows: 1
@@ -926,9 +928,9 @@ cycle:
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component inserts its end into its own entry, allocating one of four
-       free entries picked in the cycle before (the highest free
-       entry goes to a restore and the four lowest of the rest to
-       allocations, both found in log steps); the end's age and the first
+       free entries picked by ``ppk_track_alloc`` in the cycle before (the
+       highest free entry goes to a restore and the four lowest of the rest
+       to allocations, both found in log steps); the end's age and the first
        failing byte of the link-out class after it are formed here from the
        history up to this cycle
 

@@ -48,11 +48,14 @@ rtl/core/ppk_rsm_slots.sv
 rtl/core/ppk_store_xbar.sv
 rtl/core/ppk_top.sv
 rtl/core/ppk_track.sv
+rtl/core/ppk_track_alloc.sv
 rtl/core/ppk_track_class.sv
 rtl/core/ppk_track_entry.sv
 rtl/core/ppk_track_interval.sv
 rtl/core/ppk_track_link.sv
 rtl/core/ppk_track_save.sv
+rtl/core/ppk_track_sched.sv
+rtl/core/ppk_track_stages.sv
 rtl/core/ppk_verify.sv
 rtl/core/ppk_verify_lane.sv
 rtl/core/ppk_verify_read.sv

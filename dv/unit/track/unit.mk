@@ -16,6 +16,9 @@ RTL := $(ROOT)/rtl/core/ppk_pkg.sv \
        $(ROOT)/rtl/core/ppk_track_link.sv \
        $(ROOT)/rtl/core/ppk_track_class.sv \
        $(ROOT)/rtl/core/ppk_track_save.sv \
+       $(ROOT)/rtl/core/ppk_track_sched.sv \
+       $(ROOT)/rtl/core/ppk_track_stages.sv \
+       $(ROOT)/rtl/core/ppk_track_alloc.sv \
        $(ROOT)/rtl/core/ppk_track.sv
 
 CHECK := $(ROOT)/rtl/check/ppk_handshake_check.sv \

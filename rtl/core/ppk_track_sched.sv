@@ -1,0 +1,371 @@
+// Tracker input and scheduler
+
+module ppk_track_sched
+  import ppk_pkg::*;
+  import ppk_track_pkg::*;
+(
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+
+    // Verifier events and watermark
+    input  logic               [EVENTS_PER_CYCLE-1:0]                 verify_track_event_valid,
+    output logic                                                      track_verify_event_ready,
+    input  ppk_event_t         [EVENTS_PER_CYCLE-1:0]                 verify_track_event,
+    input  ppk_watermark_t                                            verify_track_watermark,
+
+    // Lane class beats
+    input  logic                                                      lane_track_class_valid,
+    output logic                                                      track_lane_class_ready,
+    input  ppk_class_beat_t                                           lane_track_class,
+
+    // Job state
+    input  logic                                                      job_active,
+    input  logic               [           TAG_W-1:0]                 cur_tag,
+    input  logic               [           POS_W-1:0]                 cur_base,
+    input  logic               [             POS_W:0]                 cur_next,
+    input  logic                                                      done_valid,
+    input  logic                                                      done_take,
+    input  logic                                                      match_room,
+
+    // Issued group
+    output logic                                                      issue,
+    output ppk_event_t         [EVENTS_PER_CYCLE-1:0]                 head_event,
+    output logic               [EVENTS_PER_CYCLE-1:0]                 group_mask,
+    output logic                                                      event_current,
+
+    // Advance, now and as applied a cycle later
+    output logic                                                      advance_valid,
+    output logic               [           POS_W-1:0]                 advance_pos,
+    output logic               [             POS_W:0]                 advance_next,
+    output logic                                                      beat_finished,
+    output logic                                                      beat_last,
+    output ppk_track_advance_t                                        applied_advance,
+    output logic               [         CLASSES-1:0][LANE_BYTES-1:0] applied_fail,
+    output logic               [           POS_W-1:0]                 applied_pos,
+    output logic                                                      sched_idle
+);
+
+  localparam int unsigned EVENTS = EVENTS_PER_CYCLE;
+  localparam int unsigned EVENT_BEAT_W = EVENTS * (1 + $bits(ppk_event_t));
+  localparam int unsigned CLASS_BEAT_W = $bits(ppk_class_beat_t);
+  localparam int unsigned EVENT_BEATS = 16;
+  localparam logic [POS_W:0] NO_LIMIT = {1'b1, {POS_W{1'b0}}};
+
+  // --------------------------------------------------------------------------
+  // Inputs
+
+  logic                                            event_fifo_valid;
+  logic                                            event_fifo_ready;
+  logic            [EVENT_BEAT_W-1:0]              event_fifo_data;
+  logic                                            event_head_valid_q;
+  logic            [EVENT_BEAT_W-1:0]              event_head_q;
+  logic            [      EVENTS-1:0]              head_valid;
+  logic            [      EVENTS-1:0]              head_used_q;
+  logic            [      EVENTS-1:0]              head_left;
+  logic                                            group_present;
+  // Only the first event's tag and end are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppk_event_t                                      group_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                            event_pop;
+  logic                                            class_fifo_valid;
+  logic                                            class_fifo_ready;
+  logic            [CLASS_BEAT_W-1:0]              class_fifo_data;
+  ppk_class_beat_t                                 class_head;
+  logic            [  LANE_BYTES-1:0]              head_bytes;
+  logic            [  LANE_BYTES-1:0][CLASSES-1:0] head_classes;
+
+  // Hold a whole position's events even at one per beat, since the watermark cannot pass
+  // the position until the last of them is taken
+  ppk_fifo #(
+      .WIDTH(EVENT_BEAT_W),
+      .DEPTH(EVENT_BEATS)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (|verify_track_event_valid),
+      .in_ready (track_verify_event_ready),
+      .in_data  ({verify_track_event_valid, verify_track_event}),
+      .out_valid(event_fifo_valid),
+      .out_ready(event_fifo_ready),
+      .out_data (event_fifo_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ppk_fifo #(
+      .WIDTH(CLASS_BEAT_W),
+      .DEPTH(2)
+  ) u_class_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lane_track_class_valid),
+      .in_ready (track_lane_class_ready),
+      .in_data  (lane_track_class),
+      .out_valid(class_fifo_valid),
+      .out_ready(class_fifo_ready),
+      .out_data (class_fifo_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Hold the head beat in a register, so the scheduler starts from flops, not the FIFO's read mux
+  assign event_fifo_ready = !event_head_valid_q || event_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_head_valid_q <= 1'b0;
+    end else if (event_fifo_ready) begin
+      event_head_valid_q <= event_fifo_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_fifo_ready && event_fifo_valid) begin
+      event_head_q <= event_fifo_data;
+    end
+  end
+
+  assign {head_valid, head_event} = event_head_q;
+  assign class_head = class_fifo_data;
+  assign head_bytes = class_head.valid;
+  assign head_classes = class_head.classes;
+  assign head_left = event_head_valid_q ? (head_valid & ~head_used_q) : '0;
+
+  // Gather the head beat's events that end at its lowest remaining position
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_event_t item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    group_first   = '0;
+    group_present = 1'b0;
+    for (int slot = EVENTS - 1; slot >= 0; slot--) begin
+      if (head_left[slot]) begin
+        group_first   = head_event[slot];
+        group_present = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      item = head_event[slot];
+      group_mask[slot] = head_left[slot] && (item.tag == group_first.tag) &&
+          (item.end_pos == group_first.end_pos);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Watermarks, latched per tag so a verifier running ahead is not lost
+
+  ppk_watermark_t                                                        mark_last_q;
+  logic               [     JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_q;
+  logic               [     JOB_TAGS-1:0]                                mark_passed_q;
+  logic               [     JOB_TAGS-1:0]                                mark_stale_q;
+  logic                                                                  mark_change;
+  logic               [     JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_d;
+  logic                                                                  event_mark_valid_q;
+  logic                                                                  event_mark_new_q;
+  logic               [        TAG_W-1:0]                                event_mark_tag_q;
+  logic               [        POS_W-1:0]                                event_mark_pos_q;
+
+  // --------------------------------------------------------------------------
+  // Scheduler
+
+  logic                                                                  class_current;
+  logic               [   LANE_BYTES-1:0]                                byte_apply;
+  logic               [   LANE_BYTES-1:0]                                byte_pending;
+  ppk_track_advance_t                                                    advance;
+  logic               [      CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail;
+  ppk_track_advance_t                                                    advance_q;
+  logic               [      CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail_q;
+  logic               [        POS_W-1:0]                                track_pos_q;
+  logic               [          POS_W:0]                                mark_limit;
+
+  // ==========================================================================
+  // Watermark table
+
+  assign mark_change = (verify_track_watermark != mark_last_q);
+
+  // Note the newest event taken. Events come in end order, so every event below it has been
+  // sent, and the verifier's own mark can trail it while the event FIFO is full.
+  always_ff @(posedge clk or negedge rst_n) begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_event_t item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    if (!rst_n) begin
+      event_mark_valid_q <= 1'b0;
+      event_mark_new_q   <= 1'b0;
+      event_mark_tag_q   <= '0;
+      event_mark_pos_q   <= '0;
+    end else begin
+      event_mark_new_q <= (|verify_track_event_valid) && track_verify_event_ready;
+      if ((|verify_track_event_valid) && track_verify_event_ready) begin
+        event_mark_valid_q <= 1'b1;
+      end else if (done_take && (event_mark_tag_q == cur_tag)) begin
+        event_mark_valid_q <= 1'b0;
+      end
+      for (int slot = 0; slot < EVENTS; slot++) begin
+        item = verify_track_event[slot];
+        if (verify_track_event_valid[slot] && track_verify_event_ready) begin
+          event_mark_tag_q <= item.tag;
+          event_mark_pos_q <= item.end_pos;
+        end
+      end
+    end
+  end
+
+  // Take the higher of the two marks for a tag, and clear it when its job ends
+  always_comb begin
+    mark_pos_d = mark_pos_q;
+    if (event_mark_new_q && (event_mark_pos_q > mark_pos_q[event_mark_tag_q])) begin
+      mark_pos_d[event_mark_tag_q] = event_mark_pos_q;
+    end
+    if (mark_change) begin
+      mark_pos_d[verify_track_watermark.tag] = verify_track_watermark.pos;
+      if (event_mark_valid_q && (event_mark_tag_q == verify_track_watermark.tag) &&
+          (event_mark_pos_q > verify_track_watermark.pos)) begin
+        mark_pos_d[verify_track_watermark.tag] = event_mark_pos_q;
+      end
+    end
+    if (done_take) begin
+      mark_pos_d[cur_tag] = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_last_q <= '0;
+      mark_pos_q <= '0;
+      mark_passed_q <= '0;
+      mark_stale_q <= '0;
+    end else begin
+      mark_last_q <= verify_track_watermark;
+      mark_pos_q  <= mark_pos_d;
+      if (mark_change) begin
+        if (verify_track_watermark.tag != mark_last_q.tag) begin
+          if (!mark_stale_q[mark_last_q.tag]) begin
+            mark_passed_q[mark_last_q.tag] <= 1'b1;
+          end
+          mark_passed_q[verify_track_watermark.tag] <= 1'b0;
+          mark_stale_q[verify_track_watermark.tag]  <= 1'b0;
+        end
+      end
+      // Forget a finished job's marks; a verifier still showing its tag will move on later
+      if (done_take) begin
+        mark_passed_q[cur_tag] <= 1'b0;
+        mark_stale_q[cur_tag]  <= (verify_track_watermark.tag == cur_tag);
+      end
+    end
+  end
+
+  assign mark_limit = mark_passed_q[cur_tag] ? NO_LIMIT : {1'b0, mark_pos_q[cur_tag]};
+
+  // ==========================================================================
+  // Scheduler: class failures up to a few positions past the oldest event, events once
+  // their position's failures are in
+
+  assign class_current = class_fifo_valid && job_active && !done_valid &&
+      (class_head.tag == cur_tag);
+  assign event_current = group_present && job_active && (group_first.tag == cur_tag);
+
+  // Compare positions one bit wider, since a job at offset 0 starts below the first byte
+  always_comb begin
+    logic [POS_W:0] byte_pos;
+    logic           open;
+    byte_apply = '0;
+    byte_pending = '0;
+    advance_pos = cur_base;
+    advance_next = cur_next;
+    open = class_current;
+    for (int index = 0; index < LANE_BYTES; index++) begin
+      byte_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
+      byte_pending[index] = head_bytes[index] && (byte_pos >= cur_next);
+      if (byte_pending[index]) begin
+        if (open && (byte_pos < mark_limit) && (!event_current ||
+            (byte_pos <= {1'b0, group_first.end_pos} + (POS_W + 1)'(AHEAD)))) begin
+          byte_apply[index] = 1'b1;
+          advance_pos = byte_pos[POS_W-1:0];
+          advance_next = byte_pos + (POS_W + 1)'(1);
+        end else begin
+          open = 1'b0;
+        end
+      end
+    end
+    beat_finished = class_current && (byte_pending == byte_apply);
+  end
+
+  assign class_fifo_ready = beat_finished;
+
+  // Collect the failures of the positions processed this cycle
+  always_comb begin
+    // Ages below four need two bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [     POS_W-1:0]             age;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [   CLASSES-1:0]             byte_classes;
+    logic [LANE_BYTES-1:0]             class_fail;
+    logic [   CLASSES-1:0]             fail_any;
+    logic [   CLASSES-1:0][POSM_W-1:0] fail_first;
+    age = '0;
+    advance_fail = '0;
+    fail_any = '0;
+    fail_first = '0;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      class_fail = '0;
+      for (int index = LANE_BYTES - 1; index >= 0; index--) begin
+        byte_classes = head_classes[index];
+        if (byte_apply[index] && !byte_classes[class_index]) begin
+          age = advance_pos - class_head.pos - POS_W'(index);
+          class_fail = class_fail | (LANE_BYTES'(1) << age[1:0]);
+          fail_any[class_index] = 1'b1;
+          fail_first[class_index] = POSM_W'(class_head.pos + POS_W'(index));
+        end
+      end
+      advance_fail[class_index] = class_fail;
+    end
+    advance.valid = |byte_apply;
+    advance.delta = 3'(advance_pos - cur_base);
+    advance.fail_any = fail_any;
+    advance.fail_first = fail_first;
+  end
+
+  // Register the advance, so the entries and the history apply it a cycle after the
+  // scheduler; the applied position trails the scheduler's by that cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance_q <= '0;
+      advance_fail_q <= '0;
+      track_pos_q <= '0;
+    end else begin
+      advance_q <= advance;
+      advance_fail_q <= advance_fail;
+      track_pos_q <= cur_base;
+    end
+  end
+
+  assign issue = event_current && ({1'b0, group_first.end_pos} < cur_next) && match_room &&
+      !done_valid;
+
+  // Consume the head beat once its last group is issued
+  assign event_pop = issue && (group_mask == head_left);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_used_q <= '0;
+    end else if (event_pop) begin
+      head_used_q <= '0;
+    end else if (issue) begin
+      head_used_q <= head_used_q | group_mask;
+    end
+  end
+
+  assign advance_valid = advance.valid;
+  assign beat_last = class_head.last;
+  assign applied_advance = advance_q;
+  assign applied_fail = advance_fail_q;
+  assign applied_pos = track_pos_q;
+  assign sched_idle = !event_fifo_valid && !event_head_valid_q && !class_fifo_valid;
+
+endmodule

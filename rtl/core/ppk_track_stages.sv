@@ -1,0 +1,593 @@
+// Tracker group stages
+
+module ppk_track_stages
+  import ppk_pkg::*;
+  import ppk_track_pkg::*;
+#(
+    parameter  int unsigned MATCH_DEPTH = 24,
+    localparam int unsigned MATCH_CNT_W = $clog2(MATCH_DEPTH + 1)
+) (
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+
+    // Issued group and job state
+    input  logic                                                         issue,
+    input  ppk_event_t         [EVENTS_PER_CYCLE-1:0]                    head_event,
+    input  logic               [EVENTS_PER_CYCLE-1:0]                    group_mask,
+    input  logic               [TAG_W-1:0]                               cur_tag,
+    // Positions are compared modulo 2^14, and the advance's delta is the entries' business
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic               [POS_W-1:0]                               track_pos,
+    input  ppk_track_advance_t                                           applied_advance,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               [CLASSES-1:0][HIST_W-1:0]                 hist,
+
+    // Entries and free candidates
+    input  ppk_track_entry_t   [TRACK_ENTRIES-1:0]                       entries,
+    input  logic               [TRACK_ENTRIES-1:0]                       entry_valid,
+    input  logic               [EVENTS_PER_CYCLE-1:0]                    cand_valid,
+    input  logic               [EVENTS_PER_CYCLE-1:0][TRACK_ENTRIES-1:0] cand_row,
+    input  logic               [ENTRY_CNT_W-1:0]                         free_count,
+    input  logic                                                         load_valid,
+    input  logic               [TRACK_ENTRIES-1:0]                       load_cand_row,
+
+    // Groups in flight
+    output logic                                                         group_b,
+    output logic                                                         group_c,
+    output logic                                                         group_d,
+    output logic               [MATCH_CNT_W-1:0]                         last_b,
+    output logic               [MATCH_CNT_W-1:0]                         last_c,
+    output logic               [MATCH_CNT_W-1:0]                         last_d,
+    output ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                    slot_d,
+
+    // Stage D results
+    output logic               [EVENTS_PER_CYCLE-1:0]                    want_match,
+    output logic               [EVENTS_PER_CYCLE-1:0][AGE_W-1:0]         end_age,
+    output logic                                                         alloc_denied,
+    output ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0]                    insert,
+    output logic               [POSM_W-1:0]                              group_end_d,
+    output logic               [AGE_W-1:0]                               group_age_d,
+    output logic               [TRACK_ENTRIES-1:0][EVENTS_PER_CYCLE-1:0] entry_insert_hit,
+    output logic               [TRACK_ENTRIES-1:0]                       entry_load
+);
+
+  localparam int unsigned EVENTS = EVENTS_PER_CYCLE;
+
+  // --------------------------------------------------------------------------
+  // Pipeline
+
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_a;
+  logic               [  MATCH_CNT_W-1:0]                                last_a;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_b_q;
+  logic                                                                  group_b_q;
+  logic               [  MATCH_CNT_W-1:0]                                last_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_a;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             look_hit_b;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_b;
+  ppk_track_entry_t   [       EVENTS-1:0]                                look_entry;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_b;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_b;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_b;
+  logic               [       EVENTS-1:0][     BITMAP_W-1:0]             hist_in_b;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_c_q;
+  logic                                                                  group_c_q;
+  logic               [  MATCH_CNT_W-1:0]                                last_c_q;
+  ppk_track_entry_t   [       EVENTS-1:0]                                entry_c_q;
+  logic               [       POSM_W-1:0]                                pos_c_q;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_c_q;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_c_q;
+  logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_c_q;
+  logic               [       EVENTS-1:0][     BITMAP_W-1:0]             hist_in_c_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c;
+  logic               [       EVENTS-1:0][     FORWARDS-1:0]             forward_valid;
+  logic               [       EVENTS-1:0][     FORWARDS-1:0][ AGE_W-1:0] forward_age;
+  logic               [       EVENTS-1:0]                                satisfied;
+  ppk_track_slot_t    [       EVENTS-1:0]                                slot_d_q;
+  logic                                                                  group_d_q;
+  logic               [  MATCH_CNT_W-1:0]                                last_d_q;
+  logic               [       EVENTS-1:0]                                satisfied_d_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d_q;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_d;
+  logic               [       EVENTS-1:0][       EVENTS-1:0]             same_key_c;
+  logic               [       EVENTS-1:0][       EVENTS-1:0]             same_key_d_q;
+  logic               [TRACK_ENTRIES-1:0][       EVENTS-1:0]             entry_alloc;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             alloc_row;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             alloc_row_q;
+  logic               [       EVENTS-1:0]                                place_found;
+  logic               [       EVENTS-1:0]                                cap_valid;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             cap;
+  logic               [       EVENTS-1:0]                                want_insert;
+  logic               [       EVENTS-1:0]                                want_alloc;
+  logic               [       EVENTS-1:0]                                alloc_ok;
+  logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             alloc_pick;
+  logic               [       EVENTS-1:0]                                alloc_made_q;
+  logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0]             alloc_key_q;
+  logic               [       EVENTS-1:0]                                forward_valid_q;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             forward_end_q;
+
+  // Point a one-hot at an entry allocated last cycle under the key
+  function automatic logic [TRACK_ENTRIES-1:0] take_alloc(
+      input logic [TRACK_ENTRIES-1:0] row, input logic [RULE_W+COMP_W-1:0] key,
+      input logic [EVENTS-1:0] made, input logic [EVENTS-1:0][RULE_W+COMP_W-1:0] made_key,
+      input logic [EVENTS-1:0][TRACK_ENTRIES-1:0] made_row);
+    logic [TRACK_ENTRIES-1:0] result;
+    result = row;
+    for (int other = 0; other < EVENTS; other++) begin
+      if (made[other] && (made_key[other] == key)) begin
+        result = made_row[other];
+      end
+    end
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Stage A: decode the group and look up both keys of each event
+
+  always_comb begin
+    logic            [POS_W:0]                start_pos;
+    logic            [POS_W:0]                depth_limit;
+    logic                                     end_ok;
+    // The event's own tag is checked at the group
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_event_t                               item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    ppk_comp_rec_t                            rec;
+    ppk_track_slot_t                          one;
+    logic            [    2:0][LIT_LEN_W-1:0] start_back;
+    logic            [    2:0]                start_ok;
+    logic            [    2:0]                len_mask;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      item = head_event[slot];
+      rec = item.rec;
+      len_mask = item.len_mask;
+      one = '0;
+      one.valid = issue && group_mask[slot];
+      one.rule = rec.rule;
+      one.comp = rec.comp;
+      one.last = rec.last;
+      one.out_key = track_key(rec);
+      one.form_in = rec.form_in;
+      one.gap_min = rec.gap_min_in;
+      one.gap_max = rec.gap_max_in;
+      one.class_en = rec.class_en_in;
+      one.class_id = rec.class_in;
+      one.end_pos = POSM_W'(item.end_pos);
+      depth_limit = (POS_W + 1)'(rec.offset_start) + (POS_W + 1)'(rec.depth_end);
+      end_ok = ((rec.depth_end == '0) || ({1'b0, item.end_pos} < depth_limit)) &&
+          ((rec.within_end == '0) || (item.end_pos < POS_W'(rec.within_end)));
+      start_back[0] = item.lit_len - LIT_LEN_W'(2);
+      start_back[1] = item.lit_len - LIT_LEN_W'(1);
+      start_back[2] = item.lit_len;
+      for (int start = 0; start < 3; start++) begin
+        start_pos = {1'b0, item.end_pos} - (POS_W + 1)'(start_back[start]);
+        start_ok[start] = len_mask[start] && end_ok && !start_pos[POS_W] &&
+            (start_pos[POS_W-1:0] >= POS_W'(rec.offset_start)) &&
+            ((start != 0) || (item.lit_len >= LIT_LEN_W'(2))) && (item.lit_len != '0);
+      end
+      one.start_back = start_back;
+      one.start_ok   = start_ok;
+      slot_a[slot]   = one;
+    end
+  end
+
+  // Match the current flow's entries on the previous and own component
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t                      one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_entry_t                     held;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                                 same_rule;
+    logic             [TRACK_ENTRIES-1:0] look_row;
+    logic             [TRACK_ENTRIES-1:0] place_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_a[slot];
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        held = entries[index];
+        same_rule = held.valid && (held.tag == cur_tag) && (held.key.rule == one.rule);
+        look_row[index] = same_rule && (held.key.comp == one.comp - COMP_W'(1)) && (one.comp != '0);
+        place_row[index] = same_rule && (held.key.comp == one.comp);
+      end
+      look_hit_a[slot]  = look_row;
+      place_hit_a[slot] = place_row;
+    end
+  end
+
+  // Count the group's last components, the matches it may push
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    last_a = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_a[slot];
+      last_a = last_a + MATCH_CNT_W'(one.valid && one.last);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_b_q <= 1'b0;
+      last_b_q  <= '0;
+      slot_b_q  <= '0;
+    end else begin
+      group_b_q <= issue;
+      last_b_q  <= last_a;
+      if (issue || group_b_q) begin
+        slot_b_q <= slot_a;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      look_hit_b_q  <= look_hit_a;
+      place_hit_b_q <= place_hit_a;
+    end
+  end
+
+  // ==========================================================================
+  // Stage B: read the link-in entry, with the position and history of this cycle
+
+  // Drop entries freed since the lookup and add those allocated last cycle
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_b_q[slot];
+      look_hit_b[slot] = '0;
+      if (one.comp != '0) begin
+        look_hit_b[slot] = take_alloc(
+          look_hit_b_q[slot] & entry_valid,
+          {
+            one.rule, one.comp - COMP_W'(1)
+          },
+          alloc_made_q,
+          alloc_key_q,
+          alloc_row_q
+        );
+      end
+      place_hit_b[slot] = take_alloc(
+        place_hit_b_q[slot] & entry_valid,
+        {
+          one.rule, one.comp
+        },
+        alloc_made_q,
+        alloc_key_q,
+        alloc_row_q
+      );
+    end
+  end
+
+  // Read the previous component's entry
+  always_comb begin
+    logic             [TRACK_ENTRIES-1:0] look_row;
+    ppk_track_entry_t                     held;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      look_row = look_hit_b[slot];
+      held = '0;
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        if (look_row[index]) begin
+          held = held | entries[index];
+        end
+      end
+      held.tag = '0;
+      held.key = '0;
+      held.newest = '0;
+      look_entry[slot] = held;
+    end
+  end
+
+  // Place each start's window of usable ends, as distances from the applied position
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    logic [HIST_W-1:0] row;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [POSM_W-1:0] event_age;
+    logic [STARTS-1:0][POSM_W-1:0] start_row;
+    logic [STARTS-1:0][POSM_W-1:0] near_row;
+    logic [STARTS-1:0][POSM_W-1:0] far_row;
+    logic [STARTS-1:0][LIT_LEN_W-1:0] back;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_b_q[slot];
+      back = one.start_back;
+      event_age = POSM_W'(track_pos) - one.end_pos;
+      for (int start = 0; start < STARTS; start++) begin
+        start_row[start] = event_age + POSM_W'(back[start]);
+        near_row[start]  = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_min);
+        far_row[start]   = start_row[start] + POSM_W'(1) + POSM_W'(one.gap_max);
+      end
+      start_age_b[slot] = start_row;
+      near_age_b[slot] = near_row;
+      far_age_b[slot] = far_row;
+      row = hist[one.class_id];
+      hist_in_b[slot] = row[BITMAP_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_c_q <= 1'b0;
+      last_c_q  <= '0;
+    end else begin
+      group_c_q <= group_b_q;
+      last_c_q  <= last_b_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_b_q) begin
+      slot_c_q <= slot_b_q;
+      entry_c_q <= look_entry;
+      pos_c_q <= POSM_W'(track_pos);
+      start_age_c_q <= start_age_b;
+      near_age_c_q <= near_age_b;
+      far_age_c_q <= far_age_b;
+      hist_in_c_q <= hist_in_b;
+      place_hit_c_q <= place_hit_b;
+    end
+  end
+
+  // ==========================================================================
+  // Stage C: test the link, with the inserts that the snapshot does not hold yet
+
+  // Take the group in stage D now and the one in stage D last cycle
+  always_comb begin
+    // Whole-record copies, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    ppk_track_slot_t other;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [RULE_W+COMP_W-1:0] look_key;
+    logic [FORWARDS-1:0] valid_row;
+    logic [FORWARDS-1:0][AGE_W-1:0] age_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_c_q[slot];
+      look_key = {one.rule, one.comp - COMP_W'(1)};
+      for (int source = 0; source < EVENTS; source++) begin
+        other = slot_d_q[source];
+        valid_row[source] = group_d_q && satisfied_d_q[source] && !other.last &&
+            (one.comp != '0) && ({other.rule, other.comp} == look_key);
+        age_row[source] = AGE_W'(pos_c_q - other.end_pos);
+        valid_row[EVENTS+source] = forward_valid_q[source] && (one.comp != '0) &&
+            (alloc_key_q[source] == look_key);
+        age_row[EVENTS+source] = AGE_W'(pos_c_q - forward_end_q[source]);
+      end
+      forward_valid[slot] = valid_row;
+      forward_age[slot] = age_row;
+      place_hit_c[slot] = take_alloc(place_hit_c_q[slot], {one.rule, one.comp}, alloc_made_q,
+                                     alloc_key_q, alloc_row_q);
+    end
+  end
+
+  for (genvar slot = 0; slot < EVENTS; slot++) begin : g_link
+    ppk_track_link u_link (
+        .slot         (slot_c_q[slot]),
+        .entry        (entry_c_q[slot]),
+        .cur_pos      (pos_c_q),
+        .start_age    (start_age_c_q[slot]),
+        .near_age     (near_age_c_q[slot]),
+        .far_age      (far_age_c_q[slot]),
+        .class_in_fail(hist_in_c_q[slot]),
+        .forward_valid(forward_valid[slot]),
+        .forward_age  (forward_age[slot]),
+        .satisfied    (satisfied[slot])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_d_q <= 1'b0;
+      last_d_q  <= '0;
+    end else begin
+      group_d_q <= group_c_q;
+      last_d_q  <= last_c_q;
+    end
+  end
+
+  // Compare keys with the group now in stage D, whose allocations stage D will take over
+  always_comb begin
+    // Whole-record copies, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    ppk_track_slot_t other;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [EVENTS-1:0] match_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_c_q[slot];
+      for (int source = 0; source < EVENTS; source++) begin
+        other = slot_d_q[source];
+        match_row[source] = {one.rule, one.comp} == {other.rule, other.comp};
+      end
+      same_key_c[slot] = match_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_c_q) begin
+      slot_d_q <= slot_c_q;
+      satisfied_d_q <= satisfied;
+      place_hit_d_q <= place_hit_c;
+      same_key_d_q <= same_key_c;
+    end
+  end
+
+  // ==========================================================================
+  // Stage D: match, allocate and insert
+
+  // Drop entries freed since stage B and add those allocated last cycle, whose keys stage C
+  // compared already
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0] place_row;
+    logic [       EVENTS-1:0] match_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      place_row = place_hit_d_q[slot] & entry_valid;
+      place_found[slot] = (place_row != '0);
+      match_row = same_key_d_q[slot];
+      for (int other = 0; other < EVENTS; other++) begin
+        if (alloc_made_q[other] && match_row[other]) begin
+          place_row = alloc_row_q[other];
+          place_found[slot] = 1'b1;
+        end
+      end
+      place_hit_d[slot] = place_row;
+    end
+  end
+
+  // Take the group's end, which all its events share, and its age
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    group_end_d = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_d_q[slot];
+      if (one.valid) begin
+        group_end_d = group_end_d | one.end_pos;
+      end
+    end
+    group_age_d = AGE_W'(POSM_W'(track_pos) - group_end_d);
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      end_age[slot] = group_age_d;
+    end
+  end
+
+  // Find the first failing byte of the outgoing link after each end, up to this position and
+  // then in this cycle's advance, which the entries would otherwise apply themselves
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    logic [HIST_W-1:0] row;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [CLASSES-1:0] fail_any;
+    logic [CLASSES-1:0][POSM_W-1:0] fail_first;
+    fail_any   = applied_advance.fail_any;
+    fail_first = applied_advance.fail_first;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_d_q[slot];
+      row = hist[one.out_key.class_id];
+      cap_valid[slot] = 1'b0;
+      cap[slot] = '0;
+      for (int age = 0; age < (1 << AGE_W); age++) begin
+        if ((AGE_W'(age) < end_age[slot]) && one.out_key.class_en && row[age]) begin
+          cap_valid[slot] = 1'b1;
+          cap[slot] = POSM_W'(track_pos) - POSM_W'(age);
+        end
+      end
+      if (!cap_valid[slot] && applied_advance.valid && one.out_key.class_en &&
+          fail_any[one.out_key.class_id]) begin
+        cap_valid[slot] = 1'b1;
+        cap[slot] = fail_first[one.out_key.class_id];
+      end
+    end
+  end
+
+  // Give new entries the free candidates in slot order
+  always_comb begin
+    int                rank;
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t   one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    ppk_track_insert_t request;
+    rank = 0;
+    alloc_denied = 1'b0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_d_q[slot];
+      want_match[slot] = group_d_q && satisfied_d_q[slot] && one.last;
+      want_insert[slot] = group_d_q && satisfied_d_q[slot] && !one.last;
+      want_alloc[slot] = want_insert[slot] && !place_found[slot];
+      alloc_ok[slot] = 1'b0;
+      alloc_pick[slot] = cand_row[rank[EVENT_W-1:0]];
+      if (want_alloc[slot]) begin
+        alloc_ok[slot] = cand_valid[rank[EVENT_W-1:0]] &&
+            (free_count >= ENTRY_CNT_W'(EVENT_RESERVE));
+        alloc_denied = alloc_denied || !alloc_ok[slot];
+        rank = rank + 1;
+      end
+      request.alloc = want_alloc[slot];
+      request.key = one.out_key;
+      request.cap_valid = cap_valid[slot];
+      request.cap = cap[slot];
+      insert[slot] = request;
+    end
+  end
+
+  // Aim each insert at its entry, and keep the allocations as one-hots for the next group
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0] place_row;
+    logic [TRACK_ENTRIES-1:0] alloc_pick_row;
+    logic [       EVENTS-1:0] hit_row;
+    logic [       EVENTS-1:0] new_row;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      for (int slot = 0; slot < EVENTS; slot++) begin
+        place_row = place_hit_d[slot];
+        alloc_pick_row = alloc_pick[slot];
+        new_row[slot] = want_alloc[slot] && alloc_ok[slot] && alloc_pick_row[index];
+        hit_row[slot] = want_insert[slot] && (want_alloc[slot] ? new_row[slot] : place_row[index]);
+      end
+      entry_insert_hit[index] = hit_row;
+      entry_alloc[index] = new_row;
+      entry_load[index] = load_valid && load_cand_row[index];
+    end
+  end
+
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0] new_row;
+    logic [       EVENTS-1:0] alloc_row_index;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        alloc_row_index = entry_alloc[index];
+        new_row[index] = alloc_row_index[slot];
+      end
+      alloc_row[slot] = new_row;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_made_q <= '0;
+      alloc_row_q <= '0;
+      forward_valid_q <= '0;
+    end else begin
+      alloc_made_q <= want_alloc & alloc_ok;
+      alloc_row_q <= alloc_row;
+      forward_valid_q <= want_insert;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_d_q[slot];
+      alloc_key_q[slot]   <= {one.rule, one.comp};
+      forward_end_q[slot] <= one.end_pos;
+    end
+  end
+
+  assign group_b = group_b_q;
+  assign group_c = group_c_q;
+  assign group_d = group_d_q;
+  assign last_b = last_b_q;
+  assign last_c = last_c_q;
+  assign last_d = last_d_q;
+  assign slot_d = slot_d_q;
+
+endmodule
