@@ -79,6 +79,9 @@ Shared primitives sit in ``rtl/prim``: ``ppk_fifo``, ``ppk_skid``,
 ``ppk_reset_sync``. The RAM wrappers map an array of more than 4,096 bits to
 ASAP7 macros when ``PPK_SRAM_MACROS`` is defined (synthesis) and to a plain
 array otherwise. Both have a registered read with one cycle of latency.
+Each takes its macro from its own table in ``ppk_macro_pkg``, choosing the
+one that leaves the fewest unused bits, then the least area, then the
+fewest tiles.
 
 Conventions
 -----------

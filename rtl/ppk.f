@@ -1,5 +1,6 @@
 rtl/core/ppk_pkg.sv
 rtl/core/ppk_track_pkg.sv
+rtl/prim/ppk_macro_pkg.sv
 rtl/prim/ppk_fifo.sv
 rtl/prim/ppk_ram_1r1w.sv
 rtl/prim/ppk_ram_sp.sv

@@ -15,74 +15,11 @@ module ppk_ram_1r1w #(
 );
 
 `ifdef PPK_SRAM_MACROS
-  localparam int unsigned MACRO_COUNT = 3;
+  import ppk_macro_pkg::*;
 
-  // Look up the depth, width and area (0.01 um2 units) of a candidate macro
-  function automatic int unsigned macro_depth(int unsigned index);
-    case (index)
-      0 : return 128;  // fakeregfile_128x64
-      1 : return 64;  // fakeregfile_64x64
-      2 : return 32;  // fakeregfile_32x46
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned index);
-    case (index)
-      0 : return 64;
-      1 : return 64;
-      2 : return 46;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_area(int unsigned index);
-    case (index)
-      0 : return 28090;
-      1 : return 23408;
-      2 : return 10214;
-      default: return 32'hffff_ffff;
-    endcase
-  endfunction
-
-  // Pick the macro that leaves the fewest unused bits, then the least area,
-  // then the fewest tiles
-  function automatic int unsigned best_macro();
-    int unsigned     columns;
-    int unsigned     rows;
-    longint unsigned tiles;
-    longint unsigned waste;
-    longint unsigned area;
-    longint unsigned best_waste;
-    longint unsigned best_area;
-    longint unsigned best_tiles;
-    int unsigned     best;
-
-    best = 0;
-    best_waste = '1;
-    best_area = '1;
-    best_tiles = '1;
-    for (int unsigned index = 0; index < MACRO_COUNT; index++) begin
-      columns = (WIDTH + macro_width(index) - 1) / macro_width(index);
-      rows = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
-      tiles = 64'(columns) * 64'(rows);
-      waste = tiles * 64'(macro_depth(index)) * 64'(macro_width(index)) - 64'(WIDTH) * 64'(DEPTH);
-      area = tiles * 64'(macro_area(index));
-      if ((waste < best_waste) ||
-          (waste == best_waste && area < best_area) ||
-          (waste == best_waste && area == best_area && tiles < best_tiles)) begin
-        best = index;
-        best_waste = waste;
-        best_area = area;
-        best_tiles = tiles;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned MACRO = best_macro();
-  localparam int unsigned MACRO_DEPTH = macro_depth(MACRO);
-  localparam int unsigned MACRO_WIDTH = macro_width(MACRO);
+  localparam int unsigned MACRO = best_macro(MACRO_1R1W, WIDTH, DEPTH);
+  localparam int unsigned MACRO_DEPTH = macro_depth(MACRO_1R1W, MACRO);
+  localparam int unsigned MACRO_WIDTH = macro_width(MACRO_1R1W, MACRO);
   localparam bit MAPPED = (WIDTH * DEPTH > 4096);
 `else
   localparam bit MAPPED = 1'b0;

@@ -6,6 +6,7 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(abspath $(ROOT)/../build/ram)
 
 RTL := \
+  $(ROOT)/rtl/prim/ppk_macro_pkg.sv \
   $(ROOT)/rtl/prim/ppk_ram_sp.sv \
   $(ROOT)/rtl/prim/ppk_ram_1r1w.sv
 
