@@ -41,8 +41,10 @@ Units
    * - ``ppk_dma``
      - payload reads per lane within the run-ahead limit, pacing of each
        job's last read, error status
-   * - ``ppk_ctx_mgr``, ``ppk_ctx_cmd``, ``ppk_ctx_pick``, ``ppk_ctx_banks``,
-       ``ppk_ctx_fill``, ``ppk_ctx_load``, ``ppk_ctx_save``, ``ppk_ctx_wb``
+   * - ``ppk_ctx_mgr``, ``ppk_ctx_table``, ``ppk_ctx_lookup``,
+       ``ppk_ctx_commit``, ``ppk_ctx_cmd``, ``ppk_ctx_pick``,
+       ``ppk_ctx_banks``, ``ppk_ctx_fill``, ``ppk_ctx_load``,
+       ``ppk_ctx_save``, ``ppk_ctx_wb``
      - 64-entry context cache, fills, write-backs, lane load and save
        streams, context commands, context slot references
    * - ``ppk_rsm``, ``ppk_rsm_slots``, ``ppk_rsm_load``, ``ppk_rsm_fill``
@@ -77,6 +79,9 @@ Shared primitives sit in ``rtl/prim``: ``ppk_fifo``, ``ppk_skid``,
 ``ppk_reset_sync``. The RAM wrappers map an array of more than 4,096 bits to
 ASAP7 macros when ``PPK_SRAM_MACROS`` is defined (synthesis) and to a plain
 array otherwise. Both have a registered read with one cycle of latency.
+Each takes its macro from its own table in ``ppk_macro_pkg``, choosing the
+one that leaves the fewest unused bits, then the least area, then the
+fewest tiles.
 
 Conventions
 -----------
@@ -485,18 +490,18 @@ that arrives after the job's last beat has been sent is ignored.
 Context manager
 ---------------
 
-The cache keeps, per entry in flops, the flow tag and the state flags
-present, pinned, dirty, filling, fill error, write-back busy, write-back
-reading and saving, plus the header fields it needs (valid, generation
-match, slot, number of entry beats) and an 8-bit age. The data sits in
-``ppk_ctx_banks``, eight single-port banks of 256 × 256 bits. Beat i of
-entry e is in bank i mod 8 at row {e, i / 8}, so a stream of consecutive
-beats visits every bank in turn. Each bank serves the fill port outright and
+The cache keeps, per entry in flops of ``ppk_ctx_table``, the flow tag and
+the state flags present, pinned, dirty, filling, fill error, write-back
+busy, write-back reading and saving, plus the header fields it needs
+(valid, generation match, slot, number of entry beats) and an 8-bit age.
+The data sits in ``ppk_ctx_banks``, eight single-port banks of 256 × 256
+bits. Beat i of entry e is in bank i mod 8 at row {e, i / 8}, so a stream
+of consecutive beats visits every bank in turn. Each bank serves the fill port outright and
 shares its remaining ports (four save, four load, one write-back) by
 round-robin.
 
-A lookup is accepted when the lookup stage is free. The flow is compared
-with all 64 tags and the result registered, and the decision is taken in
+A lookup is accepted when the lookup stage (``ppk_ctx_lookup``) is free.
+The flow is compared with all 64 tags and the result registered, and the decision is taken in
 the next cycle, so the manager takes a new load about every three cycles.
 On a hit the entry is pinned and a load stream is queued for the lane. On a
 miss ``ppk_ctx_pick`` offers a victim among the entries that are not
@@ -528,8 +533,9 @@ header, tail, class failures and the saved entries. Each lane also has a
 ``ppk_ctx_save`` with a two-beat FIFO. It writes the beats into the entry
 named by the job's tag as they arrive, waits while a write-back is still
 reading that entry, and commits once the header is in. Commits are granted
-one per cycle by round-robin because the reference ports are single. A
-commit updates the header state, sets the entry dirty and unpins it.
+in ``ppk_ctx_commit``, one per cycle by round-robin because the reference
+ports are single. A commit updates the header state, sets the entry dirty
+and unpins it.
 
 ``ppk_ctx_wb`` reads one entry at a time, sending only the beats in use
 (the header alone for an invalid context), into a four-beat data FIFO and
@@ -959,19 +965,21 @@ cycle each. The four-lane figure is measured only as far as ``perf_floor``
 Tracker
 -------
 
-``ppk_track`` takes events into a 16-beat FIFO (four events per beat),
-followed by a register for the head beat, and class beats into a two-entry
-FIFO, and latches the verifier watermark per tag. Its scheduler applies up to four class positions per cycle, in order,
-below the watermark and no more than three positions past the oldest
-unprocessed event, and then issues the group of events that end at the
-oldest position once that position's class failures are in. The scheduler's
+``ppk_track`` holds the job state, the entries and the match FIFO.
+``ppk_track_sched`` takes events into a 16-beat FIFO (four events per
+beat), followed by a register for the head beat, and class beats into a
+two-entry FIFO, and latches the verifier watermark per tag. Its scheduler
+applies up to four class positions per cycle, in order, below the
+watermark and no more than three positions past the oldest unprocessed
+event, and then issues the group of events that end at the oldest position
+once that position's class failures are in. The scheduler's
 advance (positions, failing bytes per class) is registered, and the entries
 and the class history apply it one cycle later. A second position register
 holds the position they have applied, and every age below is counted from
 it.
 
-A group passes four stages, one per cycle, and a new group can enter every
-cycle:
+A group passes four stages in ``ppk_track_stages``, one per cycle, and a
+new group can enter every cycle:
 
 .. list-table::
    :header-rows: 1
@@ -994,9 +1002,9 @@ cycle:
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component inserts its end into its own entry, allocating one of four
-       free entries picked in the cycle before (the highest free
-       entry goes to a restore and the four lowest of the rest to
-       allocations, both found in log steps); the end's age and the first
+       free entries picked by ``ppk_track_alloc`` in the cycle before (the
+       highest free entry goes to a restore and the four lowest of the rest
+       to allocations, both found in log steps); the end's age and the first
        failing byte of the link-out class after it are formed here from the
        history up to this cycle
 

@@ -1,5 +1,6 @@
 rtl/core/ppk_pkg.sv
 rtl/core/ppk_track_pkg.sv
+rtl/prim/ppk_macro_pkg.sv
 rtl/prim/ppk_fifo.sv
 rtl/prim/ppk_ram_1r1w.sv
 rtl/prim/ppk_ram_sp.sv
@@ -12,11 +13,14 @@ rtl/core/ppk_axi_mgr.sv
 rtl/core/ppk_csr.sv
 rtl/core/ppk_ctx_banks.sv
 rtl/core/ppk_ctx_cmd.sv
+rtl/core/ppk_ctx_commit.sv
 rtl/core/ppk_ctx_fill.sv
 rtl/core/ppk_ctx_load.sv
+rtl/core/ppk_ctx_lookup.sv
 rtl/core/ppk_ctx_mgr.sv
 rtl/core/ppk_ctx_pick.sv
 rtl/core/ppk_ctx_save.sv
+rtl/core/ppk_ctx_table.sv
 rtl/core/ppk_ctx_wb.sv
 rtl/core/ppk_decode.sv
 rtl/core/ppk_desc_check.sv
@@ -45,11 +49,14 @@ rtl/core/ppk_rsm_slots.sv
 rtl/core/ppk_store_xbar.sv
 rtl/core/ppk_top.sv
 rtl/core/ppk_track.sv
+rtl/core/ppk_track_alloc.sv
 rtl/core/ppk_track_class.sv
 rtl/core/ppk_track_entry.sv
 rtl/core/ppk_track_interval.sv
 rtl/core/ppk_track_link.sv
 rtl/core/ppk_track_save.sv
+rtl/core/ppk_track_sched.sv
+rtl/core/ppk_track_stages.sv
 rtl/core/ppk_verify.sv
 rtl/core/ppk_verify_lane.sv
 rtl/core/ppk_verify_read.sv
