@@ -265,10 +265,14 @@ package ppk_rule_pkg;
   function automatic int comp_literal(int i);
     string text;
     int n;
+    int first;
     sc_list.delete();
     if (ca_bytes[i] >= 0) begin
+      // Take the offset by subtraction, because Verilator drops a 24-bit mask on a queue
+      // index and then reads past the end of lt_bytes, which returns zeros
       n = ca_bytes[i] >> 24;
-      for (int j = 0; j < n; j++) sc_list.push_back(lt_bytes[(ca_bytes[i] & 24'hFFFFFF) + j]);
+      first = ca_bytes[i] - (n << 24);
+      for (int j = 0; j < n; j++) sc_list.push_back(lt_bytes[first + j]);
       return n;
     end
     text = ca_text[i];
