@@ -5,11 +5,14 @@ module ppk_cover
 (
     input logic                                                     clk,
     input logic                                                     rst_n,
-    input logic              [     LANES-1:0]                       lane_result_done_valid,
-    input logic              [     LANES-1:0]                       result_lane_done_ready,
-    input ppk_lane_done_t    [     LANES-1:0]                       lane_result_done,
-    input logic                                                     result_csr_malformed,
-    input logic                                                     result_csr_result_error,
+    input logic                                                     m_axi_awvalid,
+    input logic                                                     m_axi_awready,
+    input logic              [AXI_ADDR_W-1:0]                       m_axi_awaddr,
+    input logic                                                     m_axi_wvalid,
+    input logic                                                     m_axi_wready,
+    input logic              [AXI_DATA_W-1:0]                       m_axi_wdata,
+    input logic              [AXI_STRB_W-1:0]                       m_axi_wstrb,
+    input logic                                                     m_axi_wlast,
     input logic                                                     ring_dispatch_desc_valid,
     input logic                                                     dispatch_ring_desc_ready,
     input ppk_job_t                                                 ring_dispatch_desc,
@@ -28,6 +31,9 @@ module ppk_cover
 );
 
   localparam int unsigned CHECKED_FLAGS = ST_RESULT_ERROR + 1;
+  localparam int unsigned AW_DEPTH = 64;
+  localparam int unsigned W_DEPTH = 64;
+  localparam int unsigned STATUS_LSB = 96;
 
   logic [CHECKED_FLAGS-1:0]       done_flags;
   logic [        RINGS-1:0]       jring_wrap;
@@ -39,17 +45,84 @@ module ppk_cover
 
   logic [        RINGS-1:0][15:0] jring_head_q;
   logic [        RINGS-1:0][15:0] cring_tail_q;
+  logic [        RINGS-1:0][15:0] cring_mask;
 
-  // Collect status flags over lanes
+  // Take status flags from the records written into a completion ring, which carry every
+  // flag, rather than from the lanes' job reports, which lack those the result writer adds.
+  // Write data may come before or after its address, so both are queued and paired in order.
+  logic [AW_DEPTH-1:0]            aw_cpl_q;
+  logic [$clog2(AW_DEPTH)-1:0]    aw_head_q;
+  logic [$clog2(AW_DEPTH)-1:0]    aw_tail_q;
+  logic [$clog2(AW_DEPTH):0]      aw_count_q;
+  logic [W_DEPTH-1:0][STATUS_W-1:0] w_status_q;
+  logic [W_DEPTH-1:0]             w_whole_q;
+  logic [W_DEPTH-1:0]             w_last_q;
+  logic [$clog2(W_DEPTH)-1:0]     w_head_q;
+  logic [$clog2(W_DEPTH)-1:0]     w_tail_q;
+  logic [$clog2(W_DEPTH):0]       w_count_q;
+  logic                           aw_push;
+  logic                           w_push;
+  logic                           beat_pop;
+  logic                           aw_in_cring;
+
+  assign aw_push = m_axi_awvalid && m_axi_awready;
+  assign w_push = m_axi_wvalid && m_axi_wready;
+  assign beat_pop = (aw_count_q != '0) && (w_count_q != '0);
+
+  // Find the completion ring an address falls in
   always_comb begin
-    done_flags = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lane_result_done_valid[lane] && result_lane_done_ready[lane]) begin
-        done_flags |= lane_result_done[lane].status[CHECKED_FLAGS-1:0];
+    aw_in_cring = 1'b0;
+    for (int ring = 0; ring < RINGS; ring++) begin
+      if ((m_axi_awaddr >= csr_all_cring_cfg[ring].base) &&
+          (m_axi_awaddr < csr_all_cring_cfg[ring].base +
+                          (AXI_ADDR_W'(32) << csr_all_cring_cfg[ring].size_log2))) begin
+        aw_in_cring = 1'b1;
       end
     end
-    done_flags[ST_MALFORMED] |= result_csr_malformed;
-    done_flags[ST_RESULT_ERROR] |= result_csr_result_error;
+  end
+
+  // Queue addresses and beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_head_q <= '0;
+      aw_tail_q <= '0;
+      aw_count_q <= '0;
+      w_head_q <= '0;
+      w_tail_q <= '0;
+      w_count_q <= '0;
+    end else begin
+      if (aw_push) begin
+        aw_cpl_q[aw_tail_q] <= aw_in_cring;
+        aw_tail_q <= aw_tail_q + 1'b1;
+      end
+      if (w_push) begin
+        w_status_q[w_tail_q] <= m_axi_wdata[STATUS_LSB+:STATUS_W];
+        w_whole_q[w_tail_q] <= &m_axi_wstrb[STATUS_LSB/8+:STATUS_W/8];
+        w_last_q[w_tail_q] <= m_axi_wlast;
+        w_tail_q <= w_tail_q + 1'b1;
+      end
+      if (beat_pop) begin
+        w_head_q <= w_head_q + 1'b1;
+        if (w_last_q[w_head_q]) aw_head_q <= aw_head_q + 1'b1;
+      end
+      aw_count_q <= aw_count_q + $bits(aw_count_q)'(aw_push) -
+                    $bits(aw_count_q)'(beat_pop && w_last_q[w_head_q]);
+      w_count_q <= w_count_q + $bits(w_count_q)'(w_push) - $bits(w_count_q)'(beat_pop);
+    end
+  end
+
+  // Fail on a queue overflow, since every later pairing would be wrong
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((aw_count_q == $bits(aw_count_q)'(AW_DEPTH)) && aw_push) &&
+      !((w_count_q == $bits(w_count_q)'(W_DEPTH)) && w_push))
+  else $error("ppk_cover: write address or data queue overflow");
+
+  // Flags of a record beat paired this cycle
+  always_comb begin
+    done_flags = '0;
+    if (beat_pop && aw_cpl_q[aw_head_q] && w_whole_q[w_head_q]) begin
+      done_flags = w_status_q[w_head_q][CHECKED_FLAGS-1:0];
+    end
   end
 
   // Collect link forms of later components
@@ -78,13 +151,15 @@ module ppk_cover
     end
   end
 
-  // A ring is full when its tail moves onto the software head. A clear of a ring whose head is
-  // zero also counts, so a hit must be checked against the test that wrote it.
+  // A completion ring is full when a record leaves one entry free below the software head,
+  // since the engine keeps at most 2^CR_SIZE - 1 records unconsumed
   always_comb begin
     for (int ring = 0; ring < RINGS; ring++) begin
+      cring_mask[ring] = 16'((32'd1 << csr_all_cring_cfg[ring].size_log2) - 32'd1);
       jring_wrap[ring] = 16'(ring_csr_jring_status[ring].head) < jring_head_q[ring];
       cring_fill[ring] = (result_csr_cring_status[ring].tail != cring_tail_q[ring]) &&
-                         (result_csr_cring_status[ring].tail == csr_all_cring_cfg[ring].head);
+                         (((result_csr_cring_status[ring].tail + 16'd1) & cring_mask[ring]) ==
+                          (csr_all_cring_cfg[ring].head & cring_mask[ring]));
     end
   end
 
