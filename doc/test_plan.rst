@@ -104,7 +104,13 @@ Features
      - ``multi_component``, ``counter_window``, ``dr01``, ``dr02``, ``split_class``
    * - Tracker state across jobs, loss flags and table overflow
      - track
-     - ``loss_carry``, ``two_flow_tracker``
+     - ``loss_carry``, ``two_flow_tracker``, ``overflow_loss``
+   * - Result write errors, RESULT_ERROR and ``ERR_ADDR``
+     - none
+     - ``result_error``
+   * - Completion ring held full by software, then drained
+     - none
+     - ``cpl_ring_full``
    * - Ruleset load while scanning, retire and drain
      - rsm
      - ``load_while_scan``, ``retire_saved``, ``dr06``, ``dr13``, ``hitless_replace``
@@ -299,13 +305,14 @@ them. ``COV_TOP=all`` runs every test.
    * - Cover point
      - Name
      - Expected from
-   * - Each completion status flag seen at the result writer (malformed,
-       DMA error, gap, overlap, overlap mismatch, state reset, re-trigger,
-       overflow, match limit, budget, context error, state loss, result
-       error)
+   * - Each completion status flag in a record written to a completion
+       ring (malformed, DMA error, gap, overlap, overlap mismatch, state
+       reset, re-trigger, overflow, match limit, budget, context error,
+       state loss, result error)
      - ``cover_status_<flag>``
      - ``malformed``, ``dma_error``, ``gap_overlap``, ``counter_window``,
-       ``match_limit``, ``cycle_budget``, ``dr10``
+       ``match_limit``, ``cycle_budget``, ``dr10``, ``overflow_loss``,
+       ``result_error``
    * - Each descriptor check reason (length, segments, slot, epoch, offset,
        flow)
      - ``cover_reason_<reason>``
@@ -316,9 +323,10 @@ them. ``COV_TOP=all`` runs every test.
    * - Job ring wrap
      - ``cover_job_ring_wrap``
      - ``wrr_rings``
-   * - Completion ring full (the tail reaches the software head)
+   * - Completion ring full (a record leaves one entry free below the
+       software head)
      - ``cover_cpl_ring_full``
-     - ``wrr_rings``
+     - ``cpl_ring_full``
    * - Context hit, miss and write-back
      - ``cover_ctx_hit``, ``cover_ctx_miss``, ``cover_ctx_write_back``
      - ``dr03``, ``perf_switch``

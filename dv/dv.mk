@@ -13,7 +13,8 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             lanes_busy wrr_rings dma_error load_while_scan retire_saved gap_overlap \
             match_limit cycle_budget dr01 dr02 dr03 dr04 dr06 dr07 dr09 dr10 dr13 \
             perf_scan perf_floor perf_switch perf_latency hang ctx_no_victim approx_refill \
-            restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair
+            restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair \
+            overflow_loss result_error cpl_ring_full
 
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window

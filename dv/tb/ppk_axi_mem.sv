@@ -64,6 +64,8 @@ module ppk_axi_mem #(
   // and memory never written reads as a fixed pattern rather than zero
   bit          commit_on_b = 1;
   bit          garbage_fill = 1;
+  // Write data of a burst answered with an error is dropped unless keep_failed_writes is set
+  bit          keep_failed_writes = 0;
 
   // Status seen by tests
   longint unsigned now = 0;
@@ -505,7 +507,7 @@ module ppk_axi_mem #(
     b_due[slot] = now + longint'(draw(wr_lat_min, wr_lat_max));
     b_seq[slot] = b_id_issued[aw_id[aw_head]];
     b_id_issued[aw_id[aw_head]]++;
-    if (!commit_on_b && b_resp[slot] == 2'b00) commit_write(slot);
+    if (!commit_on_b && (b_resp[slot] == 2'b00 || keep_failed_writes)) commit_write(slot);
     aw_head = (aw_head + 1) % WR_SLOTS;
     aw_count--;
   endtask
@@ -583,7 +585,7 @@ module ppk_axi_mem #(
 
       // Write response taken
       if (bvalid && bready) begin
-        if (commit_on_b && b_resp[b_current] == 2'b00) commit_write(b_current);
+        if (commit_on_b && (b_resp[b_current] == 2'b00 || keep_failed_writes)) commit_write(b_current);
         b_valid[b_current] = 0;
         b_id_done[b_id[b_current]]++;
         wr_pending--;

@@ -259,6 +259,7 @@ module ppk_tb_top;
   `include "ppk_test_floor.svh"
   `include "ppk_test_flow.svh"
   `include "ppk_test_hang.svh"
+  `include "ppk_test_cover.svh"
 `endif
 
   task automatic tb_finish();
@@ -331,6 +332,9 @@ module ppk_tb_top;
   `PPK_TEST(split_class)
   `PPK_TEST(hitless_replace)
   `PPK_TEST(release_pair)
+  `PPK_TEST(overflow_loss)
+  `PPK_TEST(result_error)
+  `PPK_TEST(cpl_ring_full)
 `endif
 
   initial begin
