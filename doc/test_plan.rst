@@ -311,8 +311,8 @@ them. ``COV_TOP=all`` runs every test.
        state loss, result error)
      - ``cover_status_<flag>``
      - ``malformed``, ``dma_error``, ``gap_overlap``, ``counter_window``,
-       ``match_limit``, ``cycle_budget``, ``dr10``, ``overflow_loss``,
-       ``result_error``
+       ``match_limit``, ``cycle_budget``, ``dr10``, ``loss_carry``,
+       ``two_flow_tracker``, ``overflow_loss``, ``result_error``
    * - Each descriptor check reason (length, segments, slot, epoch, offset,
        flow)
      - ``cover_reason_<reason>``
