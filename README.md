@@ -104,11 +104,11 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 6 cycles | `make test` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 274 cycles: 190 waiting for payload, 81 for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 77 worst, 58 mean | `make test` |
-| Unit and top-level runs | all pass | 74 pass; 4 more are known issues below (`perf_scan`, `perf_floor`, `perf_switch` and the verifier unit test in Icarus) | `make test` |
-| Every top-level test in Verilator | all pass | 33 of 35 passed on the RTL as it stood before the last merges of this release; the tests added in this release were not run there | `make test-all` |
+| Unit and top-level runs | all pass | 74 pass; 4 more are known issues below (`perf_scan`, `perf_floor`, `perf_switch` and the verifier unit test in Icarus). The three tests added since (`overflow_loss`, `result_error`, `cpl_ring_full`) were run alone in the simulator, where two pass and `result_error` is a known issue | `make test` |
+| Every top-level test in Verilator | all pass | 41 of 46 pass; `perf_scan`, `perf_floor` and `perf_switch` miss their targets as in the simulator, `perf_latency` reaches 111 cycles and `result_error` reads a wrong `ERR_ADDR`, all listed as known issues | `make test-all` |
 | Every top-level test in Icarus | all pass | 5 tests run; the others are listed in `DV_SKIP_ICARUS` with their reason | `make test-all` |
-| Line and branch coverage of the RTL | 90% | 97.4% lines, 95.2% branches with the smoke tests; 98.5% and 96.8% with every Verilator test, on the RTL before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
-| Cover points | all hit | 10 of 28 with the smoke tests; 22 of 28 with every Verilator test, on the RTL before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
+| Line and branch coverage of the RTL | 90% | 98.7% lines (4,825 of 4,891) and 97.2% branches (1,535 of 1,580) with every Verilator test; 97.4% and 95.2% with the smoke tests, on the RTL before the last merges and not taken again | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
+| Cover points | all hit | 28 of 28 with every Verilator test; the figure of 10 of 28 with the smoke tests was taken before the status points read the completion records, and was not taken again | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 25 killed, 1 proved equivalent (M21), 2 equivalent by argument only (M27, M28), none waived, none waiting; M14 (does not build in the simulator) and M29 (line gone) left the table | `make mutants`, `make mutants-equiv` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof, depth 12 | `make formal` |
@@ -133,8 +133,8 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | M27 and M28 are equivalent by argument only | eqy did not finish reading and partitioning the tracker in the time tried, so the runner accepts both on their written argument |
 | Icarus runs 5 of the top-level tests | Icarus cannot generate code for the testbench with the reference model linked in; the tests that need the model are listed in `DV_SKIP_ICARUS` |
 | The verifier unit test in Icarus stops at its 300 s limit (`unit/verify_icarus`) | Icarus passes its first case and then spends over 15 minutes in the testbench building the second case's lane items |
-| `dr13` and `perf_scan` fail in Verilator under `make test-all` | The testbench's image builder refuses their rulesets under Verilator only ("component records per literal"); the simulator builds and runs both |
-| 6 of the 28 cover points are not hit with every Verilator test | `match_limit` and `overlap_mismatch` read zero although their conditions occur, so the cover properties may sample the wrong signal; `overflow`, `state_loss`, `result_error` and `cpl_ring_full` were not created by any test in that run |
+| Completion latency 111 against 96 cycles in Verilator (`verilator/full/perf_latency`) | Verilator draws other payloads than the simulator, and its two slowest jobs have a match that is written 97 and 110 cycles after the last payload beat; the simulator's worst is 77 |
+| `ERR_ADDR` after a failed result write holds the start of the job's result buffer (`result_error`, both simulators) | When the last of a job's result writes fails, the register reads the buffer start, whose own burst was answered OKAY, rather than the address of the failed burst; RESULT_ERROR itself is set and left clear as specified |
 | The lane state counters never show the verifier state | In the floor tests, cycles in which the verifier holds the lane are counted as tracker cycles, so the breakdown does not separate the two |
 | The perf tests read the lane state counters and `PERF[0]` at different times | Their sums differ by up to about 170 cycles in `perf_switch`; the figures above are not affected |
 | No directed test drives a stream of malformed jobs against a held job tag | The round-robin release of design review DR-29 is covered only by the release and ordering tests |
