@@ -14,7 +14,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             match_limit cycle_budget dr01 dr02 dr03 dr04 dr06 dr07 dr09 dr10 dr13 \
             perf_scan perf_floor perf_switch perf_latency hang ctx_no_victim approx_refill \
             restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair \
-            malformed_stream dr23 dr24 dr27
+            malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full
 
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
@@ -43,11 +43,11 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 #   perf_floor      lanes fall below 0.25 bytes per cycle on literal word reads and on
 #                   fanout reads, since the verifier takes about a cycle per literal examined
 #   perf_switch     the uncached switch takes 274 cycles against 230
-#   dr13 in Verilator, and perf_scan there too: the testbench's image builder refuses their
-#                   rulesets under Verilator only (component records per literal)
+#   perf_latency in Verilator: its payloads differ from the simulator's, and two jobs whose
+#                   match is written late take 98 and 111 cycles against 96
 DV_KNOWN_ISSUES := team/full/perf_scan team/full/perf_floor team/full/perf_switch \
                    verilator/full/perf_scan verilator/full/perf_floor verilator/full/perf_switch \
-                   verilator/full/dr13
+                   verilator/full/perf_latency
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

@@ -272,6 +272,7 @@ module ppk_tb_top;
   `include "ppk_test_hang.svh"
   `include "ppk_test_release.svh"
   `include "ppk_test_rows.svh"
+  `include "ppk_test_cover.svh"
 `endif
 
   task automatic tb_finish();
@@ -348,6 +349,9 @@ module ppk_tb_top;
   `PPK_TEST(dr23)
   `PPK_TEST(dr24)
   `PPK_TEST(dr27)
+  `PPK_TEST(overflow_loss)
+  `PPK_TEST(result_error)
+  `PPK_TEST(cpl_ring_full)
 `endif
 
   initial begin
