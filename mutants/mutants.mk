@@ -15,7 +15,7 @@ mutants:
 	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(TEAM_SIM_RANDOM_STATE) $(TEAM_SIM_FIRST_ERROR)' \
 	  $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS) $(MUTANT_IDS)
 
-# Equivalence proofs of the rows marked equivalent, one eqy run a row
+# Equivalence proofs of the rows marked equivalent, one eqy or sby run a row
 #
 #   make mutants-equiv                  every proof in mutants/equiv
 #   make mutants-equiv EQUIV_IDS=M21    the named rows
@@ -27,14 +27,24 @@ EQUIV_JOBS ?= $(shell nproc)
 .PHONY: mutants-equiv $(addprefix mutants-equiv-,$(EQUIV_IDS))
 mutants-equiv: $(addprefix mutants-equiv-,$(EQUIV_IDS))
 
-# Prove each row against a copy of the RTL taken at the start, so both sides see one version
+# Prove each row against a copy of the RTL taken at the start, so both sides see one version.
+# A row's folder holds either an eqy file or an sby file, which reads gold/ and gate/ from the
+# work folder.
 $(addprefix mutants-equiv-,$(EQUIV_IDS)): mutants-equiv-%:
 	@echo "equiv: $*, work folder $(EQUIV_BUILD)/$*"
 	rm -rf $(EQUIV_BUILD)/$*
 	mkdir -p $(EQUIV_BUILD)/$*/gold
 	cp -r $(MUTANT_DIR)/../rtl $(EQUIV_BUILD)/$*/gold/
 	$(MUTANT_DIR)/run.sh --apply $* $(EQUIV_BUILD)/$*/gate
-	cd $(EQUIV_BUILD)/$* && eqy -j $(EQUIV_JOBS) -f $(MUTANT_DIR)/equiv/$*/$*.eqy -d work > eqy.log 2>&1 || \
-	  { tail -n 20 $(EQUIV_BUILD)/$*/eqy.log; echo "equiv: $* not proved"; exit 1; }
-	@grep -q "DONE (PASS" $(EQUIV_BUILD)/$*/eqy.log || { echo "equiv: $* not proved"; exit 1; }
+	@proof=$(MUTANT_DIR)/equiv/$*/$*; cd $(EQUIV_BUILD)/$* && \
+	if [ -f $$proof.eqy ]; then \
+	  echo "equiv: $*, eqy $$proof.eqy"; \
+	  eqy -j $(EQUIV_JOBS) -f $$proof.eqy -d work > proof.log 2>&1; \
+	elif [ -f $$proof.sby ]; then \
+	  echo "equiv: $*, sby $$proof.sby"; \
+	  TMPDIR=/tmp nice sby -f $$proof.sby -d work > proof.log 2>&1; \
+	else \
+	  echo "equiv: $* has no eqy or sby file" > proof.log; false; \
+	fi || { tail -n 20 proof.log; echo "equiv: $* not proved"; exit 1; }
+	@grep -q "DONE (PASS" $(EQUIV_BUILD)/$*/proof.log || { echo "equiv: $* not proved"; exit 1; }
 	@echo "equiv: $* proved"

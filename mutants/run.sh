@@ -164,7 +164,7 @@ for id in "${runnable[@]}"; do
   printf '%s\t%s\n' "$id" "$result" >> "$build/results.tsv"
   if [[ $result == survived ]]; then
     status=$(field "$id" status)
-    if [[ $status == equivalent* || $status == waived* ]]; then
+    if [[ $status == equivalent* || $status == "proved equivalent"* || $status == waived* ]]; then
       echo "run: $id survived, accepted as ${status%%:*}"
     elif [[ " $ci_units " == *" $(field "$id" unit) "* ]]; then
       echo "run: $id survived in a unit that is in CI"
