@@ -76,10 +76,11 @@ does not fail the run. CI (`.ci/run`) runs these together with `make formal`
 (the proofs), `make mutants` (the mutation table in `mutants/table.tsv`) and
 `make coverage COV_TOP=1` (line and branch coverage and the cover points of
 `doc/test_plan.rst`). Outside CI, `make test-all` runs every top-level test
-in Verilator and in Icarus, `make coverage COV_TOP=all` adds every Verilator
-test to the coverage run, `make synth` and `make synth-reduced` synthesize
-the two builds, and `make pnr` lays out the reduced build. Every output goes
-to `build/`.
+in Verilator and in Icarus, `make mutants-equiv` proves the mutants that no
+test can kill equivalent to the RTL, `make coverage COV_TOP=all` adds every
+Verilator test to the coverage run, `make synth` and `make synth-reduced`
+synthesize the two builds, and `make pnr` lays out the reduced build. Every
+output goes to `build/`.
 
 The full build has four lanes and 128-entry tracker tables. The reduced build
 (`PPK_REDUCED`, file list `rtl/ppk_reduced.f`) has one lane and 32-entry
@@ -109,7 +110,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Every top-level test in Icarus | all pass | 5 tests run; the others are listed in `DV_SKIP_ICARUS` with their reason | `make test-all` |
 | Line and branch coverage of the RTL | 90% | 97.4% lines, 95.2% branches with the smoke tests; 98.5% and 96.8% with every Verilator test, on the RTL before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
 | Cover points | all hit | 10 of 28 with the smoke tests; 22 of 28 with every Verilator test, on the RTL before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 25 killed, 1 proved equivalent (M21), 2 equivalent by argument only (M27, M28), none waived, none waiting; M14 (does not build in the simulator) and M29 (line gone) left the table | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M21 and M28 at full size, M27 at the reduced size with a written count for the full size), none waived, none waiting; M14 (does not build in the simulator) and M29 (line gone) left the table | `make mutants`, `make mutants-equiv` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof, depth 12 | `make formal` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,217,481 cells, 295 macros, worst slack −382 ps (tracker) | `make synth` |
@@ -130,7 +131,6 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | The clock of 2,780 ps is missed by 382 ps (full build) and 270 ps (reduced build) | After two attempts eleven units still miss in synthesis, worst the tracker's scheduler into its position register, then the dispatcher's window pick (−350 ps), the slot reference count (−291 ps), the ring fetch (−266 ps), the DMA's address adder (−254 ps) and the verifier's index and word queues (−240 and −226 ps) |
 | `make pnr` has not completed a layout | The second attempt (154 macros, 40% utilization, halos of 12 and 4 µm) routed every net globally with 0.1% of the die over capacity, and was stopped in the repair after global routing with −281 ps of setup slack at the slow corner; there is no detailed routing, router DRC count or equivalence check. It ran on the RTL before the RAM mapping and the last timing fixes |
 | The approximate matcher takes about 336,000 cells a lane | Its 64 patterns of 32 bytes are held in flops and compared at every step, which makes it a third of the reduced build |
-| M27 and M28 are equivalent by argument only | eqy did not finish reading and partitioning the tracker in the time tried, so the runner accepts both on their written argument |
 | Icarus runs 5 of the top-level tests | Icarus cannot generate code for the testbench with the reference model linked in; the tests that need the model are listed in `DV_SKIP_ICARUS` |
 | The verifier unit test in Icarus stops at its 300 s limit (`unit/verify_icarus`) | Icarus passes its first case and then spends over 15 minutes in the testbench building the second case's lane items |
 | `dr13` and `perf_scan` fail in Verilator under `make test-all` | The testbench's image builder refuses their rulesets under Verilator only ("component records per literal"); the simulator builds and runs both |
