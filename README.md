@@ -77,10 +77,10 @@ does not fail the run. CI (`.ci/run`) runs these together with `make formal`
 `make coverage COV_TOP=1` (line and branch coverage and the cover points of
 `doc/test_plan.rst`). Outside CI, `make test-all` runs every top-level test
 in Verilator and in Icarus, `make mutants-equiv` proves the mutants that no
-test can kill equivalent to the RTL, `make coverage COV_TOP=all` adds every
-Verilator test to the coverage run, `make synth` and `make synth-reduced`
-synthesize the two builds, and `make pnr` lays out the reduced build. Every
-output goes to `build/`.
+test can kill equivalent to the RTL in about 25 minutes, `make coverage
+COV_TOP=all` adds every Verilator test to the coverage run, `make synth` and
+`make synth-reduced` synthesize the two builds, and `make pnr` lays out the
+reduced build. Every output goes to `build/`.
 
 The full build has four lanes and 128-entry tracker tables. The reduced build
 (`PPK_REDUCED`, file list `rtl/ppk_reduced.f`) has one lane and 32-entry
