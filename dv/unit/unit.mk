@@ -12,6 +12,7 @@ UNIT_RUNS := \
   ram_icarus:ram:icarus \
   ram_macros_icarus:ram:icarus-macros \
   ctx_verilator:ctx:ctx-verilator \
+  ctx_icarus:ctx:ctx-icarus \
   verify_verilator:verify:verify-verilator \
   verify_icarus:verify:verify-icarus \
   approx_verilator:approx:approx-verilator \

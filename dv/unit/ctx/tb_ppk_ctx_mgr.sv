@@ -580,16 +580,20 @@ module tb_ppk_ctx_mgr;
           end
           count++;
         end
+
+        // Check the load against the last save
+        // Read the header beat through a plain variable, because Icarus 13 stops on an internal
+        // assertion at a member select of an unpacked array element.
+        received = got_beats[lane][0];
         error_expected = u_mem.read_error_seen[job_item.flow];
         u_mem.read_error_seen[job_item.flow] = 1'b0;
-        if (refusal_allowed && got_beats[lane][0].error && !error_expected) begin
+        if (refusal_allowed && received.error && !error_expected) begin
           error_expected = 1'b1;
           refusals++;
         end
         check_load(lane, job_item, count, error_expected);
 
         // Build the saved state
-        received = got_beats[lane][0];
         if (received.error) begin
           kind = SAVE_DISCARD;
         end else if (job_item.drop) begin

@@ -8,6 +8,9 @@ BUILD ?= $(abspath $(CTX_ROOT)/../build/memory)
 SEED ?= 1
 VERILATOR_COVERAGE ?=
 
+# Stop a hung Icarus run. The run took 472 s (352 s of CPU) on a shared, busy machine.
+CTX_ICARUS_LIMIT ?= 1800
+
 CTX_RTL := \
   $(CTX_ROOT)/rtl/core/ppk_pkg.sv \
   $(wildcard $(CTX_ROOT)/rtl/prim/*.sv) \
@@ -54,5 +57,6 @@ ctx-icarus:
 	@echo "ctx: building in Icarus"
 	iverilog -g2012 -o $(BUILD)/ctx_icarus.vvp -s tb_ppk_ctx_mgr $(CTX_RTL) $(CTX_TB) \
 	  2> $(BUILD)/ctx_icarus_build.txt || (cat $(BUILD)/ctx_icarus_build.txt; exit 1)
-	@echo "ctx: running in Icarus"
-	vvp -n $(BUILD)/ctx_icarus.vvp
+	@echo "ctx: running in Icarus, stopped after $(CTX_ICARUS_LIMIT) s"
+	timeout $(CTX_ICARUS_LIMIT) vvp -n $(BUILD)/ctx_icarus.vvp || \
+	  { status=$$?; [ $$status -ne 124 ] || echo "FAIL: Icarus run stopped after $(CTX_ICARUS_LIMIT) s"; exit $$status; }
