@@ -25,6 +25,7 @@ UNIT_RUNS := \
   track_icarus:track:icarus \
   track_team:track:team \
   lane_verilator:lane:sim-verilator \
+  lane_icarus:lane:sim-icarus \
   model_verilator:model:model-test-verilator \
   model_icarus:model:model-test-icarus
 

@@ -717,6 +717,14 @@ module tb_lane;
     int cut[5];
     int sent;
     int limit;
+    // Keep the loop locals at task level, because Icarus 13 re-runs the rest of the task after a
+    // break out of a loop body that declares its own variables.
+    int address;
+    int index;
+    int first;
+    int count;
+    ppk_payload_t beat;
+
     dma_job = j;
     abort_seen = 1'b0;
     segments = 1 + pick(4);
@@ -726,14 +734,9 @@ module tb_lane;
     sent  = 0;
     limit = (job_error_at[j] >= 0) ? job_error_at[j] : job_len[j];
     for (int s = 0; s < segments; s++) begin
-      int address;
-      int index;
       address = pick(4096);
       index   = cut[s];
       while ((index < cut[s+1]) && !abort_seen) begin
-        int first;
-        int count;
-        ppk_payload_t beat;
         first = (address + index - cut[s]) % 32;
         count = 32 - first;
         if (count > cut[s+1] - index) count = cut[s+1] - index;
@@ -764,7 +767,6 @@ module tb_lane;
       if (sent >= limit) break;
     end
     if (abort_seen || (job_error_at[j] >= 0) || (job_len[j] == 0)) begin
-      ppk_payload_t beat;
       while (outstanding >= 24) begin
         pay_valid <= 1'b0;
         @(posedge clk);
@@ -836,15 +838,24 @@ module tb_lane;
   end
 
   // Check the slots the lane reports for its table banks
-  int filled_slot[2];
+  // Copy the bank fields to plain arrays first, because Icarus takes no variable index into a
+  // packed struct member.
+  int          filled_slot[2];
+  logic        bank_valid[2];
+  logic [SLOT_W-1:0] bank_slot[2];
+  assign bank_valid[0] = banks.valid[0];
+  assign bank_valid[1] = banks.valid[1];
+  assign bank_slot[0]  = banks.slot[0];
+  assign bank_slot[1]  = banks.slot[1];
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int bank = 0; bank < 2; bank++) begin
         int expected;
         expected = (fill_valid && (int'(fill.bank) == bank)) ? int'(fill.slot) : filled_slot[bank];
-        if (banks.valid[bank] && (int'(banks.slot[bank]) != expected)) begin
+        if (bank_valid[bank] && (int'(bank_slot[bank]) != expected)) begin
           fail($sformatf("bank %0d reports slot %0d, filled with slot %0d", bank,
-                         banks.slot[bank], expected));
+                         bank_slot[bank], expected));
         end
       end
       if (fill_valid) filled_slot[int'(fill.bank)] = int'(fill.slot);
@@ -917,6 +928,9 @@ module tb_lane;
         int j;
         int f;
         int p;
+        // Declare the byte loop locals here, out of the loop body that breaks (Icarus 13)
+        int q;
+        logic [7:0] raw;
         j = read_job[1];
         f = job_flow[j];
         p = read_pos[1];
@@ -931,8 +945,6 @@ module tb_lane;
           end
         end
         for (int k = 0; k < 64; k++) begin
-          int q;
-          logic [7:0] raw;
           q = p - 63 + k;
           if (q < exp_restart_at[j]) raw = 8'd0;
           else if (q < exp_scan_from[j]) raw = flow_bytes[f][q];
@@ -1375,8 +1387,9 @@ module tb_lane;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($test$plusargs("debug")) debug = 1'b1;
     void'($value$plusargs("timeout=%d", timeout_cycles));
-    void'($urandom(seed));
+    // Print the seed before seeding, because Icarus writes the next state back into it
     $display("lane unit test, seed %0d", seed);
+    void'($urandom(seed));
     cfg = '0;
     cfg.generation = 32'h1234;
     job_valid = 1'b0;

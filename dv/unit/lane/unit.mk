@@ -5,6 +5,9 @@ REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 SEED ?= 1
 VERILATOR_COVERAGE ?=
 
+# Stop a hung Icarus run. The run took 141 s on a shared, busy machine.
+ICARUS_LIMIT ?= 600
+
 # The approximate matcher is part of the lane
 APPROX := $(REPO)/rtl/core/ppk_approx.sv
 
@@ -57,10 +60,11 @@ sim-verilator: obj_lane/Vtb_lane
 	@grep -q "^PASS" sim_verilator.log
 
 sim-icarus: $(RTL) $(TB)
-	@echo "run: Icarus, seed $(SEED), checkers left out"
+	@echo "run: Icarus, seed $(SEED), checkers left out, stopped after $(ICARUS_LIMIT) s"
 	rm -f tb_lane.vvp
 	iverilog -g2012 -o tb_lane.vvp -s tb_lane $(RTL) $(TB) 2>&1 | grep -v "constant selects\|unique/unique0"; test -f tb_lane.vvp
-	vvp -n tb_lane.vvp +seed=$(SEED) | tee sim_icarus.log
+	{ timeout $(ICARUS_LIMIT) vvp -n tb_lane.vvp +seed=$(SEED); \
+	  [ $$? -ne 124 ] || echo "FAIL: Icarus run stopped after $(ICARUS_LIMIT) s"; } | tee sim_icarus.log
 	@grep -q "^PASS" sim_icarus.log
 
 sim-team: $(RTL) $(CHECK) $(TB)
