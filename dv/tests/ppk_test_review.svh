@@ -664,6 +664,8 @@
   // DR-13: replace a ruleset of the largest pair by another without stopping traffic
   task automatic test_hitless_replace();
     ppk_ruleset sets [2];
+    ppk_ruleset rs;
+    int set_words [2];
     string text;
     int lit_words;
     tb_cycle_limit = 6000000;
@@ -671,18 +673,22 @@
     tb_init(2, 6);
     for (int f = 0; f < 6; f++) flow_next[(2300 + f) % 1024] = 0;
 
+    // Reach members through a plain handle, because Icarus generates no code for a member
+    // of an element of an array of class handles
     for (int s = 0; s < 2; s++) begin
       tb_note($sformatf("building set %0d: 4,096 rules of four components", s));
-      sets[s] = hitless_set(s);
-      text = sets[s].build();
+      rs = hitless_set(s);
+      text = rs.build();
       if (text != "") tb_error($sformatf("builder refused set %0d: %s", s, text));
-      tb_note($sformatf("set %0d: %0d literal words, %0d rule words", s, sets[s].lit_words,
-                        sets[s].rule_words));
+      tb_note($sformatf("set %0d: %0d literal words, %0d rule words", s, rs.lit_words,
+                        rs.rule_words));
+      sets[s] = rs;
+      set_words[s] = rs.lit_words;
     end
-    lit_words = sets[0].lit_words;
-    if (sets[1].lit_words != lit_words || 2 * lit_words > ppk_pkg::LIT_STORE_WORDS)
+    lit_words = set_words[0];
+    if (set_words[1] != lit_words || 2 * lit_words > ppk_pkg::LIT_STORE_WORDS)
       tb_error($sformatf("the two sets need %0d and %0d literal words, which do not fit side by side",
-                         lit_words, sets[1].lit_words));
+                         lit_words, set_words[1]));
     tb_load_regions(0, sets[0], 0, lit_words, 0, 8192, LOAD_OK, 1);
     hitless_jobs(0, 12, "traffic on slot 0");
 
