@@ -305,9 +305,7 @@
       job_prev[job] = -1;
     end
 
-`ifndef PPK_TB_NO_MODEL
     if (job_mode[job] != EXPECT_NONE) tb_model_expect(job);
-`endif
 
     // Doorbell
     job_state[job] = JOB_PENDING;
@@ -370,9 +368,7 @@
         tb_error($sformatf("%s: expected MALFORMED reason %0d, got status 0x%04h reason %0d count %0d written %0d scanned %0d",
                            name, job_reason[job], status, job_cpl_reason[job], job_match_count[job],
                            job_written[job], job_scanned[job]));
-`ifndef PPK_TB_NO_MODEL
       if (job_mode[job] != EXPECT_NONE) tb_model_check(job);
-`endif
       return;
     end
     if (status[ST_MALFORMED] || job_cpl_reason[job] != 0)
@@ -419,9 +415,7 @@
       end
     end
 
-`ifndef PPK_TB_NO_MODEL
     if (job_mode[job] != EXPECT_NONE) tb_model_check(job);
-`endif
   endtask
 
   // Poll every active completion ring and hand back entries
@@ -466,9 +460,7 @@
     for (int j = 0; j < JOBS; j++)
       if (job_state[j] == JOB_PENDING) job_state[j] = JOB_ABANDONED;
     tb_jobs_pending = 0;
-`ifndef PPK_TB_NO_MODEL
     tb_model_reset();
-`endif
     for (int s = 0; s < SLOTS; s++) begin
       tb_slot_state[s] = SLOT_FREE;
       tb_slot_epoch[s] = 0;
@@ -478,9 +470,7 @@
   task automatic tb_final_checks();
     if (tb_jobs_pending > 0)
       tb_error($sformatf("%0d jobs never completed", tb_jobs_pending));
-`ifndef PPK_TB_NO_MODEL
     tb_model_report();
-`endif
   endtask
 
   // Fill tb_payload with random bytes from an alphabet

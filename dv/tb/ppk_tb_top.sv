@@ -2,18 +2,10 @@
 
 `timescale 1ps/1ps
 
-// Icarus runs only the tests without the reference model, because it cannot generate
-// code for the whole testbench
-`ifdef __ICARUS__
-`define PPK_TB_NO_MODEL
-`endif
-
 module ppk_tb_top;
   import ppk_pkg::*;
-`ifndef PPK_TB_NO_MODEL
   import ppk_rule_pkg::*;
   import ppk_ref_pkg::*;
-`endif
 
   localparam time HALF_PERIOD = 1390;
 
@@ -246,12 +238,9 @@ module ppk_tb_top;
 
   `include "ppk_tb_env.svh"
   `include "ppk_tb_jobs.svh"
-`ifndef PPK_TB_NO_MODEL
   `include "ppk_tb_model.svh"
-`endif
   `include "ppk_test_regs.svh"
   `include "ppk_test_reset.svh"
-`ifndef PPK_TB_NO_MODEL
   `include "ppk_test_match.svh"
   `include "ppk_test_review.svh"
   `include "ppk_test_traffic.svh"
@@ -259,14 +248,13 @@ module ppk_tb_top;
   `include "ppk_test_floor.svh"
   `include "ppk_test_flow.svh"
   `include "ppk_test_hang.svh"
-`endif
 
   task automatic tb_finish();
     int total;
     tb_final_checks();
     total = tb_errors + u_mem.errors + u_host.errors;
-    $display("%s: %0d testbench, %0d memory, %0d host errors", tb_test, tb_errors, u_mem.errors,
-             u_host.errors);
+    $display("%s: %0d testbench, %0d memory, %0d host errors in %0d cycles", tb_test, tb_errors,
+             u_mem.errors, u_host.errors, tb_cycle);
     if (total == 0) $display("TEST PASSED: %s", tb_test);
     else $display("TEST FAILED: %s", tb_test);
     $finish;
@@ -292,7 +280,6 @@ module ppk_tb_top;
   `PPK_TEST(reset_first_cycle)
   `PPK_TEST(reset_alone)
   `PPK_TEST(malformed)
-`ifndef PPK_TB_NO_MODEL
   `PPK_TEST(reset_traffic)
   `PPK_TEST(stop_idle)
   `PPK_TEST(literal)
@@ -331,13 +318,15 @@ module ppk_tb_top;
   `PPK_TEST(split_class)
   `PPK_TEST(hitless_replace)
   `PPK_TEST(release_pair)
-`endif
 
   initial begin
+    int seed_state;
     if (!$value$plusargs("TEST=%s", tb_test)) tb_test = "reg_reset";
     if (!$value$plusargs("SEED=%d", tb_seed)) tb_seed = 1;
     if ($test$plusargs("VERBOSE")) tb_verbose = 1;
-    void'($urandom(tb_seed));
+    // Seed through a copy, because Icarus writes the generator state back to the argument
+    seed_state = tb_seed;
+    void'($urandom(seed_state));
     $display("%s: seed %0d", tb_test, tb_seed);
 
     tb_power_on();

@@ -20,9 +20,7 @@
     tb_cycle_limit = 400000;
     tb_memory_stress();
     tb_init(2, 4);
-`ifndef PPK_TB_NO_MODEL
     run_smoke_jobs("before reset", 0);
-`endif
     disturb_registers();
     reg_write(REG_CTRL, 32'h1);
 
@@ -32,12 +30,7 @@
 
     tb_note("engine usable after reset");
     tb_init(2, 4);
-`ifndef PPK_TB_NO_MODEL
     run_smoke_jobs("after reset", 0);
-`else
-    submit_malformed(0, 32'd5, 0, 0, 0, 32'h0, 16, 0, 0, 0);
-    tb_drain(20000, "malformed job after reset");
-`endif
   endtask
 
   // One descriptor with raw segments and no payload
@@ -97,7 +90,6 @@
     if (data != 32'(count)) tb_error($sformatf("PERF[10] is %0d after %0d malformed jobs", data, count));
   endtask
 
-`ifndef PPK_TB_NO_MODEL
   bit traffic_stop = 0;
   bit traffic_running = 0;
 
@@ -209,4 +201,3 @@
       tb_drain(3000000, "jobs after STOP cleared");
     end
   endtask
-`endif
