@@ -21,18 +21,18 @@ DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
 # Smoke subsets of Verilator and Icarus in make test; make test-all runs all of DV_TESTS
 DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
 DV_TESTS_VERILATOR_REDUCED := reg_reset approx_abcd
-DV_TESTS_ICARUS := reg_reset reset_first_cycle malformed
+DV_TESTS_ICARUS := reg_reset reset_first_cycle malformed approx_abcd
 DV_TESTS_ICARUS_REDUCED := reg_reset
 
 # Tests of DV_TESTS that one simulator cannot run, left out of make test-all with the
 # reason given here
 DV_SKIP_VERILATOR :=
 
-# Icarus fails code generation of the whole testbench with the reference model, without a
-# location (a size limit, not a construct), so under Icarus the testbench leaves out the
-# model and every test that needs it and reports "no test named" for them
-DV_ICARUS_NO_MODEL := reg_reset reg_access reset_first_cycle reset_alone malformed
-DV_SKIP_ICARUS := $(filter-out $(DV_ICARUS_NO_MODEL),$(DV_TESTS))
+# Icarus builds the same testbench with the reference model and runs every test. It
+# simulates the full design at about 16 cycles per second of wall time on a shared machine,
+# so the longest test (perf_scan, about 126,000 cycles) needs over two hours, and the
+# builder adds minutes for rulesets of thousands of rules.
+DV_SKIP_ICARUS :=
 DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
 DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
@@ -169,11 +169,20 @@ $(DV_BUILD)/icarus/reduced/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_TB_DEPS)
 	@iverilog -g2012 -DPPK_REDUCED -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) \
 	  $(DV_TB_FILES) > $(dir $@)build.log 2>&1 || { echo "icarus: reduced build failed, see $(dir $@)build.log"; exit 1; }
 
+# A run is stopped after DV_ICARUS_LIMIT seconds of wall time and fails. Four hours cover
+# the longest test with room for a loaded machine. The log ends with the wall time, and
+# output is line buffered so that a stopped run shows how far it got.
+DV_ICARUS_LIMIT ?= 14400
+
 $(DV_BUILD)/icarus/%.result: $(DV_BUILD)/icarus/$$(dir $$*)sim.vvp
-	@echo "icarus $(*D): $(*F) running"
-	@status=0; cd $(dir $@) && vvp -n sim.vvp +TEST=$(*F) +SEED=$(DV_SEED) > $(@:.result=.log) 2>&1 \
-	  || status=$$?; \
-	if [ $$status -eq 0 ] && grep -q "^TEST PASSED: $(*F)$$" $(@:.result=.log) \
+	@echo "icarus $(*D): $(*F) running, limit $(DV_ICARUS_LIMIT) s"
+	@status=0; start=$$(date +%s); cd $(dir $@) && timeout $(DV_ICARUS_LIMIT) nice stdbuf -oL vvp -n sim.vvp \
+	  +TEST=$(*F) +SEED=$(DV_SEED) > $(@:.result=.log) 2>&1 || status=$$?; \
+	echo "wall time: $$(( $$(date +%s) - start )) s" >> $(@:.result=.log); \
+	if [ $$status -eq 124 ]; then \
+	  echo "time-out: stopped after $(DV_ICARUS_LIMIT) s" >> $(@:.result=.log); \
+	  echo FAIL > $@; echo "icarus $(*D): $(*F) TIMED OUT after $(DV_ICARUS_LIMIT) s, see $(@:.result=.log)"; \
+	elif [ $$status -eq 0 ] && grep -q "^TEST PASSED: $(*F)$$" $(@:.result=.log) \
 	   && ! grep -qE '^ERROR|%Error' $(@:.result=.log); then \
 	  echo PASS > $@; echo "icarus $(*D): $(*F) passed"; \
 	else echo FAIL > $@; echo "icarus $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
