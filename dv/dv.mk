@@ -28,10 +28,11 @@ DV_TESTS_ICARUS_REDUCED := reg_reset
 # reason given here
 DV_SKIP_VERILATOR :=
 
-# Icarus builds the same testbench with the reference model and runs every test. It
-# simulates the full design at about 16 cycles per second of wall time on a shared machine,
-# so the longest test (perf_scan, about 126,000 cycles) needs over two hours, and the
-# builder adds minutes for rulesets of thousands of rules.
+# Icarus builds the same testbench with the reference model and runs every test. With
+# three runs at once on a shared 8-core machine it simulated 7 to 16 cycles per second of
+# wall time, start-up and image builds included, so the longest test (perf_scan, about
+# 126,000 cycles) needs three to five hours. A ruleset of 4,096 rules takes the builder
+# about nine minutes.
 DV_SKIP_ICARUS :=
 DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
 DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
@@ -44,9 +45,11 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 #   perf_switch     the uncached switch takes 274 cycles against 230
 #   dr13 in Verilator, and perf_scan there too: the testbench's image builder refuses their
 #                   rulesets under Verilator only (component records per literal)
+# The three perf tests are listed for Icarus as well, because they measure the same design.
 DV_KNOWN_ISSUES := team/full/perf_scan team/full/perf_floor team/full/perf_switch \
                    verilator/full/perf_scan verilator/full/perf_floor verilator/full/perf_switch \
-                   verilator/full/dr13
+                   verilator/full/dr13 icarus/full/perf_scan icarus/full/perf_floor \
+                   icarus/full/perf_switch
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
@@ -169,10 +172,10 @@ $(DV_BUILD)/icarus/reduced/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_TB_DEPS)
 	@iverilog -g2012 -DPPK_REDUCED -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) \
 	  $(DV_TB_FILES) > $(dir $@)build.log 2>&1 || { echo "icarus: reduced build failed, see $(dir $@)build.log"; exit 1; }
 
-# A run is stopped after DV_ICARUS_LIMIT seconds of wall time and fails. Four hours cover
-# the longest test with room for a loaded machine. The log ends with the wall time, and
-# output is line buffered so that a stopped run shows how far it got.
-DV_ICARUS_LIMIT ?= 14400
+# A run is stopped after DV_ICARUS_LIMIT seconds of wall time and fails. Six hours cover
+# the longest test at the slowest rate seen. The log ends with the wall time, and output
+# is line buffered so that a stopped run shows how far it got.
+DV_ICARUS_LIMIT ?= 21600
 
 $(DV_BUILD)/icarus/%.result: $(DV_BUILD)/icarus/$$(dir $$*)sim.vvp
 	@echo "icarus $(*D): $(*F) running, limit $(DV_ICARUS_LIMIT) s"
