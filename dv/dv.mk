@@ -29,9 +29,9 @@ DV_TESTS_ICARUS_REDUCED := reg_reset
 DV_SKIP_VERILATOR :=
 
 # Icarus builds the same testbench with the reference model and runs every test. With
-# three runs at once on a shared 8-core machine it simulated 7 to 16 cycles per second of
+# three runs at once on a shared 8-core machine it simulated 4 to 16 cycles per second of
 # wall time, start-up and image builds included, so the longest test (perf_scan, about
-# 126,000 cycles) needs three to five hours. A ruleset of 4,096 rules takes the builder
+# 126,000 cycles) needs two to nine hours. A ruleset of 4,096 rules takes the builder
 # about nine minutes.
 DV_SKIP_ICARUS :=
 DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
@@ -46,6 +46,7 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 #   dr13 in Verilator, and perf_scan there too: the testbench's image builder refuses their
 #                   rulesets under Verilator only (component records per literal)
 # The three perf tests are listed for Icarus as well, because they measure the same design.
+# In Icarus perf_scan can also stop at DV_ICARUS_LIMIT on a loaded machine (see above).
 DV_KNOWN_ISSUES := team/full/perf_scan team/full/perf_floor team/full/perf_switch \
                    verilator/full/perf_scan verilator/full/perf_floor verilator/full/perf_switch \
                    verilator/full/dr13 icarus/full/perf_scan icarus/full/perf_floor \
@@ -173,8 +174,8 @@ $(DV_BUILD)/icarus/reduced/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_TB_DEPS)
 	  $(DV_TB_FILES) > $(dir $@)build.log 2>&1 || { echo "icarus: reduced build failed, see $(dir $@)build.log"; exit 1; }
 
 # A run is stopped after DV_ICARUS_LIMIT seconds of wall time and fails. Six hours cover
-# the longest test at the slowest rate seen. The log ends with the wall time, and output
-# is line buffered so that a stopped run shows how far it got.
+# every test but perf_scan at the slowest rate seen. The log ends with the wall time, and
+# output is line buffered so that a stopped run shows how far it got.
 DV_ICARUS_LIMIT ?= 21600
 
 $(DV_BUILD)/icarus/%.result: $(DV_BUILD)/icarus/$$(dir $$*)sim.vvp
