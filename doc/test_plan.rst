@@ -59,9 +59,12 @@ Top-level tests are run by ``make top``. The simulator runs every test of
 ``DV_TESTS`` in ``dv/dv.mk`` on the full build and a smoke subset on the
 reduced build. In ``make test`` Verilator and Icarus run smoke subsets,
 because Verilator simulates the full build at a few hundred cycles a second
-and Icarus at about ten. ``make test-all`` runs every test of ``DV_TESTS`` in
+and Icarus at 4 to 16. ``make test-all`` runs every test of ``DV_TESTS`` in
 Verilator and in Icarus, less the tests listed with their reason in
-``DV_SKIP_VERILATOR`` and ``DV_SKIP_ICARUS``.
+``DV_SKIP_VERILATOR`` and ``DV_SKIP_ICARUS`` (both empty). Each Icarus run is
+stopped after ``DV_ICARUS_LIMIT`` seconds (six hours) and then fails. A whole
+Icarus pass simulates about 830,000 cycles, which takes 5 to 19 hours of wall
+time with three runs at once.
 
 The simulator starts the design from a random two-state state drawn from
 ``SEED``. The engine's internal reset can then start asserted, and the fall
