@@ -15,8 +15,9 @@ timeout 3600
 smtbmc bitwuzla
 
 [script]
-# Read the original tracker
-read_slang --ignore-assertions -DPPK_REDUCED --top ppk_track gold/core/ppk_pkg.sv gold/core/ppk_track_pkg.sv gold/prim/ppk_fifo.sv gold/core/ppk_track_interval.sv gold/core/ppk_track_entry.sv gold/core/ppk_track_link.sv gold/core/ppk_track_class.sv gold/core/ppk_track_save.sv gold/core/ppk_track.sv
+# Read the original tracker. The file list names its files from the repository root, so
+# [files] places it beside rtl/ and -F reads it relative to itself.
+read_slang --ignore-assertions -DPPK_REDUCED --top ppk_track -F gold/ppk.f
 prep -top ppk_track
 flatten
 memory_map
@@ -28,25 +29,25 @@ dffunmap
 splitnets -driver t:$dff %x:+[Q] t:$dff %d
 autoname t:$dff %x:+[Q] t:$dff %d
 select -assert-none t:$*ff* t:$*dlatch* t:$sr* t:$mem* %u %u %u t:$dff %d
-select -set kept w:cand_valid_q* w:cand_mask_q* w:free_count_q* %u %u %ci1:+$dff[Q] t:$dff %i
+select -set kept w:u_alloc.cand_valid_q* w:u_alloc.cand_mask_q* w:u_alloc.free_count_q* %u %u %ci1:+$dff[Q] t:$dff %i
 select -assert-count 3 @kept
 setundef -zero -init @kept
 expose -evert-dff t:$dff @kept %d
 
 # Cut at the allocation grants, so the entries after them are shared
-splitnets -driver w:alloc_ok
-select -assert-count 4 w:alloc_ok*
-expose -cut w:alloc_ok*
+splitnets -driver w:u_stages.alloc_ok
+select -assert-count 4 w:u_stages.alloc_ok*
+expose -cut w:u_stages.alloc_ok*
 
 # Compare the next candidate mask
-expose w:pick_mask
+expose w:u_alloc.pick_mask
 opt_clean
 select -assert-count 3 t:$*ff* t:$*dlatch* t:$sr* t:$mem* %u %u %u
 rename ppk_track gold
 design -stash gold
 
 # Read and cut the mutant the same way
-read_slang --ignore-assertions -DPPK_REDUCED --top ppk_track gate/core/ppk_pkg.sv gate/core/ppk_track_pkg.sv gate/prim/ppk_fifo.sv gate/core/ppk_track_interval.sv gate/core/ppk_track_entry.sv gate/core/ppk_track_link.sv gate/core/ppk_track_class.sv gate/core/ppk_track_save.sv gate/core/ppk_track.sv
+read_slang --ignore-assertions -DPPK_REDUCED --top ppk_track -F gate/ppk.f
 prep -top ppk_track
 flatten
 memory_map
@@ -56,14 +57,14 @@ dffunmap
 splitnets -driver t:$dff %x:+[Q] t:$dff %d
 autoname t:$dff %x:+[Q] t:$dff %d
 select -assert-none t:$*ff* t:$*dlatch* t:$sr* t:$mem* %u %u %u t:$dff %d
-select -set kept w:cand_valid_q* w:cand_mask_q* w:free_count_q* %u %u %ci1:+$dff[Q] t:$dff %i
+select -set kept w:u_alloc.cand_valid_q* w:u_alloc.cand_mask_q* w:u_alloc.free_count_q* %u %u %ci1:+$dff[Q] t:$dff %i
 select -assert-count 3 @kept
 setundef -zero -init @kept
 expose -evert-dff t:$dff @kept %d
-splitnets -driver w:alloc_ok
-select -assert-count 4 w:alloc_ok*
-expose -cut w:alloc_ok*
-expose w:pick_mask
+splitnets -driver w:u_stages.alloc_ok
+select -assert-count 4 w:u_stages.alloc_ok*
+expose -cut w:u_stages.alloc_ok*
+expose w:u_alloc.pick_mask
 opt_clean
 select -assert-count 3 t:$*ff* t:$*dlatch* t:$sr* t:$mem* %u %u %u
 rename ppk_track gate
@@ -79,11 +80,13 @@ hierarchy -top miter
 # and reset it to 0, so the two copies never differ before the miter fails. With two flops the
 # induction has to find the masks equal through the whole pick logic, and its step had not
 # finished after seven minutes, against three minutes with one.
-select -assert-count 1 w:gate.cand_mask_q_* %ci1:+$dff[Q] t:$dff %i
-delete w:gate.cand_mask_q_* %ci1:+$dff[Q] t:$dff %i
-connect -set gate.cand_mask_q_$mux_Y_B gold.cand_mask_q_$mux_Y_B
+select -assert-count 1 w:gate.u_alloc.cand_mask_q_* %ci1:+$dff[Q] t:$dff %i
+delete w:gate.u_alloc.cand_mask_q_* %ci1:+$dff[Q] t:$dff %i
+connect -set gate.u_alloc.cand_mask_q_$mux_Y_B gold.u_alloc.cand_mask_q_$mux_Y_B
 opt -fast
 
 [files]
-gold gold/rtl
-gate gate/rtl
+gold/ppk.f gold/rtl/ppk.f
+gold/rtl gold/rtl
+gate/ppk.f gate/rtl/ppk.f
+gate/rtl gate/rtl

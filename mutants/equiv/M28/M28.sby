@@ -12,8 +12,9 @@ timeout 3600
 abc pdr
 
 [script]
-# Read the original tracker
-read_slang --ignore-assertions --top ppk_track gold/core/ppk_pkg.sv gold/core/ppk_track_pkg.sv gold/prim/ppk_fifo.sv gold/core/ppk_track_interval.sv gold/core/ppk_track_entry.sv gold/core/ppk_track_link.sv gold/core/ppk_track_class.sv gold/core/ppk_track_save.sv gold/core/ppk_track.sv
+# Read the original tracker. The file list names its files from the repository root, so
+# [files] places it beside rtl/ and -F reads it relative to itself.
+read_slang --ignore-assertions --top ppk_track -F gold/ppk.f
 prep -top ppk_track
 flatten
 memory_map
@@ -32,7 +33,7 @@ rename ppk_track gold
 design -stash gold
 
 # Read and cut the mutant the same way
-read_slang --ignore-assertions --top ppk_track gate/core/ppk_pkg.sv gate/core/ppk_track_pkg.sv gate/prim/ppk_fifo.sv gate/core/ppk_track_interval.sv gate/core/ppk_track_entry.sv gate/core/ppk_track_link.sv gate/core/ppk_track_class.sv gate/core/ppk_track_save.sv gate/core/ppk_track.sv
+read_slang --ignore-assertions --top ppk_track -F gate/ppk.f
 prep -top ppk_track
 flatten
 memory_map
@@ -55,5 +56,7 @@ miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
 
 [files]
-gold gold/rtl
-gate gate/rtl
+gold/ppk.f gold/rtl/ppk.f
+gold/rtl gold/rtl
+gate/ppk.f gate/rtl/ppk.f
+gate/rtl gate/rtl
