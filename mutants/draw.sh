@@ -1,19 +1,26 @@
 #!/usr/bin/env bash
 # Mutation fault draw
 #
-#   mutants/draw.sh [-a] [seed]
+#   mutants/draw.sh [-a] [-q quota] [seed]
 #
-# Without -a the table must not exist yet. With -a and a new seed, another 30 rows are
-# appended and lines already in the table are skipped.
+# Without -a the table must not exist yet. With -a and a new seed, more rows are appended
+# and lines already in the table are skipped. The quota lists unit:control:data counts; by
+# default it draws 30 rows, five a unit, half of them in control logic. A later draw that
+# refills the table after rows left it names only the units whose lines changed.
 
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/mutants/table.tsv
 append=0
+quota=(front:3:2 memory:2:3 slots:3:2 lane:2:3 verifier:3:2 tracker:2:3)
 if [[ ${1:-} == -a ]]; then
   append=1
   shift
+fi
+if [[ ${1:-} == -q ]]; then
+  read -r -a quota <<< "$2"
+  shift 2
 fi
 seed=${1:-pupuke-mutants-1}
 
@@ -155,21 +162,20 @@ if [[ $append == 1 ]]; then
   awk -F'\t' 'NR == FNR { drawn[$0] = 1; next } !(($3 "\t" $5) in drawn)' \
     "$work/drawn" "$work/candidates" > "$work/left"
   mv "$work/left" "$work/candidates"
-  next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+  # Number after the highest id in the table, so ids of rows that left are not reused
+  next_id=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed 's/^0*//') + 1 ))
 else
   printf 'id\tfile\tline\told\tnew\tunit\tkind\ttest\tstatus\n' > "$work/table"
   next_id=1
 fi
 cut -f1,2 "$work/candidates" | sort | uniq -c | sed 's/^ */draw: /'
 
-# Draw 5 lines a unit, 15 control and 15 data in all
-quota=(front:3 memory:2 slots:3 lane:2 verifier:3 tracker:2)
+# Draw each unit's control and data lines
 for entry in "${quota[@]}"; do
-  unit=${entry%:*}
-  control=${entry#*:}
+  IFS=: read -r unit control data <<< "$entry"
   for kind in control data; do
     count=$control
-    [[ $kind == data ]] && count=$((5 - control))
+    [[ $kind == data ]] && count=$data
     awk -F'\t' -v unit="$unit" -v kind="$kind" '$1 == unit && $2 == kind' "$work/candidates" |
       shuf -n "$count" --random-source=<(stream "$seed/$unit/$kind")
   done

@@ -48,3 +48,16 @@ $(addprefix mutants-equiv-,$(EQUIV_IDS)): mutants-equiv-%:
 	fi || { tail -n 20 proof.log; echo "equiv: $* not proved"; exit 1; }
 	@grep -q "DONE (PASS" $(EQUIV_BUILD)/$*/proof.log || { echo "equiv: $* not proved"; exit 1; }
 	@echo "equiv: $* proved"
+
+# Deliberate test bugs: each row of mutants/planted.tsv is applied to a copy of the RTL and
+# must be caught by its test, exactly as a mutant is
+.PHONY: planted
+planted:
+	@echo "planted: deliberate test bugs of mutants/planted.tsv, each must be caught"
+	MUTANT_TABLE=$(MUTANT_DIR)/planted.tsv MUTANT_BUILD=$(BUILD)/planted MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
+	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(TEAM_SIM_RANDOM_STATE) $(TEAM_SIM_FIRST_ERROR)' \
+	  $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS)
+	@rows=$$(tail -n +2 $(MUTANT_DIR)/planted.tsv | grep -c .); \
+	caught=$$(awk -F'\t' '$$2 == "killed"' $(BUILD)/planted/results.tsv 2> /dev/null | grep -c . || true); \
+	echo "planted: $$caught of $$rows test bugs caught"; \
+	test "$$rows" -gt 0 && test "$$caught" -eq "$$rows"

@@ -4,15 +4,16 @@
 #   mutants/run.sh [-j jobs] [id ...]
 #   mutants/run.sh --apply id folder
 #
-# MUTANT_BUILD is the build folder, MUTANT_TIMEOUT the wall-clock limit of one mutant in
-# seconds and MUTANT_CI_UNITS the units whose share of the table is in CI. A test that
-# runs dv/dv.mk is a top-level test in the simulator, which needs TEAM_SIM and
-# DV_TEAM_STATE from the environment (mutants.mk passes both).
+# MUTANT_TABLE is the table (mutants/table.tsv unless set), MUTANT_BUILD the build folder,
+# MUTANT_TIMEOUT the wall-clock limit of one mutant in seconds and MUTANT_CI_UNITS the units
+# whose share of the table is in CI. A test that runs dv/dv.mk is a top-level test in the
+# simulator, which needs TEAM_SIM and DV_TEAM_STATE from the environment (mutants.mk passes
+# both).
 
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-table=$root/mutants/table.tsv
+table=${MUTANT_TABLE:-$root/mutants/table.tsv}
 build=${MUTANT_BUILD:-$(dirname "$root")/build/mutants}
 timeout=${MUTANT_TIMEOUT:-900}
 ci_units=${MUTANT_CI_UNITS:-front memory slots lane verifier tracker}
