@@ -97,6 +97,14 @@ module ppk_axi_mem #(
   int          wr_fail_after = 0;
   logic [1:0]  wr_fail_resp = 2'b10;
 
+  // One write response held back until a test gives its cycle
+  bit          hold_armed = 0;
+  longint unsigned hold_lo;
+  longint unsigned hold_hi;
+  logic [1:0]  hold_resp;
+  int          hold_slot = -1;
+  longint unsigned hold_taken = 0;
+
   // Read bursts
   bit          rd_valid [RD_SLOTS];
   logic [5:0]  rd_id [RD_SLOTS];
@@ -335,6 +343,24 @@ module ppk_axi_mem #(
     return 2'b00;
   endfunction
 
+  // Hold the response of the next write burst into a range
+  function automatic void hold_response(input longint unsigned lo, input longint unsigned hi,
+                                        input logic [1:0] resp);
+    hold_lo = lo;
+    hold_hi = hi;
+    hold_resp = resp;
+    hold_slot = -1;
+    hold_taken = 0;
+    hold_armed = 1;
+  endfunction
+
+  // Present the held response at the edge after the given cycle
+  function automatic bit release_response(input longint unsigned at);
+    if (hold_slot < 0) return 0;
+    b_due[hold_slot] = at;
+    return 1;
+  endfunction
+
   // Settings
 
   function automatic void set_latency(input int rd_min, input int rd_max, input int wr_min,
@@ -398,6 +424,8 @@ module ppk_axi_mem #(
     end
     rd_current = -1;
     b_current = -1;
+    hold_slot = -1;
+    hold_armed = 0;
     aw_count = 0;
     wb_count = 0;
     rd_pending = 0;
@@ -505,6 +533,13 @@ module ppk_axi_mem #(
     b_resp[slot] = error_for(aw_addr[aw_head], len, 1);
     if (b_resp[slot] != 2'b00) wr_err_bursts++;
     b_due[slot] = now + longint'(draw(wr_lat_min, wr_lat_max));
+    if (hold_armed && aw_addr[aw_head] < hold_hi && aw_addr[aw_head] + 32 * (len + 1) > hold_lo) begin
+      b_resp[slot] = hold_resp;
+      if (hold_resp != 2'b00) wr_err_bursts++;
+      b_due[slot] = '1;
+      hold_slot = slot;
+      hold_armed = 0;
+    end
     b_seq[slot] = b_id_issued[aw_id[aw_head]];
     b_id_issued[aw_id[aw_head]]++;
     if (!commit_on_b && (b_resp[slot] == 2'b00 || keep_failed_writes)) commit_write(slot);
@@ -585,6 +620,10 @@ module ppk_axi_mem #(
 
       // Write response taken
       if (bvalid && bready) begin
+        if (b_current == hold_slot) begin
+          hold_taken = now;
+          hold_slot = -1;
+        end
         if (commit_on_b && (b_resp[b_current] == 2'b00 || keep_failed_writes)) commit_write(b_current);
         b_valid[b_current] = 0;
         b_id_done[b_id[b_current]]++;
