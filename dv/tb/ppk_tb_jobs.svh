@@ -28,6 +28,7 @@
   logic [15:0]     js_allow = '0;
   logic [15:0]     js_must = '0;
   logic [1:0]      js_fault_resp = 2'b00;
+  logic [63:0]     js_result_addr = '0;
   bit              tb_hold_doorbell = 0;
 
   // Job table, indexed by the low bits of the cookie
@@ -292,7 +293,7 @@
 
     // Payload, result buffer and descriptor
     tb_place_segments(job);
-    job_result_addr[job] = tb_alloc_result(capacity);
+    job_result_addr[job] = (js_result_addr != 0) ? js_result_addr : tb_alloc_result(capacity);
     u_mem.fill(job_result_addr[job], 8 * capacity + 32, RESULT_MARK);
     job_reason[job] = tb_expected_reason(job);
     if (js_fault_resp != 2'b00) tb_fault_payload(job);
@@ -493,4 +494,5 @@
     js_allow = '0;
     js_must = '0;
     js_fault_resp = 2'b00;
+    js_result_addr = '0;
   endfunction
