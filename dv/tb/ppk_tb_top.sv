@@ -262,6 +262,7 @@ module ppk_tb_top;
   `include "ppk_test_release.svh"
   `include "ppk_test_rows.svh"
   `include "ppk_test_cover.svh"
+  `include "ppk_test_record.svh"
 
   task automatic tb_finish();
     int total;
@@ -339,6 +340,7 @@ module ppk_tb_top;
   `PPK_TEST(overflow_loss)
   `PPK_TEST(result_error)
   `PPK_TEST(cpl_ring_full)
+  `PPK_TEST(result_error_formed)
 
   initial begin
     int seed_state;
