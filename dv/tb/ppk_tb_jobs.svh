@@ -238,14 +238,30 @@
   logic [31:0]     submit_offset;
   int              submit_capacity;
   int              submit_job;
+  int              submit_seed = 0;
 
   initial
     forever begin
+      int seed_state;
       wait (submit_asked != submit_done);
+      if (submit_seed != 0) begin
+        seed_state = submit_seed;
+        void'($urandom(seed_state));
+        submit_seed = 0;
+      end
       tb_submit_body(submit_ring, submit_flow, submit_slot, submit_epoch, submit_flags,
                      submit_offset, submit_capacity, submit_job);
       submit_done++;
     end
+
+  // Restart the random draws of the calling test and of the submission process, so that
+  // a job set can be repeated for several seeds in one run
+  task automatic tb_reseed(input int seed);
+    int seed_state;
+    seed_state = seed;
+    void'($urandom(seed_state));
+    submit_seed = seed;
+  endtask
 
   // Submit tb_payload as one job; job returns the table index
   task automatic tb_submit(input int ring, input logic [31:0] flow, input int slot,
