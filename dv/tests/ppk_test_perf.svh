@@ -434,7 +434,10 @@
     if (worst > 230) tb_error($sformatf("uncached flow switch of %0d cycles, above 230", worst));
   endtask
 
-  // Last payload beat to completion record, one job at a time
+  // Last payload beat to completion record, one job at a time, for the job sets of seeds
+  // 1 to 8
+  localparam int LATENCY_SEEDS = 8;
+
   task automatic test_perf_latency();
     ppk_ruleset rs;
     longint unsigned first_read;
@@ -443,7 +446,12 @@
     longint unsigned results;
     longint unsigned worst;
     longint unsigned total;
+    longint unsigned seed_worst;
+    longint unsigned seed_total;
     string line;
+    int worst_seed;
+    int worst_job;
+    int seed_worst_job;
     int job;
     int jobs = 12;
     tb_cycle_limit = 4000000;
@@ -455,33 +463,56 @@
 
     worst = 0;
     total = 0;
-    for (int i = 0; i < jobs; i++) begin
-      tb_random_payload(1500, "abcdefghijklmnop");
-      if (i % 3 == 0) tb_plant(tb_signature(i % 16), $urandom_range(1400, 0));
-      perf_counters_clear();
-      submit_next(0, 2700, 0, i == 0, 16);
-      job = int'((tb_job_serial - 1) % JOBS);
-      tb_drain(50000, "latency job");
-      perf_counters_read($sformatf("latency job %0d", i));
-      payload_reads(job, first_read, last_beat);
-      done = record_write(job);
-      results = result_write(job);
-      if (done == 0 || last_beat == 0 || done <= last_beat) begin
-        tb_error($sformatf("completion latency: no timing for job %0d (last beat %0d, record %0d)", job,
-                           last_beat, done));
-        continue;
+    worst_seed = 0;
+    worst_job = 0;
+    for (int seed = 1; seed <= LATENCY_SEEDS; seed++) begin
+      tb_note($sformatf("job set of seed %0d: %0d jobs of 1,500 bytes on flow %0d", seed, jobs, 2700 + seed));
+      tb_reseed(seed);
+      seed_worst = 0;
+      seed_total = 0;
+      seed_worst_job = 0;
+      for (int i = 0; i < jobs; i++) begin
+        tb_random_payload(1500, "abcdefghijklmnop");
+        if (i % 3 == 0) tb_plant(tb_signature(i % 16), $urandom_range(1400, 0));
+        perf_counters_clear();
+        submit_next(0, 2700 + seed, 0, i == 0, 16);
+        job = int'((tb_job_serial - 1) % JOBS);
+        tb_drain(50000, "latency job");
+        perf_counters_read($sformatf("seed %0d, latency job %0d", seed, i));
+        payload_reads(job, first_read, last_beat);
+        done = record_write(job);
+        results = result_write(job);
+        if (done == 0 || last_beat == 0 || done <= last_beat) begin
+          tb_error($sformatf("completion latency: no timing for job %0d (last beat %0d, record %0d)", job,
+                             last_beat, done));
+          continue;
+        end
+        line = $sformatf("seed %0d, job %0d: last payload beat at %0d, ", seed, i, last_beat);
+        if (results != 0) line = {line, $sformatf("last result write +%0d, ", longint'(results) - longint'(last_beat))};
+        else line = {line, "no result write, "};
+        line = {line, $sformatf("record write address +%0d, end state", done - last_beat)};
+        for (int lane = 0; lane < LANES; lane++)
+          line = {line, $sformatf(" %0d", lane_state_cycles(lane, LS_END))};
+        tb_note(line);
+        if (done - last_beat > seed_worst) begin
+          seed_worst = done - last_beat;
+          seed_worst_job = i;
+        end
+        seed_total += done - last_beat;
       end
-      line = $sformatf("job %0d: last payload beat at %0d, ", i, last_beat);
-      if (results != 0) line = {line, $sformatf("last result write +%0d, ", longint'(results) - longint'(last_beat))};
-      else line = {line, "no result write, "};
-      line = {line, $sformatf("record write address +%0d, end state", done - last_beat)};
-      for (int lane = 0; lane < LANES; lane++)
-        line = {line, $sformatf(" %0d", lane_state_cycles(lane, LS_END))};
-      tb_note(line);
-      if (done - last_beat > worst) worst = done - last_beat;
-      total += done - last_beat;
+      tb_note($sformatf("seed %0d: worst %0d cycles (job %0d), mean %0.1f", seed, seed_worst,
+                        seed_worst_job, real'(seed_total) / jobs));
+      if (seed_worst > worst) begin
+        worst = seed_worst;
+        worst_seed = seed;
+        worst_job = seed_worst_job;
+      end
+      total += seed_total;
     end
-    perf_report("completion latency, worst", real'(worst), "cycles", "at most 96");
-    perf_report("completion latency, mean", real'(total) / jobs, "cycles", "at most 96");
-    if (worst > 96) tb_error($sformatf("completion latency of %0d cycles, above 96", worst));
+    perf_report($sformatf("completion latency, worst of seeds 1 to %0d (seed %0d, job %0d)", LATENCY_SEEDS,
+                          worst_seed, worst_job), real'(worst), "cycles", "at most 96");
+    perf_report("completion latency, mean", real'(total) / (jobs * LATENCY_SEEDS), "cycles", "at most 96");
+    if (worst > 96)
+      tb_error($sformatf("completion latency of %0d cycles at seed %0d, job %0d, above 96", worst, worst_seed,
+                         worst_job));
   endtask
