@@ -155,7 +155,9 @@ module ppk_axi_mem #(
   int          wlog_len [LOG_SIZE];
   logic [5:0]  wlog_id [LOG_SIZE];
   longint unsigned wlog_accept [LOG_SIZE];
+  longint unsigned wlog_present [LOG_SIZE];
   int          wlog_count = 0;
+  longint unsigned aw_since = 0;
 
   // Held-valid checks
   bit          ar_held = 0;
@@ -586,6 +588,7 @@ module ppk_axi_mem #(
         wlog_len[wlog_count % LOG_SIZE] = int'(awlen);
         wlog_id[wlog_count % LOG_SIZE] = awid;
         wlog_accept[wlog_count % LOG_SIZE] = now;
+        wlog_present[wlog_count % LOG_SIZE] = aw_held ? aw_since : now;
         wlog_count++;
         aw_count++;
         wr_pending++;
@@ -599,6 +602,7 @@ module ppk_axi_mem #(
       end
       ar_held = arvalid && !arready;
       ar_held_bits = {araddr, arlen, arid, arsize, arburst, arcache, arprot};
+      if (awvalid && !awready && !aw_held) aw_since = now;
       aw_held = awvalid && !awready;
       aw_held_bits = {awaddr, awlen, awid, awsize, awburst, awcache, awprot};
       w_held = wvalid && !wready;
