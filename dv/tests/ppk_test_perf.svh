@@ -309,10 +309,35 @@
     if (rate < 14.0) tb_error($sformatf("scan rate %0.2f bytes per cycle, below 14", rate));
   endtask
 
+  // Approximate literal n of 32 bytes, a rotation of letters the filler never uses
+  function automatic string switch_pattern(input int n);
+    string base;
+    base = "QRSTUVWXYZqrstuvwxyz0123456789KL";
+    return {base.substr(4 * n, 31), base.substr(0, 4 * n - 1)};
+  endfunction
+
+  // Pattern n at distance one: a substitution, a deletion or an insertion (33 bytes)
+  function automatic string switch_variant(input int n, input int kind);
+    string text;
+    text = switch_pattern(n);
+    case (kind)
+      0: return {text.substr(0, 9), "a", text.substr(11, 31)};
+      1: return {text.substr(0, 19), text.substr(21, 31)};
+      default: return {text.substr(0, 15), "a", text.substr(16, 31)};
+    endcase
+  endfunction
+
   // Flow switches: PERF[11] for cached contexts, LANE_PERF for uncached ones
   task automatic test_perf_switch();
     ppk_ruleset rs;
+    ppk_ruleset approx_rs;
     ppk_rule rule;
+    string carry [8];
+    string variant;
+    longint unsigned approx_matches;
+    int approx_first;
+    int length;
+    int cut;
     logic [31:0] cached;
     logic [31:0] misses_before;
     logic [31:0] misses_after;
@@ -364,6 +389,54 @@
     tb_perf(PERF_SWITCH_MAX, cached);
     perf_report("cached flow switch, PERF[11]", real'(cached), "cycles", "at most 8");
     if (cached > 8) tb_error($sformatf("cached flow switch of %0d cycles, above 8", cached));
+
+    // Every job of these flows starts by completing an approximate literal, most often an
+    // insertion of 33 bytes, begun at the end of the flow's previous job
+    tb_note("cached switches among 8 flows on a slot with 32-byte approximate literals");
+    approx_rs = new(32'h5A17_0002);
+    for (int n = 0; n < 8; n++) tb_rule1(approx_rs, 200 + n, LIT_APPROX, switch_pattern(n));
+    tb_rule2(approx_rs, 100, LIT_EXACT, "open", LIT_EXACT, "close", 0, 3000, LINK_AUTO, -1);
+    tb_load(1, approx_rs);
+    for (int i = 0; i < 8; i++) begin
+      tb_random_payload(64, "abcdefgh");
+      tb_plant("open", 10);
+      variant = switch_variant(i, 2);
+      tb_plant(variant.substr(0, 15), 48);
+      carry[i] = variant.substr(16, 32);
+      submit_next(i % 4, 2540 + i, 1, 1, 64);
+    end
+    tb_drain(200000, "first jobs of the approximate flows");
+    reg_write(perf_reg(PERF_SWITCH_MAX), 32'h0);
+    perf_counters_clear();
+    approx_first = int'(tb_job_serial % JOBS);
+    tb_hold_doorbell = 1;
+    for (int i = 0; i < 160; i++) begin
+      length = $urandom_range(256, 128);
+      tb_random_payload(length, "abcdefgh");
+      tb_plant(carry[i % 8], 0);
+      tb_plant("open", 36);
+      tb_plant(switch_variant((i + 1) % 8, i % 3), 44);
+      variant = switch_variant((i + 2) % 8, (i % 4 == 3) ? i % 2 : 2);
+      cut = $urandom_range(variant.len() - 1, 1);
+      tb_plant(variant.substr(0, cut - 1), length - cut);
+      carry[i % 8] = variant.substr(cut, variant.len() - 1);
+      submit_next(i % 4, 2540 + i % 8, 1, 0, 64);
+    end
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    tb_drain(2000000, "approximate switch jobs");
+    perf_counters_read("cached switches, approximate literals");
+    approx_matches = 0;
+    for (int j = approx_first; j < approx_first + 160; j++) approx_matches += job_match_count[j % JOBS];
+    tb_note($sformatf("%0d matches in the 160 jobs", approx_matches));
+    if (approx_matches < 320)
+      tb_error($sformatf("only %0d matches in 160 jobs that each complete two approximate literals",
+                         approx_matches));
+    tb_perf(PERF_SWITCH_MAX, cached);
+    perf_report("cached flow switch with 32-byte approximate literals, PERF[11]", real'(cached), "cycles",
+                "at most 8");
+    if (cached > 8)
+      tb_error($sformatf("cached flow switch of %0d cycles with 32-byte approximate literals, above 8", cached));
 
     tb_note("flows with saved tracker entries, then pushed out of the cache");
     for (int i = 0; i < 8; i++) begin
