@@ -341,6 +341,7 @@ module ppk_tb_top;
   `PPK_TEST(result_error)
   `PPK_TEST(cpl_ring_full)
   `PPK_TEST(result_error_formed)
+  `PPK_TEST(release_order)
 
   initial begin
     int seed_state;

@@ -179,3 +179,173 @@
     formed_sweep("last result burst", 128, number);
     u_mem.keep_failed_writes = 0;
   endtask
+
+  localparam int ORDER_RINGS = 8;
+  localparam int ORDER_LANE_RINGS = 2;
+  localparam int ORDER_FLOW = 3100;
+
+  // Cycle a job's first payload read was accepted, or 0
+  function automatic longint unsigned order_first_read(input int job);
+    longint unsigned first_read;
+    longint unsigned last_beat;
+    payload_reads(job, first_read, last_beat);
+    return (first_read == '1) ? 0 : first_read;
+  endfunction
+
+  // Cycle a job's record address was first presented, or 0
+  function automatic longint unsigned order_record(input int job);
+    int entry;
+    entry = release_record_entry(job);
+    return (entry < 0) ? 0 : u_mem.wlog_present[entry];
+  endfunction
+
+  // A job on each of eight rings holds its flow while its record waits, with a lane job of
+  // the same flow queued behind it. The held jobs are lane jobs on two rings and malformed
+  // jobs on the others. Eight next jobs fit the lanes' queues, so none waits for a lane.
+  task automatic order_round(input string what, input int write_latency, input bit start,
+                             input longint signed idle_gap);
+    int held [ORDER_RINGS];
+    int next [ORDER_RINGS];
+    longint unsigned record_at [ORDER_RINGS];
+    longint unsigned seen_at [ORDER_RINGS];
+    longint unsigned open_at;
+    longint unsigned rung_at;
+    longint signed gap;
+    longint signed bound;
+    int tag [ORDER_RINGS];
+    int entry;
+    int waiting;
+    int early;
+    int closed;
+    int responses;
+    int inversions;
+
+    // Queue both jobs of every flow behind a closed write address channel
+    tb_note($sformatf("%s: %0d flows, write responses after %0d cycles", what, ORDER_RINGS,
+                      write_latency));
+    u_mem.set_latency(4, 4, write_latency, write_latency);
+    u_mem.aw_ready_pct = 0;
+    tb_hold_doorbell = 1;
+    for (int r = 0; r < ORDER_RINGS; r++) begin
+      if (r < ORDER_LANE_RINGS) begin
+        tb_random_payload(256, "abcdefgh");
+        tb_plant(tb_signature(r), 200);
+        submit_next(r, ORDER_FLOW + r, 0, start, 16);
+      end else begin
+        submit_malformed(r, 32'(ORDER_FLOW + r), 0, 0, 0, 32'h0, 0, 0, 0, 0);
+      end
+      held[r] = int'((tb_job_serial - 1) % JOBS);
+    end
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    wait_cycles(1500);
+    tb_hold_doorbell = 1;
+    for (int r = 0; r < ORDER_RINGS; r++) begin
+      tb_random_payload(64, "abcdefgh");
+      submit_next(r, ORDER_FLOW + r, 0, start && r >= ORDER_LANE_RINGS, 16);
+      next[r] = int'((tb_job_serial - 1) % JOBS);
+    end
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    rung_at = tb_cycle;
+    wait_cycles(1500);
+    waiting = 0;
+    for (int r = 0; r < ORDER_RINGS; r++)
+      if (order_first_read(next[r]) == 0) waiting++;
+    tb_note($sformatf("%s: %0d flows held with their next job queued", what, waiting));
+    if (waiting < ORDER_RINGS / 2)
+      tb_error($sformatf("%s: only %0d flows held when the write channel opened", what, waiting));
+
+    // Open the channel
+    open_at = tb_cycle;
+    u_mem.aw_ready_pct = 100;
+    tb_drain(200000, {what, " jobs"});
+    tb_wait_idle(20000, {what, ": idle"});
+    u_mem.set_latency(4, 4, 4, 4);
+
+    // Each flow's next job read its payload within the bound after its held record
+    bound = idle_gap + RELEASE_WAIT + ORDER_RINGS + RELEASE_READ_CLIENTS - 1;
+    early = 0;
+    closed = 0;
+    responses = 0;
+    for (int r = 0; r < ORDER_RINGS; r++) begin
+      entry = release_record_entry(held[r]);
+      record_at[r] = order_record(held[r]);
+      tag[r] = (entry < 0) ? -1 : int'(u_mem.wlog_id[entry][CLIENT_TAG_W-1:0]);
+      seen_at[r] = order_first_read(next[r]);
+      if (record_at[r] == 0 || seen_at[r] == 0) begin
+        tb_error($sformatf("%s: ring %0d: no record of the held job or no payload read of the next one",
+                           what, r));
+        continue;
+      end
+      gap = longint'(seen_at[r]) - longint'(record_at[r]);
+      if (gap <= 0) early++;
+      if (write_latency > 100 && longint'(record_at[r]) - longint'(open_at) >= longint'(write_latency))
+        responses++;
+      tb_note($sformatf("%s: ring %0d tag %2d: held record presented at %0d, next job's payload read %0d cycles after it",
+                        what, r, tag[r], longint'(record_at[r]) - longint'(open_at), gap));
+
+      // A record presented before the next job was queued freed its flow while the
+      // channel was still closed
+      if (record_at[r] < rung_at) begin
+        closed++;
+        if (seen_at[r] > open_at)
+          tb_error($sformatf("%s: ring %0d: flow %0d released only after the write channel opened",
+                             what, r, ORDER_FLOW + r));
+      end else if (gap > bound)
+        tb_error($sformatf("%s: ring %0d: flow %0d released late, next job's payload read %0d cycles after the held record, bound %0d",
+                           what, r, ORDER_FLOW + r, gap, bound));
+    end
+
+    // Pairs of flows whose next jobs read in the other order than their held records
+    inversions = 0;
+    for (int i = 0; i < ORDER_RINGS; i++)
+      for (int j = 0; j < ORDER_RINGS; j++)
+        if (record_at[i] < record_at[j] && seen_at[i] > seen_at[j]) inversions++;
+    tb_note($sformatf("%s: %0d flows freed with the channel closed, %0d held until a write response returned, %0d next jobs read before their held record was presented, %0d pairs read out of record order, bound %0d",
+                      what, closed, responses, early, inversions, bound));
+    if (write_latency > 100 && responses < 2)
+      tb_error($sformatf("%s: %0d records waited for a write response, so no tags waited together", what,
+                         responses));
+  endtask
+
+  // Several flows held at once by their records, then released as the write side lets them
+  task automatic test_release_order();
+    ppk_ruleset rs;
+    longint signed lane_gap;
+    longint signed malformed_gap;
+    int held;
+    int next;
+    tb_cycle_limit = 1000000;
+    tb_memory_fixed(4);
+    tb_init(ORDER_RINGS, 5);
+    rs = tb_signature_set(8, 32'hD229_0002);
+    tb_load(0, rs);
+    tb_random_payload(256, "abcdefgh");
+    submit_next(0, ORDER_FLOW + 20, 0, 1, 16);
+    tb_drain(50000, "bank fill job");
+
+    // Idle paths from a held record to the next job's payload read
+    tb_random_payload(256, "abcdefgh");
+    submit_next(0, ORDER_FLOW + 21, 0, 1, 16);
+    held = int'((tb_job_serial - 1) % JOBS);
+    tb_random_payload(64, "abcdefgh");
+    submit_next(0, ORDER_FLOW + 21, 0, 0, 16);
+    next = int'((tb_job_serial - 1) % JOBS);
+    tb_drain(50000, "idle lane path");
+    tb_wait_idle(20000, "idle after the lane path");
+    lane_gap = longint'(order_first_read(next)) - longint'(order_record(held));
+    submit_malformed(4, 32'(ORDER_FLOW + 22), 0, 0, 0, 32'h0, 0, 0, 0, 0);
+    held = int'((tb_job_serial - 1) % JOBS);
+    tb_random_payload(64, "abcdefgh");
+    submit_next(4, ORDER_FLOW + 22, 0, 1, 16);
+    next = int'((tb_job_serial - 1) % JOBS);
+    tb_drain(50000, "idle malformed path");
+    tb_wait_idle(20000, "idle after the malformed path");
+    malformed_gap = longint'(order_first_read(next)) - longint'(order_record(held));
+    tb_note($sformatf("idle engine: next job's payload read %0d cycles after a lane job's record, %0d after a malformed one's",
+                      lane_gap, malformed_gap));
+
+    order_round("fast write responses", 4, 1, (lane_gap > malformed_gap) ? lane_gap : malformed_gap);
+    order_round("slow write responses", 400, 0, (lane_gap > malformed_gap) ? lane_gap : malformed_gap);
+  endtask
