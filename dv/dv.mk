@@ -44,7 +44,8 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 #                   verifier in about a third of their cycles
 #   perf_floor      lanes fall below 0.25 bytes per cycle on literal word reads and on
 #                   fanout reads, since the verifier takes about a cycle per literal examined
-#   perf_switch     the uncached switch takes 274 cycles against 230
+#   perf_switch     the uncached switch takes 274 cycles against 230, and a cached switch
+#                   on a slot with 32-byte approximate literals 11 cycles against 8
 #   perf_latency in Verilator: its payloads differ from the simulator's, and two jobs whose
 #                   match is written late take 98 and 111 cycles against 96
 # The three perf tests are listed for Icarus as well, because they measure the same design.
