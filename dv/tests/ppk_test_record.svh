@@ -185,12 +185,11 @@
   localparam int ORDER_FLOW = 3100;
 
   // Cycle a job's first payload read was accepted, or 0
-  function automatic longint unsigned order_first_read(input int job);
-    longint unsigned first_read;
+  task automatic order_first_read(input int job, output longint unsigned first_read);
     longint unsigned last_beat;
     payload_reads(job, first_read, last_beat);
-    return (first_read == '1) ? 0 : first_read;
-  endfunction
+    if (first_read == '1) first_read = 0;
+  endtask
 
   // Cycle a job's record address was first presented, or 0
   function automatic longint unsigned order_record(input int job);
@@ -250,8 +249,10 @@
     rung_at = tb_cycle;
     wait_cycles(1500);
     waiting = 0;
-    for (int r = 0; r < ORDER_RINGS; r++)
-      if (order_first_read(next[r]) == 0) waiting++;
+    for (int r = 0; r < ORDER_RINGS; r++) begin
+      order_first_read(next[r], seen_at[r]);
+      if (seen_at[r] == 0) waiting++;
+    end
     tb_note($sformatf("%s: %0d flows held with their next job queued", what, waiting));
     if (waiting < ORDER_RINGS / 2)
       tb_error($sformatf("%s: only %0d flows held when the write channel opened", what, waiting));
@@ -272,7 +273,7 @@
       entry = release_record_entry(held[r]);
       record_at[r] = order_record(held[r]);
       tag[r] = (entry < 0) ? -1 : int'(u_mem.wlog_id[entry][CLIENT_TAG_W-1:0]);
-      seen_at[r] = order_first_read(next[r]);
+      order_first_read(next[r], seen_at[r]);
       if (record_at[r] == 0 || seen_at[r] == 0) begin
         tb_error($sformatf("%s: ring %0d: no record of the held job or no payload read of the next one",
                            what, r));
@@ -312,6 +313,7 @@
   // Several flows held at once by their records, then released as the write side lets them
   task automatic test_release_order();
     ppk_ruleset rs;
+    longint unsigned first_read;
     longint signed lane_gap;
     longint signed malformed_gap;
     int held;
@@ -334,7 +336,8 @@
     next = int'((tb_job_serial - 1) % JOBS);
     tb_drain(50000, "idle lane path");
     tb_wait_idle(20000, "idle after the lane path");
-    lane_gap = longint'(order_first_read(next)) - longint'(order_record(held));
+    order_first_read(next, first_read);
+    lane_gap = longint'(first_read) - longint'(order_record(held));
     submit_malformed(4, 32'(ORDER_FLOW + 22), 0, 0, 0, 32'h0, 0, 0, 0, 0);
     held = int'((tb_job_serial - 1) % JOBS);
     tb_random_payload(64, "abcdefgh");
@@ -342,7 +345,8 @@
     next = int'((tb_job_serial - 1) % JOBS);
     tb_drain(50000, "idle malformed path");
     tb_wait_idle(20000, "idle after the malformed path");
-    malformed_gap = longint'(order_first_read(next)) - longint'(order_record(held));
+    order_first_read(next, first_read);
+    malformed_gap = longint'(first_read) - longint'(order_record(held));
     tb_note($sformatf("idle engine: next job's payload read %0d cycles after a lane job's record, %0d after a malformed one's",
                       lane_gap, malformed_gap));
 
