@@ -97,7 +97,7 @@ Features
      - ``wrr_rings``
    * - Dispatch to four lanes with the flow-busy table
      - dispatch
-     - ``lanes_busy``, ``dr07``
+     - ``lanes_busy``, ``dr07``, ``release_order``
    * - Payload DMA, AXI manager and AXI error status
      - none
      - ``dma_error``
@@ -124,7 +124,7 @@ Features
      - ``loss_carry``, ``two_flow_tracker``, ``overflow_loss``
    * - Result write errors, RESULT_ERROR and ``ERR_ADDR``
      - none
-     - ``result_error``
+     - ``result_error``, ``result_error_formed``
    * - Completion ring held full by software, then drained
      - none
      - ``cpl_ring_full``
@@ -228,16 +228,27 @@ read of every counter register at the same delay after the handshake.
        lane stays below 0.25. The figures of each case are given with DR-14.
    * - ``perf_switch``
      - ``PERF[11]`` after 160 jobs of 8 flows on four lanes, every job
-       leaving tracker entries live, at most 8. Then 8 flows whose saved
-       contexts hold about 22 entries are pushed out of the cache, and a job
+       leaving tracker entries live, at most 8. ``PERF[11]`` is cleared and
+       measured again over 160 jobs of 8 flows on a second slot whose
+       ruleset holds eight approximate literals of 32 bytes. Each job
+       completes an approximate literal begun at the end of the flow's
+       previous job, most often an insertion of 33 bytes, so that the next
+       flow's history must be replayed before its first byte. The test also
+       fails when these jobs find fewer than 320 matches. Then 8 flows whose
+       saved contexts hold about 22 entries are pushed out of the cache, and a job
        of one payload beat of each runs on an idle lane with reads at 180
        cycles. The lane's ``LANE_PERF`` cycles in the payload, context, bank
        and replay states, at most 230.
    * - ``perf_latency``
-     - 12 jobs of 1,500 bytes, one at a time, reads at 180 cycles. Cycles
-       from the job's last payload read beat to its completion record's
-       write address, at most 96. Each job prints the last result write
-       and the lanes' end state cycles.
+     - 12 jobs of 1,500 bytes, one at a time, reads at 180 cycles, for each
+       of the job sets of seeds 1 to 8 in one run. The random draws of the
+       test and of the submission process are restarted from each seed, so
+       a job set does not depend on the run's ``SEED``, while the engine's
+       start state does. Cycles from the job's last payload read beat to its
+       completion record's write address, at most 96 for the worst job of
+       all eight sets. Each job prints the last result write and the lanes'
+       end state cycles, each set prints its worst and mean, and the test
+       reports the worst with its seed and job.
 
 Design review cases
 -------------------
@@ -339,8 +350,8 @@ below. A row whose case has no test yet says so, with the reason.
      - ``perf_latency``
    * - DR-29
      - none
-     - ``malformed_stream``, ``release_pair``, ``dr07``, ``malformed``,
-       ``wrr_rings``
+     - ``malformed_stream``, ``release_order``, ``release_pair``, ``dr07``,
+       ``malformed``, ``wrr_rings``
    * - DR-30
      - track
      - not written
@@ -368,6 +379,9 @@ below. A row whose case has no test yet says so, with the reason.
    * - DR-41
      - lane
      - none
+   * - DR-44
+     - none
+     - ``result_error_formed``
 
 ``malformed_stream`` holds tags 0 to 14 with malformed jobs behind a closed
 write address channel, so that a lane job of 4,096 bytes on ring 15 takes tag
@@ -413,6 +427,49 @@ contexts, and after a FLUSH the flow's header and history tail in memory
 must match the stream. At seeds 1 to 3 no read counted a job after its
 record write, so the test shows the state at IDLE but did not see a save
 that trailed its record.
+
+``result_error_formed`` runs single jobs of 1,024 bytes whose 48 matches lie
+in the first 600 bytes and fill two result bursts exactly, so that no result
+data is ahead of the record on the write channel when the job ends. The
+memory model holds the write response of one result burst and gives it, with
+SLVERR, at a chosen cycle relative to the record's write address. Every job
+has the same payload and result buffer alignment, so the record's address
+follows the last payload beat by the same number of cycles, and the test aims
+each response from the job before and retries until the offset is hit. It
+sweeps every offset from 20 cycles before the record's write address to 2
+cycles after, first on the first result burst and then on the last, and
+prints per case the offset at which the response was accepted. With the
+address channel always ready the test takes the record to be formed five
+cycles before its address, the figure of the specification. An error
+accepted 7 or more cycles before the address must then set RESULT_ERROR, and
+a later one must not. The error accepted 7 cycles before the address is the
+case of DR-44, an error in the response register in the cycle the record is
+formed. A response given as soon as its burst is written, before the swept
+window, must set RESULT_ERROR too. Every case must set ``ERR_STATUS`` bit 2
+with ``ERR_ADDR`` in the failed burst, and the records must change from set
+to clear at exactly one offset. At seeds 1 to 3 every offset was hit at the
+first try, and RESULT_ERROR was set up to 7 cycles before the address and
+clear from 6 on both bursts.
+
+``release_order`` holds a job on each of eight rings, lane jobs on two and
+malformed jobs on six, behind a closed write address channel, with a lane
+job of the same flow queued behind each. It opens the channel first with
+write responses after 4 cycles and then after 400. In the second round the
+records of tags reused from the first wait for the response of the tag's
+last record, so several tags are held at once and are released as their
+responses return. Each next job must read its payload within the idle path
+plus 16 cycles of release wait, one grant to each of the eight rings and one
+to each other read client, after its held record's address is first
+presented. A flow freed while the channel was still closed must start its
+next job before the channel opens. The test prints, for every flow, the tag
+of its held record, the cycle the record's address was presented and the
+wait of its next job. The specification states no order among flows released
+together, so the test checks none, and it still cannot make two tags fall
+due in one cycle, which is where round-robin release and lowest-tag-first
+release differ. At seeds 1 to 3 four records waited about 412 cycles for
+their tag's write response in the second round, and in each round two next
+jobs read their payload before the held record's address was presented,
+because the engine had taken those records while the channel was closed.
 
 Cover points
 ------------
