@@ -109,7 +109,7 @@
       clear_seen[d] = 0;
     end
 
-    // Error accepted long before the job's last payload beat, so before any record
+    // Give the error as soon as the burst is written, well before the record
     tb_note($sformatf("%s: error response as soon as the burst is written", what));
     formed_case(number, burst, 0, 0, 1, seen, seen_lead, flagged, accepted, last_beat);
     tb_note($sformatf("case %0d: error accepted at offset %0d from the record's write address, RESULT_ERROR %0d",
@@ -145,7 +145,7 @@
                              what, -seen));
       end
 
-    // Every offset hit, and one step from set to clear
+    // Check that every offset was hit and the flag steps once from set to clear
     highest_set = FORMED_FIRST - 1;
     lowest_clear = FORMED_LAST + 1;
     for (int d = FORMED_FIRST; d <= FORMED_LAST; d++) begin
@@ -257,14 +257,14 @@
     if (waiting < ORDER_RINGS / 2)
       tb_error($sformatf("%s: only %0d flows held when the write channel opened", what, waiting));
 
-    // Open the channel
+    // Open the channel and drain
     open_at = tb_cycle;
     u_mem.aw_ready_pct = 100;
     tb_drain(200000, {what, " jobs"});
     tb_wait_idle(20000, {what, ": idle"});
     u_mem.set_latency(4, 4, 4, 4);
 
-    // Each flow's next job read its payload within the bound after its held record
+    // Check the wait of each flow's next job after its held record
     bound = idle_gap + RELEASE_WAIT + ORDER_RINGS + RELEASE_READ_CLIENTS - 1;
     early = 0;
     closed = 0;
@@ -298,7 +298,7 @@
                            what, r, ORDER_FLOW + r, gap, bound));
     end
 
-    // Pairs of flows whose next jobs read in the other order than their held records
+    // Count pairs of flows whose next jobs read in the other order than their records
     inversions = 0;
     for (int i = 0; i < ORDER_RINGS; i++)
       for (int j = 0; j < ORDER_RINGS; j++)
@@ -327,7 +327,7 @@
     submit_next(0, ORDER_FLOW + 20, 0, 1, 16);
     tb_drain(50000, "bank fill job");
 
-    // Idle paths from a held record to the next job's payload read
+    // Measure the idle paths from a held record to the next job's payload read
     tb_random_payload(256, "abcdefgh");
     submit_next(0, ORDER_FLOW + 21, 0, 1, 16);
     held = int'((tb_job_serial - 1) % JOBS);
