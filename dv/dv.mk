@@ -14,7 +14,8 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             match_limit cycle_budget dr01 dr02 dr03 dr04 dr06 dr07 dr09 dr10 dr13 \
             perf_scan perf_floor perf_switch perf_latency hang ctx_no_victim approx_refill \
             restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair \
-            malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full
+            malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full \
+            result_error_formed release_order
 
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
@@ -43,7 +44,8 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 #                   verifier in about a third of their cycles
 #   perf_floor      lanes fall below 0.25 bytes per cycle on literal word reads and on
 #                   fanout reads, since the verifier takes about a cycle per literal examined
-#   perf_switch     the uncached switch takes 274 cycles against 230
+#   perf_switch     the uncached switch takes 274 cycles against 230, and a cached switch
+#                   on a slot with 32-byte approximate literals 11 cycles against 8
 #   perf_latency in Verilator: its payloads differ from the simulator's, and two jobs whose
 #                   match is written late take 98 and 111 cycles against 96
 # The three perf tests are listed for Icarus as well, because they measure the same design.

@@ -28,6 +28,7 @@
   logic [15:0]     js_allow = '0;
   logic [15:0]     js_must = '0;
   logic [1:0]      js_fault_resp = 2'b00;
+  logic [63:0]     js_result_addr = '0;
   bit              tb_hold_doorbell = 0;
 
   // Job table, indexed by the low bits of the cookie
@@ -237,14 +238,30 @@
   logic [31:0]     submit_offset;
   int              submit_capacity;
   int              submit_job;
+  int              submit_seed = 0;
 
   initial
     forever begin
+      int seed_state;
       wait (submit_asked != submit_done);
+      if (submit_seed != 0) begin
+        seed_state = submit_seed;
+        void'($urandom(seed_state));
+        submit_seed = 0;
+      end
       tb_submit_body(submit_ring, submit_flow, submit_slot, submit_epoch, submit_flags,
                      submit_offset, submit_capacity, submit_job);
       submit_done++;
     end
+
+  // Restart the random draws of the calling test and of the submission process, so that
+  // a job set can be repeated for several seeds in one run
+  task automatic tb_reseed(input int seed);
+    int seed_state;
+    seed_state = seed;
+    void'($urandom(seed_state));
+    submit_seed = seed;
+  endtask
 
   // Submit tb_payload as one job; job returns the table index
   task automatic tb_submit(input int ring, input logic [31:0] flow, input int slot,
@@ -292,7 +309,7 @@
 
     // Payload, result buffer and descriptor
     tb_place_segments(job);
-    job_result_addr[job] = tb_alloc_result(capacity);
+    job_result_addr[job] = (js_result_addr != 0) ? js_result_addr : tb_alloc_result(capacity);
     u_mem.fill(job_result_addr[job], 8 * capacity + 32, RESULT_MARK);
     job_reason[job] = tb_expected_reason(job);
     if (js_fault_resp != 2'b00) tb_fault_payload(job);
@@ -493,4 +510,5 @@
     js_allow = '0;
     js_must = '0;
     js_fault_resp = 2'b00;
+    js_result_addr = '0;
   endfunction

@@ -309,10 +309,35 @@
     if (rate < 14.0) tb_error($sformatf("scan rate %0.2f bytes per cycle, below 14", rate));
   endtask
 
+  // Approximate literal n of 32 bytes, a rotation of letters the filler never uses
+  function automatic string switch_pattern(input int n);
+    string base;
+    base = "QRSTUVWXYZqrstuvwxyz0123456789KL";
+    return {base.substr(4 * n, 31), base.substr(0, 4 * n - 1)};
+  endfunction
+
+  // Pattern n at distance one: a substitution, a deletion or an insertion (33 bytes)
+  function automatic string switch_variant(input int n, input int kind);
+    string text;
+    text = switch_pattern(n);
+    case (kind)
+      0: return {text.substr(0, 9), "a", text.substr(11, 31)};
+      1: return {text.substr(0, 19), text.substr(21, 31)};
+      default: return {text.substr(0, 15), "a", text.substr(16, 31)};
+    endcase
+  endfunction
+
   // Flow switches: PERF[11] for cached contexts, LANE_PERF for uncached ones
   task automatic test_perf_switch();
     ppk_ruleset rs;
+    ppk_ruleset approx_rs;
     ppk_rule rule;
+    string carry [8];
+    string variant;
+    longint unsigned approx_matches;
+    int approx_first;
+    int length;
+    int cut;
     logic [31:0] cached;
     logic [31:0] misses_before;
     logic [31:0] misses_after;
@@ -364,6 +389,54 @@
     tb_perf(PERF_SWITCH_MAX, cached);
     perf_report("cached flow switch, PERF[11]", real'(cached), "cycles", "at most 8");
     if (cached > 8) tb_error($sformatf("cached flow switch of %0d cycles, above 8", cached));
+
+    // Every job of these flows starts by completing an approximate literal, most often an
+    // insertion of 33 bytes, begun at the end of the flow's previous job
+    tb_note("cached switches among 8 flows on a slot with 32-byte approximate literals");
+    approx_rs = new(32'h5A17_0002);
+    for (int n = 0; n < 8; n++) tb_rule1(approx_rs, 200 + n, LIT_APPROX, switch_pattern(n));
+    tb_rule2(approx_rs, 100, LIT_EXACT, "open", LIT_EXACT, "close", 0, 3000, LINK_AUTO, -1);
+    tb_load(1, approx_rs);
+    for (int i = 0; i < 8; i++) begin
+      tb_random_payload(64, "abcdefgh");
+      tb_plant("open", 10);
+      variant = switch_variant(i, 2);
+      tb_plant(variant.substr(0, 15), 48);
+      carry[i] = variant.substr(16, 32);
+      submit_next(i % 4, 2540 + i, 1, 1, 64);
+    end
+    tb_drain(200000, "first jobs of the approximate flows");
+    reg_write(perf_reg(PERF_SWITCH_MAX), 32'h0);
+    perf_counters_clear();
+    approx_first = int'(tb_job_serial % JOBS);
+    tb_hold_doorbell = 1;
+    for (int i = 0; i < 160; i++) begin
+      length = $urandom_range(256, 128);
+      tb_random_payload(length, "abcdefgh");
+      tb_plant(carry[i % 8], 0);
+      tb_plant("open", 36);
+      tb_plant(switch_variant((i + 1) % 8, i % 3), 44);
+      variant = switch_variant((i + 2) % 8, (i % 4 == 3) ? i % 2 : 2);
+      cut = $urandom_range(variant.len() - 1, 1);
+      tb_plant(variant.substr(0, cut - 1), length - cut);
+      carry[i % 8] = variant.substr(cut, variant.len() - 1);
+      submit_next(i % 4, 2540 + i % 8, 1, 0, 64);
+    end
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    tb_drain(2000000, "approximate switch jobs");
+    perf_counters_read("cached switches, approximate literals");
+    approx_matches = 0;
+    for (int j = approx_first; j < approx_first + 160; j++) approx_matches += job_match_count[j % JOBS];
+    tb_note($sformatf("%0d matches in the 160 jobs", approx_matches));
+    if (approx_matches < 320)
+      tb_error($sformatf("only %0d matches in 160 jobs that each complete two approximate literals",
+                         approx_matches));
+    tb_perf(PERF_SWITCH_MAX, cached);
+    perf_report("cached flow switch with 32-byte approximate literals, PERF[11]", real'(cached), "cycles",
+                "at most 8");
+    if (cached > 8)
+      tb_error($sformatf("cached flow switch of %0d cycles with 32-byte approximate literals, above 8", cached));
 
     tb_note("flows with saved tracker entries, then pushed out of the cache");
     for (int i = 0; i < 8; i++) begin
@@ -434,7 +507,10 @@
     if (worst > 230) tb_error($sformatf("uncached flow switch of %0d cycles, above 230", worst));
   endtask
 
-  // Last payload beat to completion record, one job at a time
+  // Last payload beat to completion record, one job at a time, for the job sets of seeds
+  // 1 to 8
+  localparam int LATENCY_SEEDS = 8;
+
   task automatic test_perf_latency();
     ppk_ruleset rs;
     longint unsigned first_read;
@@ -443,7 +519,12 @@
     longint unsigned results;
     longint unsigned worst;
     longint unsigned total;
+    longint unsigned seed_worst;
+    longint unsigned seed_total;
     string line;
+    int worst_seed;
+    int worst_job;
+    int seed_worst_job;
     int job;
     int jobs = 12;
     tb_cycle_limit = 4000000;
@@ -455,33 +536,56 @@
 
     worst = 0;
     total = 0;
-    for (int i = 0; i < jobs; i++) begin
-      tb_random_payload(1500, "abcdefghijklmnop");
-      if (i % 3 == 0) tb_plant(tb_signature(i % 16), $urandom_range(1400, 0));
-      perf_counters_clear();
-      submit_next(0, 2700, 0, i == 0, 16);
-      job = int'((tb_job_serial - 1) % JOBS);
-      tb_drain(50000, "latency job");
-      perf_counters_read($sformatf("latency job %0d", i));
-      payload_reads(job, first_read, last_beat);
-      done = record_write(job);
-      results = result_write(job);
-      if (done == 0 || last_beat == 0 || done <= last_beat) begin
-        tb_error($sformatf("completion latency: no timing for job %0d (last beat %0d, record %0d)", job,
-                           last_beat, done));
-        continue;
+    worst_seed = 0;
+    worst_job = 0;
+    for (int seed = 1; seed <= LATENCY_SEEDS; seed++) begin
+      tb_note($sformatf("job set of seed %0d: %0d jobs of 1,500 bytes on flow %0d", seed, jobs, 2700 + seed));
+      tb_reseed(seed);
+      seed_worst = 0;
+      seed_total = 0;
+      seed_worst_job = 0;
+      for (int i = 0; i < jobs; i++) begin
+        tb_random_payload(1500, "abcdefghijklmnop");
+        if (i % 3 == 0) tb_plant(tb_signature(i % 16), $urandom_range(1400, 0));
+        perf_counters_clear();
+        submit_next(0, 2700 + seed, 0, i == 0, 16);
+        job = int'((tb_job_serial - 1) % JOBS);
+        tb_drain(50000, "latency job");
+        perf_counters_read($sformatf("seed %0d, latency job %0d", seed, i));
+        payload_reads(job, first_read, last_beat);
+        done = record_write(job);
+        results = result_write(job);
+        if (done == 0 || last_beat == 0 || done <= last_beat) begin
+          tb_error($sformatf("completion latency: no timing for job %0d (last beat %0d, record %0d)", job,
+                             last_beat, done));
+          continue;
+        end
+        line = $sformatf("seed %0d, job %0d: last payload beat at %0d, ", seed, i, last_beat);
+        if (results != 0) line = {line, $sformatf("last result write +%0d, ", longint'(results) - longint'(last_beat))};
+        else line = {line, "no result write, "};
+        line = {line, $sformatf("record write address +%0d, end state", done - last_beat)};
+        for (int lane = 0; lane < LANES; lane++)
+          line = {line, $sformatf(" %0d", lane_state_cycles(lane, LS_END))};
+        tb_note(line);
+        if (done - last_beat > seed_worst) begin
+          seed_worst = done - last_beat;
+          seed_worst_job = i;
+        end
+        seed_total += done - last_beat;
       end
-      line = $sformatf("job %0d: last payload beat at %0d, ", i, last_beat);
-      if (results != 0) line = {line, $sformatf("last result write +%0d, ", longint'(results) - longint'(last_beat))};
-      else line = {line, "no result write, "};
-      line = {line, $sformatf("record write address +%0d, end state", done - last_beat)};
-      for (int lane = 0; lane < LANES; lane++)
-        line = {line, $sformatf(" %0d", lane_state_cycles(lane, LS_END))};
-      tb_note(line);
-      if (done - last_beat > worst) worst = done - last_beat;
-      total += done - last_beat;
+      tb_note($sformatf("seed %0d: worst %0d cycles (job %0d), mean %0.1f", seed, seed_worst,
+                        seed_worst_job, real'(seed_total) / jobs));
+      if (seed_worst > worst) begin
+        worst = seed_worst;
+        worst_seed = seed;
+        worst_job = seed_worst_job;
+      end
+      total += seed_total;
     end
-    perf_report("completion latency, worst", real'(worst), "cycles", "at most 96");
-    perf_report("completion latency, mean", real'(total) / jobs, "cycles", "at most 96");
-    if (worst > 96) tb_error($sformatf("completion latency of %0d cycles, above 96", worst));
+    perf_report($sformatf("completion latency, worst of seeds 1 to %0d (seed %0d, job %0d)", LATENCY_SEEDS,
+                          worst_seed, worst_job), real'(worst), "cycles", "at most 96");
+    perf_report("completion latency, mean", real'(total) / (jobs * LATENCY_SEEDS), "cycles", "at most 96");
+    if (worst > 96)
+      tb_error($sformatf("completion latency of %0d cycles at seed %0d, job %0d, above 96", worst, worst_seed,
+                         worst_job));
   endtask
