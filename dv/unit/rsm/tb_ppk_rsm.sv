@@ -198,7 +198,8 @@ module tb_ppk_rsm;
     csr_rsm_slot_cmd = '0;
   endtask
 
-  // Pulse reference changes for one cycle
+  // Pulse reference changes for one cycle. A ring increment reaches the count one cycle
+  // after its pulse, so the task returns once it has landed.
   task automatic refs(input int ring_inc, input int ctx_inc, input int ctx_dec,
                       input int result_dec);
     @(negedge clk);
@@ -215,6 +216,27 @@ module tb_ppk_rsm;
     ctx_rsm_ref_inc = '0;
     ctx_rsm_ref_dec = '0;
     result_rsm_ref_dec = '0;
+    @(negedge clk);
+  endtask
+
+  // Retire a slot in the cycle a descriptor check takes a reference on it, then release the
+  // slot's other reference in the next cycle
+  task automatic retire_with_ref(input int slot);
+    @(negedge clk);
+    csr_rsm_slot_cmd = '0;
+    csr_rsm_slot_cmd.valid = 1'b1;
+    csr_rsm_slot_cmd.cmd = SLOT_CMD_RETIRE;
+    csr_rsm_slot_cmd.slot = SLOT_W'(slot);
+    ring_rsm_ref_inc.valid = 1'b1;
+    ring_rsm_ref_inc.slot = SLOT_W'(slot);
+    @(negedge clk);
+    csr_rsm_slot_cmd = '0;
+    ring_rsm_ref_inc = '0;
+    result_rsm_ref_dec.valid = 1'b1;
+    result_rsm_ref_dec.slot = SLOT_W'(slot);
+    @(negedge clk);
+    result_rsm_ref_dec = '0;
+    @(negedge clk);
   endtask
 
   task automatic wait_settled(input int slot);
@@ -430,15 +452,13 @@ module tb_ppk_rsm;
     check(rsm_all_slot_status[0].count == 32'd3, "two in and two out in one cycle");
     refs(-1, -1, 0, 0);
     check(rsm_all_slot_status[0].count == 32'd1, "two out in one cycle");
-    command(0, SLOT_CMD_RETIRE, '0, '0, '0, '0);
-    check(rsm_all_slot_status[0].state == SLOT_DRAINING, "retire drains an active slot");
+    retire_with_ref(0);
+    check(
+        (rsm_all_slot_status[0].state == SLOT_DRAINING) && (rsm_all_slot_status[0].count == 32'd1),
+        "reference taken with the retire holds off the last release");
     check(rsm_all_slot_status[0].error == LOAD_OK, "retire reports ok");
     command(0, SLOT_CMD_RETIRE, '0, '0, '0, '0);
     check(rsm_all_slot_status[0].error == LOAD_BUSY, "retire of a draining slot is busy");
-    refs(0, -1, -1, 0);
-    check(
-        (rsm_all_slot_status[0].state == SLOT_DRAINING) && (rsm_all_slot_status[0].count == 32'd1),
-        "increment holds off the last release");
     refs(-1, 0, 0, -1);
     check(rsm_all_slot_status[0].count == 32'd1, "one in, one out while draining");
     refs(-1, -1, -1, 0);
