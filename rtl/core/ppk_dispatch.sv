@@ -61,7 +61,6 @@ module ppk_dispatch
   logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_outstanding;
   logic     [   RINGS-1:0]                    cring_free;
   logic     [   RINGS-1:0]                    cring_free_two;
-  logic     [   RINGS-1:0]                    cring_free_next;
 
   // Pick
   logic     [   RINGS-1:0][       HASH_W-1:0] candidate_hash;
@@ -146,7 +145,6 @@ module ppk_dispatch
     assign cring_free[ring] = (cring_outstanding[ring] != cring_mask[ring]);
     assign cring_free_two[ring] = cring_free[ring] &&
         (cring_outstanding[ring] != (cring_mask[ring] - 1'b1));
-    assign cring_free_next[ring] = (pick && grant[ring]) ? cring_free_two[ring] : cring_free[ring];
     assign weight[ring] = csr_ring_jring_cfg[ring].weight;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -174,7 +172,8 @@ module ppk_dispatch
         .taken_flow      (taken_flow_q),
         .freed_valid     (freed_valid_q),
         .freed_flow      (freed_flow_q),
-        .cring_free      (cring_free_next[ring]),
+        .cring_free      (cring_free[ring]),
+        .cring_free_two  (cring_free_two[ring]),
         .lane_ready      (lane_ready_any),
         .candidate_valid (candidate_valid[ring]),
         .candidate_index (candidate_index[ring]),

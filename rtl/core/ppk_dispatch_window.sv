@@ -20,6 +20,7 @@ module ppk_dispatch_window
     input  logic               freed_valid,
     input  logic [ FLOW_W-1:0] freed_flow,
     input  logic               cring_free,
+    input  logic               cring_free_two,
     input  logic               lane_ready,
     output logic               candidate_valid,
     output logic [INDEX_W-1:0] candidate_index,
@@ -38,14 +39,26 @@ module ppk_dispatch_window
   logic [ WINDOW-1:0]             insert_match;
   logic [ WINDOW-1:0]             taken_match;
   logic [ WINDOW-1:0]             freed_match;
-  logic [ WINDOW-1:0]             eligible;
-  logic [ WINDOW-1:0]             oldest;
+  logic [ WINDOW-1:0]             ready;
+  logic [ WINDOW-1:0]             keep_eligible;
+  logic [ WINDOW-1:0]             picked_eligible;
+  logic [ WINDOW-1:0]             keep_oldest;
+  logic [ WINDOW-1:0]             picked_oldest;
+  logic [INDEX_W-1:0]             keep_index;
+  logic [INDEX_W-1:0]             picked_index;
+  logic [ FLOW_W-1:0]             keep_flow;
+  logic [ FLOW_W-1:0]             picked_flow;
   logic [ WINDOW-1:0]             insert_onehot;
+  logic [ WINDOW-1:0]             candidate_onehot;
   logic [ WINDOW-1:0]             pick_onehot;
+
+  // Candidate
   logic                           candidate_valid_q;
   logic [INDEX_W-1:0]             candidate_index_q;
   logic [ FLOW_W-1:0]             candidate_flow_q;
-  logic [INDEX_W-1:0]             oldest_index;
+  logic                           next_valid;
+  logic [INDEX_W-1:0]             next_index;
+  logic [ FLOW_W-1:0]             next_flow;
 
   // Find a free entry
   always_comb begin
@@ -57,34 +70,50 @@ module ppk_dispatch_window
     end
   end
 
-  assign window_full   = (valid_q == '1);
-  assign window_empty  = (valid_q == '0);
+  assign window_full = (valid_q == '1);
+  assign window_empty = (valid_q == '0);
   assign insert_onehot = insert_valid ? (WINDOW'(1) << insert_index) : '0;
-  assign pick_onehot   = pick_valid ? (WINDOW'(1) << candidate_index_q) : '0;
+  assign candidate_onehot = WINDOW'(1) << candidate_index_q;
+  assign pick_onehot = pick_valid ? candidate_onehot : '0;
 
-  // Compare every entry with the new, the taken and the freed flow; the place picked in this
-  // cycle is no candidate for the next
+  // Compare every entry with the new, the taken and the freed flow
   for (genvar entry = 0; entry < WINDOW; entry++) begin : g_compare
     assign insert_match[entry] = valid_q[entry] && (flow_q[entry] == insert_flow);
     assign taken_match[entry] = taken_valid && valid_q[entry] && (flow_q[entry] == taken_flow);
     assign freed_match[entry] = freed_valid && valid_q[entry] && (flow_q[entry] == freed_flow);
 
     // An entry waits for its flow's job in flight and for every older entry of its flow
-    assign eligible[entry] = valid_q[entry] && !pick_onehot[entry] && !busy_q[entry] &&
-        !taken_match[entry] &&
-        ((same_flow_q[entry] & valid_q) == '0) && cring_free &&
-        (malformed_q[entry] || lane_ready);
-    assign oldest[entry] = eligible[entry] && ((older_q[entry] & eligible) == '0);
+    assign ready[entry] = valid_q[entry] && !busy_q[entry] && !taken_match[entry] &&
+        ((same_flow_q[entry] & valid_q) == '0) && (malformed_q[entry] || lane_ready);
+  end
+
+  // Find the next candidate both without and with a pick of this window in this cycle, so that
+  // the grant only selects between them. A pick takes the candidate's place and one more
+  // completion entry.
+  assign keep_eligible   = cring_free ? ready : '0;
+  assign picked_eligible = cring_free_two ? (ready & ~candidate_onehot) : '0;
+
+  for (genvar entry = 0; entry < WINDOW; entry++) begin : g_oldest
+    assign keep_oldest[entry] = keep_eligible[entry] && ((older_q[entry] & keep_eligible) == '0);
+    assign picked_oldest[entry] = picked_eligible[entry] &&
+        ((older_q[entry] & picked_eligible) == '0);
   end
 
   always_comb begin
-    oldest_index = '0;
+    keep_index   = '0;
+    picked_index = '0;
     for (int entry = 0; entry < WINDOW; entry++) begin
-      if (oldest[entry]) begin
-        oldest_index = INDEX_W'(entry);
+      if (keep_oldest[entry]) begin
+        keep_index = INDEX_W'(entry);
+      end
+      if (picked_oldest[entry]) begin
+        picked_index = INDEX_W'(entry);
       end
     end
   end
+
+  assign keep_flow   = flow_q[keep_index];
+  assign picked_flow = flow_q[picked_index];
 
   // Update entries
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,15 +149,19 @@ module ppk_dispatch_window
   end
 
   // Register the oldest eligible entry
+  assign next_valid = pick_valid ? (picked_eligible != '0) : (keep_eligible != '0);
+  assign next_index = pick_valid ? picked_index : keep_index;
+  assign next_flow  = pick_valid ? picked_flow : keep_flow;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_valid_q <= 1'b0;
       candidate_index_q <= '0;
       candidate_flow_q  <= '0;
     end else begin
-      candidate_valid_q <= (eligible != '0);
-      candidate_index_q <= oldest_index;
-      candidate_flow_q  <= flow_q[oldest_index];
+      candidate_valid_q <= next_valid;
+      candidate_index_q <= next_index;
+      candidate_flow_q  <= next_flow;
     end
   end
 
