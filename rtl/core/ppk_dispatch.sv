@@ -38,10 +38,6 @@ module ppk_dispatch
   localparam int unsigned BANKS = 2;
   localparam int unsigned HASH_W = FLOW_W / 2;
 
-  function automatic logic [HASH_W-1:0] fold_flow(input logic [FLOW_W-1:0] flow);
-    return flow[HASH_W-1:0] ^ flow[FLOW_W-1:HASH_W];
-  endfunction
-
   // Windows
   logic                                       insert_ready_q;
   logic                                       insert;
@@ -53,6 +49,8 @@ module ppk_dispatch
   logic     [   RINGS-1:0]                    candidate_valid;
   logic     [   RINGS-1:0][      INDEX_W-1:0] candidate_index;
   logic     [   RINGS-1:0][       FLOW_W-1:0] candidate_flow;
+  logic     [   RINGS-1:0][       HASH_W-1:0] candidate_hash;
+  logic     [   RINGS-1:0]                    candidate_conflict;
   logic                                       lane_ready_any;
 
   // Completion entry reservations
@@ -63,7 +61,6 @@ module ppk_dispatch
   logic     [   RINGS-1:0]                    cring_free_two;
 
   // Pick
-  logic     [   RINGS-1:0][       HASH_W-1:0] candidate_hash;
   logic     [   RINGS-1:0]                    request;
   logic     [   RINGS-1:0]                    grant;
   logic     [   RINGS-1:0][              7:0] weight;
@@ -72,6 +69,7 @@ module ppk_dispatch
   logic     [  RING_W-1:0]                    pick_ring;
   logic     [ INDEX_W-1:0]                    pick_index;
   logic     [  FLOW_W-1:0]                    pick_flow;
+  logic     [  HASH_W-1:0]                    pick_hash;
   logic     [   TAG_W-1:0]                    free_tag;
   logic     [   RINGS-1:0]                    window_pop_q;
 
@@ -82,7 +80,6 @@ module ppk_dispatch
   logic     [JOB_TAGS-1:0]                    tag_lane_job_q;
   logic                                       taken_valid_q;
   logic     [  FLOW_W-1:0]                    taken_flow_q;
-  logic     [  HASH_W-1:0]                    taken_hash_q;
   logic                                       freed_valid_q;
   logic     [  FLOW_W-1:0]                    freed_flow_q;
   logic     [   LANES-1:0][ LANE_COUNT_W-1:0] lane_jobs_q;
@@ -158,26 +155,30 @@ module ppk_dispatch
     end
 
     ppk_dispatch_window u_window (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .insert_valid    (insert && (insert_ring == RING_W'(ring))),
-        .insert_flow     (ring_dispatch_desc.flow_id),
-        .insert_malformed(ring_dispatch_desc.malformed),
-        .insert_busy     (insert_busy),
-        .insert_index    (insert_index[ring]),
-        .window_full     (window_full[ring]),
-        .window_empty    (window_empty[ring]),
-        .pick_valid      (pick && grant[ring]),
-        .taken_valid     (taken_valid_q),
-        .taken_flow      (taken_flow_q),
-        .freed_valid     (freed_valid_q),
-        .freed_flow      (freed_flow_q),
-        .cring_free      (cring_free[ring]),
-        .cring_free_two  (cring_free_two[ring]),
-        .lane_ready      (lane_ready_any),
-        .candidate_valid (candidate_valid[ring]),
-        .candidate_index (candidate_index[ring]),
-        .candidate_flow  (candidate_flow[ring])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .insert_valid      (insert && (insert_ring == RING_W'(ring))),
+        .insert_flow       (ring_dispatch_desc.flow_id),
+        .insert_malformed  (ring_dispatch_desc.malformed),
+        .insert_busy       (insert_busy),
+        .insert_index      (insert_index[ring]),
+        .window_full       (window_full[ring]),
+        .window_empty      (window_empty[ring]),
+        .pick_valid        (pick && grant[ring]),
+        .pick_any          (pick),
+        .pick_hash         (pick_hash),
+        .taken_valid       (taken_valid_q),
+        .taken_flow        (taken_flow_q),
+        .freed_valid       (freed_valid_q),
+        .freed_flow        (freed_flow_q),
+        .cring_free        (cring_free[ring]),
+        .cring_free_two    (cring_free_two[ring]),
+        .lane_ready        (lane_ready_any),
+        .candidate_valid   (candidate_valid[ring]),
+        .candidate_index   (candidate_index[ring]),
+        .candidate_flow    (candidate_flow[ring]),
+        .candidate_hash    (candidate_hash[ring]),
+        .candidate_conflict(candidate_conflict[ring])
     );
   end
 
@@ -198,9 +199,8 @@ module ppk_dispatch
   );
 
   // Pick a ring and its oldest eligible job, one per cycle. A candidate registered in the
-  // cycle of the last pick has not seen that pick's flow, so candidates of that flow are
-  // refused here; the picked place and its completion entry are taken out of the windows'
-  // next candidates in the pick cycle itself.
+  // cycle of the last pick has not seen that pick's flow, so each window flags a candidate of
+  // that flow and its ring does not request.
   assign read_free = !read_valid_q || job_in_ready;
 
   always_comb begin
@@ -214,13 +214,7 @@ module ppk_dispatch
 
   assign pick_allowed = read_free && (tag_busy_q != '1);
 
-  // Compare folded flows: a register of its own keeps the windows' compares off the arbiter's
-  // path, and a false match only holds a ring back for one cycle
-  for (genvar ring = 0; ring < RINGS; ring++) begin : g_request
-    assign candidate_hash[ring] = fold_flow(candidate_flow[ring]);
-    assign request[ring] = candidate_valid[ring] &&
-        !(taken_valid_q && (candidate_hash[ring] == taken_hash_q));
-  end
+  assign request = candidate_valid & ~candidate_conflict;
 
   ppk_wrr_arb #(
       .N       (RINGS),
@@ -247,6 +241,7 @@ module ppk_dispatch
 
   assign pick_index = candidate_index[pick_ring];
   assign pick_flow  = candidate_flow[pick_ring];
+  assign pick_hash  = candidate_hash[pick_ring];
 
   // Tags, flows and lanes in use
   always_ff @(posedge clk or negedge rst_n) begin
@@ -258,7 +253,6 @@ module ppk_dispatch
       tag_lane_job_q <= '0;
       taken_valid_q <= 1'b0;
       taken_flow_q <= '0;
-      taken_hash_q <= '0;
       freed_valid_q <= 1'b0;
       freed_flow_q <= '0;
     end else begin
@@ -270,7 +264,6 @@ module ppk_dispatch
         tag_flow_q[free_tag] <= pick_flow;
         tag_lane_job_q[free_tag] <= 1'b0;
         taken_flow_q <= pick_flow;
-        taken_hash_q <= fold_flow(pick_flow);
       end
       if (result_dispatch_release_valid) begin
         tag_busy_q[result_dispatch_release_tag] <= 1'b0;

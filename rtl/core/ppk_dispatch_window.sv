@@ -3,7 +3,8 @@
 module ppk_dispatch_window
   import ppk_pkg::*;
 #(
-    localparam int unsigned INDEX_W = $clog2(WINDOW)
+    localparam int unsigned INDEX_W = $clog2(WINDOW),
+    localparam int unsigned HASH_W  = FLOW_W / 2
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -15,6 +16,8 @@ module ppk_dispatch_window
     output logic               window_full,
     output logic               window_empty,
     input  logic               pick_valid,
+    input  logic               pick_any,
+    input  logic [ HASH_W-1:0] pick_hash,
     input  logic               taken_valid,
     input  logic [ FLOW_W-1:0] taken_flow,
     input  logic               freed_valid,
@@ -24,8 +27,14 @@ module ppk_dispatch_window
     input  logic               lane_ready,
     output logic               candidate_valid,
     output logic [INDEX_W-1:0] candidate_index,
-    output logic [ FLOW_W-1:0] candidate_flow
+    output logic [ FLOW_W-1:0] candidate_flow,
+    output logic [ HASH_W-1:0] candidate_hash,
+    output logic               candidate_conflict
 );
+
+  function automatic logic [HASH_W-1:0] fold_flow(input logic [FLOW_W-1:0] flow);
+    return flow[HASH_W-1:0] ^ flow[FLOW_W-1:HASH_W];
+  endfunction
 
   // Entries
   logic [ WINDOW-1:0]             valid_q;
@@ -56,9 +65,12 @@ module ppk_dispatch_window
   logic                           candidate_valid_q;
   logic [INDEX_W-1:0]             candidate_index_q;
   logic [ FLOW_W-1:0]             candidate_flow_q;
+  logic [ HASH_W-1:0]             candidate_hash_q;
+  logic                           conflict_q;
   logic                           next_valid;
   logic [INDEX_W-1:0]             next_index;
   logic [ FLOW_W-1:0]             next_flow;
+  logic [ HASH_W-1:0]             next_hash;
 
   // Find a free entry
   always_comb begin
@@ -152,21 +164,30 @@ module ppk_dispatch_window
   assign next_valid = pick_valid ? (picked_eligible != '0) : (keep_eligible != '0);
   assign next_index = pick_valid ? picked_index : keep_index;
   assign next_flow  = pick_valid ? picked_flow : keep_flow;
+  assign next_hash  = pick_valid ? fold_flow(picked_flow) : fold_flow(keep_flow);
 
+  // Compare the next candidate with the flow picked in this cycle, which it has not seen. The
+  // folded compare can match falsely, and then holds the ring back for one cycle only.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_valid_q <= 1'b0;
       candidate_index_q <= '0;
       candidate_flow_q  <= '0;
+      candidate_hash_q  <= '0;
+      conflict_q        <= 1'b0;
     end else begin
       candidate_valid_q <= next_valid;
       candidate_index_q <= next_index;
       candidate_flow_q  <= next_flow;
+      candidate_hash_q  <= next_hash;
+      conflict_q        <= pick_any && (next_hash == pick_hash);
     end
   end
 
-  assign candidate_valid = candidate_valid_q;
-  assign candidate_index = candidate_index_q;
-  assign candidate_flow  = candidate_flow_q;
+  assign candidate_valid    = candidate_valid_q;
+  assign candidate_index    = candidate_index_q;
+  assign candidate_flow     = candidate_flow_q;
+  assign candidate_hash     = candidate_hash_q;
+  assign candidate_conflict = conflict_q;
 
 endmodule
