@@ -71,6 +71,7 @@ module ppk_dispatch
   logic     [  FLOW_W-1:0]                    pick_flow;
   logic     [  HASH_W-1:0]                    pick_hash;
   logic     [   TAG_W-1:0]                    free_tag;
+  logic     [JOB_TAGS-1:0]                    free_onehot;
   logic     [   RINGS-1:0]                    window_pop_q;
 
   // Job tags
@@ -205,9 +206,11 @@ module ppk_dispatch
 
   always_comb begin
     free_tag = '0;
+    free_onehot = '0;
     for (int tag = JOB_TAGS - 1; tag >= 0; tag--) begin
       if (!tag_busy_q[tag]) begin
         free_tag = TAG_W'(tag);
+        free_onehot = JOB_TAGS'(1) << tag;
       end
     end
   end
@@ -239,11 +242,22 @@ module ppk_dispatch
     end
   end
 
-  assign pick_index = candidate_index[pick_ring];
-  assign pick_flow  = candidate_flow[pick_ring];
-  assign pick_hash  = candidate_hash[pick_ring];
+  // Select the picked candidate from the grant itself, to keep the ring number's encoder off
+  // the tag table's path
+  always_comb begin
+    pick_index = '0;
+    pick_flow  = '0;
+    pick_hash  = '0;
+    for (int ring = 0; ring < RINGS; ring++) begin
+      pick_index = pick_index | (candidate_index[ring] & {INDEX_W{grant[ring]}});
+      pick_flow  = pick_flow | (candidate_flow[ring] & {FLOW_W{grant[ring]}});
+      pick_hash  = pick_hash | (candidate_hash[ring] & {HASH_W{grant[ring]}});
+    end
+  end
 
-  // Tags, flows and lanes in use
+  // Tags, flows and lanes in use. The next free tag and the taken flow are written in every
+  // cycle, since nothing reads them before a pick marks them, which keeps the pick's fanout
+  // off their enables.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_pop_q <= '0;
@@ -258,12 +272,16 @@ module ppk_dispatch
     end else begin
       window_pop_q  <= pick ? grant : '0;
       taken_valid_q <= pick;
+      taken_flow_q  <= pick_flow;
       freed_valid_q <= result_dispatch_release_valid;
+      for (int tag = 0; tag < JOB_TAGS; tag++) begin
+        if (free_onehot[tag]) begin
+          tag_flow_q[tag] <= pick_flow;
+          tag_lane_job_q[tag] <= 1'b0;
+        end
+      end
       if (pick) begin
         tag_busy_q[free_tag] <= 1'b1;
-        tag_flow_q[free_tag] <= pick_flow;
-        tag_lane_job_q[free_tag] <= 1'b0;
-        taken_flow_q <= pick_flow;
       end
       if (result_dispatch_release_valid) begin
         tag_busy_q[result_dispatch_release_tag] <= 1'b0;
