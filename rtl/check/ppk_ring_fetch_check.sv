@@ -6,21 +6,25 @@ module ppk_ring_fetch_check
     parameter int unsigned CREDIT_W = 4,
     parameter int unsigned OPEN_W   = 5
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     ring_axi_rd_req_valid,
-    input logic                                     axi_ring_rd_req_ready,
-    input ppk_rd_req_t                              ring_axi_rd_req,
-    input logic                                     ring_dispatch_desc_valid,
-    input logic                                     dispatch_ring_desc_ready,
-    input ppk_job_t                                 ring_dispatch_desc,
-    input ppk_slot_ref_t                            ring_rsm_ref_inc,
-    input logic          [ RINGS-1:0][CREDIT_W-1:0] credit_q,
-    input logic          [ RINGS-1:0]               drain_q,
-    input logic          [ RINGS-1:0]               stopped_q,
-    input logic          [OPEN_W-1:0]               open_q,
-    input logic                                     burst_push,
-    input logic                                     burst_valid
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          ring_axi_rd_req_valid,
+    input logic                                          axi_ring_rd_req_ready,
+    input ppk_rd_req_t                                   ring_axi_rd_req,
+    input logic                                          ring_dispatch_desc_valid,
+    input logic                                          dispatch_ring_desc_ready,
+    input ppk_job_t                                      ring_dispatch_desc,
+    input ppk_slot_ref_t                                 ring_rsm_ref_inc,
+    input ppk_jring_cfg_t [     RINGS-1:0]               csr_ring_jring_cfg,
+    input logic                                          sel_valid_q,
+    input logic           [    RING_W-1:0]               sel_ring_q,
+    input logic           [AXI_ADDR_W-1:0]               sel_base_q,
+    input logic           [     RINGS-1:0][CREDIT_W-1:0] credit_q,
+    input logic           [     RINGS-1:0]               drain_q,
+    input logic           [     RINGS-1:0]               stopped_q,
+    input logic           [    OPEN_W-1:0]               open_q,
+    input logic                                          burst_push,
+    input logic                                          burst_valid
 );
 
   ppk_handshake_check #(
@@ -52,6 +56,11 @@ module ppk_ring_fetch_check
 
   assert property (@(posedge clk) disable iff (!rst_n) open_q <= OPEN_W'(16))
   else $error("too many bursts open");
+
+  // A ring's base holds from its selection until the request is formed
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sel_valid_q |-> (sel_base_q == csr_ring_jring_cfg[sel_ring_q].base))
+  else $error("ring %0d base written while a fetch was selected", sel_ring_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) burst_push |-> (open_q != '0))
   else $error("burst completed with none open");

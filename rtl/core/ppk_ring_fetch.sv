@@ -75,6 +75,8 @@ module ppk_ring_fetch
   logic        [       RING_W-1:0]                   sel_ring_q;
   logic        [      INDEX_W-1:0]                   sel_index_q;
   logic        [      COUNT_W-1:0]                   sel_count_q;
+  logic        [   AXI_ADDR_W-1:0]                   sel_base_q;
+  logic        [   AXI_ADDR_W-1:0]                   select_base;
   logic                                              sel_move;
   logic                                              sel_free;
   logic                                              req_valid_q;
@@ -191,14 +193,18 @@ module ppk_ring_fetch
 
   always_comb begin
     select_ring = '0;
+    select_base = '0;
     for (int ring = 0; ring < RINGS; ring++) begin
       if (grant[ring]) begin
         select_ring = RING_W'(ring);
       end
+      select_base = select_base | (csr_ring_jring_cfg[ring].base & {AXI_ADDR_W{grant[ring]}});
     end
   end
 
-  // Hold the selection, then form the request
+  // Hold the selection with its ring base, then form the request. The base is taken at the
+  // selection to keep the ring multiplexer off the address adder; it cannot change before the
+  // request, because a ring's base is written only while the ring is disabled and empty.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       select_gap_q <= 1'b0;
@@ -206,6 +212,7 @@ module ppk_ring_fetch
       sel_ring_q <= '0;
       sel_index_q <= '0;
       sel_count_q <= '0;
+      sel_base_q <= '0;
       req_valid_q <= 1'b0;
       req_q <= '0;
     end else begin
@@ -215,15 +222,15 @@ module ppk_ring_fetch
         sel_ring_q  <= select_ring;
         sel_index_q <= fetch_q[select_ring];
         sel_count_q <= length_q[select_ring];
+        sel_base_q  <= select_base;
       end else if (sel_move) begin
         sel_valid_q <= 1'b0;
       end
       if (sel_move) begin
         req_valid_q <= 1'b1;
-        req_q.addr <= csr_ring_jring_cfg[sel_ring_q].base +
-            (AXI_ADDR_W'(sel_index_q) << DESC_SHIFT);
-        req_q.len <= 8'((sel_count_q * DESC_BEATS) - 1);
-        req_q.tag <= CLIENT_TAG_W'(sel_ring_q);
+        req_q.addr  <= sel_base_q + (AXI_ADDR_W'(sel_index_q) << DESC_SHIFT);
+        req_q.len   <= 8'((sel_count_q * DESC_BEATS) - 1);
+        req_q.tag   <= CLIENT_TAG_W'(sel_ring_q);
       end else if (axi_ring_rd_req_ready) begin
         req_valid_q <= 1'b0;
       end
