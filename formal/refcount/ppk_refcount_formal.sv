@@ -33,6 +33,7 @@ module ppk_refcount_formal
   ppk_slot_state_e [SLOT_COUNT-1:0]              past_state_q;
   logic            [SLOT_COUNT-1:0][COUNT_W-1:0] past_count_q;
   logic            [SLOT_COUNT-1:0]              past_inc_q;
+  logic            [SLOT_COUNT-1:0]              past_check_q;
 
   ppk_rsm_slots #(
       .SLOT_COUNT(SLOT_COUNT),
@@ -71,11 +72,14 @@ module ppk_refcount_formal
     end
   end
 
-  // Jobs name only slots they may hold; the loader finishes only loading slots
+  // A descriptor check passes only on an active slot, contexts name only slots they may hold,
+  // and the loader finishes only loading slots
   always_comb begin
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      if ((ring_inc.valid && (ring_inc.slot == SLOT_W'(slot))) ||
-          (ctx_inc.valid && (ctx_inc.slot == SLOT_W'(slot)))) begin
+      if (ring_inc.valid && (ring_inc.slot == SLOT_W'(slot))) begin
+        assume (slot_state[slot] == SLOT_ACTIVE);
+      end
+      if (ctx_inc.valid && (ctx_inc.slot == SLOT_W'(slot))) begin
         assume ((slot_state[slot] == SLOT_ACTIVE) || (slot_state[slot] == SLOT_DRAINING));
       end
       if (done_valid && (done_slot == SLOT_W'(slot))) begin
@@ -89,8 +93,9 @@ module ppk_refcount_formal
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       past_state_q[slot] <= slot_state[slot];
       past_count_q[slot] <= slot_count[slot];
-      past_inc_q[slot] <= (ring_inc.valid && (ring_inc.slot == SLOT_W'(slot))) ||
+      past_inc_q[slot] <= (u_slots.ring_inc_q.valid && (u_slots.ring_inc_q.slot == SLOT_W'(slot))) ||
                           (ctx_inc.valid && (ctx_inc.slot == SLOT_W'(slot)));
+      past_check_q[slot] <= ring_inc.valid && (ring_inc.slot == SLOT_W'(slot));
     end
   end
 
@@ -102,6 +107,10 @@ module ppk_refcount_formal
         assert ((slot_state[slot] != SLOT_LOADING) || (slot_count[slot] == '0));
       end
       if (rst_n && past_valid_q) begin
+        // A slot referenced at a descriptor check is still held in the next cycle, when the
+        // reference reaches its count
+        assert (!past_check_q[slot] ||
+                (slot_state[slot] == SLOT_ACTIVE) || (slot_state[slot] == SLOT_DRAINING));
         // No move from draining to free with an increment in that cycle
         assert (!((past_state_q[slot] == SLOT_DRAINING) && past_inc_q[slot] &&
                   (slot_state[slot] == SLOT_FREE)));

@@ -12,6 +12,7 @@ module ppk_rsm_slots_check
     input logic                                          rst_n,
     input ppk_slot_state_e [SLOT_COUNT-1:0]              slot_state,
     input logic            [SLOT_COUNT-1:0][COUNT_W-1:0] slot_count,
+    input ppk_slot_ref_t                                 ring_check,
     input ppk_slot_ref_t                                 ring_inc,
     input ppk_slot_ref_t                                 ctx_inc,
     input ppk_slot_ref_t                                 ctx_dec,
@@ -46,6 +47,12 @@ module ppk_rsm_slots_check
       ((slot_state[slot] == SLOT_DRAINING) && (inc_count != '0)) |=>
       (slot_state[slot] != SLOT_FREE))
     else $error("slot %0d freed in the cycle of an increment", slot);
+
+    // A descriptor check takes a reference only on an active slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (ring_check.valid && (ring_check.slot == SLOT_W'(slot))) |->
+      (slot_state[slot] == SLOT_ACTIVE))
+    else $error("slot %0d referenced by a descriptor while not active", slot);
 
     // Increments only reach slots that jobs can name
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,7 +8,8 @@ bind ppk_rsm_slots ppk_rsm_slots_check #(
     .rst_n     (rst_n),
     .slot_state(slot_state),
     .slot_count(slot_count),
-    .ring_inc  (ring_inc),
+    .ring_check(ring_inc),
+    .ring_inc  (ring_inc_q),
     .ctx_inc   (ctx_inc),
     .ctx_dec   (ctx_dec),
     .result_dec(result_dec)

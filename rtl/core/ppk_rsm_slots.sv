@@ -40,6 +40,7 @@ module ppk_rsm_slots
   ppk_load_error_e [SLOT_COUNT-1:0]              error_q;
 
   logic                                          cmd_free;
+  ppk_slot_ref_t                                 ring_inc_q;
 
   // Look up the commanded slot
   always_comb begin
@@ -52,6 +53,17 @@ module ppk_rsm_slots
   end
 
   assign load_accept = cmd_valid && (cmd == SLOT_CMD_LOAD) && cmd_free;
+
+  // Apply a descriptor's reference one cycle after its check, to keep the check's offset adder
+  // and the count adder on separate paths. The check passed on an ACTIVE slot, which can only
+  // have moved to DRAINING since, and the increment then holds off its drain.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_inc_q <= '0;
+    end else begin
+      ring_inc_q <= ring_inc;
+    end
+  end
 
   for (genvar slot = 0; slot < SLOT_COUNT; slot++) begin : g_slot
     logic [        1:0] inc_count;
@@ -68,7 +80,7 @@ module ppk_rsm_slots
     assign done_hit = done_valid && (done_slot == SLOT_W'(slot));
 
     // Count this cycle's references
-    assign inc_count = 2'(ring_inc.valid && (ring_inc.slot == SLOT_W'(slot))) +
+    assign inc_count = 2'(ring_inc_q.valid && (ring_inc_q.slot == SLOT_W'(slot))) +
                        2'(ctx_inc.valid && (ctx_inc.slot == SLOT_W'(slot)));
     assign dec_count = 2'(ctx_dec.valid && (ctx_dec.slot == SLOT_W'(slot))) +
                        2'(result_dec.valid && (result_dec.slot == SLOT_W'(slot)));
