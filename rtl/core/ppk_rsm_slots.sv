@@ -73,8 +73,10 @@ module ppk_rsm_slots
     logic               drained;
     logic               cmd_hit;
     logic               done_hit;
-    logic               saturate_high;
-    logic               saturate_low;
+    logic [COUNT_W-1:0] count_up_one;
+    logic [COUNT_W-1:0] count_up_two;
+    logic [COUNT_W-1:0] count_down_one;
+    logic [COUNT_W-1:0] count_down_two;
 
     assign cmd_hit = cmd_valid && (cmd_slot == SLOT_W'(slot));
     assign done_hit = done_valid && (done_slot == SLOT_W'(slot));
@@ -85,23 +87,26 @@ module ppk_rsm_slots
     assign dec_count = 2'(ctx_dec.valid && (ctx_dec.slot == SLOT_W'(slot))) +
                        2'(result_dec.valid && (result_dec.slot == SLOT_W'(slot)));
 
-    // Saturate at both ends rather than wrap; the checker flags either case
-    assign saturate_high = (inc_count > dec_count) &&
-                           (count_q[slot] > (COUNT_MAX - COUNT_W'(inc_count - dec_count)));
-    assign saturate_low = (dec_count > inc_count) &&
-                          (count_q[slot] < COUNT_W'(dec_count - inc_count));
+    // Form every possible next count from the register alone, so that the reference strobes,
+    // which arrive late from other units, only select one. Saturate at both ends rather than
+    // wrap; the checker flags either case.
+    assign count_up_one = (count_q[slot] == COUNT_MAX) ? COUNT_MAX : count_q[slot] + COUNT_W'(1);
+    assign count_up_two   = (count_q[slot] >= COUNT_MAX - COUNT_W'(1)) ? COUNT_MAX :
+                            count_q[slot] + COUNT_W'(2);
+    assign count_down_one = (count_q[slot] == '0) ? '0 : count_q[slot] - COUNT_W'(1);
+    assign count_down_two = (count_q[slot] <= COUNT_W'(1)) ? '0 : count_q[slot] - COUNT_W'(2);
     assign count_enable = (inc_count != dec_count);
 
     always_comb begin
-      if (saturate_high) begin
-        count_next = COUNT_MAX;
-      end else if (saturate_low) begin
-        count_next = '0;
-      end else if (inc_count > dec_count) begin
-        count_next = count_q[slot] + COUNT_W'(inc_count - dec_count);
-      end else begin
-        count_next = count_q[slot] - COUNT_W'(dec_count - inc_count);
-      end
+      unique case ({
+        inc_count, dec_count
+      })
+        {2'd1, 2'd0}, {2'd2, 2'd1} : count_next = count_up_one;
+        {2'd2, 2'd0} :               count_next = count_up_two;
+        {2'd0, 2'd1}, {2'd1, 2'd2} : count_next = count_down_one;
+        {2'd0, 2'd2} :               count_next = count_down_two;
+        default:                     count_next = count_q[slot];
+      endcase
     end
 
     // Zero after this cycle's decrements, with no increment arriving; avoids the adder
