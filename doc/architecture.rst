@@ -338,9 +338,12 @@ not draining and not being cleared.
 ``ppk_wrr_arb`` chooses among the requesting rings, staying on a ring for as
 many grants in a row as its ``JR_CTRL`` weight. A burst is selected at most
 every other cycle, so the plan has always seen the previous selection, and
-only while fewer than 16 bursts are open. The selection is registered and
-turned into a read request on the next cycle, with the ring number as the
-client tag, so a ring's bursts return in order on one AXI ID.
+only while fewer than 16 bursts are open. The selection is registered
+together with the ring's ``JR_BASE`` and turned into a read request on the
+next cycle, with the ring number as the client tag, so a ring's bursts return
+in order on one AXI ID. The base is taken at selection because it is written
+only while the ring is disabled with no descriptor outstanding. A base that
+software writes against that rule is used from an unspecified burst on.
 
 The fetch takes every response beat, because the credits keep a place for
 every selected descriptor. Beats land in two ``ppk_ram_1r1w`` arrays of
@@ -361,7 +364,8 @@ against 2^32, reads the slot's state and epoch from ``rsm_all_slot_status``,
 takes the first failing reason in the order of the interface specification
 and builds the ``ppk_job_t``. ``ring_rsm_ref_inc`` pulses in the cycle the
 slot state is sampled, so a RETIRE in that cycle either sees the reference
-or the descriptor fails with SLOT. The dispatcher takes every descriptor,
+or the descriptor fails with SLOT. The ruleset manager applies the reference
+one cycle later, as described there. The dispatcher takes every descriptor,
 and a window place returns to the ring's credit when the dispatcher picks
 its job.
 
@@ -396,14 +400,26 @@ at 0.0093 jobs per cycle, so about eight are in use on average.
 
 The dispatcher picks one job per cycle. A candidate is registered one cycle
 before it is picked, so it cannot have seen the pick of the cycle before.
-Three measures cover that cycle. A ring whose candidate has the flow picked
-in the previous cycle does not request. The flows are compared folded to 10
-bits (the upper half XOR the lower), from a register of their own, so a
-false match only holds a ring back for one cycle. In the pick cycle the window leaves
-the picked place out of its next candidate, and a younger place of the same
-flow is still held by its same-flow mask. The completion ring's room is
-computed for one and for two more entries, and the window of the picked ring
-uses the second.
+Three measures cover that cycle:
+
+* A ring whose candidate has the flow picked in the previous cycle does not
+  request. Each window compares its next candidate with the picked flow in
+  the pick cycle and registers the result as the candidate's conflict flag.
+  Both flows are folded to 10 bits (the upper half XOR the lower), so a
+  false match only holds a ring back for one cycle.
+* The picked place is left out of the window's next candidate, and a
+  younger place of the same flow is still held by its same-flow mask.
+* The completion ring's room is computed for one and for two more entries,
+  and the window of the picked ring uses the second.
+
+To keep the arbiter's grant short, each window finds two next candidates
+from its registers alone: the oldest eligible place with room for one more
+entry, and the oldest eligible place other than the candidate with room for
+two. The grant of the ring only selects between them. The picked flow, place
+and folded flow are selected from the candidates by the one-hot grant. The
+lowest free tag has its flow written in every cycle, and the tag is marked
+busy when the pick takes it, so the pick does not drive the enables of the
+tag table.
 
 The body is read in the cycle after the pick and enters a two-entry
 ``ppk_skid``, whose head is the job stage where the fork described under
@@ -567,9 +583,20 @@ Ruleset manager
 last error in flops. Up to two increments (ring fetch, context manager) and
 two decrements (context manager, result writer) are applied per slot per
 cycle, saturating at both ends, and a DRAINING slot becomes FREE in the cycle
-its count reaches zero with no increment arriving. A LOAD on a FREE slot
-moves it to LOADING and joins an eight-entry queue, with its regions
-captured, and loads run one at a time.
+its count reaches zero with no increment arriving. The four possible next
+counts are formed from the count register, and the reference strobes of the
+cycle select one.
+
+The ring fetch's increment is registered and applied in the cycle after the
+descriptor check, which keeps the check's offset adder and the count on
+separate paths. The check passed only on an ACTIVE slot, and an ACTIVE slot
+can only have moved to DRAINING in that one cycle. The registered increment
+then blocks the move to FREE, so a RETIRE in the cycle of the check leaves
+the slot DRAINING with the job's reference counted. ``SL_COUNT`` shows the
+reference one cycle after the check.
+
+A LOAD on a FREE slot moves it to LOADING and joins an eight-entry queue,
+with its regions captured, and loads run one at a time.
 
 ``ppk_rsm_load`` first checks that the length is a multiple of 32 and lies
 between the smallest and the largest image, and fails with BAD_LENGTH
