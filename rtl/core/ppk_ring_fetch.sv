@@ -94,7 +94,7 @@ module ppk_ring_fetch
 
   // Error report
   logic                                              error_valid_q;
-  logic        [       RING_W-1:0]                   error_ring_q;
+  logic        [   AXI_ADDR_W-1:0]                   error_base_q;
   logic        [      INDEX_W-1:0]                   error_index_q;
   logic                                              desc_error_q;
   logic        [   AXI_ADDR_W-1:0]                   error_addr_q;
@@ -341,20 +341,19 @@ module ppk_ring_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_valid_q <= 1'b0;
-      error_ring_q  <= '0;
+      error_base_q  <= '0;
       error_index_q <= '0;
       desc_error_q  <= 1'b0;
       error_addr_q  <= '0;
     end else begin
       error_valid_q <= (error_new != '0);
       if (error_new != '0) begin
-        error_ring_q  <= resp_ring;
+        error_base_q  <= csr_ring_jring_cfg[resp_ring].base;
         error_index_q <= head_q[resp_ring];
       end
       desc_error_q <= error_valid_q;
       if (error_valid_q) begin
-        error_addr_q <= csr_ring_jring_cfg[error_ring_q].base +
-            (AXI_ADDR_W'(error_index_q) << DESC_SHIFT);
+        error_addr_q <= error_base_q + (AXI_ADDR_W'(error_index_q) << DESC_SHIFT);
       end
     end
   end
