@@ -47,6 +47,13 @@ read_rtl -define PPK_SRAM_MACROS
 foreach define $defines {
   read_rtl -define $define
 }
+
+# Leave the named modules as black boxes, to time the rest of the design alone
+if {[info exists ::env(SYNTH_BLACKBOX)]} {
+  foreach module $::env(SYNTH_BLACKBOX) {
+    read_rtl -blackbox $module
+  }
+}
 read_rtl -top $top {*}$sources
 set_design_rules -same_polarity
 set_thread_count $::env(SYNTH_THREADS)
