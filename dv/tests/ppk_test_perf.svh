@@ -232,6 +232,10 @@
     longint unsigned job_last;
     longint unsigned ramp;
     real rate;
+    logic [31:0] candidates_before;
+    logic [31:0] candidates_after;
+    logic [31:0] confirms_before;
+    logic [31:0] confirms_after;
     int flows = 256;
     int rounds = 3;
     int first_job;
@@ -270,10 +274,14 @@
       end
     tb_hold_doorbell = 0;
     perf_counters_clear();
+    tb_perf(PERF_CANDIDATES, candidates_before);
+    tb_perf(PERF_CONFIRMS, confirms_before);
     start = tb_cycle;
     tb_doorbells();
     tb_drain(5000000, "scan rate jobs");
     perf_counters_read("scan rate");
+    tb_perf(PERF_CANDIDATES, candidates_after);
+    tb_perf(PERF_CONFIRMS, confirms_after);
 
     // Work out the rate, then the share of the start and the drain
     bytes = 0;
@@ -304,6 +312,10 @@
       tb_error("scan rate: start and drain take 2% or more of the measured time");
     if (match_total * 1024 > bytes)
       tb_error($sformatf("scan rate: %0d matches in %0d bytes, above one per KiB", match_total, bytes));
+    perf_report("prefilter candidates", 1024.0 * real'(candidates_after - candidates_before) / real'(bytes),
+                "per KiB", "none");
+    perf_report("verifier confirms", 1024.0 * real'(confirms_after - confirms_before) / real'(bytes),
+                "per KiB", "none");
     rate = real'(bytes) / real'(finish - start);
     perf_report("scan rate", rate, "bytes per cycle", "at least 14");
     if (rate < 14.0) tb_error($sformatf("scan rate %0.2f bytes per cycle, below 14", rate));
