@@ -9,6 +9,7 @@ module ppk_approx_check
     input logic                       cand_ready,
     input ppk_cand_t                  cand,
     input ppk_watermark_t             watermark,
+    input ppk_watermark_t             early_watermark,
     input logic                       in_valid,
     input logic                       in_ready,
     input logic           [TAG_W-1:0] in_tag,
@@ -27,6 +28,8 @@ module ppk_approx_check
   logic             beat_seen_q;
   logic [TAG_W-1:0] beat_tag_q;
   logic             new_job;
+  ppk_watermark_t   early_last_q;
+  logic             early_restart_q;
 
   // Beats come job after job, and a tag is reused only after its earlier job has sent every
   // hit, so a restart or a change of tag starts a new job of the beat's tag
@@ -82,5 +85,26 @@ module ppk_approx_check
   assert property (@(posedge clk) disable iff (!rst_n)
     (cand_valid && (cand.tag == watermark.tag)) |-> (cand.pos >= watermark.pos))
   else $error("approximate watermark passed a hit");
+
+  // Let the early mark restart in the cycle after a new job takes the tag it shows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_last_q    <= '0;
+      early_restart_q <= 1'b0;
+    end else begin
+      early_last_q    <= early_watermark;
+      early_restart_q <= new_job && (in_tag == early_watermark.tag);
+    end
+  end
+
+  // Early mark never goes back within a job or passes a hit
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!early_restart_q && (early_watermark.tag == early_last_q.tag)) |->
+        (early_watermark.pos >= early_last_q.pos))
+  else $error("early approximate mark went back within a job");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cand_valid && (cand.tag == early_watermark.tag)) |-> (cand.pos >= early_watermark.pos))
+  else $error("early approximate mark passed a hit");
 
 endmodule

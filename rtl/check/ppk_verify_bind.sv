@@ -37,6 +37,7 @@ bind ppk_approx ppk_approx_check u_approx_check (
     .cand_ready    (approx_cand_ready),
     .cand          (approx_cand),
     .watermark     (approx_watermark),
+    .early_watermark(approx_early_watermark),
     .in_valid      (in_valid),
     .in_ready      (in_ready),
     .in_tag        (in_tag),

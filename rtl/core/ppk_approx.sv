@@ -28,6 +28,7 @@ module ppk_approx
     input  logic           approx_cand_ready,
     output ppk_cand_t      approx_cand,
     output ppk_watermark_t approx_watermark,
+    output ppk_watermark_t approx_early_watermark,
 
     // Banks that queued hits still read
     output logic [1:0] bank_busy,
@@ -457,6 +458,23 @@ module ppk_approx
   end
 
   assign approx_watermark = watermark_q;
+
+  // Give the stages' mark in the same cycle while no hit waits to be sent. A beat in A or B
+  // bounds it at its start until B has tested it, and a beat entering the queue leaves
+  // watermark_q at that same start, so the early mark never moves back.
+  always_comb begin
+    if (out_valid_q || queue_out_valid) begin
+      approx_early_watermark = watermark_q;
+    end else if (b_valid_q && b_hit) begin
+      approx_early_watermark = {b_beat_q.tag, b_beat_q.pos};
+    end else if (a_valid_q) begin
+      approx_early_watermark = {a_tag_q, a_pos_q};
+    end else if (b_valid_q) begin
+      approx_early_watermark = {b_beat_q.tag, b_end_q};
+    end else begin
+      approx_early_watermark = {last_tag_q, last_end_q};
+    end
+  end
 
   // Count queued beats per bank, since the serializer reads fanout fields at the head.
   // A refill of such a bank must wait, or a hit would carry another slot's fanout.
