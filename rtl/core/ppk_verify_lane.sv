@@ -652,7 +652,8 @@ module ppk_verify_lane
     end
   end
 
-  assign verify_track_watermark = watermark_q;
+  // Pass the lane's mark straight on while nothing is in flight, a cycle sooner than the register
+  assign verify_track_watermark = flight_valid ? watermark_q : lane_verify_watermark;
 
   // Tell the lane when the tracker refuses this lane's events, registered for its state
   // counters. An event taken right after a refusal still counts, so that a tracker freeing
