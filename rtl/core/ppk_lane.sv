@@ -213,6 +213,7 @@ module ppk_lane
   logic                                                   approx_cand_ready;
   ppk_cand_t                                              approx_cand;
   ppk_watermark_t                                         approx_watermark;
+  ppk_watermark_t                                         approx_early_watermark;
   logic           [           1:0]                        approx_bank_busy;
   logic           [           1:0][                  5:0] approx_replay_bytes;
 
@@ -559,6 +560,7 @@ module ppk_lane
       .approx_cand_ready(approx_cand_ready),
       .approx_cand      (approx_cand),
       .approx_watermark (approx_watermark),
+      .approx_early_watermark(approx_early_watermark),
       .bank_busy        (approx_bank_busy),
       .replay_bytes     (approx_replay_bytes)
   );
@@ -595,6 +597,7 @@ module ppk_lane
       .approx_cand_ready(approx_cand_ready),
       .approx_cand      (approx_cand),
       .approx_watermark (approx_watermark),
+      .approx_early_watermark(approx_early_watermark),
       .cand_valid       (lane_verify_cand_valid),
       .cand_ready       (verify_lane_cand_ready),
       .cand             (lane_verify_cand),

@@ -43,6 +43,7 @@ module ppk_lane_cand
     output logic           approx_cand_ready,
     input  ppk_cand_t      approx_cand,
     input  ppk_watermark_t approx_watermark,
+    input  ppk_watermark_t approx_early_watermark,
 
     // Verifier
     output logic           cand_valid,
@@ -89,6 +90,11 @@ module ppk_lane_cand
   logic            [    ITEM_W-1:0]                   next_item;
   logic                                               last_item;
   ppk_cand_t                                          scan_cand;
+  logic                                               scan_load;
+  logic                                               scan_take;
+  logic                                               scan_valid_q;
+  logic                                               scan_entry_q;
+  ppk_cand_t                                          scan_item_q;
 
   logic            [           1:0][       POS_W-1:0] scan_pos_q;
   logic            [           1:0]                   scan_done_q;
@@ -103,9 +109,11 @@ module ppk_lane_cand
   logic                                               entry;
   logic            [     TAG_W-1:0]                   tag;
   logic                                               scan_head;
+  logic                                               group_head;
   logic                                               approx_head;
   ppk_bound_t                                         scan_bound;
   ppk_bound_t                                         approx_bound;
+  ppk_bound_t                                         early_bound;
   ppk_bound_t                                         out_bound;
   logic                                               scan_go;
   logic                                               approx_go;
@@ -188,25 +196,67 @@ module ppk_lane_cand
     end
   end
 
-  // Bounds of the verify entry in each source
+  // Register the next item, so the merge compares from flops and not through the serializer
+  assign scan_load = group_valid && (!scan_valid_q || scan_take);
+  assign group_pop = scan_load && last_item;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      served_q <= '0;
+      scan_valid_q <= 1'b0;
+      scan_entry_q <= 1'b0;
+    end else begin
+      if (scan_load) begin
+        served_q <= last_item ? '0 : (served_q | (ITEMS'(1) << next_item));
+        scan_entry_q <= group.entry;
+      end
+      if (scan_load || scan_take) begin
+        scan_valid_q <= scan_load;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_load) begin
+      scan_item_q <= scan_cand;
+    end
+  end
+
+  // Bounds of the verify entry in each source. With the item register empty the group head's
+  // start bounds the scan, which is at or below its next item.
   assign entry = verify_entry;
   assign tag = entry_tag[verify_entry];
-  assign scan_head = group_valid && (group.entry == entry);
+  assign scan_head = scan_valid_q && (scan_entry_q == entry);
+  assign group_head = group_valid && (group.entry == entry);
   assign approx_head = approx_cand_valid && (approx_cand.tag == tag);
 
   always_comb begin
-    scan_bound.open = !scan_head && scan_done_q[entry];
-    scan_bound.pos = scan_head ? scan_cand.pos : scan_pos_q[entry];
+    scan_bound.open = !scan_head && !group_head && scan_done_q[entry];
+    scan_bound.pos = scan_pos_q[entry];
+    if (scan_head) begin
+      scan_bound.pos = scan_item_q.pos;
+    end else if (group_head) begin
+      scan_bound.pos = group.pos;
+    end
 
     approx_bound.open = 1'b0;
     approx_bound.pos = scan_from_q[entry];
+    early_bound.open = 1'b0;
+    early_bound.pos = scan_from_q[entry];
     if (approx_head) begin
       approx_bound.pos = approx_cand.pos;
+      early_bound.pos = approx_cand.pos;
     end else if (approx_done_q[entry]) begin
       approx_bound.open = 1'b1;
-    end else if (approx_seen_q[entry] && (approx_watermark.tag == tag) &&
-                 (approx_watermark.pos > scan_from_q[entry])) begin
-      approx_bound.pos = approx_watermark.pos;
+      early_bound.open = 1'b1;
+    end else if (approx_seen_q[entry]) begin
+      if ((approx_watermark.tag == tag) && (approx_watermark.pos > scan_from_q[entry])) begin
+        approx_bound.pos = approx_watermark.pos;
+      end
+      if ((approx_early_watermark.tag == tag) &&
+          (approx_early_watermark.pos > scan_from_q[entry])) begin
+        early_bound.pos = approx_early_watermark.pos;
+      end
     end
 
     out_bound.open = !(cand_valid && (cand_entry_q == entry));
@@ -215,21 +265,13 @@ module ppk_lane_cand
 
   // Send the lowest item that no source can still undercut
   assign scan_go = verify_active && scan_head &&
-                   (approx_bound.open || (scan_cand.pos <= approx_bound.pos));
+                   (approx_bound.open || (scan_item_q.pos <= approx_bound.pos));
   assign approx_go = verify_active && approx_head &&
                      (scan_bound.open || (approx_cand.pos <= scan_bound.pos));
-  assign take_scan = scan_go && (!approx_go || (scan_cand.pos <= approx_cand.pos));
+  assign take_scan = scan_go && (!approx_go || (scan_item_q.pos <= approx_cand.pos));
   assign load = (!cand_valid || cand_ready) && (scan_go || approx_go);
-  assign group_pop = load && take_scan && last_item;
+  assign scan_take = load && take_scan;
   assign approx_cand_ready = load && !take_scan;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      served_q <= '0;
-    end else if (load && take_scan) begin
-      served_q <= last_item ? '0 : (served_q | (ITEMS'(1) << next_item));
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,17 +283,18 @@ module ppk_lane_cand
         cand_valid <= load;
       end
       if (load) begin
-        cand <= take_scan ? scan_cand : approx_cand;
+        cand <= take_scan ? scan_item_q : approx_cand;
         cand_entry_q <= entry;
       end
     end
   end
 
-  // Mark below the lowest bound, the job's end once every source is done
+  // Mark below the lowest bound, the job's end once every source is done. The matcher's early
+  // mark serves here only, which keeps its hit test off the merge and the matcher's serializer.
   always_comb begin
     mark = scan_bound.pos;
-    if (scan_bound.open || (!approx_bound.open && (approx_bound.pos < mark))) begin
-      mark = approx_bound.pos;
+    if (scan_bound.open || (!early_bound.open && (early_bound.pos < mark))) begin
+      mark = early_bound.pos;
     end
     if (!out_bound.open && (out_bound.pos < mark)) begin
       mark = out_bound.pos;
@@ -347,6 +390,6 @@ module ppk_lane_cand
   end
 
   assign entry_done = entry_done_q;
-  assign merge_busy = group_valid || cand_valid;
+  assign merge_busy = group_valid || scan_valid_q || cand_valid;
 
 endmodule
