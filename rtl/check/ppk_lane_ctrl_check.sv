@@ -48,7 +48,8 @@ module ppk_lane_ctrl_check
   assert property (@(posedge clk) disable iff (!rst_n) 32'(state) < LANE_STATES)
   else $error("lane state %0d", state);
 
-  // The state trails its causes by two cycles, and the tracker's and verifier's causes by one
+  // The state trails its causes by two cycles, the verifier's by one and the tracker's mark wait,
+  // seen through its class FIFO, by two
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == LANE_VERIFIER) |-> $past(held, 2))
   else $error("verifier state without a held beat");
@@ -60,8 +61,13 @@ module ppk_lane_ctrl_check
 
   assert property (@(posedge clk) disable iff (!rst_n)
     $past(held && !perf_hold_verifier && !perf_hold_history && perf_hold_tracker, 2) &&
-    !$past(perf_mark_wait) |-> (state == LANE_TRACKER))
+    !$past(perf_mark_wait, 2) |-> (state == LANE_TRACKER))
   else $error("beat held only by the tracker counted as state %0d", state);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(held && perf_hold_tracker, 2) && $past(perf_mark_wait, 2) && !$past(perf_event_wait)
+    |-> (state == LANE_VERIFIER))
+  else $error("beat held by a tracker waiting for the mark counted as state %0d", state);
 
   assert property (@(posedge clk) disable iff (!rst_n)
     $past(held && (perf_hold_verifier || perf_hold_history || perf_hold_tracker), 2) &&

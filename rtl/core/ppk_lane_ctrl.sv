@@ -204,6 +204,7 @@ module ppk_lane_ctrl
   logic                                  held_q;
   logic                                  hold_verifier_q;
   logic                                  hold_tracker_q;
+  logic                                  mark_wait_q;
   ppk_lane_state_e                       held_state;
   ppk_lane_state_e                       state_q;
 
@@ -560,19 +561,25 @@ module ppk_lane_ctrl
       held_q <= 1'b0;
       hold_verifier_q <= 1'b0;
       hold_tracker_q <= 1'b0;
+      mark_wait_q <= 1'b0;
     end else begin
       early_state_q <= state_next;
       held_q <= held_next;
       hold_verifier_q <= perf_hold_verifier || perf_hold_history;
       hold_tracker_q <= perf_hold_tracker;
+      mark_wait_q <= perf_mark_wait;
     end
   end
 
   // Name the unit that holds the beat. A tracker that waits only for the verifier's mark is
   // held by the verifier, and a verifier whose events the tracker refuses is held by the
   // tracker. A beat held only by a table write waits for its bank.
+  // A full class FIFO drains through the tracker's own two-entry FIFO, so it shows what the
+  // tracker did two cycles before. The mark wait is therefore taken a cycle later than the
+  // other causes, or the cycle after a mark arrives, in which the tracker turns to that
+  // position's events, would count against the tracker.
   always_comb begin
-    if ((hold_verifier_q || (hold_tracker_q && perf_mark_wait)) && !perf_event_wait) begin
+    if ((hold_verifier_q || (hold_tracker_q && mark_wait_q)) && !perf_event_wait) begin
       held_state = LANE_VERIFIER;
     end else if (hold_verifier_q || hold_tracker_q) begin
       held_state = LANE_TRACKER;
