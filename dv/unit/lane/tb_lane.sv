@@ -5,10 +5,12 @@
 module tb_lane;
   import ppk_pkg::*;
 
-  localparam int JOBS = 60;
+  localparam int JOBS = 66;
   localparam int SPARSE_SLOT = 3;
   localparam int SPARSE_APPROX_SLOT = 4;
+  localparam int QUIET_SLOT = 5;
   localparam int FIRST_SPARSE = 48;
+  localparam int FIRST_RATE = 60;
   localparam int FLOWS = 4;
   localparam int MAX_LEN = 640;
   localparam int STREAM = 65536;
@@ -286,7 +288,8 @@ module tb_lane;
         entry = '0;
         entry[15:0] = 16'($urandom);
         entry[23:16] = fold;
-        entry[24] = (pick(23) == 0) && (slot != SPARSE_SLOT) && (slot != SPARSE_APPROX_SLOT);
+        entry[24] = (pick(23) == 0) && (slot != SPARSE_SLOT) && (slot != SPARSE_APPROX_SLOT) &&
+                    (slot != QUIET_SLOT);
         entry[47:32] = 16'($urandom);
         entry[51:48] = 4'(1 + pick(8));
         decode_table[slot][value] = entry;
@@ -294,6 +297,7 @@ module tb_lane;
           mask[8*bucket+:8] = 8'($urandom) & 8'($urandom | (slot == 1 ? 0 : $urandom));
           if ((slot == SPARSE_SLOT) || (slot == SPARSE_APPROX_SLOT))
             mask[8*bucket+:8] = 8'($urandom) | 8'($urandom);
+          if (slot == QUIET_SLOT) mask[8*bucket+:8] = 8'hff;
         end
         prefilter_table[slot][value] = mask;
       end
@@ -616,9 +620,14 @@ module tb_lane;
       if (job_budget[j] != 0) begin
         while (completed != dispatched) @(posedge clk);
       end
+      if (j == FIRST_RATE) begin
+        while (completed != dispatched) @(posedge clk);
+        strict_tracker = 1'b1;
+      end
       while (!job_ready) @(posedge clk);
       flow_busy[f] = 1;
-      if (j >= FIRST_RANDOM) place_job(j);
+      if (j >= FIRST_RATE) job_offset[j] = flow_next[f];
+      else if (j >= FIRST_RANDOM) place_job(j);
       decide(j);
       job_tag_of[j] = j % JOB_TAGS;
       tag_job[j%JOB_TAGS] = j;
@@ -993,7 +1002,7 @@ module tb_lane;
       hold_valid <= (vq_pos.size() != 0);
       hold_pos   <= (vq_pos.size() != 0) ? 32'(vq_pos[0]) : 32'd0;
       cand_ready <= (pick(8) != 0);
-      event_wait <= (pick(8) == 0);
+      event_wait <= !strict_tracker && (pick(8) == 0);
     end
   end
 
@@ -1006,6 +1015,14 @@ module tb_lane;
 
   int track_order[$];
   int track_wait = 0;
+
+  // For the rate jobs the tracker keeps the real one's latencies: a two-beat class FIFO, the
+  // mark latched a cycle after the lane sends it, a beat taken once the mark has passed it, and
+  // the next job taken only after the last one is done
+  logic            strict_tracker = 1'b0;
+  ppk_class_beat_t strict_fifo[$];
+  ppk_watermark_t  strict_mark;
+  logic            strict_popped;
   int tsave_job = -1;
   int last_tjob = -1;
   int held_starts = 0;
@@ -1028,9 +1045,23 @@ module tb_lane;
         track_order.push_back(j);
         last_tjob = j;
       end
+      // Apply the head beat once the latched mark has passed its bytes
+      strict_popped = 1'b0;
+      if (strict_fifo.size() != 0) begin
+        ppk_class_beat_t head;
+        head = strict_fifo[0];
+        if ((strict_mark.tag == head.tag) &&
+            (int'(strict_mark.pos) >= int'(head.pos) + $countones(head.valid))) begin
+          void'(strict_fifo.pop_front());
+          strict_popped = 1'b1;
+        end
+      end
+      strict_mark <= mark;
+
       if (class_valid && class_ready) begin
         int j;
         j = tag_job[class_beat.tag];
+        if (strict_tracker) strict_fifo.push_back(class_beat);
         if (!got_tjob[j]) fail($sformatf("class beat of job %0d before its job", j));
         for (int b = 0; b < 4; b++) begin
           if (class_valid_bits[b]) begin
@@ -1057,7 +1088,7 @@ module tb_lane;
         j = track_order[0];
         if (got_class_last[j] && (mark.tag == TAG_W'(job_tag_of[j])) &&
             (int'(mark.pos) >= got_class_end[j]) && (vq_pos.size() == 0) && !read_live[0] &&
-            !read_live[1]) begin
+            !read_live[1] && (strict_fifo.size() == 0)) begin
           track_wait++;
           if (track_wait > 3) begin
             tdone_valid <= 1'b1;
@@ -1068,9 +1099,16 @@ module tb_lane;
           end
         end
       end
-      tjob_ready  <= (pick(3) != 0);
-      class_ready <= (pick(5) != 0);
-      mark_wait   <= (pick(2) != 0);
+      if (strict_tracker) begin
+        tjob_ready  <= (track_order.size() == 0);
+        class_ready <= (strict_fifo.size() < 2);
+        // Report a wait for the mark as the tracker does, kept through a cycle that takes a beat
+        if (!strict_popped) mark_wait <= (strict_fifo.size() != 0);
+      end else begin
+        tjob_ready  <= (pick(3) != 0);
+        class_ready <= (pick(5) != 0);
+        mark_wait   <= (pick(2) != 0);
+      end
       tctx_ready  <= (pick(2) != 0);
     end
   end
@@ -1295,12 +1333,16 @@ module tb_lane;
 
   // Lane state: exactly one of nine, and scan exactly when bytes were counted a cycle before
   int         state_cycles[LANE_STATES];
+  int         rate_cycles [LANE_STATES];
+  int         rate_bytes = 0;
   logic [2:0] perf_bytes_q;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (int'(lane_state) >= LANE_STATES) fail($sformatf("lane state %0d", lane_state));
       else state_cycles[int'(lane_state)]++;
+      if (strict_tracker && (int'(lane_state) < LANE_STATES)) rate_cycles[int'(lane_state)]++;
+      if (strict_tracker) rate_bytes += int'(perf_bytes);
       if ((lane_state == LANE_SCAN) != (perf_bytes_q != '0)) begin
         fail($sformatf("lane state %0d with %0d bytes counted", lane_state, perf_bytes_q));
       end
@@ -1440,7 +1482,10 @@ module tb_lane;
         for (int lit = 0; lit < AX_LITS; lit++) got_ax[j][i][lit] = '0;
       end
     end
-    for (int k = 0; k < LANE_STATES; k++) state_cycles[k] = 0;
+    for (int k = 0; k < LANE_STATES; k++) begin
+      state_cycles[k] = 0;
+      rate_cycles[k]  = 0;
+    end
     build_tables();
 
     // Directed jobs: start, continue, overlap with changed bytes, gap, state reset, DMA
@@ -1488,6 +1533,11 @@ module tb_lane;
     // Jobs on a ruleset with few candidates, for the flow switch time
     for (int j = FIRST_SPARSE; j < JOBS; j++) begin
       make_job(j, j % FLOWS, SPARSE_SLOT, 1, 1'b0, 0, 200 + pick(200));
+    end
+
+    // Jobs on a ruleset with no candidate at all, for the scan rate behind the tracker
+    for (int j = FIRST_RATE; j < JOBS; j++) begin
+      make_job(j, j % FLOWS, QUIET_SLOT, 1, 1'b0, 0, MAX_LEN - pick(64));
     end
 
     // Reset
@@ -1549,6 +1599,19 @@ module tb_lane;
     if (state_cycles[LANE_VERIFIER] == 0) fail("lane never held by the verifier");
     if (state_cycles[LANE_TRACKER] == 0) fail("lane never held by the tracker");
     $display("measured: worst cached flow switch on sparse jobs %0d cycles, target 8", switch_worst);
+    begin
+      int held;
+      real rate;
+      held = rate_cycles[LANE_VERIFIER] + rate_cycles[LANE_TRACKER];
+      rate = real'(rate_bytes) / real'(rate_cycles[LANE_SCAN] + held);
+      $display("measured: rate jobs %0d bytes, scan %0d verifier %0d tracker %0d cycles, %0.2f bytes per cycle, target 3.8",
+               rate_bytes, rate_cycles[LANE_SCAN], rate_cycles[LANE_VERIFIER],
+               rate_cycles[LANE_TRACKER], rate);
+      if (rate < 3.8) fail($sformatf("rate jobs scan %0.2f bytes per cycle, below 3.8", rate));
+      if (held > 8 * (JOBS - FIRST_RATE)) begin
+        fail($sformatf("rate jobs held %0d cycles, above 8 per job", held));
+      end
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
