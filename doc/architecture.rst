@@ -625,6 +625,9 @@ Every cycle the lane reports one of the nine ``LANE_PERF`` states on
 ``lane_csr_state`` (``ppk_lane_state_e``), registered twice in the lane, so
 the code describes the cycle two before. The second register is there to
 meet the tracker's and verifier's hold causes, which arrive registered. The
+tracker's mark wait is taken one cycle later still, because a full class
+FIFO drains through the tracker's two-entry FIFO and so shows what the
+tracker did two cycles before it. The
 state is taken in this order:
 
 .. list-table::
@@ -734,11 +737,31 @@ A single-port RAM serves one read per cycle, so each table keeps one copy
 per byte position in each bank. A write to the bank being scanned blocks the
 lookup for that cycle, which only a fill of the active bank could cause.
 The decode stage writes the history window, and the scan sends class beats
-to the tracker (a four-entry FIFO whose first beat of a job waits until the
+to the tracker (a 24-entry FIFO whose first beat of a job waits until the
 tracker holds the job) and beats to the approximate matcher (a four-entry
 FIFO). Each shift-stage beat with a bucket fire or a one-byte literal
 becomes a candidate group. When any of these sinks is full, the whole
 pipeline stalls.
+
+The tracker takes a class beat only once the verifier's watermark has passed
+it. On a beat without candidates that mark follows the scan by five cycles:
+the beat enters the decode stage in cycle 0, is pushed as a class beat in
+cycle 1, enters matcher stage A in cycle 3 and is tested in stage B in cycle
+4, where the matcher's early mark passes it and the lane registers its mark.
+In cycle 5 the verifier passes the mark through and the tracker latches it,
+and in cycle 6 the tracker applies the beat. The class FIFO, with the
+tracker's own two entries, holds about six beats in steady state. The rest
+covers the verifier's check of a prefilter candidate, which holds the mark
+for about 21 cycles, and the tracker's job hand-off, in which it finishes one
+job, takes the next and waits for its first mark (about six cycles). The
+hand-off leaves the tracker behind the scan until the lane waits for payload
+or replays a tail.
+
+At a job end the history window keeps every byte from the previous job's
+mark less 63, and that mark moves to the next job only once the tracker is
+done with the previous one. A tracker more than about 22 beats behind can
+therefore stall the next job's start on the window, which the lane counts
+as a verifier hold.
 
 History window
 ~~~~~~~~~~~~~~
@@ -756,14 +779,18 @@ saved tail.
 Candidate stream
 ~~~~~~~~~~~~~~~~
 
-``ppk_lane_cand`` queues candidate groups in an eight-entry FIFO and sends
-one item per cycle, at each position the prefilter item before the one-byte
-item. It merges them with the approximate hits by position and sends an
-item only when neither source can still produce a lower position, using the
-scan progress and the matcher's watermark as bounds. Only the job that the
-tracker is working on sends. The lane watermark is the lowest bound, or the
-scan end once every source has finished the job. A beat whose four
-positions all fire therefore occupies the stream for four to eight cycles.
+``ppk_lane_cand`` queues candidate groups in an eight-entry FIFO and
+serializes them into an item register, one item per cycle, at each position
+the prefilter item before the one-byte item. It merges the registered item
+with the approximate hits by position and sends an item only when neither
+source can still produce a lower position, using the scan progress and the
+matcher's registered watermark as bounds. While the item register is empty,
+the start of the group at the FIFO head bounds the scan. The register keeps
+the serializer's encoder and adder off the merge and the watermark. Only the
+job that the tracker is working on sends. The lane watermark is the lowest
+bound, taken with the matcher's early mark, or the scan end once every
+source has finished the job. It is registered. A beat whose four positions
+all fire therefore occupies the stream for four to eight cycles.
 
 Job end and context save
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -814,7 +841,13 @@ selects the length mask and fanout with the one-hot pick rather than an
 encoded index, which keeps an encoder and a 256-way multiplexer off the
 path from the queue to the candidate register.
 Replayed bytes advance the state but never hit. The watermark is the oldest
-position that may still hold an unsent hit.
+position that may still hold an unsent hit, and is registered. The early mark
+(``approx_early_watermark``) gives the same bound in the cycle that stages A
+and B hold it while no hit waits in the queue or the output register, and
+equals the registered watermark otherwise. A beat in A or in B with a hit
+bounds it at the beat's start, and a beat in B without a hit lets it pass to
+the beat's end. Only the lane watermark uses the early mark, so the 768-bit
+hit test of stage B never reaches the merge or the serializer.
 
 Verifier and stores
 -------------------
@@ -858,8 +891,10 @@ one. An item records which reads it still waits for, and the returns clear
 them. Items leave in order once all their words are in, and an item without
 reads passes in one cycle. The lane
 watermark is passed on to the tracker once every item taken before it has
-left the fanout. While a candidate is in the intake or history stage its
-position is sent as the hold.
+left the fanout. While no item is in flight the lane watermark is passed
+through in the cycle it arrives, and otherwise from a register. While a
+candidate is in the intake or history stage its position is sent as the
+hold.
 
 Each store is a ``ppk_store_xbar`` of 16 single-port banks. A word's bank is
 the XOR of the 4-bit groups of its address and its row the address above
