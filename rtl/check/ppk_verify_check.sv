@@ -130,8 +130,11 @@ module ppk_verify_check
     end
   end
 
+  // The lane's mark is passed through while nothing is in flight, so the restart can show in
+  // the cycle the lane starts the job
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!mark_restart_q && (watermark.tag == mark_last_q.tag)) |-> (watermark.pos >= mark_last_q.pos))
+    (!mark_restart_q && !(lane_new_job && (lane_watermark.tag == watermark.tag)) &&
+     (watermark.tag == mark_last_q.tag)) |-> (watermark.pos >= mark_last_q.pos))
   else $error("watermark went back");
 
 endmodule
