@@ -92,6 +92,8 @@ module ppk_axi_mgr
   logic             [              RD_CLIENTS-1:0]                              rd_req_take;
   ppk_rd_req_t      [              RD_CLIENTS-1:0]                              rd_req_head;
   logic             [              RD_CLIENTS-1:0]                              rd_grant;
+  logic             [              RD_CLIENTS-1:0]                              rd_request;
+  logic                                                                         rd_first_pending;
   logic                                                                         ar_free;
   logic                                                                         ar_load;
   ppk_rd_req_t                                                                  ar_winner;
@@ -180,13 +182,19 @@ module ppk_axi_mgr
     );
   end
 
+  // Grant the first burst of a context fill ahead of the others, since the lane's job
+  // waits for its header and tail. At most one such burst per fill slot is pending.
+  assign rd_first_pending = rd_req_pending[RD_CTX] &&
+                            ((rd_req_head[RD_CTX].tag & CTX_TAG_FIRST) != '0);
+  assign rd_request = rd_first_pending ? RD_CLIENTS'(1) << RD_CTX : rd_req_pending;
+
   // Arbitrate reads
   ppk_rr_arb #(
       .N(RD_CLIENTS)
   ) u_rd_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(rd_req_pending),
+      .request(rd_request),
       .advance(ar_free),
       .grant  (rd_grant)
   );

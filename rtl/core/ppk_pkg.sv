@@ -332,6 +332,12 @@ package ppk_pkg;
   localparam int unsigned CTX_ENTRY_BEAT = 7;
   localparam int unsigned CTX_MAX_ENTRIES = CTX_BEATS - CTX_ENTRY_BEAT;
 
+  // Context fill: the first burst (header, tail, class failures) is read on a client tag of
+  // its own, which the manager grants ahead of every other read
+  localparam int unsigned CTX_FILL_SLOTS = 4;
+  localparam int unsigned CTX_BURST_BEATS = 8;
+  localparam logic [CLIENT_TAG_W-1:0] CTX_TAG_FIRST = CLIENT_TAG_W'(4);
+
   typedef struct packed {
     logic [87:0] reserved;
     logic [7:0] tail_len;
