@@ -5,6 +5,7 @@ module ppk_ctx_fill
 #(
     parameter int unsigned ENTRIES = CTX_CACHE_ENTRIES,
     parameter int unsigned BANKS = 8,
+    localparam int unsigned FILL_SLOTS = CTX_FILL_SLOTS,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned BANK_ADDR_W = ENTRY_W + CTX_BEAT_W - BANK_W
@@ -33,20 +34,33 @@ module ppk_ctx_fill
     output logic [BANK_ADDR_W-1:0] fill_bank_addr,
     output logic [     WORD_W-1:0] fill_bank_data,
 
+    // Progress per slot, for loads that start before the fill ends
+    output logic [FILL_SLOTS-1:0]                slot_busy,
+    output logic [FILL_SLOTS-1:0][  ENTRY_W-1:0] slot_entry,
+    output logic [FILL_SLOTS-1:0][CTX_BEATS-1:0] slot_landed,
+    output logic [FILL_SLOTS-1:0]                slot_error,
+
+    // Header landed
+    output logic                 fill_head_valid,
+    output logic [  ENTRY_W-1:0] fill_head_entry,
+    output logic                 fill_head_error,
+    output ppk_ctx_hdr_t         fill_head_header,
+
     // Completion
     output logic                          fill_done_valid,
     output logic         [   ENTRY_W-1:0] fill_done_entry,
     output logic                          fill_done_error,
-    output ppk_ctx_hdr_t                  fill_done_header,
     output logic         [AXI_ADDR_W-1:0] fill_done_addr,
     output logic                          fill_idle
 );
 
-  localparam int unsigned FILL_SLOTS = 4;
   localparam int unsigned SLOT_INDEX_W = $clog2(FILL_SLOTS);
   localparam int unsigned BURSTS = CTX_BEATS * WORD_BYTES / 256;
   localparam int unsigned BURST_W = $clog2(BURSTS);
-  localparam int unsigned BURST_BEATS = 256 / WORD_BYTES;
+  localparam int unsigned BURST_BEATS = CTX_BURST_BEATS;
+  localparam int unsigned REST_BEATS = CTX_BEATS - BURST_BEATS;
+  localparam int unsigned FIRST_W = $clog2(BURST_BEATS + 1);
+  localparam int unsigned REST_W = $clog2(REST_BEATS + 1);
   localparam int unsigned CTX_SHIFT = 10;
   localparam int unsigned BURST_SHIFT = 8;
 
@@ -54,9 +68,10 @@ module ppk_ctx_fill
 
   logic         [          FILL_SLOTS-1:0]                 busy_q;
   logic         [          FILL_SLOTS-1:0][   ENTRY_W-1:0] entry_q;
-  logic         [          FILL_SLOTS-1:0][CTX_BEAT_W-1:0] beat_q;
+  logic         [          FILL_SLOTS-1:0][   FIRST_W-1:0] first_q;
+  logic         [          FILL_SLOTS-1:0][    REST_W-1:0] rest_q;
+  logic         [          FILL_SLOTS-1:0][ CTX_BEATS-1:0] landed_q;
   logic         [          FILL_SLOTS-1:0]                 error_q;
-  ppk_ctx_hdr_t [          FILL_SLOTS-1:0]                 header_q;
   logic         [          FILL_SLOTS-1:0][    FLOW_W-1:0] flow_q;
   logic         [          FILL_SLOTS-1:0][CTX_BEAT_W-1:0] error_beat_q;
 
@@ -78,12 +93,16 @@ module ppk_ctx_fill
   slot_index_t                                             resp_slot;
   logic         [          CTX_BEAT_W-1:0]                 resp_beat;
   logic                                                    resp_error;
+  logic                                                    resp_first;
   logic                                                    resp_final;
+  logic                                                    head_valid_q;
+  logic         [             ENTRY_W-1:0]                 head_entry_q;
+  logic                                                    head_error_q;
+  ppk_ctx_hdr_t                                            head_header_q;
 
   logic                                                    done_valid_q;
   logic         [             ENTRY_W-1:0]                 done_entry_q;
   logic                                                    done_error_q;
-  ppk_ctx_hdr_t                                            done_header_q;
   logic         [              FLOW_W-1:0]                 done_flow_q;
   logic         [          CTX_BEAT_W-1:0]                 done_beat_q;
 
@@ -142,7 +161,7 @@ module ppk_ctx_fill
       req_q.addr <= (ctx_base + (AXI_ADDR_W'(flow_q[issue_slot]) << CTX_SHIFT)) |
                     (AXI_ADDR_W'(burst_q) << BURST_SHIFT);
       req_q.len <= 8'(BURST_BEATS - 1);
-      req_q.tag <= CLIENT_TAG_W'(issue_slot);
+      req_q.tag <= CLIENT_TAG_W'(issue_slot) | ((burst_q == '0) ? CTX_TAG_FIRST : '0);
     end
   end
 
@@ -152,10 +171,15 @@ module ppk_ctx_fill
   // Write each returned beat into its bank
   assign fill_axi_rd_resp_ready = 1'b1;
   assign resp_fire = axi_fill_rd_resp_valid;
+  // The first burst and the rest come back on two IDs, so each keeps its own count
   assign resp_slot = slot_index_t'(axi_fill_rd_resp.tag);
-  assign resp_beat = beat_q[resp_slot];
+  assign resp_first = (axi_fill_rd_resp.tag & CTX_TAG_FIRST) != '0;
+  assign resp_beat = resp_first ? CTX_BEAT_W'(first_q[resp_slot]) :
+                                  CTX_BEAT_W'(BURST_BEATS) + CTX_BEAT_W'(rest_q[resp_slot]);
   assign resp_error = axi_fill_rd_resp.resp[1];
-  assign resp_final = resp_fire && (resp_beat == CTX_BEAT_W'(CTX_BEATS - 1));
+  assign resp_final = resp_fire && (resp_first ?
+      ((first_q[resp_slot] == FIRST_W'(BURST_BEATS - 1)) && (rest_q[resp_slot] == REST_W'(REST_BEATS))) :
+      ((rest_q[resp_slot] == REST_W'(REST_BEATS - 1)) && (first_q[resp_slot] == FIRST_W'(BURST_BEATS))));
 
   assign fill_bank_valid = resp_fire;
   assign fill_bank_index = resp_beat[BANK_W-1:0];
@@ -166,17 +190,26 @@ module ppk_ctx_fill
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q  <= '0;
-      beat_q  <= '0;
+      first_q <= '0;
+      rest_q  <= '0;
+      landed_q <= '0;
       error_q <= '0;
       error_beat_q <= '0;
     end else begin
       if (alloc_fire) begin
         busy_q[free_slot]  <= 1'b1;
-        beat_q[free_slot]  <= '0;
+        first_q[free_slot] <= '0;
+        rest_q[free_slot]  <= '0;
+        landed_q[free_slot] <= '0;
         error_q[free_slot] <= 1'b0;
       end
       if (resp_fire) begin
-        beat_q[resp_slot] <= resp_beat + 1'b1;
+        if (resp_first) begin
+          first_q[resp_slot] <= first_q[resp_slot] + 1'b1;
+        end else begin
+          rest_q[resp_slot] <= rest_q[resp_slot] + 1'b1;
+        end
+        landed_q[resp_slot][resp_beat] <= 1'b1;
         if (resp_error) begin
           error_q[resp_slot] <= 1'b1;
           if (!error_q[resp_slot]) begin
@@ -195,10 +228,34 @@ module ppk_ctx_fill
       entry_q[free_slot] <= alloc_entry;
       flow_q[free_slot]  <= alloc_flow;
     end
-    if (resp_fire && (resp_beat == CTX_BEAT_W'(CTX_HDR_BEAT))) begin
-      header_q[resp_slot] <= axi_fill_rd_resp.data;
+  end
+
+  // Report the header as it lands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= resp_fire && (resp_beat == CTX_BEAT_W'(CTX_HDR_BEAT));
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (resp_fire && (resp_beat == CTX_BEAT_W'(CTX_HDR_BEAT))) begin
+      head_entry_q  <= entry_q[resp_slot];
+      head_error_q  <= resp_error;
+      head_header_q <= axi_fill_rd_resp.data;
+    end
+  end
+
+  assign fill_head_valid = head_valid_q;
+  assign fill_head_entry = head_entry_q;
+  assign fill_head_error = head_error_q;
+  assign fill_head_header = head_header_q;
+
+  assign slot_busy = busy_q;
+  assign slot_entry = entry_q;
+  assign slot_landed = landed_q;
+  assign slot_error = error_q;
 
   // Report the finished fill
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,7 +270,6 @@ module ppk_ctx_fill
     if (resp_final) begin
       done_entry_q  <= entry_q[resp_slot];
       done_error_q  <= error_q[resp_slot] || resp_error;
-      done_header_q <= header_q[resp_slot];
       done_flow_q   <= flow_q[resp_slot];
       done_beat_q   <= error_q[resp_slot] ? error_beat_q[resp_slot] : resp_beat;
     end
@@ -222,7 +278,6 @@ module ppk_ctx_fill
   assign fill_done_valid = done_valid_q;
   assign fill_done_entry = done_entry_q;
   assign fill_done_error = done_error_q;
-  assign fill_done_header = done_header_q;
   assign fill_done_addr = (ctx_base + (AXI_ADDR_W'(done_flow_q) << CTX_SHIFT)) |
                           (AXI_ADDR_W'(done_beat_q) << $clog2(WORD_BYTES));
   assign fill_idle = (busy_q == '0) && !req_valid_q && !done_valid_q;

@@ -22,6 +22,14 @@ module ppk_ctx_load
     input  logic               start_clear_valid,
     input  logic               start_error,
 
+    // Fill progress of the entry being streamed
+    input logic [ENTRIES-1:0]                                  entry_filling,
+    input logic [ENTRIES-1:0]                                  entry_fill_error,
+    input logic [CTX_FILL_SLOTS-1:0]                           slot_busy,
+    input logic [CTX_FILL_SLOTS-1:0][ENTRY_W-1:0]              slot_entry,
+    input logic [CTX_FILL_SLOTS-1:0][CTX_BEATS-1:0]            slot_landed,
+    input logic [CTX_FILL_SLOTS-1:0]                           slot_error,
+
     // Bank reads
     output logic                               load_bank_valid,
     output logic [     BANK_W-1:0]             load_bank_index,
@@ -48,6 +56,10 @@ module ppk_ctx_load
   logic                                    beat_last;
   logic                                    read_fire;
   logic                                    start_fire;
+  logic                                    filling;
+  logic                                    landed;
+  logic                                    landed_error;
+  logic                                    beat_error;
 
   logic                                    inflight_q;
   logic          [             BANK_W-1:0] inflight_bank_q;
@@ -59,9 +71,27 @@ module ppk_ctx_load
   assign start_ready = !active_q;
   assign start_fire = start_valid && !active_q;
 
+  // Find the beat in the fill still writing the entry
+  always_comb begin
+    filling = entry_filling[entry_q];
+    landed = 1'b0;
+    landed_error = 1'b0;
+    for (int slot = 0; slot < CTX_FILL_SLOTS; slot++) begin
+      if (slot_busy[slot] && (slot_entry[slot] == entry_q)) begin
+        landed = slot_landed[slot][beat_q[CTX_BEAT_W-1:0]];
+        landed_error = slot_error[slot];
+      end
+    end
+  end
+
+  // Send the last beat only once the whole context is in, so that an error in any burst
+  // still reaches the lane. A beat read after an error of its fill carries the error.
+  assign beat_error = filling ? landed_error : entry_fill_error[entry_q];
+
   // Read beats in index order while the output FIFO has room
   assign beat_last = (beat_q == beats_q - 1'b1);
-  assign load_bank_valid = active_q && ((32'(out_count) + 32'(inflight_q)) < OUT_DEPTH);
+  assign load_bank_valid = active_q && ((32'(out_count) + 32'(inflight_q)) < OUT_DEPTH) &&
+                           (error_q || (beat_last ? !filling : (!filling || landed)));
   assign load_bank_index = beat_q[BANK_W-1:0];
   assign load_bank_addr = {entry_q, beat_q[CTX_BEAT_W-1:BANK_W]};
   assign read_fire = load_bank_valid && bank_load_grant;
@@ -97,7 +127,7 @@ module ppk_ctx_load
       inflight_beat_q.index <= beat_q[CTX_BEAT_W-1:0];
       inflight_beat_q.data <= '0;
       inflight_beat_q.last <= beat_last;
-      inflight_beat_q.error <= error_q;
+      inflight_beat_q.error <= error_q || beat_error;
     end
   end
 

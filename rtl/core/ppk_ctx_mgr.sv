@@ -124,8 +124,16 @@ module ppk_ctx_mgr
   logic                                                fill_done_valid;
   entry_index_t                                        fill_done_entry;
   logic                                                fill_done_error;
-  ppk_ctx_hdr_t                                        fill_done_header;
   logic            [AXI_ADDR_W-1:0]                    fill_done_addr;
+  logic                                                fill_head_valid;
+  entry_index_t                                        fill_head_entry;
+  logic                                                fill_head_error;
+  ppk_ctx_hdr_t                                        fill_head_header;
+  logic            [CTX_FILL_SLOTS-1:0]                fill_slot_busy;
+  entry_index_t    [CTX_FILL_SLOTS-1:0]                fill_slot_entry;
+  logic            [CTX_FILL_SLOTS-1:0][CTX_BEATS-1:0] fill_slot_landed;
+  logic            [CTX_FILL_SLOTS-1:0]                fill_slot_error;
+  logic            [   ENTRIES-1:0]                    entry_head_landed;
   logic                                                fill_idle;
 
   // Write-back engine
@@ -220,10 +228,13 @@ module ppk_ctx_mgr
       .pin_valid         (pin_fire),
       .mark_valid        (mark_fire),
       .hit_entry         (hit_entry),
+      .fill_head_valid   (fill_head_valid),
+      .fill_head_entry   (fill_head_entry),
+      .fill_head_error   (fill_head_error),
+      .fill_head_header  (fill_head_header),
       .fill_done_valid   (fill_done_valid),
       .fill_done_entry   (fill_done_entry),
       .fill_done_error   (fill_done_error),
-      .fill_done_header  (fill_done_header),
       .wb_start_fire     (wb_start_fire),
       .wb_start_entry    (wb_start_entry),
       .wb_read_done_valid(wb_read_done_valid),
@@ -246,6 +257,7 @@ module ppk_ctx_mgr
       .entry_pinned      (entry_pinned),
       .entry_dirty       (entry_dirty),
       .entry_filling     (entry_filling),
+      .entry_head_landed (entry_head_landed),
       .entry_fill_error  (entry_fill_error),
       .entry_wb_busy     (entry_wb_busy),
       .entry_wb_reading  (entry_wb_reading),
@@ -331,10 +343,17 @@ module ppk_ctx_mgr
       .fill_bank_index       (port_bank[FILL_PORT]),
       .fill_bank_addr        (port_addr[FILL_PORT]),
       .fill_bank_data        (port_data[FILL_PORT]),
+      .slot_busy             (fill_slot_busy),
+      .slot_entry            (fill_slot_entry),
+      .slot_landed           (fill_slot_landed),
+      .slot_error            (fill_slot_error),
+      .fill_head_valid       (fill_head_valid),
+      .fill_head_entry       (fill_head_entry),
+      .fill_head_error       (fill_head_error),
+      .fill_head_header      (fill_head_header),
       .fill_done_valid       (fill_done_valid),
       .fill_done_entry       (fill_done_entry),
       .fill_done_error       (fill_done_error),
-      .fill_done_header      (fill_done_header),
       .fill_done_addr        (fill_done_addr),
       .fill_idle             (fill_idle)
   );
@@ -446,10 +465,11 @@ module ppk_ctx_mgr
         .count    (stream_count)
     );
 
-    // Start the stream once the fill has landed
+    // Start the stream once the header has landed
     assign stream_head[lane] = stream_entry;
     assign stream_pop[lane] = stream_valid[lane] && load_start_ready &&
-                              (stream_entry.none || !entry_filling[stream_entry.entry]);
+                              (stream_entry.none || !entry_filling[stream_entry.entry] ||
+                               entry_head_landed[stream_entry.entry]);
     assign start_error = stream_entry.none || entry_fill_error[stream_entry.entry];
     assign start_alone = stream_entry.flow_start || !entry_live[stream_entry.entry];
 
@@ -468,6 +488,12 @@ module ppk_ctx_mgr
                            COUNT_W'(entry_beats[stream_entry.entry])),
         .start_clear_valid(start_alone),
         .start_error(start_error),
+        .entry_filling(entry_filling),
+        .entry_fill_error(entry_fill_error),
+        .slot_busy(fill_slot_busy),
+        .slot_entry(fill_slot_entry),
+        .slot_landed(fill_slot_landed),
+        .slot_error(fill_slot_error),
         .load_bank_valid(port_valid[LOAD_PORT+lane]),
         .load_bank_index(port_bank[LOAD_PORT+lane]),
         .load_bank_addr(port_addr[LOAD_PORT+lane]),
@@ -504,6 +530,7 @@ module ppk_ctx_mgr
         .save_entry             (save_entry[lane]),
         .save_none              (save_none[lane]),
         .entry_blocked          (entry_wb_reading[save_entry[lane]]),
+        .entry_filling          (entry_filling[save_entry[lane]]),
         .save_bank_valid        (port_valid[SAVE_PORT+lane]),
         .save_bank_index        (port_bank[SAVE_PORT+lane]),
         .save_bank_addr         (port_addr[SAVE_PORT+lane]),

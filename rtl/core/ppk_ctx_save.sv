@@ -27,6 +27,7 @@ module ppk_ctx_save
     output logic [ENTRY_W-1:0] save_entry,
     output logic               save_none,
     input  logic               entry_blocked,
+    input  logic               entry_filling,
 
     // Bank writes
     output logic                   save_bank_valid,
@@ -77,9 +78,10 @@ module ppk_ctx_save
       .count    (beat_count)
   );
 
-  // Write beats into the pinned entry
+  // Write beats into the pinned entry. The load starts before the fill ends, so a short job
+  // can save while its entry still fills: wait, or the fill would overwrite the saved beats.
   assign save_bank_valid = active_q && (kind_q == SAVE_WRITE) && !header_done_q && beat_valid &&
-                           !entry_blocked;
+                           !entry_blocked && !entry_filling;
   assign save_bank_index = beat_head.index[BANK_W-1:0];
   assign save_bank_addr = {entry_q, beat_head.index[CTX_BEAT_W-1:BANK_W]};
   assign save_bank_data = beat_head.data;
@@ -117,8 +119,9 @@ module ppk_ctx_save
     end
   end
 
-  // Commit once the header is in
-  assign commit_valid = active_q && ((kind_q != SAVE_WRITE) || header_done_q);
+  // Commit once the header is in and the fill has ended, which decides a discard's drop
+  assign commit_valid = active_q && ((kind_q != SAVE_WRITE) || header_done_q) &&
+                        (none_q || !entry_filling);
   assign commit_kind = kind_q;
   assign commit_header = header_q;
   assign save_idle = !active_q && !beat_valid;

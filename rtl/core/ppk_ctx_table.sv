@@ -22,10 +22,13 @@ module ppk_ctx_table
     input logic [ENTRY_W-1:0] hit_entry,
 
     // Fill and write-back progress
+    input logic                  fill_head_valid,
+    input logic [   ENTRY_W-1:0] fill_head_entry,
+    input logic                  fill_head_error,
+    input ppk_ctx_hdr_t          fill_head_header,
     input logic                  fill_done_valid,
     input logic [   ENTRY_W-1:0] fill_done_entry,
     input logic                  fill_done_error,
-    input ppk_ctx_hdr_t          fill_done_header,
     input logic                  wb_start_fire,
     input logic [   ENTRY_W-1:0] wb_start_entry,
     input logic                  wb_read_done_valid,
@@ -54,6 +57,7 @@ module ppk_ctx_table
     output logic [ENTRIES-1:0]                    entry_pinned,
     output logic [ENTRIES-1:0]                    entry_dirty,
     output logic [ENTRIES-1:0]                    entry_filling,
+    output logic [ENTRIES-1:0]                    entry_head_landed,
     output logic [ENTRIES-1:0]                    entry_fill_error,
     output logic [ENTRIES-1:0]                    entry_wb_busy,
     output logic [ENTRIES-1:0]                    entry_wb_reading,
@@ -79,6 +83,7 @@ module ppk_ctx_table
   logic [ENTRIES-1:0]                    pinned_q;
   logic [ENTRIES-1:0]                    dirty_q;
   logic [ENTRIES-1:0]                    filling_q;
+  logic [ENTRIES-1:0]                    head_landed_q;
   logic [ENTRIES-1:0]                    fill_error_q;
   logic [ENTRIES-1:0]                    wb_busy_q;
   logic [ENTRIES-1:0]                    wb_reading_q;
@@ -162,6 +167,7 @@ module ppk_ctx_table
       pinned_q <= '0;
       dirty_q <= '0;
       filling_q <= '0;
+      head_landed_q <= '0;
       fill_error_q <= '0;
       wb_busy_q <= '0;
       wb_reading_q <= '0;
@@ -186,6 +192,7 @@ module ppk_ctx_table
           flow_q[entry] <= alloc_flow;
           pinned_q[entry] <= 1'b1;
           filling_q[entry] <= 1'b1;
+          head_landed_q[entry] <= 1'b0;
           fill_error_q[entry] <= 1'b0;
           dirty_q[entry] <= 1'b0;
           hdr_valid_q[entry] <= 1'b0;
@@ -206,14 +213,20 @@ module ppk_ctx_table
           dirty_q[entry] <= 1'b1;
         end
 
-        // Fill landed
+        // Header landed, the load stream can start
+        if (fill_head_valid && (fill_head_entry == entry_index_t'(entry))) begin
+          head_landed_q[entry] <= 1'b1;
+          fill_error_q[entry] <= fill_head_error;
+          hdr_valid_q[entry] <= !fill_head_error && fill_head_header.valid;
+          hdr_gen_ok_q[entry] <= (fill_head_header.generation == csr_all_cfg.generation);
+          hdr_slot_q[entry] <= fill_head_header.slot;
+          entry_beats_q[entry] <= clamp_entries(fill_head_header.entry_count);
+        end
+
+        // Fill landed, an error in any burst drops the entry at its job's save
         if (fill_done_valid && (fill_done_entry == entry_index_t'(entry))) begin
           filling_q[entry] <= 1'b0;
           fill_error_q[entry] <= fill_done_error;
-          hdr_valid_q[entry] <= !fill_done_error && fill_done_header.valid;
-          hdr_gen_ok_q[entry] <= (fill_done_header.generation == csr_all_cfg.generation);
-          hdr_slot_q[entry] <= fill_done_header.slot;
-          entry_beats_q[entry] <= clamp_entries(fill_done_header.entry_count);
         end
 
         // Command releases
@@ -295,6 +308,7 @@ module ppk_ctx_table
   assign entry_pinned = pinned_q;
   assign entry_dirty = dirty_q;
   assign entry_filling = filling_q;
+  assign entry_head_landed = head_landed_q;
   assign entry_fill_error = fill_error_q;
   assign entry_wb_busy = wb_busy_q;
   assign entry_wb_reading = wb_reading_q;
@@ -307,7 +321,7 @@ module ppk_ctx_table
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the generation of the configuration and a few header fields are used here
   logic unused_fields;
-  assign unused_fields = ^{csr_all_cfg, fill_done_header, commit_header};
+  assign unused_fields = ^{csr_all_cfg, fill_head_header, commit_header};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
