@@ -19,6 +19,14 @@ module ppk_ctx_check
     input logic          [ENTRY_W-1:0]             alloc_entry,
     input logic                                    fill_bank_valid,
     input logic                                    fill_bank_grant,
+    input logic          [ENTRIES-1:0]             filling,
+    input logic          [  LANES-1:0]             save_write,
+    input logic          [  LANES-1:0][ENTRY_W-1:0] save_entry,
+    input logic                                    commit_apply,
+    input logic          [ENTRY_W-1:0]             commit_entry,
+    input logic                                    fill_resp_valid,
+    input logic          [CLIENT_TAG_W-1:0]        fill_resp_tag,
+    input logic          [CTX_FILL_SLOTS-1:0]      fill_slot_busy,
     input logic          [  LANES-1:0]             load_valid,
     input logic          [  LANES-1:0]             load_ready,
     input ppk_ctx_beat_t [  LANES-1:0]             load,
@@ -111,6 +119,22 @@ module ppk_ctx_check
   assert property (@(posedge clk) disable iff (!rst_n)
     refuse_fire |-> ((pinned | (wb_failed & (dirty | wb_busy))) == '1))
   else $error("miss refused while an entry could still be evicted");
+
+  // Keep saves off an entry until its fill has ended
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_save
+    assert property (@(posedge clk) disable iff (!rst_n)
+      save_write[lane] |-> !filling[save_entry[lane]])
+    else $error("lane %0d saved into entry %0d while it fills", lane, save_entry[lane]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit_apply |-> !filling[commit_entry])
+  else $error("save committed to entry %0d while it fills", commit_entry);
+
+  // Fill data names a busy slot on one of its two tags
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_resp_valid |-> ((fill_resp_tag & ~(CTX_TAG_FIRST | CLIENT_TAG_W'(CTX_FILL_SLOTS - 1))) == '0) &&
+                        fill_slot_busy[fill_resp_tag[$clog2(CTX_FILL_SLOTS)-1:0]])
+  else $error("fill data on tag %0d, which no busy slot uses", fill_resp_tag);
 
   // Fills are never refused a bank
   assert property (@(posedge clk) disable iff (!rst_n) fill_bank_valid |-> fill_bank_grant)
