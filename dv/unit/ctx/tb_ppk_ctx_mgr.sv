@@ -10,6 +10,8 @@ module tb_ppk_ctx_mgr;
   localparam int FLOW_REFS = 246;
   localparam int FLOW_WRITE_ERROR = 247;
   localparam int FLOW_READ_ERROR = 248;
+  localparam int FLOW_READ_ERROR_LATE = 249;
+  localparam int LATE_ERROR_BEAT = 20;
   localparam int FLOW_GENERATION = 250;
   localparam int RX_DEPTH = 64;
   localparam int JOB_DEPTH = 8;
@@ -101,6 +103,7 @@ module tb_ppk_ctx_mgr;
   int                             misses;
   int                             loads_alone;
   int                             loads_full;
+  int                             loads_late_error;
   logic          [    WORD_W-1:0] snapshot_ctx            [   FLOWS] [CTX_BEATS];
   bit                             refusal_allowed;
   int                             refusals;
@@ -285,7 +288,8 @@ module tb_ppk_ctx_mgr;
     int kind;
     for (int flow = 0; flow < FLOWS; flow ++) begin
       kind = $urandom % 10;
-      if ((flow == FLOW_READ_ERROR) || (flow == FLOW_INVALIDATE_COLD)) begin
+      if ((flow == FLOW_READ_ERROR) || (flow == FLOW_READ_ERROR_LATE) ||
+          (flow == FLOW_INVALIDATE_COLD)) begin
         kind = 0;
       end else if (flow >= FLOW_GENERATION) begin
         kind = 5;
@@ -302,6 +306,9 @@ module tb_ppk_ctx_mgr;
             make_header(flow, 1'b1, $urandom % SLOTS, $urandom % 26, GENERATION - 1);
       end else begin
         model_ctx[flow][0] = '0;
+      end
+      if (flow == FLOW_READ_ERROR_LATE) begin
+        model_ctx[flow][0] = make_header(flow, 1'b1, $urandom % SLOTS, CTX_MAX_ENTRIES, GENERATION);
       end
       for (int beat = 0; beat < CTX_BEATS; beat++) begin
         u_mem.mem[flow*CTX_BEATS+beat] = model_ctx[flow][beat];
@@ -324,9 +331,23 @@ module tb_ppk_ctx_mgr;
     header = model_ctx[flow][0];
     first = got_beats[lane][0];
     ok = 1'b1;
-    if (error_expected) begin
+    if (error_expected && (u_mem.read_error_beat[flow] == CTX_HDR_BEAT) || first.error) begin
       ok = (count == 1) && first.error && first.last && (first.tag == job_item.tag);
       check(ok, $sformatf("flow %0d: read error must give the header alone with error", flow));
+    end else if (error_expected) begin
+      // An error after the header reaches the lane on the last beat at the latest
+      ok = (count == used_beats(header)) && got_beats[lane][count-1].error;
+      for (int beat = 0; ok && (beat < count); beat++) begin
+        current = got_beats[lane][beat];
+        ok = (current.index == CTX_BEAT_W'(beat)) && (current.tag == job_item.tag) &&
+             (current.last == (beat == count - 1)) &&
+             (current.error || (beat < u_mem.read_error_beat[flow]));
+        if (!current.error) begin
+          ok = ok && (current.data == model_ctx[flow][beat]);
+        end
+      end
+      check(ok, $sformatf("flow %0d: late read error must end the stream with error", flow));
+      loads_late_error++;
     end else if (job_item.flow_start || !header_live(header)) begin
       ok = (count == 1) && !first.error && first.last && (first.index == '0) && !first.data[0] &&
            (first.data[WORD_W-1:1] == header[WORD_W-1:1]) && (first.tag == job_item.tag);
@@ -594,6 +615,7 @@ module tb_ppk_ctx_mgr;
         check_load(lane, job_item, count, error_expected);
 
         // Build the saved state
+        received = got_beats[lane][(count > CTX_BEATS) ? CTX_BEATS - 1 : count - 1];
         if (received.error) begin
           kind = SAVE_DISCARD;
         end else if (job_item.drop) begin
@@ -726,6 +748,7 @@ module tb_ppk_ctx_mgr;
     misses = 0;
     loads_alone = 0;
     loads_full = 0;
+    loads_late_error = 0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       inc_count[slot] = 0;
       dec_count[slot] = 0;
@@ -826,6 +849,52 @@ module tb_ppk_ctx_mgr;
     check(loads_full == 1, "next job sees the old context after a read error");
     check_refs("read error");
     report("read error");
+
+    // A read error in a later burst ends the stream with error, and the job's discard
+    // drops the entry so that the next job reads memory again
+    $display("test: context read error after the first burst");
+    for (int beat = 0; beat < CTX_BEATS; beat++) begin
+      snapshot_ctx[FLOW_READ_ERROR_LATE][beat] = model_ctx[FLOW_READ_ERROR_LATE][beat];
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      inc_before[slot] = inc_count[slot];
+      dec_before[slot] = dec_count[slot];
+    end
+
+    // An error on the header itself gives the header alone
+    loads_late_error = 0;
+    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b1;
+    u_mem.read_error_beat[FLOW_READ_ERROR_LATE] = CTX_HDR_BEAT;
+    run_one(FLOW_READ_ERROR_LATE, 1'b0, 1'b0, 1'b0, 0);
+    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b0;
+    check(loads_late_error == 0, "header read error gives the header alone");
+    check(memory_matches(FLOW_READ_ERROR_LATE, 1'b1), "memory copy unchanged after a header read error");
+
+    // Then an error in the third burst
+    errors_before = read_error_pulses;
+    misses = 0;
+    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b1;
+    u_mem.read_error_beat[FLOW_READ_ERROR_LATE] = LATE_ERROR_BEAT;
+    run_one(FLOW_READ_ERROR_LATE, 1'b0, 1'b0, 1'b0, 0);
+    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b0;
+    check(loads_late_error == 1, "late read error gives the whole stream ending with error");
+    check(read_error_pulses == errors_before + 1, "late read error reported once");
+    check(last_error_addr == CTX_BASE + 64'(1024 * FLOW_READ_ERROR_LATE + 32 * LATE_ERROR_BEAT),
+          "late read error address is the failed beat's");
+    ok = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      ok = ok && (inc_count[slot] == inc_before[slot]) && (dec_count[slot] == dec_before[slot]);
+    end
+    check(ok, "no slot reference change after a late read error");
+    check(memory_matches(FLOW_READ_ERROR_LATE, 1'b1), "memory copy unchanged after a late read error");
+    check(misses == 1, "the entry of a header read error is dropped, so the next job misses");
+    loads_full = 0;
+    misses = 0;
+    run_one(FLOW_READ_ERROR_LATE, 1'b0, 1'b0, 1'b0, 0);
+    check(loads_full == 1, "next job reads the old context again after a late read error");
+    check(misses == 1, "the entry of a late read error is dropped, so the next job misses");
+    check_refs("late read error");
+    report("late read error");
 
     // Write-back error: the saved data must survive in the cache
     $display("test: write-back error");
