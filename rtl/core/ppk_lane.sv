@@ -133,6 +133,8 @@ module ppk_lane
   logic           [           1:0][  TAIL_BYTES-1:0][7:0] ctx_tail;
   logic           [           1:0][  TAIL_BYTES-1:0][7:0] ctx_tail_folded;
   logic                                                   fold_bank;
+  logic                                                   class_allowed;
+  logic                                                   scan_class_valid;
   logic           [LANE_BYTES-1:0][             7:0]      fold_bytes;
   logic           [LANE_BYTES-1:0][             7:0]      fold_folded;
 
@@ -371,6 +373,8 @@ module ppk_lane
       .track_valid     (lane_track_ctx_valid),
       .track_ready     (track_lane_ctx_ready),
       .track_beat      (lane_track_ctx),
+      .class_tag       (lane_track_class.tag),
+      .class_allowed   (class_allowed),
       .fold_bank       (fold_bank),
       .fold_bytes      (fold_bytes),
       .fold_folded     (fold_folded),
@@ -437,6 +441,9 @@ module ppk_lane
       .perf_staged    (perf_staged)
   );
 
+  // Hold the job's class beats, and so its positions in the tracker, until its restore is in
+  assign lane_track_class_valid = scan_class_valid && class_allowed;
+
   // Decode and prefilter pipeline
   ppk_lane_scan u_scan (
       .clk               (clk),
@@ -468,8 +475,8 @@ module ppk_lane
       .hist_write_folded (hist_write_folded),
       .hist_write_allowed(hist_write_allowed),
       .track_job_sent    (track_job_sent),
-      .class_valid       (lane_track_class_valid),
-      .class_ready       (track_lane_class_ready),
+      .class_valid       (scan_class_valid),
+      .class_ready       (track_lane_class_ready && class_allowed),
       .class_beat        (lane_track_class),
       .approx_valid      (approx_valid),
       .approx_ready      (approx_ready),

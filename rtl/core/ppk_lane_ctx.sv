@@ -30,6 +30,10 @@ module ppk_lane_ctx
     input  logic          track_ready,
     output ppk_ctx_beat_t track_beat,
 
+    // Class beats reach the tracker only once the job's restore is in
+    input  logic [TAG_W-1:0] class_tag,
+    output logic             class_allowed,
+
     // Tail folding
     output logic                       fold_bank,
     output logic [LANE_BYTES-1:0][7:0] fold_bytes,
@@ -53,8 +57,18 @@ module ppk_lane_ctx
   localparam int unsigned FOLD_STEPS = TAIL_BYTES / LANE_BYTES;
   localparam int unsigned FOLD_STEP_W = $clog2(FOLD_STEPS);
   localparam logic [POS_W:0] RULE_SPAN = (POS_W + 1)'(MAX_RULE_SPAN);
+  localparam int unsigned HALF_STEPS = FOLD_STEPS / 2;
 
   logic         [             1:0] done_q;
+  logic         [             1:0] header_q;
+  logic         [             1:0] tail_first_q;
+  logic         [             1:0] tail_second_q;
+  logic         [             1:0] restored_q;
+  logic         [             1:0] restored_delay_q;
+  logic         [             1:0] class_ready_q;
+  logic                            fold_stall;
+  logic                            track_pop_last;
+  logic                            track_drop;
   logic         [             1:0] folded_q;
   logic                            fold_busy_q;
   logic                            fold_entry_q;
@@ -96,7 +110,11 @@ module ppk_lane_ctx
 
   assign load_ready = track_push_ready;
   assign take = load_valid && load_ready;
-  assign track_push = take && (load_beat.index >= CTX_BEAT_W'(CTX_FAIL_BEAT));
+  // Entries of a job that clears the tracker are dropped here. They can now arrive after the
+  // tracker has taken the job, and its clear would no longer remove them.
+  assign track_drop = match_valid && ctx_track_clear[match_entry] &&
+                      (load_beat.index >= CTX_BEAT_W'(CTX_ENTRY_BEAT));
+  assign track_push = take && (load_beat.index >= CTX_BEAT_W'(CTX_FAIL_BEAT)) && !track_drop;
 
   // Forward class failures and tracker entries
   ppk_fifo #(
@@ -130,6 +148,18 @@ module ppk_lane_ctx
   end
 
   assign track_valid = track_out_valid && track_allowed;
+  assign track_pop_last = track_valid && track_ready && track_beat.last;
+
+  // Release a job's class beats two cycles after its last restore beat has gone to the
+  // tracker, which leaves the tracker time to write the restored entries
+  always_comb begin
+    class_allowed = 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      if (entry_valid[index] && (entry_tag[index] == class_tag)) begin
+        class_allowed = class_ready_q[index];
+      end
+    end
+  end
 
   // Decide how the job continues the flow
   assign header = load_beat.data;
@@ -166,10 +196,18 @@ module ppk_lane_ctx
     assign take_entry = take && match_valid && (match_entry == index[0]);
     assign fold_entry = fold_busy_q && (fold_entry_q == index[0]);
 
-    // Record the decision at the header
+    // Record the decision at the header. A later beat with an error makes the job discard;
+    // on a tail beat it also drops the tail and the tracker state, since the job has not
+    // started yet.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         done_q[index] <= 1'b0;
+        header_q[index] <= 1'b0;
+        tail_first_q[index] <= 1'b0;
+        tail_second_q[index] <= 1'b0;
+        restored_q[index] <= 1'b0;
+        restored_delay_q[index] <= 1'b0;
+        class_ready_q[index] <= 1'b0;
         ctx_scan_from[index] <= '0;
         ctx_tail_len[index] <= '0;
         ctx_track_clear[index] <= 1'b0;
@@ -178,11 +216,40 @@ module ppk_lane_ctx
         ctx_loss_valid[index] <= 1'b0;
         ctx_loss_offset[index] <= '0;
       end else begin
+        restored_delay_q[index] <= restored_q[index];
+        class_ready_q[index] <= restored_q[index] && restored_delay_q[index];
         if (alloc_valid && (alloc_entry == index[0])) begin
           done_q[index] <= 1'b0;
+          header_q[index] <= 1'b0;
+          tail_first_q[index] <= 1'b0;
+          tail_second_q[index] <= 1'b0;
+          restored_q[index] <= 1'b0;
+          restored_delay_q[index] <= 1'b0;
+          class_ready_q[index] <= 1'b0;
+        end
+        if (track_pop_last && (track_beat.tag == entry_tag[index]) && entry_valid[index]) begin
+          restored_q[index] <= 1'b1;
         end
         if (take_entry) begin
+          if (load_beat.index == CTX_BEAT_W'(CTX_TAIL_BEAT)) begin
+            tail_first_q[index] <= 1'b1;
+          end
+          if (load_beat.index == CTX_BEAT_W'(CTX_TAIL_BEAT + 1)) begin
+            tail_second_q[index] <= 1'b1;
+          end
+          if ((load_beat.index != CTX_BEAT_W'(CTX_HDR_BEAT)) && load_beat.error) begin
+            ctx_status[index][ST_CTX_ERROR] <= 1'b1;
+            ctx_discard[index] <= 1'b1;
+            if (load_beat.index < CTX_BEAT_W'(CTX_FAIL_BEAT)) begin
+              ctx_tail_len[index] <= '0;
+              ctx_track_clear[index] <= 1'b1;
+            end
+          end
+          if (load_beat.last && !track_push) begin
+            restored_q[index] <= 1'b1;
+          end
           if (load_beat.index == CTX_BEAT_W'(CTX_HDR_BEAT)) begin
+            header_q[index] <= 1'b1;
             ctx_scan_from[index] <= (continuing && !gap) ? header.next_offset :
                                                            entry_offset[match_entry];
             ctx_tail_len[index] <= header_tail_len;
@@ -218,13 +285,16 @@ module ppk_lane_ctx
     assign ctx_tail_folded[index] = tail_folded_q;
   end
 
-  // Fold the tail once the job's decoder bank holds its slot
+  // Fold the tail from its first beat on, once the job's decoder bank holds its slot. The
+  // second half waits for the second tail beat.
   always_comb begin
     for (int index = 0; index < 2; index++) begin
-      fold_need[index] = entry_valid[index] && done_q[index] && !folded_q[index] &&
-                         (ctx_tail_len[index] != '0) && entry_bank_ready[index];
+      fold_need[index] = entry_valid[index] && header_q[index] && tail_first_q[index] &&
+                         !folded_q[index] && (ctx_tail_len[index] != '0) && entry_bank_ready[index];
     end
   end
+
+  assign fold_stall = (fold_step_q >= FOLD_STEP_W'(HALF_STEPS)) && !tail_second_q[fold_entry_q];
 
   assign fold_bank  = entry_bank[fold_entry_q];
 
@@ -247,7 +317,7 @@ module ppk_lane_ctx
           fold_entry_q <= !fold_need[0];
           fold_step_q  <= '0;
         end
-      end else begin
+      end else if (!fold_stall) begin
         fold_step_q <= fold_step_q + 1'b1;
         if (fold_step_q == FOLD_STEP_W'(FOLD_STEPS - 1)) begin
           fold_busy_q <= 1'b0;
@@ -259,7 +329,7 @@ module ppk_lane_ctx
 
   always_comb begin
     for (int index = 0; index < 2; index++) begin
-      ctx_ready[index] = done_q[index] && ((ctx_tail_len[index] == '0) || folded_q[index]);
+      ctx_ready[index] = header_q[index] && ((ctx_tail_len[index] == '0) || folded_q[index]);
     end
   end
 
