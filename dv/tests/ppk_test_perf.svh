@@ -324,6 +324,10 @@
     int lanes_used;
     int job;
     int flow;
+    ppk_ruleset approx_set;
+    string split_rest [8];
+    string split_text;
+    int split_at;
     tb_cycle_limit = 4000000;
     tb_memory_fixed(20);
     u_mem.commit_on_b = 0;
@@ -432,7 +436,50 @@
     end
     perf_report("uncached flow switch, worst of 8", real'(worst), "cycles", "at most 230");
     if (worst > 230) tb_error($sformatf("uncached flow switch of %0d cycles, above 230", worst));
+
+    // Approximate literals of the longest length, each split across two jobs of its flow
+    // with one byte inserted after the split, so that the match needs the whole tail
+    tb_note("cached switches on a bank of 32-byte approximate literals");
+    tb_memory_fixed(20);
+    approx_set = tb_signature_set(8, 32'h5A17_0002);
+    for (int n = 0; n < 8; n++) tb_rule1(approx_set, 200 + n, LIT_APPROX, approx_literal(n));
+    tb_load(1, approx_set);
+    for (int i = 0; i < 8; i++) begin
+      tb_random_payload(64, "abcdefgh");
+      submit_next(i % 4, 2800 + i, 1, 1, 16);
+      split_rest[i] = "";
+    end
+    tb_drain(200000, "first jobs of the approximate flows");
+    reg_write(perf_reg(PERF_SWITCH_MAX), 32'h0);
+    perf_counters_clear();
+    tb_hold_doorbell = 1;
+    for (int i = 0; i < 160; i++) begin
+      flow = i % 8;
+      tb_random_payload($urandom_range(192, 64), "abcdefgh");
+      tb_plant(split_rest[flow], 0);
+      tb_plant(tb_signature(i % 8), 40);
+      split_text = approx_literal(i % 8);
+      split_at = $urandom_range(31, 1);
+      tb_plant(split_text.substr(0, split_at - 1), tb_payload_len - split_at);
+      split_rest[flow] = {"#", split_text.substr(split_at, 31)};
+      submit_next(i % 4, 2800 + flow, 1, 0, 16);
+    end
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    tb_drain(2000000, "approximate switch jobs");
+    perf_counters_read("approximate switches");
+    tb_perf(PERF_SWITCH_MAX, cached);
+    perf_report("cached flow switch, 32-byte approximate literals, PERF[11]", real'(cached), "cycles",
+                "at most 8");
+    if (cached > 8)
+      tb_error($sformatf("cached flow switch of %0d cycles with 32-byte approximate literals, above 8",
+                         cached));
   endtask
+
+  // Approximate literal n, 32 bytes
+  function automatic string approx_literal(input int n);
+    return $sformatf("approximate-literal-%02d-ijklmnopq", n);
+  endfunction
 
   // Last payload beat to completion record, one job at a time
   task automatic test_perf_latency();
