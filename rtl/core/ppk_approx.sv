@@ -33,7 +33,15 @@ module ppk_approx
     output logic [1:0] bank_busy,
 
     // Tail bytes a job start must replay, per bank
-    output logic [1:0][5:0] replay_bytes
+    output logic [1:0][5:0] replay_bytes,
+
+    // Tail replay into the spare state set, one per lane job in start order
+    input  logic               replay_valid,
+    output logic               replay_ready,
+    input  ppk_approx_replay_t replay_beat,
+    input  logic               replay_live,
+    output logic               replay_release,
+    output logic [TAG_W-1:0]   replay_release_tag
 );
 
   localparam int unsigned LITS = APPROX_LITS;
@@ -44,7 +52,6 @@ module ppk_approx
   localparam int unsigned DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned LENGTH_W = $clog2(APPROX_MAX_LEN);
-  localparam int unsigned REPLAY_MIN_BYTES = 12;
 
   typedef struct packed {
     logic [FANOUT_CNT_W-1:0] fanout_cnt;
@@ -92,6 +99,18 @@ module ppk_approx
   logic                                                   a_restart_q;
   logic                                                   a_replay_q;
   logic                                                   a_bank_q;
+
+  // Spare state set, rebuilt from the next job's tail while the current job scans
+  logic                                                   side_take;
+  logic                                                   a_side_q;
+  logic                                                   spare_busy_q;
+  logic                                                   spare_full_q;
+  logic             [           TAG_W-1:0]                spare_tag_q;
+  logic                                                   spare_match;
+  logic                                                   spare_stale;
+  logic                                                   queue_room;
+  logic             [      LANE_BYTES-1:0]                step_valid;
+  state_t           [            LITS-1:0]                spare_q;
 
   // Match state and hit stage
   state_t           [            LITS-1:0]                state_q;
@@ -178,12 +197,12 @@ module ppk_approx
       end
     end
 
-    // Replay what the prefilter needs, 9 bytes rounded up to 12, or the longest literal,
-    // since a match with one inserted byte that ends at the first new byte starts that far back
+    // Replay the longest literal rounded up to four bytes, since a match with one inserted
+    // byte that ends at the first new byte starts that far back
     always_comb begin
       logic [LENGTH_W:0] rounded;
       rounded = (length_max_q[bank] + (LENGTH_W + 1)'(3)) & ~(LENGTH_W + 1)'(3);
-      replay_bytes[bank] = (rounded > 6'(REPLAY_MIN_BYTES)) ? 6'(rounded) : 6'(REPLAY_MIN_BYTES);
+      replay_bytes[bank] = 6'(rounded);
     end
 
     for (genvar lit = 0; lit < LITS; lit++) begin : g_lit
@@ -224,9 +243,46 @@ module ppk_approx
     end
   end
 
-  // Leave room in the queue for every beat in flight
-  assign in_ready = (queue_count + COUNT_W'(a_valid_q) + COUNT_W'(b_valid_q)) < COUNT_W'(DEPTH);
+  // Leave room in the queue for every beat in flight. A job's first beat also waits for the
+  // spare set to hold its replayed tail.
+  assign queue_room = (queue_count + COUNT_W'(a_valid_q) + COUNT_W'(b_valid_q)) < COUNT_W'(DEPTH);
+  assign spare_match = spare_full_q && replay_live && (spare_tag_q == in_tag);
+  assign in_ready = queue_room && (!in_restart || spare_match);
   assign take = in_valid && in_ready;
+
+  // Replay beats take stage A in cycles that lane beats leave free
+  assign replay_ready = !spare_full_q && !take;
+  assign side_take = replay_valid && replay_ready;
+
+  // Drop a replay whose job is gone, or whose job sent no byte before the next one started
+  assign spare_stale = spare_full_q && (!replay_live ||
+                                        (in_valid && in_restart && (spare_tag_q != in_tag)));
+  assign replay_release = (take && in_restart) || (spare_stale && replay_live);
+  assign replay_release_tag = spare_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_busy_q <= 1'b0;
+      spare_full_q <= 1'b0;
+      spare_tag_q <= '0;
+      a_side_q <= 1'b0;
+    end else begin
+      a_side_q <= side_take;
+      if (side_take && replay_beat.first) begin
+        spare_tag_q <= replay_beat.tag;
+      end
+      if (!replay_live) begin
+        spare_busy_q <= 1'b0;
+      end else if (side_take) begin
+        spare_busy_q <= !replay_beat.last;
+      end
+      if (spare_stale || (take && in_restart)) begin
+        spare_full_q <= 1'b0;
+      end else if (side_take && replay_beat.last) begin
+        spare_full_q <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,8 +303,18 @@ module ppk_approx
       a_restart_q <= in_restart;
       a_replay_q <= in_replay;
       a_bank_q <= active_bank;
+    end else if (side_take) begin
+      a_byte_valid_q <= replay_beat.byte_valid;
+      a_bytes_q <= replay_beat.bytes;
+      a_folded_q <= replay_beat.folded;
+      a_restart_q <= replay_beat.first;
+      a_replay_q <= 1'b1;
+      a_bank_q <= replay_beat.bank;
     end
   end
+
+  // Lane replay beats only rebuild the prefilter, the spare set already holds the tail
+  assign step_valid = a_byte_valid_q & {LANE_BYTES{a_side_q || !a_replay_q}};
 
   // Four bit-parallel steps per literal: exact, one substitution, one deletion, one insertion
   for (genvar lit = 0; lit < LITS; lit++) begin : g_match
@@ -283,7 +349,11 @@ module ppk_approx
       logic   [BITS-2:0] end_deletion;
       logic   [     7:0] value;
       state_t            start;
-      start = a_restart_q ? STATE_START : state_q[lit];
+      if (a_side_q) begin
+        start = a_restart_q ? STATE_START : spare_q[lit];
+      end else begin
+        start = a_restart_q ? spare_q[lit] : state_q[lit];
+      end
       exact = start.exact;
       substitution = start.substitution;
       deletion = start.deletion;
@@ -302,7 +372,7 @@ module ppk_approx
         end_insertion = step_insertion[BITS-1:1];
         end_substitution = step_substitution[BITS-1:1];
         end_deletion = step_deletion[BITS-1:1];
-        if (a_byte_valid_q[index]) begin
+        if (step_valid[index]) begin
           exact = step_exact;
           substitution = step_substitution;
           deletion = step_deletion;
@@ -332,6 +402,12 @@ module ppk_approx
         last_tag_q <= a_tag_q;
         last_end_q <= a_pos_q + POS_W'($countones(a_byte_valid_q));
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_side_q) begin
+      spare_q <= state_next;
     end
   end
 

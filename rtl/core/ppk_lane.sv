@@ -217,6 +217,12 @@ module ppk_lane
   ppk_watermark_t                                         approx_watermark;
   logic           [           1:0]                        approx_bank_busy;
   logic           [           1:0][                  5:0] approx_replay_bytes;
+  logic                                                   approx_replay_valid;
+  logic                                                   approx_replay_ready;
+  ppk_approx_replay_t                                     approx_replay_beat;
+  logic                                                   approx_replay_live;
+  logic                                                   approx_replay_release;
+  logic           [     TAG_W-1:0]                        approx_replay_release_tag;
 
   // Candidate groups and progress
   logic                                                   item_valid;
@@ -375,6 +381,13 @@ module ppk_lane
       .track_beat      (lane_track_ctx),
       .class_tag       (lane_track_class.tag),
       .class_allowed   (class_allowed),
+      .replay_need     (approx_replay_bytes),
+      .replay_valid    (approx_replay_valid),
+      .replay_ready    (approx_replay_ready),
+      .replay_beat     (approx_replay_beat),
+      .replay_live     (approx_replay_live),
+      .replay_release  (approx_replay_release),
+      .replay_release_tag(approx_replay_release_tag),
       .fold_bank       (fold_bank),
       .fold_bytes      (fold_bytes),
       .fold_folded     (fold_folded),
@@ -408,7 +421,7 @@ module ppk_lane
       .start_offset   (start_offset),
       .start_scan_from(start_scan_from),
       .start_tail_len (start_tail_len),
-      .bank_replay    (approx_replay_bytes),
+      .bank_replay    ({2{6'(LANE_REPLAY_BYTES)}}),
       .run_entry      (run_entry),
       .run_tail       (ctx_tail[run_entry]),
       .cycle_budget   (csr_all_cfg.cycle_budget),
@@ -567,7 +580,13 @@ module ppk_lane
       .approx_cand      (approx_cand),
       .approx_watermark (approx_watermark),
       .bank_busy        (approx_bank_busy),
-      .replay_bytes     (approx_replay_bytes)
+      .replay_bytes     (approx_replay_bytes),
+      .replay_valid     (approx_replay_valid),
+      .replay_ready     (approx_replay_ready),
+      .replay_beat      (approx_replay_beat),
+      .replay_live      (approx_replay_live),
+      .replay_release   (approx_replay_release),
+      .replay_release_tag(approx_replay_release_tag)
   );
 
   // Candidate stream

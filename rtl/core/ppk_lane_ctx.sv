@@ -34,6 +34,15 @@ module ppk_lane_ctx
     input  logic [TAG_W-1:0] class_tag,
     output logic             class_allowed,
 
+    // Tail replay into the approximate matcher's spare state set
+    input  logic [1:0][5:0]    replay_need,
+    output logic               replay_valid,
+    input  logic               replay_ready,
+    output ppk_approx_replay_t replay_beat,
+    output logic               replay_live,
+    input  logic               replay_release,
+    input  logic [TAG_W-1:0]   replay_release_tag,
+
     // Tail folding
     output logic                       fold_bank,
     output logic [LANE_BYTES-1:0][7:0] fold_bytes,
@@ -67,6 +76,14 @@ module ppk_lane_ctx
   logic         [             1:0] restored_delay_q;
   logic         [             1:0] class_ready_q;
   logic                            fold_stall;
+  logic                            replay_entry_q;
+  logic                            replay_seen_q;
+  logic                            replay_sent_q;
+  logic         [             2:0] replay_step_q;
+  logic         [             6:0] replay_count;
+  logic         [             6:0] replay_index;
+  logic                            replay_advance;
+  logic                            replay_take;
   logic                            track_pop_last;
   logic                            track_drop;
   logic         [             1:0] folded_q;
@@ -330,6 +347,58 @@ module ppk_lane_ctx
   always_comb begin
     for (int index = 0; index < 2; index++) begin
       ctx_ready[index] = header_q[index] && ((ctx_tail_len[index] == '0) || folded_q[index]);
+    end
+  end
+
+  // Replay each job's tail into the matcher in allocation order, which is also the order in
+  // which the jobs start. Move on when the matcher takes or drops the replay, or when the job
+  // has left the queue without sending the matcher a byte.
+  always_comb begin
+    logic [5:0] need;
+    need = replay_need[entry_bank[replay_entry_q]];
+    replay_count = (7'(ctx_tail_len[replay_entry_q]) < 7'(need)) ? 7'(ctx_tail_len[replay_entry_q]) :
+                                                                   7'(need);
+    replay_index = 7'(TAIL_BYTES) - replay_count + {2'b0, replay_step_q, 2'b0};
+    replay_beat.tag = entry_tag[replay_entry_q];
+    replay_beat.bank = entry_bank[replay_entry_q];
+    replay_beat.first = (replay_step_q == '0);
+    replay_beat.last = ({2'b0, replay_step_q, 2'b0} + 7'(LANE_BYTES)) >= replay_count;
+    for (int position = 0; position < LANE_BYTES; position++) begin
+      replay_beat.byte_valid[position] = ({2'b0, replay_step_q, 2'b0} + 7'(position)) < replay_count;
+      replay_beat.bytes[position] = ctx_tail[replay_entry_q][6'(replay_index + 7'(position))];
+      replay_beat.folded[position] = ctx_tail_folded[replay_entry_q][6'(replay_index + 7'(position))];
+    end
+  end
+
+  assign replay_live = entry_valid[replay_entry_q];
+  assign replay_valid = replay_live && !replay_sent_q && ctx_ready[replay_entry_q] &&
+                        entry_bank_ready[replay_entry_q];
+  assign replay_take = replay_valid && replay_ready;
+  assign replay_advance = replay_seen_q && (!entry_valid[replay_entry_q] ||
+      (alloc_valid && (alloc_entry == replay_entry_q)) ||
+      (replay_release && (replay_release_tag == entry_tag[replay_entry_q])));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_entry_q <= 1'b0;
+      replay_seen_q <= 1'b0;
+      replay_sent_q <= 1'b0;
+      replay_step_q <= '0;
+    end else if (replay_advance) begin
+      replay_entry_q <= !replay_entry_q;
+      replay_seen_q <= 1'b0;
+      replay_sent_q <= 1'b0;
+      replay_step_q <= '0;
+    end else begin
+      if (entry_valid[replay_entry_q]) begin
+        replay_seen_q <= 1'b1;
+      end
+      if (replay_take) begin
+        replay_step_q <= replay_step_q + 1'b1;
+        if (replay_beat.last) begin
+          replay_sent_q <= 1'b1;
+        end
+      end
     end
   end
 

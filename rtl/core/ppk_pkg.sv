@@ -332,6 +332,20 @@ package ppk_pkg;
   localparam int unsigned CTX_ENTRY_BEAT = 7;
   localparam int unsigned CTX_MAX_ENTRIES = CTX_BEATS - CTX_ENTRY_BEAT;
 
+  // Tail bytes that a lane job start replays through the prefilter. The approximate matcher
+  // replays what its bank needs into a second state set on a port of its own.
+  localparam int unsigned LANE_REPLAY_BYTES = 12;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]           tag;
+    logic                       bank;
+    logic [LANE_BYTES-1:0]      byte_valid;
+    logic [LANE_BYTES-1:0][7:0] bytes;
+    logic [LANE_BYTES-1:0][7:0] folded;
+    logic                       first;
+    logic                       last;
+  } ppk_approx_replay_t;
+
   // Context fill: the first burst (header, tail, class failures) is read on a client tag of
   // its own, which the manager grants ahead of every other read
   localparam int unsigned CTX_FILL_SLOTS = 4;
