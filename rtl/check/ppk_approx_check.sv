@@ -17,7 +17,13 @@ module ppk_approx_check
     input logic                       queue_in_ready,
     input logic                       table_wr_valid,
     input ppk_table_wr_t              table_wr,
-    input logic           [      1:0] bank_busy
+    input logic           [      1:0] bank_busy,
+    input logic                       replay_valid,
+    input logic                       replay_ready,
+    input ppk_approx_replay_t         replay_beat,
+    input logic                       replay_live,
+    input logic                       spare_full,
+    input logic           [TAG_W-1:0] spare_tag
 );
 
   logic             last_valid_q;
@@ -42,6 +48,20 @@ module ppk_approx_check
       beat_tag_q  <= in_tag;
     end
   end
+
+  // Hold a replay beat until taken, unless its job has left the lane queue
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (replay_valid && !replay_ready) |=> (replay_valid || !replay_live))
+  else $error("replay beat dropped before ready while its job is queued");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (replay_valid && !replay_ready) |=> (!replay_valid || $stable(replay_beat)))
+  else $error("replay beat changed before ready");
+
+  // Start a job only from its own replayed tail
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (in_take && in_restart) |-> (spare_full && (spare_tag == in_tag)))
+  else $error("job of tag %0d started without its replayed tail", in_tag);
 
   // Hold a hit until taken
   assert property (@(posedge clk) disable iff (!rst_n) (cand_valid && !cand_ready) |=> cand_valid)

@@ -45,7 +45,13 @@ bind ppk_approx ppk_approx_check u_approx_check (
     .queue_in_ready(queue_in_ready),
     .table_wr_valid(table_wr_valid),
     .table_wr      (table_wr),
-    .bank_busy     (bank_busy)
+    .bank_busy     (bank_busy),
+    .replay_valid  (replay_valid),
+    .replay_ready  (replay_ready),
+    .replay_beat   (replay_beat),
+    .replay_live   (replay_live),
+    .spare_full    (spare_full_q),
+    .spare_tag     (spare_tag_q)
 );
 
 bind ppk_verify_read ppk_handshake_check #(
