@@ -29,6 +29,14 @@ module tb_approx;
   ppk_watermark_t                       watermark;
   logic           [           1:0]      bank_busy;
   logic           [1:0][          5:0]  replay_bytes;
+  logic                                 replay_valid;
+  logic                                 replay_ready;
+  ppk_approx_replay_t                   replay_beat;
+  logic                                 replay_live;
+  logic                                 replay_release;
+  logic           [     TAG_W-1:0]      replay_release_tag;
+  int unsigned                          releases;
+  int                                   stale_tag;
 
   ppk_approx u_dut (
       .clk              (clk),
@@ -51,7 +59,13 @@ module tb_approx;
       .approx_cand      (cand),
       .approx_watermark (watermark),
       .bank_busy        (bank_busy),
-      .replay_bytes     (replay_bytes)
+      .replay_bytes     (replay_bytes),
+      .replay_valid     (replay_valid),
+      .replay_ready     (replay_ready),
+      .replay_beat      (replay_beat),
+      .replay_live      (replay_live),
+      .replay_release   (replay_release),
+      .replay_release_tag(replay_release_tag)
   );
 
   initial clk = 1'b0;
@@ -202,6 +216,56 @@ module tb_approx;
   endtask
 
   always_ff @(posedge clk) begin
+    if (replay_release) begin
+      releases <= releases + 1;
+    end
+  end
+
+  // Send the replayed bytes of every restart on the replay port, in beats of one to four
+  // bytes, after a replay for stale_tag when it is set, which no lane beat will claim
+  task automatic feed_replays(input logic [TAG_W-1:0] tag);
+    int last;
+    if (stale_tag >= 0) begin
+      send_replay(TAG_W'(stale_tag), 0, 0);
+    end
+    for (int start = 0; start < text_len; start++) begin
+      if ((start == 0) || (text_start[start] == start)) begin
+        last = start;
+        while ((last < text_len) && text_replay[last] && (text_start[last] == start)) begin
+          last++;
+        end
+        send_replay(tag, start, last - start);
+      end
+    end
+  endtask
+
+  task automatic send_replay(input logic [TAG_W-1:0] tag, input int first, input int length);
+    int index;
+    int count;
+    index = 0;
+    do begin
+      count = 1 + ($urandom % LANE_BYTES);
+      if (count > length - index) count = length - index;
+      replay_valid <= 1'b1;
+      replay_beat.tag <= tag;
+      replay_beat.bank <= active_bank;
+      replay_beat.first <= (index == 0);
+      replay_beat.last <= (index + count >= length);
+      for (int step = 0; step < LANE_BYTES; step++) begin
+        replay_beat.byte_valid[step] <= step < count;
+        replay_beat.bytes[step] <= (step < count) ? text[first+index+step] : 8'h00;
+        replay_beat.folded[step] <= (step < count) ? fold(text[first+index+step]) : 8'h00;
+      end
+      do begin
+        @(negedge clk);
+      end while (!replay_ready);
+      @(posedge clk);
+      replay_valid <= 1'b0;
+      index += count;
+    end while (index < length);
+  endtask
+
+  always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     cand_ready <= ($urandom % 100) >= backpressure;
     if (cand_valid && cand_ready) begin
@@ -217,6 +281,9 @@ module tb_approx;
     int errors;
     received_count = 0;
     index = 0;
+    fork
+      feed_replays(tag);
+    join_none
     while (index < text_len) begin
       count = 1 + ($urandom % LANE_BYTES);
       for (int step = 1; step < count; step++) begin
@@ -289,7 +356,7 @@ module tb_approx;
     end
   endtask
 
-  // Replay length of a bank: the longest literal rounded up to four bytes, at least 12
+  // Replay length of a bank: the longest literal rounded up to four bytes
   task automatic check_replay(input int bank);
     int longest;
     longest = 0;
@@ -297,7 +364,6 @@ module tb_approx;
       if (lit_len[lit] > longest) longest = lit_len[lit];
     end
     longest = (longest + 3) / 4 * 4;
-    if (longest < 12) longest = 12;
     if (int'(replay_bytes[bank]) == longest) begin
       passed++;
       $display("  pass  bank %0d replays %0d bytes", bank, longest);
@@ -335,6 +401,11 @@ module tb_approx;
     in_folded = '0;
     in_restart = 1'b0;
     in_replay = 1'b0;
+    replay_valid = 1'b0;
+    replay_beat = '0;
+    replay_live = 1'b1;
+    releases = 0;
+    stale_tag = -1;
     backpressure = 0;
     fanout_base = 100;
     feed_done = 1'b0;
@@ -393,8 +464,8 @@ module tb_approx;
         if ($urandom % 300 == 0) begin
           text_start[index] = index;
         end
-        text_replay[index] = (index > 0) && (text_start[index] == text_start[index-1]) &&
-                             (index - text_start[index] < 12) && (round == 2);
+        // Replayed bytes lead a job, as the lane sends them
+        text_replay[index] = (index - text_start[index] < 12) && (round == 2);
       end
       build_expected(TAG_W'(9 + round));
       run_text(TAG_W'(9 + round), $sformatf(
@@ -459,6 +530,30 @@ module tb_approx;
       $display("  FAIL  bank not busy with hits queued");
     end
     backpressure = 0;
+
+    $display("test: a replay whose job sent no byte is dropped at the next job's first beat");
+    lit_count = 1;
+    lit_len[0] = 4;
+    lit_nocase[0] = 1'b0;
+    lit_bytes[0][0] = "a";
+    lit_bytes[0][1] = "b";
+    lit_bytes[0][2] = "c";
+    lit_bytes[0][3] = "d";
+    load_patterns(0);
+    active_bank = 1'b0;
+    set_text("zzabxdzz");
+    build_expected(TAG_W'(3));
+    stale_tag = 7;
+    releases = 0;
+    run_text(TAG_W'(3), "hits after a dropped replay");
+    stale_tag = -1;
+    if (releases == 2) begin
+      passed++;
+      $display("  pass  the stale replay and the job's own were both released");
+    end else begin
+      failed++;
+      $display("  FAIL  %0d replays released, want 2", releases);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
