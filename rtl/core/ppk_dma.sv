@@ -179,6 +179,9 @@ module ppk_dma
     logic                                                        active_q;
     logic          [               SEG_W-1:0]                    seg_index_q;
     logic          [          SEG_ADDR_W-1:0]                    addr_q;
+    logic          [ SEG_ADDR_W-WINDOW_W-1:0]                    addr_block_next_q;
+    logic          [              WINDOW_W:0]                    addr_low_sum;
+    logic          [          SEG_ADDR_W-1:0]                    seg_addr;
     logic          [           SEG_LEN_W-1:0]                    remaining_q;
     logic          [            WINDOW_W-1:0]                    offset;
     logic          [              WINDOW_W:0]                    room;
@@ -327,21 +330,24 @@ module ppk_dma
       end
     end
 
-    // Walk the segments
+    // Walk the segments. A read never crosses a 256-byte block, so only the low byte is added
+    // and the block number steps to its successor, which is kept ready a cycle ahead.
+    assign seg_addr = active_q ? head_seg[next_index].addr : head_seg[0].addr;
+    assign addr_low_sum = {1'b0, addr_q[WINDOW_W-1:0]} + read_bytes;
+
     always_ff @(posedge clk) begin
-      if (!active_q && job_out_valid) begin
-        seg_index_q <= '0;
-        addr_q <= head_seg[0].addr;
-        remaining_q <= head_seg[0].len;
+      if ((!active_q && job_out_valid) || (cand_load && seg_done)) begin
+        seg_index_q <= active_q ? next_index : '0;
+        addr_q <= seg_addr;
+        addr_block_next_q <= seg_addr[SEG_ADDR_W-1:WINDOW_W] + 1'b1;
+        remaining_q <= active_q ? head_seg[next_index].len : head_seg[0].len;
       end else if (cand_load) begin
-        if (seg_done) begin
-          seg_index_q <= next_index;
-          addr_q <= head_seg[next_index].addr;
-          remaining_q <= head_seg[next_index].len;
-        end else begin
-          addr_q <= addr_q + SEG_ADDR_W'(read_bytes);
-          remaining_q <= remaining_q - SEG_LEN_W'(read_bytes);
+        addr_q[WINDOW_W-1:0] <= addr_low_sum[WINDOW_W-1:0];
+        if (addr_low_sum[WINDOW_W]) begin
+          addr_q[SEG_ADDR_W-1:WINDOW_W] <= addr_block_next_q;
+          addr_block_next_q <= addr_block_next_q + 1'b1;
         end
+        remaining_q <= remaining_q - SEG_LEN_W'(read_bytes);
       end
     end
 
