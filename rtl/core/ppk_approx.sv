@@ -103,7 +103,6 @@ module ppk_approx
   // Spare state set, rebuilt from the next job's tail while the current job scans
   logic                                                   side_take;
   logic                                                   a_side_q;
-  logic                                                   spare_busy_q;
   logic                                                   spare_full_q;
   logic             [           TAG_W-1:0]                spare_tag_q;
   logic                                                   spare_match;
@@ -262,7 +261,6 @@ module ppk_approx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spare_busy_q <= 1'b0;
       spare_full_q <= 1'b0;
       spare_tag_q <= '0;
       a_side_q <= 1'b0;
@@ -270,11 +268,6 @@ module ppk_approx
       a_side_q <= side_take;
       if (side_take && replay_beat.first) begin
         spare_tag_q <= replay_beat.tag;
-      end
-      if (!replay_live) begin
-        spare_busy_q <= 1'b0;
-      end else if (side_take) begin
-        spare_busy_q <= !replay_beat.last;
       end
       if (spare_stale || (take && in_restart)) begin
         spare_full_q <= 1'b0;
