@@ -46,13 +46,14 @@ module ppk_dma
   localparam int unsigned LIMIT_MIN = 8;
   localparam int unsigned LIMIT_MAX = INPUT_BUFFER_BEATS;
   localparam int unsigned TAIL_BEATS = 1;
-  localparam int unsigned PACE_BUCKETS = 11;
+  localparam int unsigned PACE_BUCKETS = 22;
   localparam int unsigned PACE_BUCKET_CYCLES = 16;
   localparam int unsigned PACE_PHASE_W = $clog2(PACE_BUCKET_CYCLES);
   localparam int unsigned PACE_BUCKET_W = $clog2(PACE_BUCKET_CYCLES + 1);
   localparam int unsigned PACE_SUM_W = $clog2(PACE_BUCKETS * PACE_BUCKET_CYCLES + 1);
-  localparam int unsigned PACE_SLACK = 2;
-  localparam int unsigned PACE_FLOOR = 14;
+  localparam int unsigned PACE_SLACK_HALVES = 1;
+  localparam int unsigned PACE_FLOOR_HALVES = 28;
+  localparam int unsigned PACE_HALF_W = PACE_SUM_W + 1;
 
   // Job as queued per lane
   typedef struct packed {
@@ -240,7 +241,8 @@ module ppk_dma
     logic          [       PACE_BUCKET_W-1:0]                    pace_bucket_in;
     logic          [        PACE_BUCKETS-1:0][PACE_BUCKET_W-1:0] pace_history_q;
     logic          [          PACE_SUM_W-1:0]                    pace_sum_q;
-    logic          [          PACE_SUM_W-1:0]                    pace_rate;
+    logic          [         PACE_HALF_W-1:0]                    pace_rate;
+    logic          [         PACE_HALF_W-1:0]                    pace_need;
     logic                                                        pace_ok;
 
     // Queue jobs and their delivery order
@@ -505,7 +507,7 @@ module ppk_dma
 
     assign reserve[lane]  = reserve_q;
 
-    // Count the beats consumed over the last 176 cycles, about one read latency
+    // Count the beats consumed over the last 352 cycles, two read latencies
     assign pace_bucket_in = pace_bucket_q + PACE_BUCKET_W'(lane_dma_beat_consumed[lane]);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -523,12 +525,15 @@ module ppk_dma
       end
     end
 
-    // Hold a job's last read until what is ahead of it drains in about one read latency.
-    // A lane that has not been consuming is assumed to scan at least PACE_FLOOR beats a window.
-    assign pace_rate = (pace_sum_q < PACE_SUM_W'(PACE_FLOOR)) ? PACE_SUM_W'(PACE_FLOOR) : pace_sum_q;
+    // Hold a job's last read until what is ahead of it drains in about one read latency. The
+    // beats consumed in the last 352 cycles are the half beats consumed in an average 176, so
+    // the reserve is compared in half beats with half a beat of slack. A lane that has not
+    // been consuming is assumed to scan at least PACE_FLOOR_HALVES half beats in 176 cycles.
+    assign pace_rate = (pace_sum_q < PACE_SUM_W'(PACE_FLOOR_HALVES)) ?
+                       PACE_HALF_W'(PACE_FLOOR_HALVES) : PACE_HALF_W'(pace_sum_q);
+    assign pace_need = (PACE_HALF_W'(reserve_q) + PACE_HALF_W'(cand_q.read.beats_m1) + 1'b1) << 1;
     assign pace_ok = !cand_q.read.job_last ||
-                     ((PACE_SUM_W'(reserve_q) + PACE_SUM_W'(cand_q.read.beats_m1) + 1'b1) <=
-                      (pace_rate + PACE_SUM_W'(PACE_SLACK)));
+                     (pace_need <= pace_rate + PACE_HALF_W'(PACE_SLACK_HALVES));
 
     assign lane_eligible[lane] = cand_valid_q && !cand_killed[lane] && info_in_ready[lane] &&
                                  pace_ok &&
