@@ -174,11 +174,16 @@ Contexts
 On ``dispatch_ctx_load_valid`` the context manager looks the flow up, reads
 it on a miss and sends the lane ``ppk_ctx_beat_t`` beats tagged with the job:
 beat 0 (the header) first, then tail, class failure and entry beats by
-index, ``last`` on the final one. It clears the header's ``valid`` when the
-job has FLOW_START, the context is not valid or its generation differs, and
-then sends the header alone. A failed read sends the header alone with
-``error``, and so does a miss that finds no entry it could ever evict. The
-cache entry stays pinned until the job's save is committed.
+index, ``last`` on the final one. On a miss the stream starts as soon as the
+header has landed, and each later beat follows once it has landed, so the
+lane can start the job before the context is complete. The ``last`` beat is
+sent only after the whole context has landed. It clears the header's
+``valid`` when the job has FLOW_START, the context is not valid or its
+generation differs, and then sends the header alone. A failed read of the
+header sends the header alone with ``error``, and so does a miss that finds
+no entry it could ever evict. A failure later in the context sets ``error``
+on every beat read after it, the ``last`` beat included. The cache entry
+stays pinned until the job's save is committed.
 
 The lane saves with ``lane_ctx_save_req`` (tag, flow, kind) followed, for
 kind ``SAVE_WRITE``, by the context beats in any order with the header last
@@ -232,7 +237,13 @@ CLEAR drops the flow's entries, KEEP keeps those restored from the context)
 before its first class beat, forwards the context's class failure and entry
 beats (index 3 and up) on ``lane_track_ctx``, and sends the class bits of
 every scanned position on ``lane_track_class``, with ``last`` on the job's
-final beat (which may have no valid byte). On
+final beat (which may have no valid byte). The job's first class beat is
+sent only after its last context beat has gone to the tracker, so the
+tracker needs no signal of its own to hold the job's first position until
+the restore is in. It issues an event only below the position its class
+beats have reached, so the job's events wait as well. A job that clears
+the tracker gets no entry beats, because they may arrive after the tracker
+has taken the job and its clear. On
 ``lane_track_save_req`` the tracker streams its class failure and entry
 beats on ``track_lane_save``, ``last`` on the final one, with the entry count
 and a dropped flag (more entries than ``CTX_MAX_ENTRIES``).
@@ -424,7 +435,11 @@ AXI manager
 -----------
 
 ``ppk_axi_mgr`` registers each read client's request in a ``ppk_skid`` and
-grants one per cycle by round-robin. The AR channel is registered, with the
+grants one per cycle by round-robin. A context manager request on a client
+tag with bit 2 set (``CTX_TAG_FIRST``, the first burst of a fill) is granted
+ahead of the round-robin, because a lane job waits for its header and tail.
+At most four such requests are pending, one per fill slot, so another client
+waits at most four grants for it. The AR channel is registered, with the
 ID {client index (2 bits), client tag (4 bits)}, ``arsize`` 5, INCR bursts,
 ``arcache`` 4'b0011 and ``arprot`` 0. The manager never splits a burst, so
 every client sizes its reads to stay within a 256-byte block. Read data goes
@@ -443,8 +458,9 @@ issued AW, so W beats leave in address order, and the B channel is routed
 like the R channel. Both channels sustain one 32-byte beat per cycle.
 
 The client tags are the ring number (ring fetch), the lane (DMA), the fill
-or write-back slot (context manager), zero (ruleset manager) and the job tag
-(result writer).
+slot plus ``CTX_TAG_FIRST`` for a fill's first burst, the fill slot for its
+other bursts and the write-back slot (context manager), zero (ruleset
+manager) and the job tag (result writer).
 
 Payload DMA
 -----------
@@ -464,17 +480,26 @@ and the beats dropped. Its limit is ``RUN_AHEAD`` / 32 clamped to 8 to 64
 beats.
 
 The last beat of a job is read on its own, and that read is paced so that
-it arrives when the lane has little left to scan. It is issued only when
-the reservation plus that beat is at most two more than the beats the lane
-consumed in the last 176 cycles (11 buckets of 16 cycles, about one read
-latency at 180 cycles of memory latency), or than 14 when the lane consumed
-fewer. The lane then holds one to two beats when the last one arrives,
-whatever its scan rate. Every other read is limited by the reservation
-alone. The reads of the lane's next job wait behind the held read, but
-while it is held the lane has about one read latency of payload ahead of
-it. At a lower memory latency the window overestimates what the lane
-consumes while the read is in flight, so the last read leaves earlier and
-more beats wait when it arrives. The lane number is the client tag, so each lane's reads return in
+it arrives when the lane has little left to scan. The DMA counts the beats
+the lane consumed in the last 352 cycles (22 buckets of 16 cycles), which is
+the number of half beats it consumes in an average 176 cycles, about one
+read latency at 180 cycles of memory latency. The read is issued only when
+the reservation plus that beat, in half beats, is at most one more than
+that count, or than 28 when the lane consumed fewer. The lane then holds
+about half a beat when the last one arrives, whatever its scan rate, and
+waits a few cycles for it when it speeds up during the read. Every other
+read is limited by the reservation alone. The reads of the lane's next job
+wait behind the held read, but while it is held the lane has about one
+read latency of payload ahead of it. At a lower memory latency the window
+overestimates what the lane consumes while the read is in flight, so the
+last read leaves earlier and more beats wait when it arrives.
+
+The walker adds a read's length to the low byte of the address only. A read
+never crosses a 256-byte block, so the block number either stays or moves
+to the next block, whose number is kept in a register a cycle ahead. This
+keeps a 48-bit adder off the walker's loop.
+
+The lane number is the client tag, so each lane's reads return in
 issue order and the info ring tells which read each beat belongs to. Each
 returned beat is shaped into a ``ppk_payload_t`` with ``first`` and
 ``count`` from the read's byte range and ``last`` on the final beat of the
@@ -516,26 +541,42 @@ alone with ``error`` without an entry, as after a failed read, and no
 context read error is reported, because no read failed.
 
 ``ppk_ctx_fill`` has four fill slots. Each issues the context's four
-256-byte reads back to back (client tag = fill slot) and writes every beat
-into the banks as it returns. A slot keeps the index of its first beat with
-an error response, and the fill reports that beat's address. Fill and
-write-back slots keep the flow, not the address, and add the registered
-``CTX_BASE`` when the request is formed,
-so that no address adder follows the victim or write-back pick. The header is captured as it passes, and the
-entry's header state is loaded when the 32nd beat arrives. A whole context
-is always read, so an uncached switch costs one read latency.
+256-byte reads back to back and writes every beat into the banks as it
+returns. The first burst (header, tail, class failures and the first entry)
+goes out on client tag ``CTX_TAG_FIRST`` + slot, which the AXI manager
+grants first, and the other three on the slot's own tag. The two IDs can
+return out of order, so a slot counts the beats of its first burst and of
+the rest apart, and keeps a landed bit per beat, set in the cycle after the
+bank write. A slot keeps the index of its first beat with an error
+response, and the fill reports that beat's address. Fill and write-back
+slots keep the flow, not the address, and add the registered ``CTX_BASE``
+when the request is formed, so that no address adder follows the victim or
+write-back pick. The entry's header state (valid, generation match, slot,
+number of entry beats) and its fill error are loaded when the header lands,
+and the fill error again from every beat when the 32nd arrives. A whole
+context is always read, but the lane waits only for the header and tail, so
+an uncached switch costs one read latency plus about 25 cycles (the tail
+fold and the replay).
 
 Each lane has a stream FIFO of ``LANE_QUEUE`` entries in dispatch order and
-a ``ppk_ctx_load`` that starts once the entry's fill has landed. It reads
-the beats in index order into a three-entry output FIFO, sending only the
-header for a job that starts empty or after a fill error, and otherwise the
-header, tail, class failures and the saved entries. Each lane also has a
-``ppk_ctx_save`` with a two-beat FIFO. It writes the beats into the entry
-named by the job's tag as they arrive, waits while a write-back is still
-reading that entry, and commits once the header is in. Commits are granted
-in ``ppk_ctx_commit``, one per cycle by round-robin because the reference
-ports are single. A commit updates the header state, sets the entry dirty
-and unpins it.
+a ``ppk_ctx_load`` that starts once the entry's header has landed. It reads
+the beats in index order into a three-entry output FIFO, each beat only once
+its landed bit is set, sending only the header for a job that starts empty
+or after a failed header, and otherwise the header, tail, class failures
+and the saved entries. The last beat is read only once the entry has
+stopped filling, so that an error in any burst still reaches the lane. A
+beat read after an error of its fill, and a last beat after a failed fill,
+carries ``error``. Each lane also has a ``ppk_ctx_save`` with a two-beat
+FIFO. It writes the beats into the entry named by the job's tag as they
+arrive, waits while a write-back is still reading that entry, and commits
+once the header is in. A save neither writes nor commits while its entry
+still fills. A short job can end before its fill does, and the fill would
+then write older beats over the saved ones, or a discard would keep an entry
+whose fill later fails. Commits are granted in ``ppk_ctx_commit``, one per
+cycle by round-robin because the reference ports are single. A commit
+updates the header state, sets the entry dirty and unpins it. A discard
+after a failed fill, in any burst, drops the entry, so the flow's next job
+reads memory again.
 
 ``ppk_ctx_wb`` reads one entry at a time, sending only the beats in use
 (the header alone for an invalid context), into a four-beat data FIFO and
@@ -614,9 +655,10 @@ filling flags. The oldest job without a bank takes a bank that holds or is
 filling its slot and epoch, or else a bank that no unfinished job uses and
 whose approximate hits have all left the matcher's queue, which it asks
 ``ppk_rsm_fill`` to fill. The queue check is needed because the matcher reads
-a hit's fanout from the bank only when the hit reaches the serializer. A job starts when its context is in
-and folded, its bank is valid, the tracker's two-entry job FIFO has room and
-the input stage is ready. The tracker gets ``TRACK_CLEAR`` when the context
+a hit's fanout from the bank only when the hit reaches the serializer. A job starts when its context
+header and tail are in and the tail is folded, its bank is valid, the
+tracker's two-entry job FIFO has room and the input stage is ready. The
+class failures and tracker entries can still be arriving then. The tracker gets ``TRACK_CLEAR`` when the context
 does not continue, on a gap or on a state reset. The lane also measures the
 switch time for ``PERF[11]`` when the next job's context, bank and payload
 were ready as the previous job ended.
@@ -683,12 +725,31 @@ from the next expected offset, unless its own offset is above it (GAP, no
 tail, tracker cleared). A different slot or epoch sets STATE_RESET and
 clears the tracker but keeps the tail, and ``loss_valid`` with the job's
 offset below loss_offset + 66,560 sets STATE_LOSS. A context error sets
-CTX_ERROR and makes the save a ``SAVE_DISCARD``.
+CTX_ERROR and makes the save a ``SAVE_DISCARD``. A later beat with
+``error`` does the same, and on a tail beat it also drops the tail and
+clears the tracker, since the job cannot have started yet.
 
 Tail beats 1 and 2 are kept per job. Class failure and entry beats go on to
-the tracker through a two-entry FIFO. Once the job's bank holds its slot,
-the tail is folded four bytes per cycle through a flop copy of the decoder's
-folded values, which takes 16 cycles.
+the tracker through a two-entry FIFO, except the entry beats of a job that
+clears the tracker. Once the job's bank holds its slot, the tail is folded
+four bytes per cycle through a flop copy of the decoder's folded values,
+starting as tail beat 1 arrives. The second half waits for tail beat 2. The
+fold takes 16 cycles, and the job can start when it ends.
+
+The job's class beats are held from the tracker (``class_allowed``) until
+two cycles after its last context beat has left the FIFO, which leaves the
+tracker time to write the restored entries. The scan runs on meanwhile
+until the class FIFO is full. On an uncached switch the entries land about
+25 cycles after the header, so a long job can be held for a few cycles.
+
+The approximate matcher rebuilds its state from each job's tail on a port
+of its own (see Approximate matcher). ``ppk_lane_ctx`` feeds that port with
+one replay per job, in allocation order, which is also the order in which
+jobs start. A replay is the last min(tail length, the bank's need) tail
+bytes, oldest first, four per beat with raw and folded values, or one empty
+beat. It is sent once the job's context is ready and its bank valid, and
+the feed moves to the next job when the matcher takes or drops the replay,
+or when the job leaves the queue without having sent the matcher a byte.
 
 Input buffer, aligner and trimmer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -699,15 +760,12 @@ Input buffer, aligner and trimmer
 with one read in flight, and the stage presents up to four bytes per cycle,
 stitching the end of one beat to the start of the next.
 
-At a job start with a restored tail, the last bytes of the tail are replayed
-four per cycle with their outputs suppressed downstream, so the prefilter
-and approximate states are rebuilt. The replay is as long as the job's bank
-needs, which the approximate matcher reports per bank: 12 bytes (three
-cycles) for the prefilter, whose bucket state depends on the last eight
-positions and each hash on the byte before, or the bank's longest
-approximate literal rounded up to four bytes, at most 32 (eight cycles),
-because a match with one inserted byte that ends at the first new byte
-starts that many bytes back. Payload
+At a job start with a restored tail, the last 12 bytes of the tail
+(``LANE_REPLAY_BYTES``, three cycles) are replayed four per cycle with their
+outputs suppressed downstream, so the prefilter state is rebuilt. Its bucket
+state depends on the last eight positions and each hash on the byte before.
+The approximate matcher needs up to 32 bytes, which it replays on its own
+port, so the replay here is the same for every bank. Payload
 bytes before the scan start are trimmed while the replay runs. Those older
 than the tail are skipped a beat at a time, and those within it are compared
 four per cycle with the tail and counted as mismatches (16 bits,
@@ -813,8 +871,30 @@ keep it off the step chain. A serializer sends one hit per cycle as a
 selects the length mask and fanout with the one-hot pick rather than an
 encoded index, which keeps an encoder and a 256-way multiplexer off the
 path from the queue to the candidate register.
-Replayed bytes advance the state but never hit. The watermark is the oldest
-position that may still hold an unsent hit.
+The watermark is the oldest position that may still hold an unsent hit.
+
+Besides the state set of the running job, the matcher keeps a spare set of
+the same size (64 literals of four 33-bit vectors, 8,448 flops). The spare
+set is rebuilt from the next job's tail, which ``ppk_lane_ctx`` sends on the
+replay port (``ppk_approx_replay_t``) as up to eight beats of four bytes,
+the first starting from the start state. Replay beats take stage A only in
+a cycle that no lane beat takes, never hit and leave the watermark alone.
+The first beat of a job (``in_restart``) is taken only when the spare set
+holds that job's replay, and the job's state is then loaded from it. The
+lane's own replay beats (the prefilter's 12 bytes) pass stage A without
+stepping the state, because the spare set already covers the tail. The
+replay of a job that sent no byte is dropped at the next job's first beat
+(its tag differs) or when the job leaves the lane queue (``replay_live``
+falls). ``replay_release`` with the replay's tag moves the feed on.
+
+The replay can run while the previous job still scans, so a cached switch
+costs the lane the same few cycles on every bank, however long its
+approximate literals are. When the previous job sends beats without a gap
+until its end, the replay runs after its last beat and the new job's beats
+wait up to eight cycles in the matcher's four-entry FIFO. The lane then
+stalls once that FIFO is full, but the new job's first byte is already
+scanned, and the candidate stream waits for the matcher's watermark as
+before, so the order of items holds.
 
 Verifier and stores
 -------------------
@@ -1443,6 +1523,14 @@ written n. Eleven units miss the clock, by at most 382 ps.
      - ``u_result/build_tail_q[0]``
      - ``u_result/req_q[75]``
      - 186
+
+The DMA's address adder has since been split (see Payload DMA). ``ppk_dma``
+synthesized alone at the slow corner gives a worst slack of +126 ps, against
++7 ps for the earlier RTL on the same path to ``addr_q``, and its worst path
+now runs from ``pace_sum_q`` through the pacing compare and the read pick
+into the walker's load enable. The full design has not been synthesized
+again since. The approximate matcher's spare state set (8,448 flops a lane)
+and the context fill's landed bits are not in the figures above either.
 
 RAM macros
 ~~~~~~~~~~
