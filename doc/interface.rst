@@ -738,9 +738,13 @@ a miss, and handled as follows:
   byte. When a payload read error stops the job, trimmed bytes that were
   never read are not compared, so OVERLAP_MISMATCH counts only the bytes
   read before the error.
-* A failed context read sets CTX_ERROR. The job scans from empty state and
-  nothing is saved, so the memory copy and the slot reference it holds stay
-  as they were.
+* A failed context read sets CTX_ERROR, and nothing is saved, so the memory
+  copy and the slot reference it holds stay as they were. When the header or
+  the history tail fails, the job scans without the restored history and
+  tracker entries. The job can start before the rest of the context has
+  arrived, so when a later part fails, the job may have scanned with the
+  restored history, and its matches then follow from the part of the
+  context read before the failure.
 
 At the end of the job the state is saved: header, tail, class failures and
 the live tracker entries. Entries beyond 25 are dropped and OVERFLOW is set
