@@ -232,7 +232,10 @@ read of every counter register at the same delay after the handshake.
        contexts hold about 22 entries are pushed out of the cache, and a job
        of one payload beat of each runs on an idle lane with reads at 180
        cycles. The lane's ``LANE_PERF`` cycles in the payload, context, bank
-       and replay states, at most 230.
+       and replay states, at most 230. Last, ``PERF[11]`` after 160 jobs of
+       8 flows on a bank of eight 32-byte approximate literals, each literal
+       split across two jobs of its flow with one byte inserted after the
+       split, at most 8.
    * - ``perf_latency``
      - 12 jobs of 1,500 bytes, one at a time, reads at 180 cycles. Cycles
        from the job's last payload read beat to its completion record's
