@@ -555,8 +555,8 @@ write-back pick. The entry's header state (valid, generation match, slot,
 number of entry beats) and its fill error are loaded when the header lands,
 and the fill error again from every beat when the 32nd arrives. A whole
 context is always read, but the lane waits only for the header and tail, so
-an uncached switch costs one read latency plus about 25 cycles (the tail
-fold and the replay).
+an uncached switch costs one read latency and about 35 cycles more, most of
+them the tail fold.
 
 Each lane has a stream FIFO of ``LANE_QUEUE`` entries in dispatch order and
 a ``ppk_ctx_load`` that starts once the entry's header has landed. It reads
