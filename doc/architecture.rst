@@ -484,10 +484,12 @@ it arrives when the lane has little left to scan. The DMA counts the beats
 the lane consumed in the last 352 cycles (22 buckets of 16 cycles), which is
 the number of half beats it consumes in an average 176 cycles, about one
 read latency at 180 cycles of memory latency. The read is issued only when
-the reservation plus that beat, in half beats, is at most one more than
+the reservation plus that beat, in half beats, is at most three more than
 that count, or than 28 when the lane consumed fewer. The lane then holds
-about half a beat when the last one arrives, whatever its scan rate, and
-waits a few cycles for it when it speeds up during the read. Every other
+about one and a half beats when the last one arrives, whatever its scan
+rate. Half a beat of slack gave a lower latency but cost the scan rate about
+one percent, because the lane waited for its last beat and the reads of its
+next job wait behind it. Every other
 read is limited by the reservation alone. The reads of the lane's next job
 wait behind the held read, but while it is held the lane has about one
 read latency of payload ahead of it. At a lower memory latency the window

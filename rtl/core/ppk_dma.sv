@@ -51,7 +51,7 @@ module ppk_dma
   localparam int unsigned PACE_PHASE_W = $clog2(PACE_BUCKET_CYCLES);
   localparam int unsigned PACE_BUCKET_W = $clog2(PACE_BUCKET_CYCLES + 1);
   localparam int unsigned PACE_SUM_W = $clog2(PACE_BUCKETS * PACE_BUCKET_CYCLES + 1);
-  localparam int unsigned PACE_SLACK_HALVES = 1;
+  localparam int unsigned PACE_SLACK_HALVES = 3;
   localparam int unsigned PACE_FLOOR_HALVES = 28;
   localparam int unsigned PACE_HALF_W = PACE_SUM_W + 1;
 
@@ -527,8 +527,9 @@ module ppk_dma
 
     // Hold a job's last read until what is ahead of it drains in about one read latency. The
     // beats consumed in the last 352 cycles are the half beats consumed in an average 176, so
-    // the reserve is compared in half beats with half a beat of slack. A lane that has not
-    // been consuming is assumed to scan at least PACE_FLOOR_HALVES half beats in 176 cycles.
+    // the reserve is compared in half beats, with one and a half beats of slack. A lane that
+    // has not been consuming is assumed to scan at least PACE_FLOOR_HALVES half beats in 176
+    // cycles.
     assign pace_rate = (pace_sum_q < PACE_SUM_W'(PACE_FLOOR_HALVES)) ?
                        PACE_HALF_W'(PACE_FLOOR_HALVES) : PACE_HALF_W'(pace_sum_q);
     assign pace_need = (PACE_HALF_W'(reserve_q) + PACE_HALF_W'(cand_q.read.beats_m1) + 1'b1) << 1;
