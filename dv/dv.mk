@@ -43,12 +43,13 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 #                   verifier in about a third of their cycles
 #   perf_floor      lanes fall below 0.25 bytes per cycle on literal word reads and on
 #                   fanout reads, since the verifier takes about a cycle per literal examined
-#   perf_switch     the uncached switch takes 274 cycles against 230
+#   perf_switch     in Verilator and Icarus: not run there since the early context load,
+#                   which brought the uncached switch in the simulator to 215 cycles
 #   perf_latency in Verilator: its payloads differ from the simulator's, and two jobs whose
 #                   match is written late take 98 and 111 cycles against 96
 # The three perf tests are listed for Icarus as well, because they measure the same design.
 # In Icarus perf_scan can also stop at DV_ICARUS_LIMIT on a loaded machine (see above).
-DV_KNOWN_ISSUES := team/full/perf_scan team/full/perf_floor team/full/perf_switch \
+DV_KNOWN_ISSUES := team/full/perf_scan team/full/perf_floor \
                    verilator/full/perf_scan verilator/full/perf_floor verilator/full/perf_switch \
                    verilator/full/perf_latency icarus/full/perf_scan icarus/full/perf_floor \
                    icarus/full/perf_switch
