@@ -363,10 +363,14 @@ module ppk_lane_ctx
     replay_beat.bank = entry_bank[replay_entry_q];
     replay_beat.first = (replay_step_q == '0);
     replay_beat.last = ({2'b0, replay_step_q, 2'b0} + 7'(LANE_BYTES)) >= replay_count;
+    // Zero the unused bytes, since a job without a tail can still be taking tail beats
     for (int position = 0; position < LANE_BYTES; position++) begin
       replay_beat.byte_valid[position] = ({2'b0, replay_step_q, 2'b0} + 7'(position)) < replay_count;
-      replay_beat.bytes[position] = ctx_tail[replay_entry_q][6'(replay_index + 7'(position))];
-      replay_beat.folded[position] = ctx_tail_folded[replay_entry_q][6'(replay_index + 7'(position))];
+      replay_beat.bytes[position] = ctx_tail[replay_entry_q][6'(replay_index + 7'(position))] &
+                                    {8{replay_beat.byte_valid[position]}};
+      replay_beat.folded[position] =
+          ctx_tail_folded[replay_entry_q][6'(replay_index + 7'(position))] &
+          {8{replay_beat.byte_valid[position]}};
     end
   end
 
