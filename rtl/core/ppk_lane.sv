@@ -133,6 +133,8 @@ module ppk_lane
   logic           [           1:0][  TAIL_BYTES-1:0][7:0] ctx_tail;
   logic           [           1:0][  TAIL_BYTES-1:0][7:0] ctx_tail_folded;
   logic                                                   fold_bank;
+  logic                                                   class_allowed;
+  logic                                                   scan_class_valid;
   logic           [LANE_BYTES-1:0][             7:0]      fold_bytes;
   logic           [LANE_BYTES-1:0][             7:0]      fold_folded;
 
@@ -216,6 +218,12 @@ module ppk_lane
   ppk_watermark_t                                         approx_early_watermark;
   logic           [           1:0]                        approx_bank_busy;
   logic           [           1:0][                  5:0] approx_replay_bytes;
+  logic                                                   approx_replay_valid;
+  logic                                                   approx_replay_ready;
+  ppk_approx_replay_t                                     approx_replay_beat;
+  logic                                                   approx_replay_live;
+  logic                                                   approx_replay_release;
+  logic           [     TAG_W-1:0]                        approx_replay_release_tag;
 
   // Candidate groups and progress
   logic                                                   item_valid;
@@ -372,6 +380,15 @@ module ppk_lane
       .track_valid     (lane_track_ctx_valid),
       .track_ready     (track_lane_ctx_ready),
       .track_beat      (lane_track_ctx),
+      .class_tag       (lane_track_class.tag),
+      .class_allowed   (class_allowed),
+      .replay_need     (approx_replay_bytes),
+      .replay_valid    (approx_replay_valid),
+      .replay_ready    (approx_replay_ready),
+      .replay_beat     (approx_replay_beat),
+      .replay_live     (approx_replay_live),
+      .replay_release  (approx_replay_release),
+      .replay_release_tag(approx_replay_release_tag),
       .fold_bank       (fold_bank),
       .fold_bytes      (fold_bytes),
       .fold_folded     (fold_folded),
@@ -405,7 +422,7 @@ module ppk_lane
       .start_offset   (start_offset),
       .start_scan_from(start_scan_from),
       .start_tail_len (start_tail_len),
-      .bank_replay    (approx_replay_bytes),
+      .bank_replay    ({2{6'(LANE_REPLAY_BYTES)}}),
       .run_entry      (run_entry),
       .run_tail       (ctx_tail[run_entry]),
       .cycle_budget   (csr_all_cfg.cycle_budget),
@@ -438,6 +455,9 @@ module ppk_lane
       .perf_staged    (perf_staged)
   );
 
+  // Hold the job's class beats, and so its positions in the tracker, until its restore is in
+  assign lane_track_class_valid = scan_class_valid && class_allowed;
+
   // Decode and prefilter pipeline
   ppk_lane_scan u_scan (
       .clk               (clk),
@@ -469,8 +489,8 @@ module ppk_lane
       .hist_write_folded (hist_write_folded),
       .hist_write_allowed(hist_write_allowed),
       .track_job_sent    (track_job_sent),
-      .class_valid       (lane_track_class_valid),
-      .class_ready       (track_lane_class_ready),
+      .class_valid       (scan_class_valid),
+      .class_ready       (track_lane_class_ready && class_allowed),
       .class_beat        (lane_track_class),
       .approx_valid      (approx_valid),
       .approx_ready      (approx_ready),
@@ -562,7 +582,13 @@ module ppk_lane
       .approx_watermark (approx_watermark),
       .approx_early_watermark(approx_early_watermark),
       .bank_busy        (approx_bank_busy),
-      .replay_bytes     (approx_replay_bytes)
+      .replay_bytes     (approx_replay_bytes),
+      .replay_valid     (approx_replay_valid),
+      .replay_ready     (approx_replay_ready),
+      .replay_beat      (approx_replay_beat),
+      .replay_live      (approx_replay_live),
+      .replay_release   (approx_replay_release),
+      .replay_release_tag(approx_replay_release_tag)
   );
 
   // Candidate stream
