@@ -1471,6 +1471,62 @@ written n. Eleven units miss the clock, by at most 382 ps.
      - ``u_result/req_q[75]``
      - 186
 
+Front units
+~~~~~~~~~~~
+
+The register block, ring fetch, dispatcher and ruleset manager were retimed
+after the figures above were taken, as described in their sections. On this
+release's RTL before that work, ``make synth`` gave a worst slack of −620 ps
+on the dispatcher's path from ``taken_hash_q`` to a window's
+``candidate_flow_q``. The full build has not been synthesized since, because
+the run ran out of memory.
+
+The table gives these units synthesized in ``ppk_top`` with the AXI manager,
+DMA, context manager, result writer, verifier, lanes and trackers left as
+black boxes (``SYNTH_BLACKBOX``, described in the tools README), before and
+after the retiming. Cells include the macros. Such a run estimates wires for
+its own small die, so you should expect less slack in the full build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, before / after
+     - Flops, before / after
+     - Worst slack (ps), before / after
+     - Worst path after
+   * - Register block (``ppk_csr``)
+     - 28,414 / 28,047
+     - 6,847 / 6,847
+     - 444 / 394
+     - ``ar_addr_q`` to ``r_data_q``
+   * - Ring fetch
+     - 12,301 / 12,335
+     - 2,265 / 2,377
+     - −22 / 330
+     - ``u_csr/jr_clear_q`` to ``open_q``
+   * - Dispatcher
+     - 36,864 / 40,548
+     - 7,046 / 7,212
+     - 292 / 266
+     - ``u_csr/cr_head_q`` to a window's ``conflict_q``
+   * - Ruleset manager, slots and glue
+     - 9,665 / 10,121
+     - 2,241 / 2,245
+     - 403 / 989
+     - ``u_slots.ring_inc_q`` to ``u_slots.count_q``
+   * - Ruleset load
+     - 6,069 / 6,048
+     - 1,502 / 1,502
+     - 299 / 219
+     - ``header_q`` to ``store_q``
+
+Before the retiming the worst paths of these runs were the three that miss
+in the full build: ``sel_ring_q`` to ``req_q`` in the ring fetch,
+``taken_hash_q`` to ``candidate_flow_q`` in the dispatcher and the
+descriptor check's ``structure_desc_q`` to the slot's ``count_q``. The
+ruleset load is unchanged, so its figures show the spread between two runs.
+
 RAM macros
 ~~~~~~~~~~
 
