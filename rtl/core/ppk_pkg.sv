@@ -10,10 +10,12 @@ package ppk_pkg;
   localparam int unsigned LANES = 1;
   localparam int unsigned TRACK_ENTRIES = 32;
   localparam int unsigned CTX_CACHE_ENTRIES = 32;
+  localparam int unsigned APPROX_LITS = 32;
 `else
   localparam int unsigned LANES = 4;
   localparam int unsigned TRACK_ENTRIES = 128;
   localparam int unsigned CTX_CACHE_ENTRIES = 64;
+  localparam int unsigned APPROX_LITS = 64;
 `endif
 
   localparam int unsigned LANE_BYTES = 4;
@@ -66,7 +68,6 @@ package ppk_pkg;
   localparam int unsigned REC_W = 16;
   localparam int unsigned BUCKETS = 16;
   localparam int unsigned SHIFT_DEPTH = 8;
-  localparam int unsigned APPROX_LITS = 64;
   localparam int unsigned APPROX_MAX_LEN = 32;
   localparam int unsigned APPROX_MIN_LEN = 4;
   localparam int unsigned EVENTS_PER_CYCLE = 4;
