@@ -10,7 +10,11 @@ package ppk_rule_pkg;
   localparam int MAX_RULES = 4096;
   localparam int MAX_COMPONENTS = 16;
   localparam int MAX_EXACT_LEN = 64;
+`ifdef PPK_REDUCED
+  localparam int MAX_APPROX = 32;
+`else
   localparam int MAX_APPROX = 64;
+`endif
   localparam int MIN_APPROX_LEN = 4;
   localparam int MAX_APPROX_LEN = 32;
   localparam int MAX_RECORDS_PER_LIT = 8;
