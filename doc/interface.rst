@@ -968,6 +968,12 @@ entries, so a job that needs an entry while fewer than that are free sets
 OVERFLOW. An overflowing or re-triggered job is not clean, and its later
 jobs carry STATE_LOSS as described under Flow contexts.
 
+The reduced build also holds 32 approximate literals per ruleset instead of
+64, as its approximate matcher keeps 32 patterns in each of its two banks. A
+LOAD of an image whose header counts more than 32 approximate literals fails
+with BAD_COUNT there, and the image builder refuses such a ruleset for that
+build.
+
 Ruleset limits
 --------------
 
