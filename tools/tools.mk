@@ -21,3 +21,7 @@ PNR_JOBS = 3
 PNR_SYNTH = SYNTH_THREADS=$(PNR_JOBS) SYNTH_STAGES=$(PNR_BUILD)/synth/stages nice -n 10 gatesyn tools/synth.tcl
 PNR_LAYOUT = PNR_EXE=$(PNR_EXE) PNR_CORES=$(PNR_JOBS) nice -n 10 tools/pnr.sh layout
 PNR_EQUIV = EQUIV_BLACKBOX="$(ELAB_BLACKBOX)" EQUIV_MODELS="$(ELAB_MODELS)" nice -n 10 tools/pnr.sh equiv
+
+# Netlist runs in the team simulator, cell timing off
+NETLIST_SIM_FLAGS = -nospecify
+NETLIST_TEST_STATE ?=
