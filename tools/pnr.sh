@@ -43,8 +43,6 @@ layout() {
          fi ;;
     esac
   done
-  grep -h "Routed nets\|GRT-0116\|Total number of violations\|unrouted" "$logs"/5_*.log 2>/dev/null | tail -6 || true
-  grep -h -A4 "worst setup endpoint\|worst hold endpoint" "$logs"/6_report.log 2>/dev/null | grep -v "^--" || true
   return $status
 }
 
