@@ -17,8 +17,8 @@ SYNTH_RUN = SYNTH_THREADS=$(SYNTH_JOBS) SYNTH_KEEP_SIZE=20000 nice -n 10 gatesyn
 PNR_EXE = /usr/local/bin/laypnr
 EQUIV = eqcheck
 
-PNR_JOBS = 3
-PNR_SYNTH = SYNTH_THREADS=$(PNR_JOBS) SYNTH_STAGES=$(PNR_BUILD)/synth/stages nice -n 10 gatesyn tools/synth.tcl
+PNR_JOBS ?= 4
+PNR_SYNTH = SYNTH_THREADS=$(SYNTH_JOBS) SYNTH_STAGES=$(PNR_BUILD)/synth/stages nice -n 10 gatesyn tools/synth.tcl
 PNR_LAYOUT = PNR_EXE=$(PNR_EXE) PNR_CORES=$(PNR_JOBS) nice -n 10 tools/pnr.sh layout
 PNR_EQUIV = EQUIV_BLACKBOX="$(ELAB_BLACKBOX)" EQUIV_MODELS="$(ELAB_MODELS)" nice -n 10 tools/pnr.sh equiv
 
