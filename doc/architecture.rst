@@ -1211,150 +1211,135 @@ and the worst setup slack of each unit. A smaller module is counted in the
 kept module that holds it, so the lane's control, candidate stream and scan
 glue share a row.
 
-Cells and flops
-~~~~~~~~~~~~~~~
+Cells, flops and macros
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Each figure pair is before and after the tracker and lane rework of this
-release: before is the RTL ahead of that work, after is commit 5842c51, both
-synthesized by the same script with the hierarchy kept as above. The slack
-is the worst setup slack of the unit in ps, full build then reduced build,
-measured after the RAM mapping below by ``make synth`` and
-``make synth-reduced`` on the released RTL. Cells include the macros. Lane
-rows give one lane, and the full build has four.
+The table gives the figures of commit c45615a, the RTL before this
+release's changes to the tracker, verifier, lane, DMA, context manager and
+front units. Each entry is full build / reduced build, from ``make synth``
+and ``make synth-reduced``. Cells include the macros. Lane and tracker rows
+give one lane, and the full build has four. The slack is the worst setup
+slack in ps of the unit's kept instances, with the lanes taken together.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Full build cells
-     - Full build flops
-     - Reduced build cells
-     - Reduced build flops
-     - Worst slack, full / reduced
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack (ps)
    * - Registers and rings (``ppk_csr``, ``ppk_ring_fetch``)
-     - 33,293 / 40,188
-     - 7,742 / 9,108
-     - 33,039 / 35,302
-     - 7,730 / 8,220
-     - −266 / −237
+     - 41,573 / 36,103
+     - 9,101 / 8,213
+     - 8 / 8
+     - −103 / −170
    * - Dispatcher
-     - 34,272 / 36,677
-     - 6,524 / 7,037
-     - 34,184 / 36,337
-     - 6,426 / 6,969
-     - −350 / 165
+     - 36,556 / 36,295
+     - 7,040 / 6,972
+     - 9 / 8
+     - −620 / −244
    * - AXI manager and DMA
-     - 52,645 / 49,294
-     - 14,954 / 14,961
-     - 30,386 / 32,564
-     - 9,847 / 9,855
-     - −254 / 344
+     - 49,914 / 33,516
+     - 15,237 / 9,855
+     - 0 / 0
+     - −312 / 643
    * - Context manager
-     - 58,694 / 57,830
-     - 12,009 / 11,653
-     - 29,492 / 28,320
-     - 5,857 / 5,456
-     - 137 / 157
+     - 58,334 / 26,343
+     - 11,709 / 5,512
+     - 8 / 32
+     - 124 / −7
    * - Ruleset manager
-     - 15,526 / 15,845
-     - 3,673 / 3,673
-     - 14,818 / 15,942
-     - 3,657 / 3,657
-     - −291 / −270
+     - 15,766 / 17,004
+     - 3,747 / 3,731
+     - 14 / 14
+     - −203 / −349
    * - Result writer
-     - 72,203 / 72,666
-     - 18,629 / 18,721
-     - 39,295 / 39,685
-     - 10,677 / 10,769
-     - 15 / 469
+     - 75,664 / 43,948
+     - 19,980 / 12,028
+     - 0 / 0
+     - 162 / −85
    * - Verifier with its stores
-     - 504,776 / 506,641
-     - 122,872 / 123,064
-     - 120,410 / 126,749
-     - 30,754 / 30,802
-     - −240 / −195
+     - 558,923 / 132,538
+     - 130,572 / 32,667
+     - 80 / 80
+     - −276 / −183
    * - Top-level logic
-     - 31,921 / 31,509
-     - 410 / 410
-     - 24,179 / 25,432
-     - 1,729 / 1,729
-     - 1,485 / −50
+     - 34,015 / 26,367
+     - 410 / 1,801
+     - 0 / 0
+     - 1,544 / −112
    * - Lane input buffer
-     - 11,320 / 11,049
-     - 1,765 / 1,765
-     - 10,710 / 10,680
-     - 1,765 / 1,765
-     - 19 / −84
+     - 11,026 / 11,103
+     - 1,764 / 1,764
+     - 4 / 4
+     - −73 / −9
    * - Lane scan (decoder and prefilter)
-     - 8,691 / 8,721
-     - 4,121 / 4,121
-     - 8,696 / 8,686
-     - 4,121 / 4,121
-     - 556 / 536
+     - 10,062 / 10,094
+     - 4,222 / 4,222
+     - 40 / 40
+     - 561 / 297
    * - Lane history
-     - 43,970 / 44,951
+     - 43,528 / 42,934
      - 6,913 / 6,913
-     - 42,152 / 41,426
-     - 6,913 / 6,913
-     - 269 / 204
+     - 0 / 0
+     - 250 / 92
    * - Lane approximate matcher
-     - 339,361 / 345,434
-     - 48,750 / 48,627
-     - 337,434 / 345,822
-     - 48,750 / 48,627
-     - −57 / 90
+     - 346,207 / 345,008
+     - 48,638 / 48,638
+     - 0 / 0
+     - 259 / −6
    * - Lane control, candidate stream and scan glue
-     - 30,757 / 30,890
-     - 4,002 / 4,005
-     - 23,435 / 23,761
-     - 4,003 / 4,006
-     - −68 / −219
+     - 30,932 / 24,042
+     - 4,608 / 4,609
+     - 0 / 0
+     - 108 / −97
    * - Lane context
-     - 17,214 / 17,412
+     - 17,129 / 17,707
      - 2,748 / 2,748
-     - 18,370 / 17,868
-     - 2,748 / 2,748
-     - 399 / 469
+     - 0 / 0
+     - 412 / 640
    * - Tracker
-     - 583,311 / 615,001
-     - 48,594 / 52,441
-     - 213,360 / 208,870
-     - 22,277 / 25,260
-     - −382 / −29
+     - 616,531 / 212,382
+     - 54,226 / 26,385
+     - 0 / 0
+     - −6 / −131
    * - Tracker save
-     - 18,976 / 18,806
-     - 538 / 538
-     - 5,390 / 5,229
-     - 345 / 345
-     - 29 / 1,182
+     - 18,812 / 5,393
+     - 538 / 345
+     - 0 / 0
+     - 150 / 1,176
    * - Total
-     - 5,017,730 / 5,179,706
-     - 656,537 / 673,259
-     - 985,350 / 1,002,673
-     - 167,599 / 171,242
-     - −382 / −270
+     - 5,247,653 / 1,020,777
+     - 692,424 / 176,403
+     - 295 / 186
+     - −620 / −349
 
-The slack of a row is that of its worst kept instance. In the reduced build
-the DMA falls below the size that is kept apart, so its path is counted in
-the top-level logic. The released RTL gives 5,217,481 cells with 295 macros
-and a worst slack of −382 ps (tracker) on the full build, and 1,013,684
-cells with 186 macros and −270 ps (ruleset manager) on the reduced build.
-Before the rework the same synthesis gave −1,412 ps and −1,100 ps, both on
-the tracker's entry update.
+In the reduced build the DMA falls below the size that is kept apart, so its
+path is counted in the top-level logic. The worst path of the full build is
+the dispatcher's window pick (−620 ps), and that of the reduced build the
+slot reference count of the ruleset manager (−349 ps). The total negative
+slack is −672,773 ps on the full build and −106,343 ps on the reduced build.
+With three threads on a shared machine, ``make synth-reduced`` took 5
+minutes, and ``make synth`` wrote its netlist after 8 minutes and the
+figures of its units within 20, in 4.5 GB.
 
-In the full build the tracker holds 47% of the cells and the approximate
-matcher 27%. The tracker's 128-entry tables grew by about 32,000 cells per
-lane in the rework. In the reduced build the approximate matcher is the
-largest unit, because its pattern store is not scaled down with the tracker
-tables.
+In the full build the tracker holds 48% of the cells and the approximate
+matcher 26%. In the reduced build of commit c45615a the approximate matcher
+is the largest unit (34% of the cells), because its pattern table held 64
+patterns per bank in both builds. The reduced build now holds 32, as
+described under Layout of the reduced build.
 
 Worst paths
 ~~~~~~~~~~~
 
-The table gives the worst path of each of the 20 worst units of the full
-build on the released RTL (``make synth``). Units of the four lanes are
-taken together, so each row is a different unit, and the lane index is
-written n. Eleven units miss the clock, by at most 382 ps.
+The table gives the worst path of every unit of the full build that misses
+the clock, from ``make synth`` at commit c45615a. Units of the four lanes
+are taken together, so each row is a different unit, and the lane index is
+written n. Nine units miss the clock, by at most 620 ps. The run ran out of
+memory on the shared machine after the path reports of these nine units,
+so the reports of the eleven next worst units are missing, while every
+figure of the table above was written before.
 
 .. list-table::
    :header-rows: 1
@@ -1363,86 +1348,42 @@ written n. Eleven units miss the clock, by at most 382 ps.
      - Start point
      - End point
      - Slack (ps)
-   * - Tracker
-     - ``g_lane[n].u_track/head_used_q[0]``
-     - ``g_lane[n].u_track/cur_next_q[16]``
-     - −382
    * - Dispatcher
-     - ``u_dispatch/taken_hash_q[4]``
-     - ``u_dispatch/g_ring[8].u_window.candidate_flow_q[3]``
-     - −350
-   * - Ruleset manager
-     - ``u_ring_fetch/u_desc_check.total_q[15]``
-     - ``u_rsm/u_slots.count_q[254]``
-     - −291
-   * - Ring fetch
-     - ``u_ring_fetch/sel_ring_q[1]``
-     - ``u_ring_fetch/req_q[75]``
-     - −266
+     - ``u_dispatch/taken_hash_q[9]``
+     - ``u_dispatch/g_ring[6].u_window.candidate_flow_q[9]``
+     - −620
    * - Payload DMA
      - ``u_dma/g_lane[n].addr_q[1]``
-     - ``u_dma/g_lane[n].addr_q[47]``
-     - −254
-   * - Verifier lane, index stage
-     - ``u_verify.g_lane[n].u_lane/s3_layout_q[55]``
-     - ``u_verify.g_lane[n].u_lane/u_index/g_port[2].queue_q[0][24]``
-     - −239
+     - ``u_dma/g_lane[n].addr_q[46]``
+     - −312
    * - Verifier lane, word stage
-     - ``u_verify.g_lane[n].u_lane/walk_hits_q[5]``
-     - ``u_verify.g_lane[n].u_lane/u_word/g_port[1].queue_q[1][22]``
-     - −226
+     - ``u_verify.g_lane[n].u_lane/walk_hits_q[2]``
+     - ``u_verify.g_lane[n].u_lane/u_word/g_port[0].queue_q[3][26]``
+     - −276
+   * - Ruleset manager
+     - ``u_ring_fetch/u_desc_check.structure_desc_q[97]``
+     - ``u_rsm/u_slots.count_q[94]``
+     - −203
    * - Verifier lane, fanout read
-     - ``u_verify.g_lane[n].u_lane/compare_item_q[20]``
-     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/g_port[2].queue_q[4][23]``
-     - −150
-   * - Lane candidate stream
-     - ``g_lane[n].u_lane/u_cand.u_group_fifo.read_ptr_q[1]``
-     - ``g_lane[n].u_lane/u_cand.watermark[8]``
-     - −68
-   * - Lane approximate matcher
-     - ``g_lane[n].u_lane/u_cand.u_group_fifo.read_ptr_q[1]``
-     - ``g_lane[n].u_lane/u_approx/sent_q[241]``
-     - −57
-   * - Literal store crossbar
-     - ``u_verify.g_lane[n].u_lane/u_index/g_port[1].read_ptr_q[0]``
-     - ``u_verify.u_store.u_lit/grant_bank_q[69]``
-     - −24
-   * - Result writer lane
-     - ``u_result/g_lane[n].u_lane/active_q``
-     - ``u_result/g_lane[n].u_lane/addr_q[63]``
-     - 15
+     - ``u_verify.g_lane[n].u_lane/compare_item_q[21]``
+     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/g_port[2].queue_q[3][16]``
+     - −147
+   * - Verifier lane, index stage
+     - ``u_verify.g_lane[n].u_lane/s3_layout_q[68]``
+     - ``u_verify.g_lane[n].u_lane/u_index/g_port[0].queue_q[5][18]``
+     - −131
+   * - Ring fetch
+     - ``u_axi_mgr/u_r_skid.main_data_q[1]``
+     - write address of a ``u_ring_fetch/u_buffer_even`` macro
+     - −103
    * - Lane input buffer
-     - ``g_lane[n].u_lane/u_input/pos_q[0]``
-     - ``g_lane[n].u_lane/u_input/end_mismatch[15]``
-     - 19
-   * - Verifier lane, compare stage
-     - ``u_verify.g_lane[n].u_lane/compare_item_q[50]``
-     - ``u_verify.g_lane[n].u_lane/compare_bytes_q[2]``
-     - 21
-   * - Tracker save
-     - ``g_lane[n].u_track/u_save/pending_q[125]``
-     - ``g_lane[n].u_track/u_save/out_q[44]``
-     - 29
-   * - Context write-back
-     - ``u_ctx_mgr/u_cmd.flush_ready_q[61]``
-     - ``u_ctx_mgr/u_wb/bursts_q[2]``
-     - 29
-   * - Register block
-     - ``g_lane[n].u_lane/u_input/perf_first_byte``
-     - ``u_csr/switch_cycles_q[0]``
-     - 56
-   * - Ruleset load
-     - ``u_rsm/u_load/header_q[64]``
-     - ``u_rsm/u_load/store_q[269]``
-     - 91
-   * - Context manager
-     - ``u_ctx_mgr/u_fill.done_error_q``
-     - ``u_ctx_mgr/error_addr_q[62]``
-     - 137
-   * - Result writer
-     - ``u_result/build_tail_q[0]``
-     - ``u_result/req_q[75]``
-     - 186
+     - ``g_lane[n].u_lane/u_input/pos_q[1]``
+     - ``g_lane[n].u_lane/u_input/cur_q[116]``
+     - −73
+   * - Tracker
+     - ``g_lane[n].u_track/u_stages/slot_d_q[265]``
+     - ``g_lane[n].u_track/g_entry[78].u_entry.body_q[33]``
+     - −6
 
 RAM macros
 ~~~~~~~~~~
