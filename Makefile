@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal mutants synth synth-reduced pnr coverage clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal mutants synth synth-reduced pnr netlist-test netlist-reset coverage clean
 
 all: lint elab test
 
@@ -83,6 +83,7 @@ include dv/unit/unit.mk
 include dv/coverage.mk
 include mutants/mutants.mk
 -include syn/pnr/pnr.mk
+include dv/netlist/netlist.mk
 
 clean:
 	rm -rf $(BUILD)
