@@ -1445,6 +1445,48 @@ exactly.
      - 456,642
      - 429,345
 
+Netlist checks
+~~~~~~~~~~~~~~
+
+Two runs of the simulator check the synthesized netlist of the reduced build
+with the kit's cell models and the macro models of ``syn/models``. ``make
+netlist-test`` runs one top-level test (``NETLIST_TEST``, ``reg_reset``
+unless set) on the netlist with the testbench and reference model of ``make
+test``. ``make netlist-reset`` starts the netlist from unknown state, holds
+reset for 8 cycles with every input idle, and fails on any X or Z on any
+output of ``ppk_top`` in the 32 cycles after reset is released
+(``dv/netlist/ppk_netlist_reset.sv``). It counts the valids, readies,
+responses and interrupts apart as control outputs. Both read
+``build/synth-reduced/ppk_top.v`` unless ``NETLIST`` names another netlist,
+and neither is part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Netlist
+     - Result
+   * - ``make netlist-test`` (``reg_reset``, from unknown state)
+     - the flat netlist of ``make pnr``, commit a004217
+     - passed, 1,191 cycles in 66 s
+   * - ``make netlist-reset``
+     - the flat netlist of ``make pnr``, commit a004217
+     - fails with 288 unknown samples. Every control output is known from
+       the release of reset on, but nine payload outputs of the manager port
+       (``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``,
+       ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_arid``, ``m_axi_araddr`` and
+       ``m_axi_arlen``) stay unknown in all 32 cycles while their valids are
+       low
+   * - ``make netlist-reset``
+     - ``make synth-reduced`` at commit c45615a
+     - the same nine outputs unknown, 288 samples
+
+A run of ``literal`` from unknown state on the netlist of ``make
+synth-reduced`` passed cycle 938 of its 25,587 after about 7 minutes on the
+loaded machine and was stopped, so ``reg_reset`` is the default test. A
+second run on the flat netlist was ended by the machine's memory limit.
+
+
 Layout of the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
