@@ -34,6 +34,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.50
 
+# Timing repair before placement
+# Without placed wires the repair times nets with the library's wire load
+# models, which gave -88 ns on high-fanout nets and resized 154,668 gates in
+# its first pass, until the run was stopped at 5 GB by the machine's memory
+# limit. The floorplan therefore only removes the synthesis buffers, and the
+# repairs after placement, clock tree synthesis and global routing fix timing.
+export REMOVE_ABC_BUFFERS = 1
+
 # Reset timing before placement
 export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_untimed.tcl
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timed.tcl
