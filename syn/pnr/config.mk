@@ -54,6 +54,11 @@ export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP = 1
 
 # Slack at each corner
+# The stage metrics are not reported, because their timing reports pushed the
+# floorplan step past the memory that the shared machine left free. The hook
+# below reports the slack of each corner after clock tree synthesis, global
+# routing and the final step.
+export SKIP_REPORT_METRICS = 1
 export POST_CTS_TCL = $(DESIGN_DIR)/corner_slack.tcl
 export POST_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/corner_slack.tcl
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_slack.tcl

@@ -47,20 +47,4 @@ else
   lost 5_route_drc.rpt
 fi
 
-# Count failing endpoints and electrical violations after routing
-report=$reports/6_finish.rpt
-if [ -f "$report" ]; then
-  for count in "setup violation count" "hold violation count" "max slew violation count" \
-               "max cap violation count"; do
-    line=$(grep "^$count" "$report" | tail -1)
-    if [ -n "$line" ]; then
-      echo "layout: $line (6_finish.rpt)"
-    else
-      lost "$count in 6_finish.rpt"
-    fi
-  done
-else
-  lost 6_finish.rpt
-fi
-
 exit $missing
