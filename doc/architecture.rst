@@ -1490,36 +1490,108 @@ second run on the flat netlist was ended by the machine's memory limit.
 Layout of the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` synthesizes the reduced build flat, with the inner stages kept
-for the equivalence check, and lays it out with the settings of
-``syn/pnr/config.mk`` and the constraints of ``syn/constraints.sdc``. Every
-store macro has all its pins on one edge, on M4, so the macro halo is 12 µm
-across that edge and 4 µm above and below it, and the core is sized for 40%
-utilization with a placement density of 0.50.
+``make pnr`` runs three steps, which you can also run alone. ``make
+pnr-synth`` synthesizes the reduced build flat, with the inner stages kept
+for the equivalence check. ``make pnr-layout`` lays the netlist out with the
+settings of ``syn/pnr/config.mk`` and the constraints of
+``syn/constraints.sdc``, resuming after the last step that finished, and
+then prints the figures with ``syn/pnr/layout_figures.sh``. ``make
+pnr-equiv`` proves the routed netlist equal to the RTL. The figures script
+reads the worst setup and hold slack of each corner after clock tree
+synthesis, global routing and the final step from the reports that
+``syn/pnr/corner_slack.tcl`` writes, and the router's DRC count from its
+violation report. It names the report of each figure and fails when a
+report or a section is missing.
 
-The last run was made at commit 5a79e35, before the RAM mapping above (154
-macros, 990,000 cells). The die is 1,079 µm square. The table gives the slack
-after clock tree synthesis, from ``syn/pnr/corner_slack.tcl``.
+Every store macro has all its pins on one edge, on M4, so the macro halo is
+12 µm across that edge and 4 µm above and below it, and the core is sized
+for 40% utilization with a placement density of 0.50. The settings below
+leave out or shorten a step, for the reasons given.
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - Slow (WC)
-     - −440 (approximate matcher's hit queue)
-     - 46
-   * - Fast (BC)
-     - 920
-     - 0
+   * - Setting
+     - Effect
+     - Reason
+   * - ``REMOVE_ABC_BUFFERS = 1``
+     - the floorplan removes the synthesis buffers and repairs no timing
+     - without placed wires the repair timed nets with wire load models
+       (−88 ns on high-fanout nets) and resized 154,668 gates in its first
+       pass before the memory limit ended the run at 5.0 GB
+   * - ``SKIP_REPORT_METRICS = 1``
+     - no stage metrics reports
+     - their timing reports ended a floorplan run at the memory limit
+   * - ``GPL_TIMING_DRIVEN = 0``
+     - global placement ignores timing
+     - run time at about a million cells
+   * - ``TNS_END_PERCENT = 5``
+     - each timing repair stops after the worst 5% of the failing endpoints
+     - run time at about a million cells
+   * - ``SKIP_LAST_GASP = 1``
+     - no last pass of the timing repair
+     - run time at about a million cells
 
-Global routing routed all 1,331,758 nets with 3,071 gcell edges over their
-adjusted capacity (0.1% of the die above 100%, at worst 109% near
-(771, 637) µm). The run was stopped during the repair that follows global
-routing, when the slow corner's worst setup slack on the global routes was
-−281 ps (lane candidate stream). There is no detailed routing, no router DRC
-count and no equivalence check of a routed netlist yet.
+On commit a004217, with 32 approximate patterns per bank, ``make pnr-synth``
+gave 851,809 cells (184 macros) with 152,339 flops and 404,017 µm², and a
+worst setup slack of −694 ps, from the ring fetch's descriptor check into
+the slot reference count of the ruleset manager. It took 28 minutes on the
+loaded machine. ``make pnr-layout`` then reached the setup repair after
+clock tree synthesis and was stopped there for lack of time. Its first four
+attempts were ended in the floorplan by the machine's memory limit, at 2.4
+to 5.0 GB, while the other jobs on the shared machine of 24 GB held the
+rest. The table gives the steps of the fifth attempt, with their wall time
+and peak memory from the flow's logs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time (s)
+     - Peak memory (GB)
+     - Result
+   * - Floorplan
+     - 177
+     - 3.2
+     - die of 1,015 µm square, core of 1,022,588 µm² at 40% utilization,
+       30,324 tie cells
+   * - Macro placement
+     - 345
+     - 3.2
+     - 184 macros placed, leaving 510,414 µm² of rows for 122,065 µm² of
+       cells
+   * - Global placement
+     - 137 and 829
+     - 1.6 and 4.9
+     - final overflow 0.099, half-perimeter wire length 11.9 m
+   * - Repair after placement
+     - 248
+     - 5.6
+     - 99,117 buffers inserted in 29,484 nets, 15,429 cells resized
+   * - Detailed placement
+     - 266
+     - 5.3
+     - 41.5% utilization of the core
+   * - Clock tree synthesis
+     - 177, then stopped
+     - 4.8
+     - 152,547 sinks, 6,468 clock buffers, latency 737 to 871 ps, skew
+       134 ps. The setup repair that follows began at a worst slack of
+       −1,285 ps with 18,467 failing endpoints, and was at −935 ps with
+       15,468 after its first pass when the run was stopped
+
+There is therefore no corner slack report, no routing, no DRC count and no
+equivalence check on this RTL. The repair's first worst endpoint is
+``g_lane[0].u_lane.u_input.bytes_q[31]``.
+
+The furthest run so far was made at commit 5a79e35, before the RAM mapping
+above (154 macros, 990,000 cells), on a die of 1,079 µm square. After clock
+tree synthesis the slow corner (WC) had a worst setup slack of −440 ps (the
+approximate matcher's hit queue) and a hold slack of 46 ps, and the fast
+corner (BC) 920 ps and 0 ps. Global routing routed all 1,331,758 nets with
+0.1% of the die above its adjusted capacity (at worst 109%). The run was
+stopped in the repair that follows global routing, at a setup slack of
+−281 ps at the slow corner (lane candidate stream).
 
 Verification
 ------------
