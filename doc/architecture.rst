@@ -1356,150 +1356,135 @@ and the worst setup slack of each unit. A smaller module is counted in the
 kept module that holds it, so the lane's control, candidate stream and scan
 glue share a row.
 
-Cells and flops
-~~~~~~~~~~~~~~~
+Cells, flops and macros
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Each figure pair is before and after the tracker and lane rework of this
-release: before is the RTL ahead of that work, after is commit 5842c51, both
-synthesized by the same script with the hierarchy kept as above. The slack
-is the worst setup slack of the unit in ps, full build then reduced build,
-measured after the RAM mapping below by ``make synth`` and
-``make synth-reduced`` on the released RTL. Cells include the macros. Lane
-rows give one lane, and the full build has four.
+The table gives the figures of commit c45615a, the RTL before this
+release's changes to the tracker, verifier, lane, DMA, context manager and
+front units. Each entry is full build / reduced build, from ``make synth``
+and ``make synth-reduced``. Cells include the macros. Lane and tracker rows
+give one lane, and the full build has four. The slack is the worst setup
+slack in ps of the unit's kept instances, with the lanes taken together.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Full build cells
-     - Full build flops
-     - Reduced build cells
-     - Reduced build flops
-     - Worst slack, full / reduced
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack (ps)
    * - Registers and rings (``ppk_csr``, ``ppk_ring_fetch``)
-     - 33,293 / 40,188
-     - 7,742 / 9,108
-     - 33,039 / 35,302
-     - 7,730 / 8,220
-     - −266 / −237
+     - 41,573 / 36,103
+     - 9,101 / 8,213
+     - 8 / 8
+     - −103 / −170
    * - Dispatcher
-     - 34,272 / 36,677
-     - 6,524 / 7,037
-     - 34,184 / 36,337
-     - 6,426 / 6,969
-     - −350 / 165
+     - 36,556 / 36,295
+     - 7,040 / 6,972
+     - 9 / 8
+     - −620 / −244
    * - AXI manager and DMA
-     - 52,645 / 49,294
-     - 14,954 / 14,961
-     - 30,386 / 32,564
-     - 9,847 / 9,855
-     - −254 / 344
+     - 49,914 / 33,516
+     - 15,237 / 9,855
+     - 0 / 0
+     - −312 / 643
    * - Context manager
-     - 58,694 / 57,830
-     - 12,009 / 11,653
-     - 29,492 / 28,320
-     - 5,857 / 5,456
-     - 137 / 157
+     - 58,334 / 26,343
+     - 11,709 / 5,512
+     - 8 / 32
+     - 124 / −7
    * - Ruleset manager
-     - 15,526 / 15,845
-     - 3,673 / 3,673
-     - 14,818 / 15,942
-     - 3,657 / 3,657
-     - −291 / −270
+     - 15,766 / 17,004
+     - 3,747 / 3,731
+     - 14 / 14
+     - −203 / −349
    * - Result writer
-     - 72,203 / 72,666
-     - 18,629 / 18,721
-     - 39,295 / 39,685
-     - 10,677 / 10,769
-     - 15 / 469
+     - 75,664 / 43,948
+     - 19,980 / 12,028
+     - 0 / 0
+     - 162 / −85
    * - Verifier with its stores
-     - 504,776 / 506,641
-     - 122,872 / 123,064
-     - 120,410 / 126,749
-     - 30,754 / 30,802
-     - −240 / −195
+     - 558,923 / 132,538
+     - 130,572 / 32,667
+     - 80 / 80
+     - −276 / −183
    * - Top-level logic
-     - 31,921 / 31,509
-     - 410 / 410
-     - 24,179 / 25,432
-     - 1,729 / 1,729
-     - 1,485 / −50
+     - 34,015 / 26,367
+     - 410 / 1,801
+     - 0 / 0
+     - 1,544 / −112
    * - Lane input buffer
-     - 11,320 / 11,049
-     - 1,765 / 1,765
-     - 10,710 / 10,680
-     - 1,765 / 1,765
-     - 19 / −84
+     - 11,026 / 11,103
+     - 1,764 / 1,764
+     - 4 / 4
+     - −73 / −9
    * - Lane scan (decoder and prefilter)
-     - 8,691 / 8,721
-     - 4,121 / 4,121
-     - 8,696 / 8,686
-     - 4,121 / 4,121
-     - 556 / 536
+     - 10,062 / 10,094
+     - 4,222 / 4,222
+     - 40 / 40
+     - 561 / 297
    * - Lane history
-     - 43,970 / 44,951
+     - 43,528 / 42,934
      - 6,913 / 6,913
-     - 42,152 / 41,426
-     - 6,913 / 6,913
-     - 269 / 204
+     - 0 / 0
+     - 250 / 92
    * - Lane approximate matcher
-     - 339,361 / 345,434
-     - 48,750 / 48,627
-     - 337,434 / 345,822
-     - 48,750 / 48,627
-     - −57 / 90
+     - 346,207 / 345,008
+     - 48,638 / 48,638
+     - 0 / 0
+     - 259 / −6
    * - Lane control, candidate stream and scan glue
-     - 30,757 / 30,890
-     - 4,002 / 4,005
-     - 23,435 / 23,761
-     - 4,003 / 4,006
-     - −68 / −219
+     - 30,932 / 24,042
+     - 4,608 / 4,609
+     - 0 / 0
+     - 108 / −97
    * - Lane context
-     - 17,214 / 17,412
+     - 17,129 / 17,707
      - 2,748 / 2,748
-     - 18,370 / 17,868
-     - 2,748 / 2,748
-     - 399 / 469
+     - 0 / 0
+     - 412 / 640
    * - Tracker
-     - 583,311 / 615,001
-     - 48,594 / 52,441
-     - 213,360 / 208,870
-     - 22,277 / 25,260
-     - −382 / −29
+     - 616,531 / 212,382
+     - 54,226 / 26,385
+     - 0 / 0
+     - −6 / −131
    * - Tracker save
-     - 18,976 / 18,806
-     - 538 / 538
-     - 5,390 / 5,229
-     - 345 / 345
-     - 29 / 1,182
+     - 18,812 / 5,393
+     - 538 / 345
+     - 0 / 0
+     - 150 / 1,176
    * - Total
-     - 5,017,730 / 5,179,706
-     - 656,537 / 673,259
-     - 985,350 / 1,002,673
-     - 167,599 / 171,242
-     - −382 / −270
+     - 5,247,653 / 1,020,777
+     - 692,424 / 176,403
+     - 295 / 186
+     - −620 / −349
 
-The slack of a row is that of its worst kept instance. In the reduced build
-the DMA falls below the size that is kept apart, so its path is counted in
-the top-level logic. The released RTL gives 5,217,481 cells with 295 macros
-and a worst slack of −382 ps (tracker) on the full build, and 1,013,684
-cells with 186 macros and −270 ps (ruleset manager) on the reduced build.
-Before the rework the same synthesis gave −1,412 ps and −1,100 ps, both on
-the tracker's entry update.
+In the reduced build the DMA falls below the size that is kept apart, so its
+path is counted in the top-level logic. The worst path of the full build is
+the dispatcher's window pick (−620 ps), and that of the reduced build the
+slot reference count of the ruleset manager (−349 ps). The total negative
+slack is −672,773 ps on the full build and −106,343 ps on the reduced build.
+With three threads on a shared machine, ``make synth-reduced`` took 5
+minutes, and ``make synth`` wrote its netlist after 8 minutes and the
+figures of its units within 20, in 4.5 GB.
 
-In the full build the tracker holds 47% of the cells and the approximate
-matcher 27%. The tracker's 128-entry tables grew by about 32,000 cells per
-lane in the rework. In the reduced build the approximate matcher is the
-largest unit, because its pattern store is not scaled down with the tracker
-tables.
+In the full build the tracker holds 48% of the cells and the approximate
+matcher 26%. In the reduced build of commit c45615a the approximate matcher
+is the largest unit (34% of the cells), because its pattern table held 64
+patterns per bank in both builds. The reduced build now holds 32, as
+described under Layout of the reduced build.
 
 Worst paths
 ~~~~~~~~~~~
 
-The table gives the worst path of each of the 20 worst units of the full
-build on the released RTL (``make synth``). Units of the four lanes are
-taken together, so each row is a different unit, and the lane index is
-written n. Eleven units miss the clock, by at most 382 ps.
+The table gives the worst path of every unit of the full build that misses
+the clock, from ``make synth`` at commit c45615a. Units of the four lanes
+are taken together, so each row is a different unit, and the lane index is
+written n. Nine units miss the clock, by at most 620 ps. The run ran out of
+memory on the shared machine after the path reports of these nine units,
+so the reports of the eleven next worst units are missing, while every
+figure of the table above was written before.
 
 .. list-table::
    :header-rows: 1
@@ -1508,86 +1493,42 @@ written n. Eleven units miss the clock, by at most 382 ps.
      - Start point
      - End point
      - Slack (ps)
-   * - Tracker
-     - ``g_lane[n].u_track/head_used_q[0]``
-     - ``g_lane[n].u_track/cur_next_q[16]``
-     - −382
    * - Dispatcher
-     - ``u_dispatch/taken_hash_q[4]``
-     - ``u_dispatch/g_ring[8].u_window.candidate_flow_q[3]``
-     - −350
-   * - Ruleset manager
-     - ``u_ring_fetch/u_desc_check.total_q[15]``
-     - ``u_rsm/u_slots.count_q[254]``
-     - −291
-   * - Ring fetch
-     - ``u_ring_fetch/sel_ring_q[1]``
-     - ``u_ring_fetch/req_q[75]``
-     - −266
+     - ``u_dispatch/taken_hash_q[9]``
+     - ``u_dispatch/g_ring[6].u_window.candidate_flow_q[9]``
+     - −620
    * - Payload DMA
      - ``u_dma/g_lane[n].addr_q[1]``
-     - ``u_dma/g_lane[n].addr_q[47]``
-     - −254
-   * - Verifier lane, index stage
-     - ``u_verify.g_lane[n].u_lane/s3_layout_q[55]``
-     - ``u_verify.g_lane[n].u_lane/u_index/g_port[2].queue_q[0][24]``
-     - −239
+     - ``u_dma/g_lane[n].addr_q[46]``
+     - −312
    * - Verifier lane, word stage
-     - ``u_verify.g_lane[n].u_lane/walk_hits_q[5]``
-     - ``u_verify.g_lane[n].u_lane/u_word/g_port[1].queue_q[1][22]``
-     - −226
+     - ``u_verify.g_lane[n].u_lane/walk_hits_q[2]``
+     - ``u_verify.g_lane[n].u_lane/u_word/g_port[0].queue_q[3][26]``
+     - −276
+   * - Ruleset manager
+     - ``u_ring_fetch/u_desc_check.structure_desc_q[97]``
+     - ``u_rsm/u_slots.count_q[94]``
+     - −203
    * - Verifier lane, fanout read
-     - ``u_verify.g_lane[n].u_lane/compare_item_q[20]``
-     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/g_port[2].queue_q[4][23]``
-     - −150
-   * - Lane candidate stream
-     - ``g_lane[n].u_lane/u_cand.u_group_fifo.read_ptr_q[1]``
-     - ``g_lane[n].u_lane/u_cand.watermark[8]``
-     - −68
-   * - Lane approximate matcher
-     - ``g_lane[n].u_lane/u_cand.u_group_fifo.read_ptr_q[1]``
-     - ``g_lane[n].u_lane/u_approx/sent_q[241]``
-     - −57
-   * - Literal store crossbar
-     - ``u_verify.g_lane[n].u_lane/u_index/g_port[1].read_ptr_q[0]``
-     - ``u_verify.u_store.u_lit/grant_bank_q[69]``
-     - −24
-   * - Result writer lane
-     - ``u_result/g_lane[n].u_lane/active_q``
-     - ``u_result/g_lane[n].u_lane/addr_q[63]``
-     - 15
+     - ``u_verify.g_lane[n].u_lane/compare_item_q[21]``
+     - ``u_verify.g_lane[n].u_lane/u_fanout/u_read/g_port[2].queue_q[3][16]``
+     - −147
+   * - Verifier lane, index stage
+     - ``u_verify.g_lane[n].u_lane/s3_layout_q[68]``
+     - ``u_verify.g_lane[n].u_lane/u_index/g_port[0].queue_q[5][18]``
+     - −131
+   * - Ring fetch
+     - ``u_axi_mgr/u_r_skid.main_data_q[1]``
+     - write address of a ``u_ring_fetch/u_buffer_even`` macro
+     - −103
    * - Lane input buffer
-     - ``g_lane[n].u_lane/u_input/pos_q[0]``
-     - ``g_lane[n].u_lane/u_input/end_mismatch[15]``
-     - 19
-   * - Verifier lane, compare stage
-     - ``u_verify.g_lane[n].u_lane/compare_item_q[50]``
-     - ``u_verify.g_lane[n].u_lane/compare_bytes_q[2]``
-     - 21
-   * - Tracker save
-     - ``g_lane[n].u_track/u_save/pending_q[125]``
-     - ``g_lane[n].u_track/u_save/out_q[44]``
-     - 29
-   * - Context write-back
-     - ``u_ctx_mgr/u_cmd.flush_ready_q[61]``
-     - ``u_ctx_mgr/u_wb/bursts_q[2]``
-     - 29
-   * - Register block
-     - ``g_lane[n].u_lane/u_input/perf_first_byte``
-     - ``u_csr/switch_cycles_q[0]``
-     - 56
-   * - Ruleset load
-     - ``u_rsm/u_load/header_q[64]``
-     - ``u_rsm/u_load/store_q[269]``
-     - 91
-   * - Context manager
-     - ``u_ctx_mgr/u_fill.done_error_q``
-     - ``u_ctx_mgr/error_addr_q[62]``
-     - 137
-   * - Result writer
-     - ``u_result/build_tail_q[0]``
-     - ``u_result/req_q[75]``
-     - 186
+     - ``g_lane[n].u_lane/u_input/pos_q[1]``
+     - ``g_lane[n].u_lane/u_input/cur_q[116]``
+     - −73
+   * - Tracker
+     - ``g_lane[n].u_track/u_stages/slot_d_q[265]``
+     - ``g_lane[n].u_track/g_entry[78].u_entry.body_q[33]``
+     - −6
 
 The DMA's address adder has since been split (see Payload DMA). ``ppk_dma``
 synthesized alone at the slow corner gives a worst slack of +126 ps, against
@@ -1713,39 +1654,153 @@ exactly.
      - 456,642
      - 429,345
 
-Layout of the reduced build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Netlist checks
+~~~~~~~~~~~~~~
 
-``make pnr`` synthesizes the reduced build flat, with the inner stages kept
-for the equivalence check, and lays it out with the settings of
-``syn/pnr/config.mk`` and the constraints of ``syn/constraints.sdc``. Every
-store macro has all its pins on one edge, on M4, so the macro halo is 12 µm
-across that edge and 4 µm above and below it, and the core is sized for 40%
-utilization with a placement density of 0.50.
-
-The last run was made at commit 5a79e35, before the RAM mapping above (154
-macros, 990,000 cells). The die is 1,079 µm square. The table gives the slack
-after clock tree synthesis, from ``syn/pnr/corner_slack.tcl``.
+Two runs of the simulator check the synthesized netlist of the reduced build
+with the kit's cell models and the macro models of ``syn/models``. ``make
+netlist-test`` runs one top-level test (``NETLIST_TEST``, ``reg_reset``
+unless set) on the netlist with the testbench and reference model of ``make
+test``. ``make netlist-reset`` starts the netlist from unknown state, holds
+reset for 8 cycles with every input idle, and fails on any X or Z on any
+output of ``ppk_top`` in the 32 cycles after reset is released
+(``dv/netlist/ppk_netlist_reset.sv``). It counts the valids, readies,
+responses and interrupts apart as control outputs. Both read
+``build/synth-reduced/ppk_top.v`` unless ``NETLIST`` names another netlist,
+and neither is part of ``make test``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - Slow (WC)
-     - −440 (approximate matcher's hit queue)
-     - 46
-   * - Fast (BC)
-     - 920
-     - 0
+   * - Check
+     - Netlist
+     - Result
+   * - ``make netlist-test`` (``reg_reset``, from unknown state)
+     - the flat netlist of ``make pnr``, commit a004217
+     - passed, 1,191 cycles in 66 s
+   * - ``make netlist-reset``
+     - the flat netlist of ``make pnr``, commit a004217
+     - fails with 288 unknown samples. Every control output is known from
+       the release of reset on, but nine payload outputs of the manager port
+       (``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_wdata``,
+       ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_arid``, ``m_axi_araddr`` and
+       ``m_axi_arlen``) stay unknown in all 32 cycles while their valids are
+       low
+   * - ``make netlist-reset``
+     - ``make synth-reduced`` at commit c45615a
+     - the same nine outputs unknown, 288 samples
 
-Global routing routed all 1,331,758 nets with 3,071 gcell edges over their
-adjusted capacity (0.1% of the die above 100%, at worst 109% near
-(771, 637) µm). The run was stopped during the repair that follows global
-routing, when the slow corner's worst setup slack on the global routes was
-−281 ps (lane candidate stream). There is no detailed routing, no router DRC
-count and no equivalence check of a routed netlist yet.
+A run of ``literal`` from unknown state on the netlist of ``make
+synth-reduced`` passed cycle 938 of its 25,587 after about 7 minutes on the
+loaded machine and was stopped, so ``reg_reset`` is the default test. A
+second run on the flat netlist was ended by the machine's memory limit.
+
+
+Layout of the reduced build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` runs three steps, which you can also run alone. ``make
+pnr-synth`` synthesizes the reduced build flat, with the inner stages kept
+for the equivalence check. ``make pnr-layout`` lays the netlist out with the
+settings of ``syn/pnr/config.mk`` and the constraints of
+``syn/constraints.sdc``, resuming after the last step that finished, and
+then prints the figures with ``syn/pnr/layout_figures.sh``. ``make
+pnr-equiv`` proves the routed netlist equal to the RTL. The figures script
+reads the worst setup and hold slack of each corner after clock tree
+synthesis, global routing and the final step from the reports that
+``syn/pnr/corner_slack.tcl`` writes, and the router's DRC count from its
+violation report. It names the report of each figure and fails when a
+report or a section is missing.
+
+Every store macro has all its pins on one edge, on M4, so the macro halo is
+12 µm across that edge and 4 µm above and below it, and the core is sized
+for 40% utilization with a placement density of 0.50. The settings below
+leave out or shorten a step, for the reasons given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Effect
+     - Reason
+   * - ``REMOVE_ABC_BUFFERS = 1``
+     - the floorplan removes the synthesis buffers and repairs no timing
+     - without placed wires the repair timed nets with wire load models
+       (−88 ns on high-fanout nets) and resized 154,668 gates in its first
+       pass before the memory limit ended the run at 5.0 GB
+   * - ``SKIP_REPORT_METRICS = 1``
+     - no stage metrics reports
+     - their timing reports ended a floorplan run at the memory limit
+   * - ``GPL_TIMING_DRIVEN = 0``
+     - global placement ignores timing
+     - run time at about a million cells
+   * - ``TNS_END_PERCENT = 5``
+     - each timing repair stops after the worst 5% of the failing endpoints
+     - run time at about a million cells
+   * - ``SKIP_LAST_GASP = 1``
+     - no last pass of the timing repair
+     - run time at about a million cells
+
+On commit a004217, with 32 approximate patterns per bank, ``make pnr-synth``
+gave 851,809 cells (184 macros) with 152,339 flops and 404,017 µm², and a
+worst setup slack of −694 ps, from the ring fetch's descriptor check into
+the slot reference count of the ruleset manager. It took 28 minutes on the
+loaded machine. ``make pnr-layout`` then reached the setup repair after
+clock tree synthesis and was stopped there for lack of time. Its first four
+attempts were ended in the floorplan by the machine's memory limit, at 2.4
+to 5.0 GB, while the other jobs on the shared machine of 24 GB held the
+rest. The table gives the steps of the fifth attempt, with their wall time
+and peak memory from the flow's logs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time (s)
+     - Peak memory (GB)
+     - Result
+   * - Floorplan
+     - 177
+     - 3.2
+     - die of 1,015 µm square, core of 1,022,588 µm² at 40% utilization,
+       30,324 tie cells
+   * - Macro placement
+     - 345
+     - 3.2
+     - 184 macros placed, leaving 510,414 µm² of rows for 122,065 µm² of
+       cells
+   * - Global placement
+     - 137 and 829
+     - 1.6 and 4.9
+     - final overflow 0.099, half-perimeter wire length 11.9 m
+   * - Repair after placement
+     - 248
+     - 5.6
+     - 99,117 buffers inserted in 29,484 nets, 15,429 cells resized
+   * - Detailed placement
+     - 266
+     - 5.3
+     - 41.5% utilization of the core
+   * - Clock tree synthesis
+     - 177, then stopped
+     - 4.8
+     - 152,547 sinks, 6,468 clock buffers, latency 737 to 871 ps, skew
+       134 ps. The setup repair that follows began at a worst slack of
+       −1,285 ps with 18,467 failing endpoints, and was at −935 ps with
+       15,468 after its first pass when the run was stopped
+
+There is therefore no corner slack report, no routing, no DRC count and no
+equivalence check on this RTL. The repair's first worst endpoint is
+``g_lane[0].u_lane.u_input.bytes_q[31]``.
+
+The furthest run so far was made at commit 5a79e35, before the RAM mapping
+above (154 macros, 990,000 cells), on a die of 1,079 µm square. After clock
+tree synthesis the slow corner (WC) had a worst setup slack of −440 ps (the
+approximate matcher's hit queue) and a hold slack of 46 ps, and the fast
+corner (BC) 920 ps and 0 ps. Global routing routed all 1,331,758 nets with
+0.1% of the die above its adjusted capacity (at worst 109%). The run was
+stopped in the repair that follows global routing, at a setup slack of
+−281 ps at the slow corner (lane candidate stream).
 
 Verification
 ------------

@@ -34,6 +34,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.50
 
+# Timing repair before placement
+# Without placed wires the repair times nets with the library's wire load
+# models, which gave -88 ns on high-fanout nets and resized 154,668 gates in
+# its first pass, until the run was stopped at 5 GB by the machine's memory
+# limit. The floorplan therefore only removes the synthesis buffers, and the
+# repairs after placement, clock tree synthesis and global routing fix timing.
+export REMOVE_ABC_BUFFERS = 1
+
 # Reset timing before placement
 export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/reset_untimed.tcl
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timed.tcl
@@ -46,6 +54,11 @@ export TNS_END_PERCENT = 5
 export SKIP_LAST_GASP = 1
 
 # Slack at each corner
+# The stage metrics are not reported, because their timing reports pushed the
+# floorplan step past the memory that the shared machine left free. The hook
+# below reports the slack of each corner after clock tree synthesis, global
+# routing and the final step.
+export SKIP_REPORT_METRICS = 1
 export POST_CTS_TCL = $(DESIGN_DIR)/corner_slack.tcl
 export POST_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/corner_slack.tcl
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_slack.tcl
