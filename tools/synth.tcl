@@ -1,8 +1,13 @@
 # Synthesis of ppk_top on ASAP7 at the slow corner
 #
-# Arguments: file list, output folder, then defines (for example PPK_REDUCED)
+# Arguments: file list, output folder, then defines (for example PPK_REDUCED).
+# SYNTH_TOP names another top module, for figures of one unit alone.
 
 lassign $argv file_list out_dir
+set top ppk_top
+if {[info exists ::env(SYNTH_TOP)]} {
+  set top $::env(SYNTH_TOP)
+}
 set defines [lrange $argv 2 end]
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
@@ -43,7 +48,7 @@ read_rtl -define PPK_SRAM_MACROS
 foreach define $defines {
   read_rtl -define $define
 }
-read_rtl -top ppk_top {*}$sources
+read_rtl -top $top {*}$sources
 set_design_rules -same_polarity
 set_thread_count $::env(SYNTH_THREADS)
 
@@ -51,7 +56,7 @@ set_thread_count $::env(SYNTH_THREADS)
 if {[info exists ::env(SYNTH_KEEP_SIZE)]} {
   set_keep_hierarchy -all -min_size $::env(SYNTH_KEEP_SIZE) -across
 }
-link_design ppk_top
+link_design $top
 read_sdc syn/constraints.sdc
 
 # Keep the inner stages when an equivalence check follows
@@ -61,7 +66,7 @@ if {[info exists ::env(SYNTH_STAGES)]} {
   synthesize
 }
 file mkdir $out_dir
-write_netlist $out_dir/ppk_top.v
+write_netlist $out_dir/$top.v
 
 report_cell_usage
 report_wns -max
