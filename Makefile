@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal mutants synth synth-reduced pnr coverage clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal mutants synth synth-reduced synth-track pnr coverage clean
 
 all: lint elab test
 
@@ -72,6 +72,17 @@ synth-reduced:
 	@echo "synth-reduced: reduced build, log in $(BUILD)/synth-reduced/synth.log"
 	$(SYNTH_RUN) $(RTL_F) $(BUILD)/synth-reduced PPK_REDUCED > $(BUILD)/synth-reduced/synth.log 2>&1
 	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth-reduced/synth.log
+
+# Synthesis of one lane's tracker alone, full and reduced tables
+synth-track:
+	@mkdir -p $(BUILD)/synth-track/full $(BUILD)/synth-track/reduced
+	@echo "synth-track: tracker, full tables, log in $(BUILD)/synth-track/full/synth.log"
+	SYNTH_TOP=ppk_track $(SYNTH_RUN) $(RTL_F) $(BUILD)/synth-track/full > $(BUILD)/synth-track/full/synth.log 2>&1
+	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth-track/full/synth.log
+	@echo "synth-track: tracker, reduced tables, log in $(BUILD)/synth-track/reduced/synth.log"
+	SYNTH_TOP=ppk_track $(SYNTH_RUN) $(RTL_F) $(BUILD)/synth-track/reduced PPK_REDUCED \
+	  > $(BUILD)/synth-track/reduced/synth.log 2>&1
+	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth-track/reduced/synth.log
 
 DV_BUILD := $(BUILD)/test
 UNIT_BUILD := $(BUILD)/test/unit
