@@ -951,6 +951,140 @@ module tb_ppk_track;
     end
   endtask
 
+  // Second end at the horizon and one past it, so the lazy expiry and the counter test meet
+  // at their edge
+  task automatic test_horizon_edge();
+    string text;
+    int    saved_stall;
+    int    horizon;
+    saved_stall = stall_pct;
+    for (int form = 0; form < 3; form++) begin
+      for (int extra = -1; extra <= 1; extra++) begin
+        for (int offset = 0; offset < 4; offset++) begin
+          stall_pct = (offset == 3) ? 50 : 0;
+          rules_clear();
+          rule_add(2);
+          comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+          comp_set(1, "cd", 0, 0, 20, form, 0, 0);
+          horizon = 20 + 2;
+          text = "ab";
+          for (int i = 0; i < horizon - 2 + extra; i++) text = {text, "."};
+          text = {text, "cd"};
+          set_flow(0, 4000 + 64 * form + 16 * (extra + 1) + offset, text);
+          run_job($sformatf("link at horizon %0d, form %0d, offset %0d", extra, form, offset), 20,
+                  TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+        end
+      end
+      rules_clear();
+      rule_add(2);
+      comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "cd", 0, 0, 20, form, 0, 0);
+      for (int extra = 0; extra <= 1; extra++) begin
+        text = "ab";
+        for (int i = 0; i < 20 + extra; i++) text = {text, "."};
+        text = {text, "ab"};
+        stall_pct = 0;
+        set_flow(0, 4400 + 8 * form + extra, text);
+        run_job($sformatf("second end at horizon %0d, form %0d", extra, form), 21, TRACK_CLEAR, 0,
+                0, flow_len[0] - 1, 1, (form == int'(FORM_COUNTER)) ? int'(extra == 0) : 0, 0);
+      end
+    end
+    stall_pct = saved_stall;
+  endtask
+
+  // A failing byte one to four positions after an end, so that it is applied in or near the
+  // cycle that inserts the end
+  task automatic test_fail_at_insert();
+    string text;
+    int    saved_stall;
+    saved_stall = stall_pct;
+    stall_pct = 0;
+    for (int form = 0; form < 3; form++) begin
+      for (int lead = 0; lead < 4; lead++) begin
+        for (int offset = 0; offset < 4; offset++) begin
+          rules_clear();
+          rule_add(2);
+          comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+          comp_set(1, "cd", 0, 0, 8, form, 1, CLASS_DIGIT);
+          text = "ab";
+          for (int i = 0; i < lead; i++) text = {text, "1"};
+          text = {text, "x"};
+          for (int i = lead; i < 4; i++) text = {text, "2"};
+          text = {text, "cd..ab"};
+          for (int i = 0; i < 5; i++) text = {text, "3"};
+          text = {text, "cd"};
+          set_flow(0, 4600 + 32 * form + 8 * lead + offset, text);
+          run_job($sformatf("failure %0d after an end, form %0d, offset %0d", lead + 1, form, offset),
+                  22, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+        end
+      end
+    end
+    stall_pct = saved_stall;
+  endtask
+
+  // Bitmap ends read after advances of one to four positions, with dense and sparse events
+  task automatic test_bitmap_delta();
+    string text;
+    string alphabet;
+    int    pick;
+    int    saved_stall;
+    saved_stall = stall_pct;
+    alphabet = "ab....";
+    for (int round = 0; round < 8; round++) begin
+      stall_pct = (round < 4) ? 0 : 50;
+      rules_clear();
+      rule_add(2);
+      comp_set(0, "a", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "b", 0, 1, 12, int'(FORM_BITMAP), 1, CLASS_NOT_C);
+      rule_add(3);
+      comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "a", 0, 0, 6, int'(FORM_BITMAP), 0, 0);
+      comp_set(2, "b", 0, 2, 40, int'(FORM_BITMAP), 0, 0);
+      text = "";
+      for (int i = 0; i < 120; i++) begin
+        pick = (i % 24 < 8) ? $urandom_range(1) : $urandom_range(5);
+        if (i % 37 == 5) text = {text, "c"};
+        else text = {text, alphabet.substr(pick, pick)};
+      end
+      set_flow(0, 4800 + 200 * round + (round % 4), text);
+      run_job($sformatf("bitmap after advances of 1 to 4, round %0d", round), 23, TRACK_CLEAR, 0,
+              0, flow_len[0] - 1, 1, 0, 0);
+    end
+    stall_pct = saved_stall;
+  endtask
+
+  // Gaps and failing bytes across the wrap of positions modulo 2^14
+  task automatic test_wrap();
+    string text;
+    int    bases[3];
+    bases[0] = 16384 - 9;
+    bases[1] = 32768 - 23;
+    bases[2] = 65536 - 4;
+    for (int form = 0; form < 3; form++) begin
+      for (int index = 0; index < 3; index++) begin
+        rules_clear();
+        rule_add(2);
+        comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+        comp_set(1, "cd", 0, 0, 30, form, 1, CLASS_LOWER);
+        rule_add(2);
+        comp_set(0, "ij", 0, 0, 0, 0, 0, 0);
+        comp_set(1, "kl", 0, 0, 30, form, 1, CLASS_LOWER);
+        rule_add(2);
+        comp_set(0, "ef", 0, 0, 0, 0, 0, 0);
+        comp_set(1, "gh", 0, 2, 40, (form == int'(FORM_COUNTER)) ? int'(FORM_INTERVAL) : form, 0,
+                 0);
+        text = "ab.zz1zzcd ij";
+        for (int i = 0; i < 7; i++) text = {text, "z"};
+        text = {text, "kl ef..ef...gh"};
+        for (int i = 0; i < 30; i++) text = {text, "."};
+        text = {text, "gh"};
+        set_flow(0, bases[index], text);
+        run_job($sformatf("positions across 2^14, form %0d, base %0d", form, bases[index]), 24,
+                TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+      end
+    end
+  endtask
+
   task automatic test_random(input int rounds);
     string text;
     int    comps;
@@ -1037,6 +1171,10 @@ module tb_ppk_track;
     test_back_to_back();
     test_expiry_in_flight();
     test_class_groups();
+    test_horizon_edge();
+    test_fail_at_insert();
+    test_bitmap_delta();
+    test_wrap();
     test_random(20);
     repeat (20) @(negedge clk);
     check("idle at the end", track_csr_idle);
