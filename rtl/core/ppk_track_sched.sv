@@ -63,11 +63,13 @@ module ppk_track_sched
   logic            [      EVENTS-1:0]              head_valid;
   logic            [      EVENTS-1:0]              head_used_q;
   logic            [      EVENTS-1:0]              head_left;
-  logic                                            group_present;
-  // Only the first event's tag and end are compared
-  /* verilator lint_off UNUSEDSIGNAL */
-  ppk_event_t                                      group_first;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [      EVENTS-1:0]              head_first;
+  logic            [      EVENTS-1:0]              slot_current;
+  logic            [      EVENTS-1:0]              slot_due;
+  logic            [      EVENTS-1:0][EVENTS-1:0]  slot_same;
+  logic            [      EVENTS-1:0][LANE_BYTES-1:0] slot_near;
+  logic            [  LANE_BYTES-1:0]              byte_near;
+  logic                                            event_due;
   logic                                            event_pop;
   logic                                            class_fifo_valid;
   logic                                            class_fifo_ready;
@@ -135,24 +137,49 @@ module ppk_track_sched
   assign head_classes = class_head.classes;
   assign head_left = event_head_valid_q ? (head_valid & ~head_used_q) : '0;
 
-  // Gather the head beat's events that end at its lowest remaining position
+  // Compare every event of the head beat with the job, the position and the other events
+  // ahead of the pick, so that the used mask only steers a one-hot of the first event left
   always_comb begin
-    // Whole-record copy, so only some fields are read
+    // Whole-record copies, so only some fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     ppk_event_t item;
+    ppk_event_t other;
     /* verilator lint_on UNUSEDSIGNAL */
-    group_first   = '0;
-    group_present = 1'b0;
-    for (int slot = EVENTS - 1; slot >= 0; slot--) begin
-      if (head_left[slot]) begin
-        group_first   = head_event[slot];
-        group_present = 1'b1;
-      end
-    end
+    logic [POS_W:0] byte_pos;
     for (int slot = 0; slot < EVENTS; slot++) begin
       item = head_event[slot];
-      group_mask[slot] = head_left[slot] && (item.tag == group_first.tag) &&
-          (item.end_pos == group_first.end_pos);
+      slot_current[slot] = job_active && (item.tag == cur_tag);
+      slot_due[slot] = {1'b0, item.end_pos} < cur_next;
+      for (int index = 0; index < LANE_BYTES; index++) begin
+        byte_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
+        slot_near[slot][index] = byte_pos <= {1'b0, item.end_pos} + (POS_W + 1)'(AHEAD);
+      end
+      for (int source = 0; source < EVENTS; source++) begin
+        other = head_event[source];
+        slot_same[source][slot] = (item.tag == other.tag) && (item.end_pos == other.end_pos);
+      end
+    end
+  end
+
+  // Gather the head beat's events that end at its lowest remaining position
+  always_comb begin
+    logic [EVENTS-1:0] seen;
+    seen = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      head_first[slot] = head_left[slot] && (seen == '0);
+      seen[slot] = head_left[slot];
+    end
+    event_current = 1'b0;
+    event_due = 1'b0;
+    byte_near = '0;
+    group_mask = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      if (head_first[slot]) begin
+        event_current = slot_current[slot];
+        event_due = slot_due[slot];
+        byte_near = slot_near[slot];
+        group_mask = head_left & slot_same[slot];
+      end
     end
   end
 
@@ -270,7 +297,6 @@ module ppk_track_sched
 
   assign class_current = class_fifo_valid && job_active && !done_valid &&
       (class_head.tag == cur_tag);
-  assign event_current = group_present && job_active && (group_first.tag == cur_tag);
 
   // Compare positions one bit wider, since a job at offset 0 starts below the first byte
   always_comb begin
@@ -285,8 +311,7 @@ module ppk_track_sched
       byte_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
       byte_pending[index] = head_bytes[index] && (byte_pos >= cur_next);
       if (byte_pending[index]) begin
-        if (open && (byte_pos < mark_limit) && (!event_current ||
-            (byte_pos <= {1'b0, group_first.end_pos} + (POS_W + 1)'(AHEAD)))) begin
+        if (open && (byte_pos < mark_limit) && (!event_current || byte_near[index])) begin
           byte_apply[index] = 1'b1;
           advance_pos = byte_pos[POS_W-1:0];
           advance_next = byte_pos + (POS_W + 1)'(1);
@@ -310,8 +335,8 @@ module ppk_track_sched
       wait_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
       if (!wait_found && byte_pending[index] && !byte_apply[index]) begin
         wait_found = 1'b1;
-        mark_wait_next = class_current && (wait_pos >= mark_limit) && (!event_current ||
-            (wait_pos <= {1'b0, group_first.end_pos} + (POS_W + 1)'(AHEAD)));
+        mark_wait_next = class_current && (wait_pos >= mark_limit) &&
+            (!event_current || byte_near[index]);
       end
     end
   end
@@ -373,8 +398,7 @@ module ppk_track_sched
     end
   end
 
-  assign issue = event_current && ({1'b0, group_first.end_pos} < cur_next) && match_room &&
-      !done_valid;
+  assign issue = event_current && event_due && match_room && !done_valid;
 
   // Consume the head beat once its last group is issued
   assign event_pop = issue && (group_mask == head_left);
