@@ -51,7 +51,8 @@ rtl/core/ppk_top.sv
 rtl/core/ppk_track.sv
 rtl/core/ppk_track_alloc.sv
 rtl/core/ppk_track_class.sv
-rtl/core/ppk_track_entry.sv
+rtl/core/ppk_track_table.sv
+rtl/core/ppk_track_update.sv
 rtl/core/ppk_track_interval.sv
 rtl/core/ppk_track_link.sv
 rtl/core/ppk_track_save.sv

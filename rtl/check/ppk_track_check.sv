@@ -33,6 +33,7 @@ module ppk_track_check
   logic                                        stale_end;
   logic                                        load_clash;
   logic                                        wrong_write;
+  logic                                        double_write;
   logic [TRACK_ENTRIES-1:0]                    written;
   logic [TRACK_ENTRIES-1:0]                    written_q;
   logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key;
@@ -138,6 +139,19 @@ module ppk_track_check
 
   assert property (@(posedge clk) disable iff (!rst_n) !load_clash)
   else $error("restore and insert in one entry");
+
+  // Each entry has one write port a cycle, since one group never holds two events of a key
+  always_comb begin
+    double_write = 1'b0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      if ($countones(entry_insert_hit[index]) > 1) begin
+        double_write = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !double_write)
+  else $error("two events of one group write one entry");
 
   assert property (@(posedge clk) disable iff (!rst_n) !wrong_write)
   else $error("entry written with another key or tag");

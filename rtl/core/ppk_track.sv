@@ -96,8 +96,6 @@ module ppk_track
   logic               [       EVENTS-1:0][        AGE_W-1:0]             end_age;
   logic                                                                  alloc_denied;
   ppk_track_insert_t  [       EVENTS-1:0]                                insert;
-  logic               [       POSM_W-1:0]                                group_end_d;
-  logic               [        AGE_W-1:0]                                group_age_d;
 
   // --------------------------------------------------------------------------
   // Entries
@@ -106,8 +104,19 @@ module ppk_track
   logic             [TRACK_ENTRIES-1:0]                    entry_valid;
   logic             [TRACK_ENTRIES-1:0][       EVENTS-1:0] entry_insert_hit;
   logic             [TRACK_ENTRIES-1:0]                    entry_load;
-  logic             [TRACK_ENTRIES-1:0]                    entry_retrigger;
-  logic             [TRACK_ENTRIES-1:0]                    entry_overflow;
+  logic                                                    write_retrigger;
+  logic                                                    write_overflow;
+  logic             [       EVENTS-1:0]                    write_alloc;
+  logic             [       EVENTS-1:0][       POSM_W-1:0] write_newest;
+  logic             [       EVENTS-1:0][       BODY_W-1:0] write_body;
+  ppk_track_key_t   [       EVENTS-1:0]                    write_key;
+  logic                                                    step_seen_q;
+  logic             [       POSM_W-1:0]                    step_pos_q;
+  logic             [              2:0]                    last_delta;
+  logic                                                    expire_valid;
+  logic             [       POSM_W-1:0]                    expire_age;
+  logic             [      CLASSES-1:0]                    cross_valid;
+  logic             [      CLASSES-1:0][              1:0] cross_offset;
   logic             [TRACK_ENTRIES-1:0]                    release_mask;
   logic             [TRACK_ENTRIES-1:0]                    sweep_mask;
   logic                                                    clear_valid;
@@ -125,6 +134,11 @@ module ppk_track
   // Class history, save and matches
 
   logic             [      CLASSES-1:0][       HIST_W-1:0] hist;
+  logic             [              1:0][        TAG_W-1:0] saved_tag;
+  logic             [      CLASSES-1:0][     CAP_AGES-1:0] saved_rows;
+  logic             [       POSM_W-1:0]                    saved_pos;
+  logic                                                    save_set;
+  logic                                                    saved_newest_set;
   logic                                                    restore_valid;
   logic             [              1:0]                    restore_beat;
   logic             [              1:0]                    save_beat;
@@ -194,6 +208,8 @@ module ppk_track
       .track_pos       (track_pos),
       .applied_advance (applied_advance),
       .hist            (hist),
+      .expire_valid    (expire_valid),
+      .expire_age      (expire_age),
       .entries         (entries),
       .entry_valid     (entry_valid),
       .cand_valid      (cand_valid),
@@ -212,11 +228,32 @@ module ppk_track
       .end_age         (end_age),
       .alloc_denied    (alloc_denied),
       .insert          (insert),
-      .group_end_d     (group_end_d),
-      .group_age_d     (group_age_d),
       .entry_insert_hit(entry_insert_hit),
+      .write_alloc     (write_alloc),
+      .write_newest    (write_newest),
+      .write_body      (write_body),
+      .retrigger       (write_retrigger),
+      .overflow        (write_overflow),
       .entry_load      (entry_load)
   );
+
+  // Keep the position of the last advance of the job, from which the entries are expired as
+  // they were at each advance, and the size of that advance
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_seen_q <= 1'b0;
+      step_pos_q  <= '0;
+    end else if (job_take) begin
+      step_seen_q <= 1'b0;
+    end else if (applied_advance.valid) begin
+      step_seen_q <= 1'b1;
+      step_pos_q  <= POSM_W'(track_pos);
+    end
+  end
+
+  assign last_delta = step_seen_q ? 3'(POSM_W'(track_pos) - step_pos_q) : 3'd0;
+  assign expire_valid = applied_advance.valid || step_seen_q;
+  assign expire_age = applied_advance.valid ? '0 : (POSM_W'(track_pos) - step_pos_q);
 
   // ==========================================================================
   // Entry table
@@ -225,26 +262,40 @@ module ppk_track
   // comparison as unknown and the clear is lost
   assign clear_valid = job_take && (lane_track_job.start == TRACK_CLEAR);
 
-  for (genvar index = 0; index < TRACK_ENTRIES; index++) begin : g_entry
-    ppk_track_entry u_entry (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .cur_tag      (cur_tag_q),
-        .cur_pos      (POSM_W'(track_pos)),
-        .advance      (applied_advance),
-        .insert_hit   (entry_insert_hit[index]),
-        .insert       (insert),
-        .insert_end   (group_end_d),
-        .insert_age   (group_age_d),
-        .load_valid   (entry_load[index]),
-        .load_entry   (load_entry),
-        .clear_valid  (clear_valid),
-        .clear_tag    (lane_track_job.tag),
-        .release_valid(release_mask[index] || sweep_mask[index]),
-        .entry        (entries[index]),
-        .retrigger    (entry_retrigger[index]),
-        .overflow     (entry_overflow[index])
-    );
+  always_comb begin
+    // Whole-record copy, so only the key is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_insert_t request;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      request = insert[slot];
+      write_key[slot] = request.key;
+    end
+  end
+
+  ppk_track_table u_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cur_tag      (cur_tag_q),
+      .cur_pos      (POSM_W'(track_pos)),
+      .step         (applied_advance.valid),
+      .step_delta   (applied_advance.delta),
+      .cross_valid  (cross_valid),
+      .cross_offset (cross_offset),
+      .write_hit    (entry_insert_hit),
+      .write_alloc  (write_alloc),
+      .write_key    (write_key),
+      .write_newest (write_newest),
+      .write_body   (write_body),
+      .load_valid   (entry_load),
+      .load_entry   (load_entry),
+      .clear_valid  (clear_valid),
+      .clear_tag    (lane_track_job.tag),
+      .release_valid(release_mask | sweep_mask),
+      .entries      (entries)
+  );
+
+  for (genvar index = 0; index < TRACK_ENTRIES; index++) begin : g_valid
     assign entry_valid[index] = entries[index].valid;
   end
 
@@ -284,14 +335,24 @@ module ppk_track
       .advance_fail   (applied_fail),
       .start_valid    (job_take),
       .start_tag      (lane_track_job.tag),
+      .last_delta     (last_delta),
       .capture_valid  (done_set),
+      .capture_tag    (cur_tag_q),
+      .capture_pos    (POSM_W'(track_pos)),
       .restore_valid  (restore_valid),
       .restore_current(job_active_q && (lane_track_ctx.tag == cur_tag_q)),
       .restore_tag    (lane_track_ctx.tag),
       .restore_beat   (restore_beat),
       .restore_data   (lane_track_ctx.data),
+      .save_set       (save_set),
       .save_beat      (save_beat),
       .save_data      (save_data),
+      .saved_tag      (saved_tag),
+      .saved_newest   (saved_newest_set),
+      .saved_rows     (saved_rows),
+      .saved_pos      (saved_pos),
+      .cross_valid    (cross_valid),
+      .cross_offset   (cross_offset),
       .hist           (hist)
   );
 
@@ -322,6 +383,11 @@ module ppk_track
       .restore_beat             (restore_beat),
       .save_beat                (save_beat),
       .save_data                (save_data),
+      .saved_tag                (saved_tag),
+      .saved_newest_set         (saved_newest_set),
+      .saved_rows               (saved_rows),
+      .saved_pos                (saved_pos),
+      .save_set                 (save_set),
       .release_mask             (release_mask),
       .save_busy                (save_busy)
   );
@@ -426,10 +492,10 @@ module ppk_track
         if (beat_finished && beat_last) begin
           last_seen_q <= 1'b1;
         end
-        if (|entry_retrigger) begin
+        if (write_retrigger) begin
           retrigger_q <= 1'b1;
         end
-        if ((|entry_overflow) || (group_d && alloc_denied)) begin
+        if (write_overflow || (group_d && alloc_denied)) begin
           overflow_q <= 1'b1;
         end
       end

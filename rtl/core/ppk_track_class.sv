@@ -11,14 +11,24 @@ module ppk_track_class
     input  logic [CLASSES-1:0][LANE_BYTES-1:0] advance_fail,
     input  logic                               start_valid,
     input  logic [  TAG_W-1:0]                 start_tag,
+    input  logic [        2:0]                 last_delta,
     input  logic                               capture_valid,
+    input  logic [  TAG_W-1:0]                 capture_tag,
+    input  logic [ POSM_W-1:0]                 capture_pos,
     input  logic                               restore_valid,
     input  logic                               restore_current,
     input  logic [  TAG_W-1:0]                 restore_tag,
     input  logic [        1:0]                 restore_beat,
     input  logic [ WORD_W-1:0]                 restore_data,
+    input  logic                               save_set,
     input  logic [        1:0]                 save_beat,
     output logic [ WORD_W-1:0]                 save_data,
+    output logic [        1:0][       TAG_W-1:0] saved_tag,
+    output logic                               saved_newest,
+    output logic [CLASSES-1:0][  CAP_AGES-1:0] saved_rows,
+    output logic [ POSM_W-1:0]                 saved_pos,
+    output logic [CLASSES-1:0]                 cross_valid,
+    output logic [CLASSES-1:0][         1:0]   cross_offset,
     output logic [CLASSES-1:0][    HIST_W-1:0] hist
 );
 
@@ -31,7 +41,10 @@ module ppk_track_class
   logic                                next_valid_q;
   logic [  TAG_W-1:0]                  next_tag_q;
   logic                                next_use;
-  logic [CLASSES-1:0][SAVE_HIST_W-1:0] saved_q;
+  logic [        1:0][CLASSES-1:0][CAP_AGES-1:0] saved_q;
+  logic [        1:0][      TAG_W-1:0]          saved_tag_q;
+  logic [        1:0][     POSM_W-1:0]          saved_pos_q;
+  logic                                         capture_set_q;
   logic [CLASSES-1:0][SAVE_HIST_W-1:0] restore_word;
   logic [CLASSES-1:0]                  restore_mask;
 
@@ -122,21 +135,71 @@ module ppk_track_class
     end
   end
 
-  // Keep the finished job's last 64 positions for its save
-  always_ff @(posedge clk) begin
-    if (capture_valid) begin
-      for (int class_index = 0; class_index < CLASSES; class_index++) begin
-        saved_q[class_index] <= flip(SAVE_HIST_W'(hist_q[class_index]));
+  // Find the newest failing byte of each class that this advance takes past REACH + SLACK
+  // from the position of the advance before, which frees the entries whose newest end is older
+  always_comb begin
+    logic [HIST_W-1:0] row;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      row = hist_q[class_index];
+      cross_valid[class_index] = 1'b0;
+      cross_offset[class_index] = '0;
+      for (int offset = LANE_BYTES - 1; offset >= 0; offset--) begin
+        if (row[REACH+SLACK+1+offset] && (3'(offset) < last_delta)) begin
+          cross_valid[class_index] = 1'b1;
+          cross_offset[class_index] = 2'(offset);
+        end
       end
     end
   end
 
-  // Read one save beat
+  // Keep the finished job's history, position and tag for its save, in two sets used in turn,
+  // because the next job can finish while the save still streams
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_set_q <= 1'b0;
+      saved_tag_q <= '0;
+    end else if (capture_valid) begin
+      capture_set_q <= !capture_set_q;
+      if (capture_set_q) begin
+        saved_tag_q[1] <= capture_tag;
+      end else begin
+        saved_tag_q[0] <= capture_tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_valid && capture_set_q) begin
+      saved_pos_q[1] <= capture_pos;
+      for (int class_index = 0; class_index < CLASSES; class_index++) begin
+        saved_q[1][class_index] <= CAP_AGES'(hist_q[class_index]);
+      end
+    end
+    if (capture_valid && !capture_set_q) begin
+      saved_pos_q[0] <= capture_pos;
+      for (int class_index = 0; class_index < CLASSES; class_index++) begin
+        saved_q[0][class_index] <= CAP_AGES'(hist_q[class_index]);
+      end
+    end
+  end
+
+  assign saved_tag = saved_tag_q;
+  assign saved_newest = !capture_set_q;
+  assign saved_rows = save_set ? saved_q[1] : saved_q[0];
+  assign saved_pos = save_set ? saved_pos_q[1] : saved_pos_q[0];
+
+  // Read one save beat, the last 64 positions oldest first
   always_comb begin
+    // The context holds 64 positions
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [CAP_AGES-1:0] row;
+    /* verilator lint_on UNUSEDSIGNAL */
     save_data = '0;
     for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      row = saved_rows[class_index];
       if ((class_index / CLASSES_PER_BEAT) == int'(save_beat)) begin
-        save_data[(class_index%CLASSES_PER_BEAT)*SAVE_HIST_W+:SAVE_HIST_W] = saved_q[class_index];
+        save_data[(class_index%CLASSES_PER_BEAT)*SAVE_HIST_W+:SAVE_HIST_W] =
+            flip(row[SAVE_HIST_W-1:0]);
       end
     end
   end

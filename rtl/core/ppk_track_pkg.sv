@@ -29,6 +29,11 @@ package ppk_track_pkg;
   // Largest end minus start of one substring (exact literal of 64 bytes)
   localparam int unsigned REACH = MAX_LIT_LEN - 1;
 
+  // History ages that can still hold a failing byte after a live entry's newest end: an entry
+  // is freed once such a byte is more than REACH + SLACK old at an advance, and the next
+  // advance moves it by up to four
+  localparam int unsigned CAP_AGES = REACH + SLACK + 1 + LANE_BYTES;
+
   // Entries kept free for the next flow's restore
   localparam int unsigned LOAD_RESERVE = (TRACK_ENTRIES >= 4 * CTX_MAX_ENTRIES) ?
       CTX_MAX_ENTRIES : TRACK_ENTRIES / 4;
@@ -111,6 +116,74 @@ package ppk_track_pkg;
     cap_age   = cur_pos - span.cap;
     return span.valid && (near_age <= first_age) && (far_age >= last_age) &&
         (!span.cap_valid || (start_age >= cap_age));
+  endfunction
+
+  // Cap the open runs at the oldest failing byte after the newest end, which every open run
+  // shares because a write caps every run up to its own position
+  function automatic logic [BODY_W-1:0] lazy_caps(input logic [BODY_W-1:0] body,
+                                                  input logic class_en,
+                                                  input logic [CAP_AGES-1:0] fail_row,
+                                                  input logic [POSM_W-1:0] cur_pos,
+                                                  input logic [POSM_W-1:0] newest);
+    ppk_track_span_t [SPANS-1:0] span;
+    ppk_track_span_t             run;
+    logic            [POSM_W-1:0] newest_age;
+    logic            [CAP_AGES-1:0] after;
+    logic            [     127:0] found;
+    logic            [127:0][6:0] oldest;
+    span = body;
+    newest_age = cur_pos - newest;
+    for (int age = 0; age < CAP_AGES; age++) begin
+      after[age] = fail_row[age] && (POSM_W'(age) < newest_age);
+    end
+
+    // Find the highest age in log steps
+    found = 128'(after);
+    for (int age = 0; age < 128; age++) begin
+      oldest[age] = 7'(age);
+    end
+    for (int width = 64; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        oldest[index] = found[2*index+1] ? oldest[2*index+1] : oldest[2*index];
+        found[index]  = found[2*index+1] || found[2*index];
+      end
+    end
+
+    for (int index = 0; index < SPANS; index++) begin
+      run = span[index];
+      if (class_en && found[0] && run.valid && !run.cap_valid) begin
+        run.cap_valid = 1'b1;
+        run.cap = cur_pos - POSM_W'(oldest[0]);
+      end
+      span[index] = run;
+    end
+    return BODY_W'(span);
+  endfunction
+
+  // Place a bitmap kept from its newest end at ages from the given position
+  function automatic logic [BITMAP_W-1:0] align_bitmap(input logic [BITMAP_W-1:0] bitmap,
+                                                       input logic [POSM_W-1:0] cur_pos,
+                                                       input logic [POSM_W-1:0] newest);
+    logic [POSM_W-1:0] shift;
+    shift = cur_pos - newest;
+    return (shift >= POSM_W'(BITMAP_W)) ? '0 : (bitmap << shift);
+  endfunction
+
+  // Move a restored bitmap, kept from the saved position, to its newest end, its lowest bit
+  function automatic logic [BITMAP_W-1:0] anchor_bitmap(input logic [BITMAP_W-1:0] bitmap);
+    logic [127:0]      found;
+    logic [127:0][6:0] lowest;
+    found = 128'(bitmap);
+    for (int age = 0; age < 128; age++) begin
+      lowest[age] = 7'(age);
+    end
+    for (int width = 64; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        lowest[index] = found[2*index] ? lowest[2*index] : lowest[2*index+1];
+        found[index]  = found[2*index+1] || found[2*index];
+      end
+    end
+    return bitmap >> lowest[0];
   endfunction
 
   // Link-out fields of the record

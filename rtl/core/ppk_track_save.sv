@@ -20,7 +20,9 @@
 // are stream offsets modulo 2^14. Bitmap bit d is an end at d positions
 // before the job's last position. The tracker only reads back what it wrote,
 // and a restored entry is valid only when the job starts at the saved next
-// expected offset.
+// expected offset. The table keeps open runs uncapped and a bitmap from its
+// newest end, so both are brought to this form on the way out and a bitmap
+// is moved back on the way in.
 
 module ppk_track_save
   import ppk_pkg::*;
@@ -53,6 +55,11 @@ module ppk_track_save
     output logic             [              1:0] restore_beat,
     output logic             [              1:0] save_beat,
     input  logic             [       WORD_W-1:0] save_data,
+    input  logic             [1:0][   TAG_W-1:0] saved_tag,
+    input  logic                                 saved_newest_set,
+    input  logic  [CLASSES-1:0][   CAP_AGES-1:0] saved_rows,
+    input  logic             [       POSM_W-1:0] saved_pos,
+    output logic                                 save_set,
     output logic             [TRACK_ENTRIES-1:0] release_mask,
     output logic                                 save_busy
 );
@@ -93,6 +100,20 @@ module ppk_track_save
   logic             [       WORD_W-1:0] pick_word;
   logic                                 ctx_take;
   logic                                 ctx_entry;
+  logic                                 set_q;
+  logic                                 pick_valid_q;
+  // A saved entry takes its tag again at the restore
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppk_track_entry_t                     pick_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [              7:0] picked_q;
+  logic                                 pick_load;
+  logic                                 pick_take;
+  // The form and class steer the conversion, the rest is copied
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppk_track_key_t                       pick_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             [       BODY_W-1:0] pick_body;
 
   // Take context beats every cycle so a full table can never stall the load
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,6 +142,9 @@ module ppk_track_save
     load_entry.body = lane_track_ctx.data[BODY_W-1:0];
     load_entry.newest = lane_track_ctx.data[BODY_W+:POSM_W];
     load_entry.key = lane_track_ctx.data[KEY_LO+:$bits(ppk_track_key_t)];
+    if (load_entry.key.form == FORM_BITMAP) begin
+      load_entry.body = BODY_W'(anchor_bitmap(lane_track_ctx.data[BITMAP_W-1:0]));
+    end
   end
 
   // Count the job's entries at the request
@@ -135,7 +159,7 @@ module ppk_track_save
   assign track_lane_save_req_ready = (state_q == SAVE_IDLE) && save_allowed;
   assign request_take = lane_track_save_req_valid && track_lane_save_req_ready;
 
-  // Pick the lowest entry still to send
+  // Pick the lowest entry still to send into a register, a beat ahead of the output
   always_comb begin
     pick_index = '0;
     for (int index = TRACK_ENTRIES - 1; index >= 0; index--) begin
@@ -144,11 +168,62 @@ module ppk_track_save
       end
     end
     pick_entry = entries[pick_index];
-    pick_word  = WORD_W'({pick_entry.key, pick_entry.newest, pick_entry.body});
   end
 
   assign save_beat = hist_beat_q;
   assign out_load  = !out_valid_q || lane_track_save_ready;
+  assign pick_take = (state_q == SAVE_ENTRY) && out_load && pick_valid_q;
+  assign pick_load = ((state_q == SAVE_HIST) || (state_q == SAVE_ENTRY)) && (picked_q != count_q) &&
+      (!pick_valid_q || pick_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      picked_q <= '0;
+    end else begin
+      if (request_take) begin
+        picked_q <= '0;
+      end else if (pick_load) begin
+        picked_q <= picked_q + 8'd1;
+      end
+      if (pick_load) begin
+        pick_valid_q <= 1'b1;
+      end else if (pick_take || (state_q == SAVE_IDLE)) begin
+        pick_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_load) begin
+      pick_q <= pick_entry;
+    end
+  end
+
+  // Cap the open runs and place the bitmap at the job's last position, from the history kept
+  // at the job's end
+  assign pick_key = pick_q.key;
+  always_comb begin
+    if (pick_key.form == FORM_BITMAP) begin
+      pick_body = BODY_W'(align_bitmap(pick_q.body[BITMAP_W-1:0], saved_pos, pick_q.newest));
+    end else begin
+      pick_body = lazy_caps(pick_q.body, pick_key.class_en, saved_rows[pick_key.class_id],
+                            saved_pos, pick_q.newest);
+    end
+    pick_word = WORD_W'({pick_q.key, pick_q.newest, pick_body});
+  end
+
+  // Read the history kept for the job being saved
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_q <= 1'b0;
+    end else if (request_take) begin
+      set_q <= (saved_tag[saved_newest_set] == lane_track_save_tag) ? saved_newest_set :
+          !saved_newest_set;
+    end
+  end
+
+  assign save_set = set_q;
 
   // Build the next beat
   always_comb begin
@@ -179,25 +254,27 @@ module ppk_track_save
         end
       end
       SAVE_ENTRY: begin
-        if (out_load) begin
+        if (pick_take) begin
           out_d = '0;
           out_d.tag = tag_q;
           out_d.index = CTX_BEAT_W'(CTX_ENTRY_BEAT) + CTX_BEAT_W'(sent_q);
           out_d.data = pick_word;
           out_d.last = (sent_q + 8'd1 == count_q);
-          pending_d[pick_index] = 1'b0;
           if (sent_q + 8'd1 == count_q) begin
             state_d = SAVE_DRAIN;
           end
         end
       end
       default: begin
-        if (!out_valid_q || lane_track_save_ready) begin
+        if (out_load) begin
           release_mask = owned_q;
           state_d = SAVE_IDLE;
         end
       end
     endcase
+    if (pick_load) begin
+      pending_d[pick_index] = 1'b0;
+    end
   end
 
   // Sequence the save
@@ -212,7 +289,7 @@ module ppk_track_save
     end else begin
       state_q <= state_d;
       if (out_load) begin
-        out_valid_q <= (state_q == SAVE_HIST) || (state_q == SAVE_ENTRY);
+        out_valid_q <= (state_q == SAVE_HIST) || pick_take;
       end
       if (request_take) begin
         hist_beat_q <= '0;
@@ -222,7 +299,7 @@ module ppk_track_save
         dropped_q <= (owned_count > ENTRY_CNT_W'(CTX_MAX_ENTRIES));
       end else if (out_load && (state_q == SAVE_HIST)) begin
         hist_beat_q <= hist_beat_q + 2'd1;
-      end else if (out_load && (state_q == SAVE_ENTRY)) begin
+      end else if (pick_take) begin
         sent_q <= sent_q + 8'd1;
       end
     end

@@ -21,6 +21,8 @@ module ppk_track_stages
     input  ppk_track_advance_t                                           applied_advance,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [CLASSES-1:0][HIST_W-1:0]                 hist,
+    input  logic                                                         expire_valid,
+    input  logic               [POSM_W-1:0]                              expire_age,
 
     // Entries and free candidates
     input  ppk_track_entry_t   [TRACK_ENTRIES-1:0]                       entries,
@@ -45,9 +47,12 @@ module ppk_track_stages
     output logic               [EVENTS_PER_CYCLE-1:0][AGE_W-1:0]         end_age,
     output logic                                                         alloc_denied,
     output ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0]                    insert,
-    output logic               [POSM_W-1:0]                              group_end_d,
-    output logic               [AGE_W-1:0]                               group_age_d,
     output logic               [TRACK_ENTRIES-1:0][EVENTS_PER_CYCLE-1:0] entry_insert_hit,
+    output logic               [EVENTS_PER_CYCLE-1:0]                    write_alloc,
+    output logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]        write_newest,
+    output logic               [EVENTS_PER_CYCLE-1:0][BODY_W-1:0]        write_body,
+    output logic                                                         retrigger,
+    output logic                                                         overflow,
     output logic               [TRACK_ENTRIES-1:0]                       entry_load
 );
 
@@ -108,6 +113,15 @@ module ppk_track_stages
   logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0]             alloc_key_q;
   logic               [       EVENTS-1:0]                                forward_valid_q;
   logic               [       EVENTS-1:0][       POSM_W-1:0]             forward_end_q;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             place_newest_c;
+  logic               [       EVENTS-1:0][       BODY_W-1:0]             place_body_c;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             place_newest_d_q;
+  logic               [       EVENTS-1:0][       BODY_W-1:0]             place_body_d_q;
+  logic               [       EVENTS-1:0]                                write_d;
+  logic               [        AGE_W-1:0]                                group_age_d;
+  logic               [       POSM_W-1:0]                                group_end_d;
+  logic               [       EVENTS-1:0]                                slot_retrigger;
+  logic               [       EVENTS-1:0]                                slot_overflow;
 
   // Point a one-hot at an entry allocated last cycle under the key
   function automatic logic [TRACK_ENTRIES-1:0] take_alloc(
@@ -269,17 +283,31 @@ module ppk_track_stages
     end
   end
 
-  // Read the previous component's entry
+  // Read the previous component's entry, with its open runs capped and its bitmap placed at
+  // this position
   always_comb begin
+    // Whole-record copies, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t                      one;
+    logic             [HIST_W-1:0]        row;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic             [TRACK_ENTRIES-1:0] look_row;
     ppk_track_entry_t                     held;
     for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_b_q[slot];
+      row = hist[one.class_id];
       look_row = look_hit_b[slot];
       held = '0;
       for (int index = 0; index < TRACK_ENTRIES; index++) begin
         if (look_row[index]) begin
           held = held | entries[index];
         end
+      end
+      if (one.form_in == FORM_BITMAP) begin
+        held.body = BODY_W'(align_bitmap(held.body[BITMAP_W-1:0], POSM_W'(track_pos), held.newest));
+      end else begin
+        held.body = lazy_caps(held.body, one.class_en, row[CAP_AGES-1:0], POSM_W'(track_pos),
+                              held.newest);
       end
       held.tag = '0;
       held.key = '0;
@@ -415,12 +443,39 @@ module ppk_track_stages
     end
   end
 
+  // Read the own component's entry for the update, or take it from the group in stage D when
+  // that group writes the same key in this cycle, either into the entry or as a new one
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0] place_row;
+    logic [       EVENTS-1:0] match_row;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      place_row = place_hit_c[slot];
+      match_row = same_key_c[slot];
+      place_newest_c[slot] = '0;
+      place_body_c[slot] = '0;
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        if (place_row[index]) begin
+          place_newest_c[slot] = place_newest_c[slot] | entries[index].newest;
+          place_body_c[slot] = place_body_c[slot] | entries[index].body;
+        end
+      end
+      for (int source = 0; source < EVENTS; source++) begin
+        if (write_d[source] && match_row[source]) begin
+          place_newest_c[slot] = write_newest[source];
+          place_body_c[slot] = write_body[source];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (group_c_q) begin
       slot_d_q <= slot_c_q;
       satisfied_d_q <= satisfied;
       place_hit_d_q <= place_hit_c;
       same_key_d_q <= same_key_c;
+      place_newest_d_q <= place_newest_c;
+      place_body_d_q <= place_body_c;
     end
   end
 
@@ -526,6 +581,59 @@ module ppk_track_stages
       insert[slot] = request;
     end
   end
+
+  // Update each entry written, on the copy read in stage C
+  for (genvar slot = 0; slot < EVENTS; slot++) begin : g_update
+    // Whole-record copies, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t   one;
+    logic [HIST_W-1:0] row;
+    /* verilator lint_on UNUSEDSIGNAL */
+    ppk_track_key_t    key;
+    logic              fail_valid;
+    logic [POSM_W-1:0] fail_pos;
+
+    // Select the link-out class of this cycle's advance
+    always_comb begin
+      logic [CLASSES-1:0]             fail_any;
+      logic [CLASSES-1:0][POSM_W-1:0] fail_first;
+      logic [CLASS_W-1:0]             class_id;
+      one = slot_d_q[slot];
+      key = one.out_key;
+      class_id = key.class_id;
+      fail_any = applied_advance.fail_any;
+      fail_first = applied_advance.fail_first;
+      row = hist[class_id];
+      fail_valid = applied_advance.valid && key.class_en && fail_any[class_id];
+      fail_pos = fail_first[class_id];
+    end
+
+    ppk_track_update u_update (
+        .key             (key),
+        .alloc           (want_alloc[slot]),
+        .stored_newest   (place_newest_d_q[slot]),
+        .stored_body     (place_body_d_q[slot]),
+        .insert_end      (group_end_d),
+        .insert_cap_valid(cap_valid[slot]),
+        .insert_cap      (cap[slot]),
+        .cur_pos         (POSM_W'(track_pos)),
+        .expire_valid    (expire_valid),
+        .expire_age      (expire_age),
+        .fail_row        (row[CAP_AGES-1:0]),
+        .fail_valid      (fail_valid),
+        .fail_pos        (fail_pos),
+        .newest          (write_newest[slot]),
+        .body            (write_body[slot]),
+        .retrigger       (slot_retrigger[slot]),
+        .overflow        (slot_overflow[slot])
+    );
+
+    assign write_d[slot] = want_insert[slot] && (!want_alloc[slot] || alloc_ok[slot]);
+    assign write_alloc[slot] = want_alloc[slot];
+  end
+
+  assign retrigger = |(slot_retrigger & write_d);
+  assign overflow = |(slot_overflow & write_d);
 
   // Aim each insert at its entry, and keep the allocations as one-hots for the next group
   always_comb begin

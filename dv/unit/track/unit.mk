@@ -12,7 +12,8 @@ RTL := $(ROOT)/rtl/core/ppk_pkg.sv \
        $(ROOT)/rtl/core/ppk_track_pkg.sv \
        $(ROOT)/rtl/prim/ppk_fifo.sv \
        $(ROOT)/rtl/core/ppk_track_interval.sv \
-       $(ROOT)/rtl/core/ppk_track_entry.sv \
+       $(ROOT)/rtl/core/ppk_track_update.sv \
+       $(ROOT)/rtl/core/ppk_track_table.sv \
        $(ROOT)/rtl/core/ppk_track_link.sv \
        $(ROOT)/rtl/core/ppk_track_class.sv \
        $(ROOT)/rtl/core/ppk_track_save.sv \
