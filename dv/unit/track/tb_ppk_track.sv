@@ -574,6 +574,31 @@ module tb_ppk_track;
     end
   endtask
 
+  // Save with the output held for a number of cycles after the request is taken
+  task automatic save_job_held(input int tag, input int hold);
+    lane_track_save_tag = TAG_W'(tag);
+    lane_track_save_req_valid = 1'b1;
+    @(posedge clk);
+    while (!track_lane_save_req_ready) @(posedge clk);
+    @(negedge clk);
+    lane_track_save_req_valid = 1'b0;
+    saved_total = 0;
+    repeat (hold) @(negedge clk);
+    lane_track_save_ready = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (track_lane_save_valid) begin
+        saved_beat[saved_total] = track_lane_save;
+        saved_count = int'(track_lane_save_count);
+        saved_dropped = track_lane_save_dropped;
+        saved_total++;
+        if (track_lane_save.last) break;
+      end
+    end
+    @(negedge clk);
+    lane_track_save_ready = 1'b0;
+  endtask
+
   task automatic set_flow(input int flow, input int base, input string text);
     flow_base[flow] = base;
     flow_len[flow]  = text.len();
@@ -1085,6 +1110,44 @@ module tb_ppk_track;
     end
   endtask
 
+  // A job of another flow finishes while the save of the job before it is held, and the saved
+  // entries and history are then restored into the first flow's next job
+  task automatic test_save_held();
+    string text_a;
+    string text_b;
+    int    split;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 30, int'(FORM_BITMAP), 1, CLASS_NOT_X);
+    rule_add(2);
+    comp_set(0, "ef", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "gh", 0, 0, 300, int'(FORM_INTERVAL), 1, CLASS_NOT_C);
+    rule_add(2);
+    comp_set(0, "ij", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "kl", 0, 0, 40, int'(FORM_COUNTER), 1, CLASS_LOWER);
+    text_a = "ef.c. efzz ijzzabzzzz";
+    split  = text_a.len();
+    text_a = {text_a, "zzcdkl ef..gh"};
+    text_b = "xxcc..ab.xxx.cx";
+    set_flow(0, 16360, text_a);
+    set_flow(1, 700, text_b);
+    run_job("flow A before a held save", 25, TRACK_CLEAR, 0, 0, split - 1, 1, 0, 0);
+    fork
+      save_job_held(25, 90);
+      begin
+        repeat (4) @(negedge clk);
+        run_job("flow B during the held save", 26, TRACK_CLEAR, 1, 0, flow_len[1] - 1, 1, 0, 0);
+      end
+    join
+    check($sformatf("held save of flow A: %0d beats, %0d entries", saved_total, saved_count),
+          saved_total == 4 + saved_count && saved_count > 0 && !saved_dropped);
+    restore_job(27);
+    save_job(26);
+    run_job("flow A after the held save", 27, TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
+    save_job(27);
+  endtask
+
   task automatic test_random(input int rounds);
     string text;
     int    comps;
@@ -1175,6 +1238,7 @@ module tb_ppk_track;
     test_fail_at_insert();
     test_bitmap_delta();
     test_wrap();
+    test_save_held();
     test_random(20);
     repeat (20) @(negedge clk);
     check("idle at the end", track_csr_idle);
