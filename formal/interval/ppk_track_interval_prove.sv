@@ -15,15 +15,18 @@ module ppk_track_interval_prove
 
   localparam int unsigned WINDOW = 32;
 
-  ppk_track_span_t [ SPANS-1:0] span_q;
-  ppk_track_span_t [ SPANS-1:0] span_capped;
-  ppk_track_span_t [ SPANS-1:0] span_merged;
+  logic            [POSM_W-1:0] newest_q;
+  logic            [BODY_W-1:0] body_q;
+  logic            [POSM_W-1:0] newest_next;
+  logic            [BODY_W-1:0] body_next;
+  ppk_track_span_t [ SPANS-1:0] span_view;
   logic            [WINDOW-1:0] end_seen_q;
   logic            [WINDOW-1:0] fail_seen_q;
   logic            [       5:0] cur_q;
   logic                         started_q;
   logic                         overflow_q;
   logic                         overflow;
+  logic                         retrigger;
   logic            [       2:0] merge_width;
   logic            [       2:0] gap_min;
   logic            [       3:0] gap_width;
@@ -32,6 +35,9 @@ module ppk_track_interval_prove
   logic            [POSM_W-1:0] start_age;
   logic            [POSM_W-1:0] near_age;
   logic            [POSM_W-1:0] far_age;
+  logic          [CAP_AGES-1:0] fail_row;
+  logic          [CAP_AGES-1:0] seen_row;
+  ppk_track_key_t               key;
 
   // Fix the link for the whole trace, with the merge width at most the gap width
   assign merge_width = merge_in;
@@ -46,34 +52,56 @@ module ppk_track_interval_prove
     end
   end
 
-  // Cap open runs at this position's failing byte, then add this position's end
+  // Give the failing bytes as ages from this position, with and without this position's own
   always_comb begin
-    ppk_track_span_t run;
-    for (int index = 0; index < SPANS; index++) begin
-      run = span_q[index];
-      if (fail_in && run.valid && !run.cap_valid) begin
-        run.cap_valid = 1'b1;
-        run.cap = POSM_W'(cur_q);
+    seen_row = '0;
+    for (int age = 1; age < WINDOW; age++) begin
+      if (age <= int'(cur_q)) begin
+        seen_row[age] = fail_seen_q[int'(cur_q)-age];
       end
-      span_capped[index] = run;
     end
+    fail_row = seen_row;
+    fail_row[0] = fail_in;
   end
 
-  ppk_track_interval u_interval (
-      .span_in    (span_capped),
-      .merge_width(MERGE_W'(merge_width)),
-      .horizon    (HORIZON_W'(63)),
-      .end_pos    (POSM_W'(cur_q)),
-      .cap_valid  (1'b0),
-      .cap        ('0),
-      .span_out   (span_merged),
-      .overflow   (overflow)
+  // Keep the runs uncapped as the table does; the update caps them up to this position's
+  // failing byte and then adds this position's end
+  always_comb begin
+    key = '0;
+    key.form = FORM_INTERVAL;
+    key.class_en = 1'b1;
+    key.horizon = HORIZON_W'(63);
+    key.merge_width = MERGE_W'(merge_width);
+  end
+
+  ppk_track_update u_update (
+      .key             (key),
+      .alloc           (1'b0),
+      .stored_newest   (newest_q),
+      .stored_body     (body_q),
+      .insert_end      (POSM_W'(cur_q)),
+      .insert_cap_valid(1'b0),
+      .insert_cap      ('0),
+      .cur_pos         (POSM_W'(cur_q)),
+      .expire_valid    (1'b0),
+      .expire_age      ('0),
+      .fail_row        (fail_row),
+      .fail_valid      (1'b0),
+      .fail_pos        ('0),
+      .newest          (newest_next),
+      .body            (body_next),
+      .retrigger       (retrigger),
+      .overflow        (overflow)
   );
+
+  // Read the runs as stage B does
+  assign span_view = lazy_caps(body_q, 1'b1, seen_row, POSM_W'(cur_q), newest_q);
 
   initial begin
     started_q = 1'b0;
     cur_q = '0;
-    span_q = '0;
+    newest_q = '0;
+    body_q = '0;
     end_seen_q = '0;
     fail_seen_q = '0;
     overflow_q = 1'b0;
@@ -85,7 +113,10 @@ module ppk_track_interval_prove
       cur_q <= cur_q + 6'd1;
       end_seen_q[cur_q] <= end_in;
       fail_seen_q[cur_q] <= fail_in;
-      span_q <= end_in ? span_merged : span_capped;
+      if (end_in) begin
+        newest_q <= newest_next;
+        body_q <= body_next;
+      end
       overflow_q <= overflow_q || (end_in && overflow);
     end
   end
@@ -97,7 +128,7 @@ module ppk_track_interval_prove
     far_age = near_age + POSM_W'(gap_width);
     span_answer = 1'b0;
     for (int index = 0; index < SPANS; index++) begin
-      if (span_hit(span_q[index], POSM_W'(cur_q), start_age, near_age, far_age)) begin
+      if (span_hit(span_view[index], POSM_W'(cur_q), start_age, near_age, far_age)) begin
         span_answer = 1'b1;
       end
     end
