@@ -146,18 +146,22 @@ module ppk_track_sched
     ppk_event_t other;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [POS_W:0] byte_pos;
+    logic [LANE_BYTES-1:0] near_row;
+    logic [EVENTS-1:0] same_row;
     for (int slot = 0; slot < EVENTS; slot++) begin
       item = head_event[slot];
       slot_current[slot] = job_active && (item.tag == cur_tag);
       slot_due[slot] = {1'b0, item.end_pos} < cur_next;
       for (int index = 0; index < LANE_BYTES; index++) begin
         byte_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
-        slot_near[slot][index] = byte_pos <= {1'b0, item.end_pos} + (POS_W + 1)'(AHEAD);
+        near_row[index] = byte_pos <= {1'b0, item.end_pos} + (POS_W + 1)'(AHEAD);
       end
       for (int source = 0; source < EVENTS; source++) begin
         other = head_event[source];
-        slot_same[source][slot] = (item.tag == other.tag) && (item.end_pos == other.end_pos);
+        same_row[source] = (item.tag == other.tag) && (item.end_pos == other.end_pos);
       end
+      slot_near[slot] = near_row;
+      slot_same[slot] = same_row;
     end
   end
 

@@ -300,7 +300,9 @@ module ppk_track_stages
       held = '0;
       for (int index = 0; index < TRACK_ENTRIES; index++) begin
         if (look_row[index]) begin
-          held = held | entries[index];
+          held.valid = 1'b1;
+          held.newest = held.newest | entries[index].newest;
+          held.body = held.body | entries[index].body;
         end
       end
       if (one.form_in == FORM_BITMAP) begin
@@ -309,8 +311,6 @@ module ppk_track_stages
         held.body = lazy_caps(held.body, one.class_en, row[CAP_AGES-1:0], POSM_W'(track_pos),
                               held.newest);
       end
-      held.tag = '0;
-      held.key = '0;
       held.newest = '0;
       look_entry[slot] = held;
     end
