@@ -965,18 +965,21 @@ cycle each. The four-lane figure is measured only as far as ``perf_floor``
 Tracker
 -------
 
-``ppk_track`` holds the job state, the entries and the match FIFO.
+``ppk_track`` holds the job state, the entry table and the match FIFO.
 ``ppk_track_sched`` takes events into a 16-beat FIFO (four events per
 beat), followed by a register for the head beat, and class beats into a
 two-entry FIFO, and latches the verifier watermark per tag. Its scheduler
 applies up to four class positions per cycle, in order, below the
 watermark and no more than three positions past the oldest unprocessed
 event, and then issues the group of events that end at the oldest position
-once that position's class failures are in. The scheduler's
-advance (positions, failing bytes per class) is registered, and the entries
-and the class history apply it one cycle later. A second position register
-holds the position they have applied, and every age below is counted from
-it.
+once that position's class failures are in. Every event of the head beat is
+compared with the job's tag, the next position and the class beat's bytes
+in parallel, and the first event not yet issued only selects among those
+results, so the used mask of the head beat stays off the position
+compares. The scheduler's advance (positions, failing bytes per class) is
+registered, and the entry table and the class history apply it one cycle
+later. A second position register holds the position they have applied,
+and every age below is counted from it.
 
 A group passes four stages in ``ppk_track_stages``, one per cycle, and a
 new group can enter every cycle:
@@ -992,19 +995,21 @@ new group can enter every cycle:
        the entry of the previous component (link in) and of the own
        component (link out) of the same rule
    * - B, read
-     - read the link-in entry, and take the applied position and the
+     - read the link-in entry, cap its open runs and place its bitmap at the
+       applied position (see below), and take the applied position and the
        link-in class history of this cycle with it; form the start, nearest
        and farthest end ages of each start
    * - C, test
      - ``ppk_track_link`` tests the entry's ends, and the ends still on their
        way into it, against each start with the gap bounds and the class
-       history
+       history; read the link-out entry for stage D
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
-       component inserts its end into its own entry, allocating one of four
-       free entries picked by ``ppk_track_alloc`` in the cycle before (the
-       highest free entry goes to a restore and the four lowest of the rest
-       to allocations, both found in log steps); the end's age and the first
+       component updates its own entry in ``ppk_track_update`` (one per
+       event slot) and writes it back, allocating one of four free entries
+       picked by ``ppk_track_alloc`` in the cycle before (the highest free
+       entry goes to a restore and the four lowest of the rest to
+       allocations, both found in log steps); the end's age and the first
        failing byte of the link-out class after it are formed here from the
        history up to this cycle
 
@@ -1016,6 +1021,14 @@ one against the history, which gives the same answer as the entry would on
 a clean job. An end at a position never serves an event at the same
 position, so groups of one position need nothing from each other.
 
+The link-out entry that stage D updates is read in stage C. The group two
+cycles ahead has written it by then. When the group in stage D writes the
+same rule and component in that cycle, into the entry or as a new
+allocation, stage C takes that write instead of the table. A group never
+holds two events of one rule and component, because its events share one
+end position and each component is in the record list of exactly one
+literal, so each entry has at most one write a cycle.
+
 The lookup in stage A misses entries allocated while the group is in
 flight, so stages B, C and D each take over the entries allocated in the
 cycle before them under their keys. Stages B and D also drop an entry that
@@ -1024,27 +1037,89 @@ has freed itself since the lookup. A freed entry is picked as a candidate
 after that, so it cannot carry another key before stage D sees it freed. No
 group waits on another.
 
-Each ``ppk_track_entry`` holds a tag, the key of its link out (rule,
-component, form, horizon, class, merge width), the newest end and a 176-bit
-body, used as one run for the counter form, a 72-bit bitmap or four runs for
-the interval form (merged by ``ppk_track_interval``). Positions are kept
-modulo 2^14. An entry drops runs that no event in flight can use and frees
-itself when empty. Because an insert trails the applied position, a run can
-already carry a failing byte after the new end, and such a cap never makes
-the run dead for the counter's re-trigger test or the interval overflow
-test. ``ppk_track_class`` keeps 128 positions of failures per class,
-restored from the context and collected for the save.
+Entries
+~~~~~~~
+
+``ppk_track_table`` holds the entries in flop arrays indexed by entry
+number: a valid bit, a tag, the key of the link out (rule, component,
+form, horizon, class, merge width), the newest end and a 176-bit body, used
+as one run for the counter form, a 72-bit bitmap or four runs for the
+interval form. A run holds its first and last end and the first failing
+byte of the link class after its last end (the cap). Positions are kept
+modulo 2^14. Apart from the lookup compares of stage A, the only logic of
+an entry is its write select and its free test. Every update is done by the
+four ``ppk_track_update`` units of stage D, and the stored form is brought
+up to date only where an entry is read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stored form
+     - Brought up to date
+   * - A run without a cap has no failing byte of the link class between
+       its last end and the position at which the entry was written. Every
+       such run of an entry therefore has the same cap, the first failing
+       byte after the entry's newest end.
+     - In stage B, stage D and the save, from the class history: the
+       oldest failing byte younger than the newest end, within the 76 most
+       recent positions
+   * - A bitmap is kept from its newest end: bit d is an end d positions
+       before it, and bit 0 is set.
+     - In stage B, shifted left by the applied position less the newest
+       end; in stage D, a new end e shifts it by e less the newest end and
+       sets bit 0
+   * - Runs that no event in flight can use are kept.
+     - In stage D, runs whose last end is more than the horizon plus 8
+       positions old, or whose cap is more than 71 positions old, are
+       dropped before the merge. Both are judged from the position of the
+       job's last advance, as if the entry had been expired at each advance.
+
+``ppk_track_interval`` merges a new end into the four runs. Because an
+insert trails the applied position, a run can already carry a failing byte
+after the new end, and such a cap never makes the run dead for the
+counter's re-trigger test or the interval overflow test. The failing bytes
+of the cycle's own advance cap the open runs after the merge.
+
+An entry of the current job frees itself at an advance when its newest end
+can serve no event in flight: a counter or interval entry whose newest end
+is more than the horizon plus 8 positions old, or whose newest end lies
+before a failing byte of its class that this advance takes past 71
+positions, and a bitmap entry whose newest end would pass bit 71. The
+second test comes from ``ppk_track_class``, which finds, per class, the
+newest failing byte at ages 72 up to 71 plus the previous advance. It is
+what keeps a valid entry's failing bytes after its newest end within 76
+positions, and so within the history the stages search. A write in the
+same cycle keeps the entry.
+
+``ppk_track_class`` keeps 128 positions of failures per class, restored
+from the context. At the end of each job it keeps the job's tag, its last
+applied position and the 76 most recent positions of every class for the
+save, in two sets used in turn, because the next job of the lane can finish
+while the save still streams.
+
+Save and restore
+~~~~~~~~~~~~~~~~
 
 ``ppk_track_save`` restores entry beats into free entries as they arrive,
 under the job's tag, so the next flow's entries load while the current one
-scans. A beat that finds no free entry is dropped and sets OVERFLOW on that
-job. A new entry is allocated only while at least 34 entries are free (25
-for a restore and nine for the events in flight), otherwise OVERFLOW is set.
-At a job start, entries of tags other than the new job and the one before it
-are dropped. The save streams the four class failure beats and up to 25
-entries and then frees the job's entries. A saved entry beat holds the body
-in bits [175:0], the newest end in [189:176] and the link-out key in
-[235:190], with the rest zero.
+scans. A restored bitmap, which the context holds from the job's last
+position, is moved to its newest end, its lowest set bit. A beat that finds
+no free entry is dropped and sets OVERFLOW on that job. A new entry is
+allocated only while at least 34 entries are free (25 for a restore and
+nine for the events in flight), otherwise OVERFLOW is set. At a job start,
+entries of tags other than the new job and the one before it are dropped.
+
+The save takes the set of kept history of its own tag at the request,
+streams the four class failure beats and up to 25 entries and then frees
+the job's entries. It picks the lowest entry still to send into a register
+a beat ahead, and there caps the open runs and places the bitmap at the
+job's last position from the kept set, so a saved entry beat has the layout
+that the interface specification gives for the context: the body in bits
+[175:0], the newest end in [189:176] and the link-out key in [235:190], with
+the rest zero.
+
+Matches
+~~~~~~~
 
 Matches go through a 24-entry FIFO in end order. A group is issued only
 when the FIFO has room for the last components of the groups in stages B to
