@@ -1148,6 +1148,55 @@ module tb_ppk_track;
     save_job(27);
   endtask
 
+  // Entries whose runs are all capped by a failing byte more than 71 positions old are freed,
+  // even though their horizon is far, so a clean job of many such rules keeps room
+  task automatic test_capped_free();
+    string text;
+    string letters;
+    letters = "ABCDEFGHIJKLMNOPQRST";
+    rules_clear();
+    for (int rule = 0; rule < letters.len(); rule++) begin
+      rule_add(2);
+      comp_set(0, letters.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "z", 0, 0, 3000, int'(FORM_INTERVAL), 1, CLASS_LINE);
+    end
+    text = "";
+    for (int rule = 0; rule < letters.len(); rule++) begin
+      text = {text, letters.substr(rule, rule), "\n......"};
+    end
+    set_flow(0, 5200, text);
+    run_job("entries freed by old failing bytes", 28, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+    save_job(28);
+    check($sformatf("save after old failing bytes: %0d entries", saved_count),
+          !saved_dropped && saved_count < 12);
+  endtask
+
+  // A failing byte leaves the history before the next component arrives, while the next
+  // flow's context is restored
+  task automatic test_fail_leaves_history();
+    string text;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 1000, int'(FORM_INTERVAL), 1, CLASS_DIGIT);
+    text = "ab";
+    for (int i = 0; i < 8; i++) text = {text, "1"};
+    text = {text, "x"};
+    for (int i = 0; i < 190; i++) text = {text, "2"};
+    text = {text, "cd ab"};
+    for (int i = 0; i < 150; i++) text = {text, "3"};
+    text = {text, "cd"};
+    set_flow(0, 5600, text);
+    fork
+      run_job("failing byte past the history", 29, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+      begin
+        repeat (60) @(negedge clk);
+        restore_job(30);
+      end
+    join
+    save_job(30);
+  endtask
+
   task automatic test_random(input int rounds);
     string text;
     int    comps;
@@ -1239,6 +1288,8 @@ module tb_ppk_track;
     test_bitmap_delta();
     test_wrap();
     test_save_held();
+    test_capped_free();
+    test_fail_leaves_history();
     test_random(20);
     repeat (20) @(negedge clk);
     check("idle at the end", track_csr_idle);
