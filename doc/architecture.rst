@@ -1423,6 +1423,52 @@ lane in the rework. In the reduced build the approximate matcher is the
 largest unit, because its pattern store is not scaled down with the tracker
 tables.
 
+Tracker alone
+~~~~~~~~~~~~~
+
+``make synth-track`` synthesizes the tracker of one lane, ``ppk_track``, as
+its own top module with the same script, library and constraints, once with
+the full tables and once with the reduced ones. Its ports are timed against
+the clock with the input and output delays of the constraints, so the slack
+differs from that of the same tracker inside the design. The table compares
+the RTL before entries became storage with the RTL of this section, for the
+reduced tables. Before the change the full tables gave 622,686 cells, 54,772
+flops and a worst slack of −67 ps (the free entry pick). The run of the new
+RTL with the full tables had not finished when these figures were taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, reduced tables (32 entries)
+     - 231,544
+     - 211,006
+   * - Flops, reduced tables
+     - 28,947
+     - 31,493
+   * - Worst slack, reduced tables (ps)
+     - −41 (entry update)
+     - −188 (link-in read of stage B)
+   * - Scheduler into ``cur_next_q``, reduced tables (ps)
+     - −40
+     - −3
+
+With the reduced tables the tracker has 9% fewer cells. It has about 2,500
+more flops, because the two kept history sets (2,432 flops against 1,024
+for the single 64-position copy before) and the stage D copies of the
+link-out entries (760) are added while the entry state itself is unchanged.
+Two paths now miss the clock. Stage B's link-in read runs from the
+allocation takeover through the 32-way read and the cap search into the
+stage C register (−188 ps), and stage D's update runs from the applied
+position through the cap search, the expiry and the merge into the table
+(−156 ps). Registering the raw read in stage B and bringing both entries
+up to date at the start of stage C would take the cap search off both
+paths. The scheduler into ``cur_next_q`` went from −40 to −3 ps, so it is no
+longer the tracker's worst path, but it still misses by a few ps when the
+tracker is synthesized alone.
+
 Worst paths
 ~~~~~~~~~~~
 
