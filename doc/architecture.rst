@@ -1431,10 +1431,7 @@ its own top module with the same script, library and constraints, once with
 the full tables and once with the reduced ones. Its ports are timed against
 the clock with the input and output delays of the constraints, so the slack
 differs from that of the same tracker inside the design. The table compares
-the RTL before entries became storage with the RTL of this section, for the
-reduced tables. Before the change the full tables gave 622,686 cells, 54,772
-flops and a worst slack of −67 ps (the free entry pick). The run of the new
-RTL with the full tables had not finished when these figures were taken.
+the RTL before entries became storage with the RTL of this section.
 
 .. list-table::
    :header-rows: 1
@@ -1442,6 +1439,18 @@ RTL with the full tables had not finished when these figures were taken.
    * - Figure
      - Before
      - After
+   * - Cells, full tables (128 entries)
+     - 622,686
+     - 481,330
+   * - Flops, full tables
+     - 54,772
+     - 57,270
+   * - Worst slack, full tables (ps)
+     - −67 (free entry pick)
+     - −248 (update of stage D into the table)
+   * - Scheduler into ``cur_next_q``, full tables (ps)
+     - −39
+     - −85
    * - Cells, reduced tables (32 entries)
      - 231,544
      - 211,006
@@ -1455,19 +1464,24 @@ RTL with the full tables had not finished when these figures were taken.
      - −40
      - −3
 
-With the reduced tables the tracker has 9% fewer cells. It has about 2,500
-more flops, because the two kept history sets (2,432 flops against 1,024
-for the single 64-position copy before) and the stage D copies of the
-link-out entries (760) are added while the entry state itself is unchanged.
-Two paths now miss the clock. Stage B's link-in read runs from the
-allocation takeover through the 32-way read and the cap search into the
-stage C register (−188 ps), and stage D's update runs from the applied
-position through the cap search, the expiry and the merge into the table
-(−156 ps). Registering the raw read in stage B and bringing both entries
-up to date at the start of stage C would take the cap search off both
-paths. The scheduler into ``cur_next_q`` went from −40 to −3 ps, so it is no
-longer the tracker's worst path, but it still misses by a few ps when the
-tracker is synthesized alone.
+With the full tables the tracker has 23% fewer cells, and with the reduced
+tables 9% fewer. It has about 2,500 more flops, because the two kept
+history sets (2,432 flops against 1,024 for the single 64-position copy
+before) and the stage D copies of the link-out entries (760) are added
+while the entry state itself is unchanged. The table's write selects and
+the read ports of stages B and C now make up most of the tracker (157,695
+cells in ``u_table`` and 176,433 in ``u_stages`` with the full tables).
+
+Two paths miss the clock by more than before. Stage D's update runs from
+the stage D registers through the cap search, the expiry and the merge
+into the table (−248 ps full, −156 ps reduced), and stage B's link-in read
+runs from the allocation takeover through the read and the cap search into
+the stage C register (−216 ps full, −188 ps reduced). Registering the raw
+read in stage B and bringing both entries up to date at the start of stage
+C would take the cap search off both paths. The scheduler's pick no longer
+starts from the used mask of the head beat, but its path from the class
+FIFO's read pointer into ``cur_next_q`` still misses (−85 ps full, −3 ps
+reduced).
 
 Worst paths
 ~~~~~~~~~~~
