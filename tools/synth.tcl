@@ -1,6 +1,7 @@
 # Synthesis of ppk_top or one unit on ASAP7 at the slow corner
 #
-# Arguments: file list, output folder, then defines (for example PPK_REDUCED)
+# Arguments: file list, output folder, then defines (for example PPK_REDUCED).
+# SYNTH_TOP names another top module, for figures of one unit alone.
 
 lassign $argv file_list out_dir
 set top ppk_top
