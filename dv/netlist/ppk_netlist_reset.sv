@@ -111,12 +111,13 @@ module ppk_netlist_reset;
     .irq            (irq)
   );
 
-  // Report one output that holds X or Z, counting valids, readies, responses and interrupts apart
+  // Report one output that holds X or Z. A payload output counts only while its channel's
+  // valid is high, since AXI leaves it free otherwise; an unknown valid counts as high.
   task automatic check_output(input string name, input logic [255:0] value, input int width,
-                              input bit control, input int cycle);
+                              input bit control, input int cycle, input logic valid = 1'b1);
     logic [255:0] mask;
     mask = (width == 256) ? '1 : ((256'h1 << width) - 256'h1);
-    if ($isunknown(value & mask)) begin
+    if ((control || (valid !== 1'b0)) && $isunknown(value & mask)) begin
       errors++;
       if (control) control_errors++;
       if (errors <= 40)
@@ -132,29 +133,29 @@ module ppk_netlist_reset;
     check_output("s_axil_bresp", 256'(s_axil_bresp), 2, 1, cycle);
     check_output("s_axil_arready", 256'(s_axil_arready), 1, 1, cycle);
     check_output("s_axil_rvalid", 256'(s_axil_rvalid), 1, 1, cycle);
-    check_output("s_axil_rdata", 256'(s_axil_rdata), 32, 0, cycle);
+    check_output("s_axil_rdata", 256'(s_axil_rdata), 32, 0, cycle, s_axil_rvalid);
     check_output("s_axil_rresp", 256'(s_axil_rresp), 2, 1, cycle);
     check_output("m_axi_awvalid", 256'(m_axi_awvalid), 1, 1, cycle);
-    check_output("m_axi_awid", 256'(m_axi_awid), 6, 0, cycle);
-    check_output("m_axi_awaddr", 256'(m_axi_awaddr), 64, 0, cycle);
-    check_output("m_axi_awlen", 256'(m_axi_awlen), 8, 0, cycle);
-    check_output("m_axi_awsize", 256'(m_axi_awsize), 3, 0, cycle);
-    check_output("m_axi_awburst", 256'(m_axi_awburst), 2, 0, cycle);
-    check_output("m_axi_awcache", 256'(m_axi_awcache), 4, 0, cycle);
-    check_output("m_axi_awprot", 256'(m_axi_awprot), 3, 0, cycle);
+    check_output("m_axi_awid", 256'(m_axi_awid), 6, 0, cycle, m_axi_awvalid);
+    check_output("m_axi_awaddr", 256'(m_axi_awaddr), 64, 0, cycle, m_axi_awvalid);
+    check_output("m_axi_awlen", 256'(m_axi_awlen), 8, 0, cycle, m_axi_awvalid);
+    check_output("m_axi_awsize", 256'(m_axi_awsize), 3, 0, cycle, m_axi_awvalid);
+    check_output("m_axi_awburst", 256'(m_axi_awburst), 2, 0, cycle, m_axi_awvalid);
+    check_output("m_axi_awcache", 256'(m_axi_awcache), 4, 0, cycle, m_axi_awvalid);
+    check_output("m_axi_awprot", 256'(m_axi_awprot), 3, 0, cycle, m_axi_awvalid);
     check_output("m_axi_wvalid", 256'(m_axi_wvalid), 1, 1, cycle);
-    check_output("m_axi_wdata", m_axi_wdata, 256, 0, cycle);
-    check_output("m_axi_wstrb", 256'(m_axi_wstrb), 32, 0, cycle);
-    check_output("m_axi_wlast", 256'(m_axi_wlast), 1, 0, cycle);
+    check_output("m_axi_wdata", m_axi_wdata, 256, 0, cycle, m_axi_wvalid);
+    check_output("m_axi_wstrb", 256'(m_axi_wstrb), 32, 0, cycle, m_axi_wvalid);
+    check_output("m_axi_wlast", 256'(m_axi_wlast), 1, 0, cycle, m_axi_wvalid);
     check_output("m_axi_bready", 256'(m_axi_bready), 1, 1, cycle);
     check_output("m_axi_arvalid", 256'(m_axi_arvalid), 1, 1, cycle);
-    check_output("m_axi_arid", 256'(m_axi_arid), 6, 0, cycle);
-    check_output("m_axi_araddr", 256'(m_axi_araddr), 64, 0, cycle);
-    check_output("m_axi_arlen", 256'(m_axi_arlen), 8, 0, cycle);
-    check_output("m_axi_arsize", 256'(m_axi_arsize), 3, 0, cycle);
-    check_output("m_axi_arburst", 256'(m_axi_arburst), 2, 0, cycle);
-    check_output("m_axi_arcache", 256'(m_axi_arcache), 4, 0, cycle);
-    check_output("m_axi_arprot", 256'(m_axi_arprot), 3, 0, cycle);
+    check_output("m_axi_arid", 256'(m_axi_arid), 6, 0, cycle, m_axi_arvalid);
+    check_output("m_axi_araddr", 256'(m_axi_araddr), 64, 0, cycle, m_axi_arvalid);
+    check_output("m_axi_arlen", 256'(m_axi_arlen), 8, 0, cycle, m_axi_arvalid);
+    check_output("m_axi_arsize", 256'(m_axi_arsize), 3, 0, cycle, m_axi_arvalid);
+    check_output("m_axi_arburst", 256'(m_axi_arburst), 2, 0, cycle, m_axi_arvalid);
+    check_output("m_axi_arcache", 256'(m_axi_arcache), 4, 0, cycle, m_axi_arvalid);
+    check_output("m_axi_arprot", 256'(m_axi_arprot), 3, 0, cycle, m_axi_arvalid);
     check_output("m_axi_rready", 256'(m_axi_rready), 1, 1, cycle);
     check_output("irq", 256'(irq), 8, 1, cycle);
   endtask
