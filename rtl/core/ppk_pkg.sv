@@ -78,7 +78,7 @@ package ppk_pkg;
   // Stores
   localparam int unsigned WORD_W = 256;
   localparam int unsigned WORD_BYTES = WORD_W / 8;
-  localparam int unsigned STORE_BANKS = 16;
+  localparam int unsigned STORE_BANKS = 64;
   localparam int unsigned LIT_STORE_WORDS = 4096;
   localparam int unsigned LIT_ADDR_W = $clog2(LIT_STORE_WORDS);
   localparam int unsigned RULE_STORE_WORDS = 16384;
@@ -744,14 +744,17 @@ package ppk_pkg;
     return result;
   endfunction
 
-  // Keyed bank offset of one 16-word block of a store region
+  // Keyed bank offset of one 64-word block of a store region
   function automatic logic [STORE_BANK_W-1:0] store_bank_mix(
       input logic [STORE_BLOCK_W-2:0] block, input logic [31:0] key);
-    logic [STORE_BLOCK_W-2:0] mixed;
-    logic [3:0] folded;
-    mixed = (block ^ key[9:0]) + key[19:10];
-    folded = mixed[3:0] ^ mixed[7:4] ^ {2'd0, mixed[9:8]} ^ key[23:20];
-    return store_bank_sbox(store_bank_sbox(folded) ^ key[27:24]) ^ key[31:28];
+    logic [7:0] mixed;
+    logic [3:0] low;
+    logic [3:0] high;
+    mixed = 8'((block ^ (STORE_BLOCK_W - 1)'(key[7:0])) + (STORE_BLOCK_W - 1)'(key[15:8]));
+    low = store_bank_sbox(mixed[3:0] ^ key[19:16]);
+    high = store_bank_sbox(mixed[7:4] ^ low ^ key[23:20]);
+    low = store_bank_sbox(low ^ high ^ key[27:24]);
+    return STORE_BANK_W'({high[1:0], low} ^ key[31:26]);
   endfunction
 
   // Region word of a store word offset, permuted inside each full block of the region
