@@ -4,7 +4,7 @@ module ppk_store_check
   import ppk_pkg::*;
 #(
     parameter int unsigned PORTS  = 4,
-    parameter int unsigned BANKS  = 16,
+    parameter int unsigned BANKS  = 64,
     parameter int unsigned ADDR_W = 12
 ) (
     input logic                         clk,
@@ -40,6 +40,10 @@ module ppk_store_check
 
   assert property (@(posedge clk) disable iff (!rst_n) ($countones(bank_write) <= 1))
   else $error("write on two banks");
+
+  // Take a waiting write within 16 cycles, however busy its bank
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> ##[0:16] write_ready)
+  else $error("write waited more than 16 cycles");
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     // Serve one row per bank and cycle

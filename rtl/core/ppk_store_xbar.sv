@@ -4,8 +4,8 @@ module ppk_store_xbar
   import ppk_pkg::*;
 #(
     parameter int unsigned PORTS = 4,
-    parameter int unsigned BANKS = 16,
-    parameter int unsigned BANK_DEPTH = 256,
+    parameter int unsigned BANKS = 64,
+    parameter int unsigned BANK_DEPTH = 64,
     parameter int unsigned ADDR_W = 12
 ) (
     input logic clk,
@@ -31,6 +31,8 @@ module ppk_store_xbar
 
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned ROW_W = ADDR_W - BANK_W;
+  localparam int unsigned WRITE_WAIT = 16;
+  localparam int unsigned WAIT_W = $clog2(WRITE_WAIT);
 
   logic [ PORTS-1:0][BANK_W-1:0] port_bank;
   logic [ PORTS-1:0][ ROW_W-1:0] port_row;
@@ -40,6 +42,9 @@ module ppk_store_xbar
   logic [ BANKS-1:0][WORD_W-1:0] bank_read_data;
   logic [ PORTS-1:0]             grant_q;
   logic [ PORTS-1:0][BANK_W-1:0] grant_bank_q;
+  logic [ PORTS-1:0][ PORTS-1:0] same_row;
+  logic [WAIT_W-1:0]             write_wait_q;
+  logic                          write_force;
 
   // Spread words over banks by folding the address, a bijection per row
   // Each port also brings the one-hot bank, folded as its read was queued, so that the
@@ -55,16 +60,43 @@ module ppk_store_xbar
     write_row  = write_addr[ADDR_W-1:BANK_W];
   end
 
+  // Compare the port rows beside the arbiters, so that a grant only ANDs the winner in
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      for (int other = 0; other < PORTS; other++) begin
+        same_row[port][other] = (port_row[port] == port_row[other]);
+      end
+    end
+  end
+
+  // Give a load write its bank once it has waited WRITE_WAIT cycles
+  // A bank that a port requests every cycle would otherwise hold the load off as
+  // long as the traffic lasts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_wait_q <= '0;
+    end else if (!write_valid || write_ready) begin
+      write_wait_q <= '0;
+    end else if (!write_force) begin
+      write_wait_q <= write_wait_q + 1'b1;
+    end
+  end
+
+  assign write_force = (write_wait_q == WAIT_W'(WRITE_WAIT - 1));
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic [PORTS-1:0] request;
     logic [PORTS-1:0] winner;
     logic [ROW_W-1:0] winner_row;
+    logic             held;
     logic             write_here;
     logic             enable;
     logic [ROW_W-1:0] row;
 
+    assign held = write_force && (write_bank == BANK_W'(bank));
+
     for (genvar port = 0; port < PORTS; port++) begin : g_request
-      assign request[port] = port_req_valid[port] && port_req_bank[port][bank];
+      assign request[port] = port_req_valid[port] && port_req_bank[port][bank] && !held;
     end
 
     ppk_rr_arb #(
@@ -86,7 +118,7 @@ module ppk_store_xbar
         end
       end
       for (int port = 0; port < PORTS; port++) begin
-        bank_port_grant[bank][port] = request[port] && (port_row[port] == winner_row);
+        bank_port_grant[bank][port] = request[port] && ((winner & same_row[port]) != '0);
       end
     end
 
