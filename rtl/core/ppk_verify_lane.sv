@@ -5,7 +5,7 @@ module ppk_verify_lane
 #(
     parameter int unsigned INDEX_PORTS = 3,
     parameter int unsigned WORD_PORTS = 2,
-    parameter int unsigned FANOUT_PORTS = 2,
+    parameter int unsigned FANOUT_PORTS = 3,
     localparam int unsigned LIT_PORTS = INDEX_PORTS + WORD_PORTS
 ) (
     input logic clk,
@@ -62,9 +62,12 @@ module ppk_verify_lane
   localparam int unsigned CLASSES_LEN = 3;
   localparam int unsigned ROW_ENTRIES = INDEX_ENTRIES_PER_ROW;
   localparam int unsigned HITS = CLASSES_LEN * 2 * ROW_ENTRIES;
-  localparam int unsigned HIT_W = $clog2(HITS);
   localparam int unsigned WORDS = 3;
+  localparam int unsigned PAIR = 2;
   localparam int unsigned FLIGHT = 32;
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT);
+  localparam int unsigned FLIGHT_COUNT_W = $clog2(FLIGHT + 1);
+  localparam int unsigned RETIRE_W = $clog2(3 * PAIR + 1);
   localparam int unsigned ROW_W = $clog2(MAX_INDEX_ROWS);
 
   typedef struct packed {
@@ -112,6 +115,20 @@ module ppk_verify_lane
     logic [1:0]              offset;
   } hit_t;
 
+  typedef struct packed {
+    lookup_t                           meta;
+    logic                              solo;
+    logic [HITS-1:0]                   hits;
+    ppk_index_entry_t [HITS-1:0]       entries;
+    logic [31:0]                       key;
+    logic [STORE_BLOCK_W-1:0]          lit_blocks;
+  } walk_t;
+
+  typedef struct packed {
+    logic [PAIR-1:0] present;
+    hit_t [PAIR-1:0] literal;
+  } pair_t;
+
   // Intake stages
   logic                                                 accept;
   logic                                                 s1_valid_q;
@@ -148,90 +165,113 @@ module ppk_verify_lane
   logic             [        WIN_W-1:0]                 window_tail_q;
   logic             [  WIN_COUNT_W-1:0]                 window_count_q;
   logic                                                 window_alloc;
-  logic                                                 window_release;
+  logic             [        WIN_W-1:0]                 window_release;
+
+  // Index row requests, hashed and placed
+  logic             [2*CLASSES_LEN-1:0]                  index_req_valid;
+  logic             [2*CLASSES_LEN-1:0][ LIT_ADDR_W-1:0] index_req_addr;
+  logic             [2*CLASSES_LEN-1:0][STORE_BANKS-1:0] index_req_bank;
+  lookup_t                                               index_req_meta;
+  logic                                                  s4_valid_q;
+  logic                                                  s4_free;
+  lookup_t                                               s4_meta_q;
+  logic             [2*CLASSES_LEN-1:0]                  s4_req_valid_q;
+  logic             [2*CLASSES_LEN-1:0][ LIT_ADDR_W-1:0] s4_req_addr_q;
+  logic             [2*CLASSES_LEN-1:0][STORE_BANKS-1:0] s4_req_bank_q;
 
   // Index read step
-  lookup_t                                              index_in_meta;
-  logic                                                 index_in_ready;
-  logic             [2*CLASSES_LEN-1:0]                 index_in_req_valid;
-  logic             [2*CLASSES_LEN-1:0][LIT_ADDR_W-1:0] index_in_req_addr;
-  logic                                                 index_out_valid;
-  logic                                                 index_out_ready;
-  lookup_t                                              index_out_meta;
-  logic             [2*CLASSES_LEN-1:0][    WORD_W-1:0] index_out_data;
-  logic                                                 index_idle;
+  logic                                                  index_in_ready;
+  logic                                                  index_out_valid;
+  logic                                                  index_out_ready;
+  lookup_t                                               index_out_meta;
+  logic             [2*CLASSES_LEN-1:0][     WORD_W-1:0] index_out_data;
+  logic                                                  index_idle;
 
-  // Hit walker
-  ppk_index_entry_t [         HITS-1:0]                 walk_entries;
-  logic             [         HITS-1:0]                 walk_hits;
-  logic                                                 walk_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Tails and class flags are spent on the hit mask before this register
-  lookup_t                                              walk_meta_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ppk_index_entry_t [         HITS-1:0]                 walk_entries_q;
-  logic             [         HITS-1:0]                 walk_hits_q;
-  logic             [         HITS-1:0]                 walk_pick;
-  logic             [        HIT_W-1:0]                 walk_index;
-  logic                                                 walk_last;
-  logic                                                 walk_load;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Tail and more were used by the tail compare
-  ppk_index_entry_t                                     walk_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Hit walker, the two oldest candidates
+  ppk_index_entry_t [         HITS-1:0]                  walk_entries;
+  logic             [         HITS-1:0]                  walk_hits;
+  walk_t                                                 walk_incoming;
+  logic             [              1:0]                  walk_valid_q;
+  walk_t            [              1:0]                  walk_q;
+  logic             [              1:0]                  walk_next_valid;
+  walk_t            [              1:0]                  walk_next;
+  logic             [         HITS-1:0]                  first_pick;
+  logic             [         HITS-1:0]                  second_pick;
+  logic             [         HITS-1:0]                  next_pick;
+  logic                                                  first_one;
+  logic                                                  first_more;
+  logic                                                  next_one;
+  logic                                                  walk_advance;
 
-  // Literal word read step
-  hit_t                                                 word_in_meta;
-  logic                                                 word_in_ready;
-  logic             [        WORDS-1:0]                 word_in_req_valid;
-  logic             [        WORDS-1:0][LIT_ADDR_W-1:0] word_in_req_addr;
-  logic                                                 word_out_valid;
-  logic                                                 word_out_ready;
-  hit_t                                                 word_out_meta;
-  logic             [        WORDS-1:0][    WORD_W-1:0] word_out_data;
-  logic                                                 word_idle;
-  logic             [              1:0]                 word_span;
-  logic             [             31:0]                 walk_key_q;
-  logic             [STORE_BLOCK_W-1:0]                 walk_lit_blocks_q;
-  logic             [             31:0]                 compare_key_q;
-  logic             [STORE_BLOCK_W-1:0]                 compare_rule_blocks_q;
+  // Literal word read step, two literals an item
+  pair_t                                                 word_req_meta;
+  logic             [   PAIR*WORDS-1:0]                  word_req_valid;
+  logic             [   PAIR*WORDS-1:0][ LIT_ADDR_W-1:0] word_req_addr;
+  logic             [   PAIR*WORDS-1:0][STORE_BANKS-1:0] word_req_bank;
+  logic                                                  pair_valid_q;
+  logic                                                  pair_free;
+  pair_t                                                 pair_meta_q;
+  logic             [   PAIR*WORDS-1:0]                  pair_req_valid_q;
+  logic             [   PAIR*WORDS-1:0][ LIT_ADDR_W-1:0] pair_req_addr_q;
+  logic             [   PAIR*WORDS-1:0][STORE_BANKS-1:0] pair_req_bank_q;
+  logic                                                  word_in_ready;
+  logic                                                  word_out_valid;
+  logic                                                  word_out_ready;
+  pair_t                                                 word_out_meta;
+  logic             [   PAIR*WORDS-1:0][     WORD_W-1:0] word_out_data;
+  logic                                                  word_idle;
 
   // Literal compare
-  logic                                                 compare_valid_q;
+  logic                                                  compare_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The granule offset was spent on the alignment
-  hit_t                                                 compare_item_q;
+  pair_t                                                 compare_pair_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [ TAIL_BYTES*8-1:0]                 compare_bytes_q;
-  logic             [ TAIL_BYTES*8-1:0]                 aligned;
-  logic             [              6:0]                 shift_bytes;
-  logic             [   TAIL_BYTES-1:0]                 byte_match;
-  logic                                                 literal_equal;
-  logic                                                 confirmed;
-  logic                                                 within_history;
-  logic                                                 has_records;
-  logic                                                 forward;
-  logic                                                 compare_done;
-  logic                                                 compare_load;
+  logic             [         PAIR-1:0][TAIL_BYTES*8-1:0] compare_bytes_q;
+  logic             [         PAIR-1:0][           31:0] compare_key_q;
+  logic             [         PAIR-1:0][STORE_BLOCK_W-1:0] compare_rule_blocks_q;
+  logic             [         PAIR-1:0][TAIL_BYTES*8-1:0] aligned;
+  logic             [         PAIR-1:0]                  confirmed;
+  logic             [         PAIR-1:0]                  has_records;
+  logic             [         PAIR-1:0]                  forward;
+  logic             [         PAIR-1:0]                  release_window;
+  logic                                                  compare_done;
+  logic                                                  compare_load;
 
   // Fanout
-  logic                                                 fanout_in_ready;
-  logic                                                 fanout_retire;
-  logic                                                 fanout_idle;
+  logic                                                  fanout_in_ready;
+  logic             [     RETIRE_W-1:0]                  fanout_retire;
+  logic                                                  fanout_idle;
+  logic             [         PAIR-1:0][      TAG_W-1:0] fanout_tag;
+  logic             [         PAIR-1:0][      POS_W-1:0] fanout_pos;
+  logic             [         PAIR-1:0][RULE_ADDR_W-1:0] fanout_rule_base;
+  logic             [         PAIR-1:0][      REC_W-1:0] fanout_rec;
+  logic             [         PAIR-1:0][FANOUT_CNT_W-1:0] fanout_cnt;
+  logic             [         PAIR-1:0][  LIT_LEN_W-1:0] fanout_lit_len;
+  logic             [         PAIR-1:0][            2:0] fanout_len_mask;
+  logic             [         PAIR-1:0]                  fanout_last;
 
   // Progress
-  logic                                                 flight_ready;
-  logic                                                 flight_valid;
-  ppk_watermark_t                                       flight_oldest;
-  ppk_watermark_t                                       watermark_q;
+  ppk_watermark_t                                        flight_q           [FLIGHT];
+  logic             [     FLIGHT_W-1:0]                  flight_head_q;
+  logic             [     FLIGHT_W-1:0]                  flight_tail_q;
+  logic             [FLIGHT_COUNT_W-1:0]                 flight_count_q;
+  logic                                                  flight_ready;
+  logic                                                  flight_valid;
+  ppk_watermark_t                                        flight_oldest;
+  ppk_watermark_t                                        watermark_q;
+
+  // Confirmations waiting for the one-bit status port
+  logic             [             31:0]                  confirm_pending_q;
+  logic             [             32:0]                  confirm_total;
 
   // Lane state
-  logic                                                 event_refused;
-  logic                                                 event_taken;
-  logic                                                 event_refused_q;
+  logic                                                  event_refused;
+  logic                                                  event_taken;
+  logic                                                  event_refused_q;
 
   // Take an item when intake and windows have room
-  assign s3_move = s3_valid_q && index_in_ready;
+  assign s3_move = s3_valid_q && s4_free;
   assign s3_free = !s3_valid_q || s3_move;
   assign s2_move = s2_valid_q && s3_free;
   assign s2_free = !s2_valid_q || s2_move;
@@ -309,12 +349,8 @@ module ppk_verify_lane
       if (window_alloc) begin
         window_tail_q <= window_tail_q + 1'b1;
       end
-      if (window_release) begin
-        window_head_q <= window_head_q + 1'b1;
-      end
-      if (window_alloc != window_release) begin
-        window_count_q <= window_alloc ? window_count_q + 1'b1 : window_count_q - 1'b1;
-      end
+      window_head_q  <= window_head_q + window_release;
+      window_count_q <= window_count_q + WIN_COUNT_W'(window_alloc) - WIN_COUNT_W'(window_release);
     end
   end
 
@@ -326,7 +362,7 @@ module ppk_verify_lane
     end
   end
 
-  // Hash the folded tail for each fired length class
+  // Hash the folded tail for each fired length class and place the rows
   always_comb begin
     logic [           31:0] value;
     logic [      ROW_W-1:0] row_mask;
@@ -340,21 +376,21 @@ module ppk_verify_lane
     fired[1] = prefilter && (s3_cand_q.buckets[BUCKET_LONG_LO-1:BUCKET_LEN3_LO] != '0);
     fired[2] = prefilter && (s3_cand_q.buckets[BUCKETS-1:BUCKET_LONG_LO] != '0);
     second = fired & {CLASSES_LEN{row_mask != '0}};
-    index_in_meta.tag = s3_cand_q.tag;
-    index_in_meta.slot = s3_cand_q.slot;
-    index_in_meta.pos = s3_cand_q.pos;
-    index_in_meta.prefilter = prefilter;
-    index_in_meta.fanout_rec = s3_cand_q.fanout_rec;
-    index_in_meta.fanout_cnt = s3_cand_q.fanout_cnt;
-    index_in_meta.lit_len = s3_cand_q.lit_len;
-    index_in_meta.len_mask = s3_cand_q.len_mask;
-    index_in_meta.fired = fired;
-    index_in_meta.second = second;
-    index_in_meta.window = s3_window_q;
-    index_in_meta.lit_base = s3_layout_q.lit_base;
-    index_in_meta.rule_base = s3_layout_q.rule_base;
-    index_in_meta.raw_tail = s3_raw_q;
-    index_in_meta.fold_tail = s3_fold_q;
+    index_req_meta.tag = s3_cand_q.tag;
+    index_req_meta.slot = s3_cand_q.slot;
+    index_req_meta.pos = s3_cand_q.pos;
+    index_req_meta.prefilter = prefilter;
+    index_req_meta.fanout_rec = s3_cand_q.fanout_rec;
+    index_req_meta.fanout_cnt = s3_cand_q.fanout_cnt;
+    index_req_meta.lit_len = s3_cand_q.lit_len;
+    index_req_meta.len_mask = s3_cand_q.len_mask;
+    index_req_meta.fired = fired;
+    index_req_meta.second = second;
+    index_req_meta.window = s3_window_q;
+    index_req_meta.lit_base = s3_layout_q.lit_base;
+    index_req_meta.rule_base = s3_layout_q.rule_base;
+    index_req_meta.raw_tail = s3_raw_q;
+    index_req_meta.fold_tail = s3_fold_q;
     for (int length_class = 0; length_class < CLASSES_LEN; length_class++) begin
       value = {s3_fold_q[7:0], s3_fold_q[15:8], s3_fold_q[23:16], s3_fold_q[31:24]};
       if (length_class == 0) begin
@@ -363,13 +399,36 @@ module ppk_verify_lane
         value[31:24] = '0;
       end
       row = ROW_W'(index_hash(value, 2'(length_class), s3_layout_q.key)) & row_mask;
-      index_in_req_valid[length_class] = fired[length_class];
-      index_in_req_valid[CLASSES_LEN+length_class] = second[length_class];
-      index_in_req_addr[length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
+      index_req_valid[length_class] = fired[length_class];
+      index_req_valid[CLASSES_LEN+length_class] = second[length_class];
+      index_req_addr[length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
           store_place(RULE_ADDR_W'(row), s3_layout_q.lit_blocks, s3_layout_q.key));
-      index_in_req_addr[CLASSES_LEN+length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
+      index_req_addr[CLASSES_LEN+length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
           store_place(RULE_ADDR_W'(ROW_W'(row + 1'b1) & row_mask), s3_layout_q.lit_blocks,
                       s3_layout_q.key));
+    end
+    for (int req = 0; req < 2 * CLASSES_LEN; req++) begin
+      index_req_bank[req] = STORE_BANKS'(1) << store_bank(RULE_ADDR_W'(index_req_addr[req]));
+    end
+  end
+
+  // Register the placed rows, so that the queue write only packs them
+  assign s4_free = !s4_valid_q || index_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else if (s4_free) begin
+      s4_valid_q <= s3_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_move) begin
+      s4_meta_q      <= index_req_meta;
+      s4_req_valid_q <= index_req_valid;
+      s4_req_addr_q  <= index_req_addr;
+      s4_req_bank_q  <= index_req_bank;
     end
   end
 
@@ -382,11 +441,12 @@ module ppk_verify_lane
   ) u_index (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_valid      (s3_valid_q),
+      .in_valid      (s4_valid_q),
       .in_ready      (index_in_ready),
-      .in_meta       (index_in_meta),
-      .in_req_valid  (index_in_req_valid),
-      .in_req_addr   (index_in_req_addr),
+      .in_meta       (s4_meta_q),
+      .in_req_valid  (s4_req_valid_q),
+      .in_req_addr   (s4_req_addr_q),
+      .in_req_bank   (s4_req_bank_q),
       .port_req_valid(lit_req_valid[INDEX_PORTS-1:0]),
       .port_req_addr (lit_req_addr[INDEX_PORTS-1:0]),
       .port_req_bank (lit_req_bank[INDEX_PORTS-1:0]),
@@ -436,95 +496,187 @@ module ppk_verify_lane
       walk_hits[hit] = use_entry && (entry_value.tail[7:0] == tail_bytes[23:16]) &&
                        (entry_value.tail[15:8] == tail_bytes[15:8]);
     end
+    walk_incoming.meta = index_out_meta;
+    walk_incoming.solo = !index_out_meta.prefilter || (walk_hits == '0);
+    walk_incoming.hits = walk_hits;
+    walk_incoming.entries = walk_entries;
+    walk_incoming.key = rsm_verify_layout[index_out_meta.slot].key;
+    walk_incoming.lit_blocks = rsm_verify_layout[index_out_meta.slot].lit_blocks;
   end
 
-  // Walk the hits of one candidate, one a cycle
+  // Pick two literals a cycle: the two lowest hits of the oldest candidate, or its last
+  // hit and the first literal of the next. A candidate without hits is one literal.
   always_comb begin
-    walk_pick  = walk_hits_q & (~walk_hits_q + 1'b1);
-    walk_index = '0;
-    for (int hit = 0; hit < HITS; hit++) begin
-      if (walk_pick[hit]) begin
-        walk_index = HIT_W'(hit);
+    logic [HITS-1:0] rest;
+    first_pick  = walk_q[0].hits & (~walk_q[0].hits + 1'b1);
+    rest        = walk_q[0].hits & ~first_pick;
+    second_pick = rest & (~rest + 1'b1);
+    first_one   = walk_q[0].solo || (rest == '0);
+    first_more  = !walk_q[0].solo && ((rest & ~second_pick) != '0);
+    next_pick   = walk_q[1].hits & (~walk_q[1].hits + 1'b1);
+    next_one    = walk_q[1].solo || ((walk_q[1].hits & ~next_pick) == '0);
+  end
+
+  assign pair_free = !pair_valid_q || word_in_ready;
+  assign walk_advance = walk_valid_q[0] && pair_free;
+
+  // Build each literal of the pair with its word reads placed
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The tails and class flags were spent on the hit mask
+    walk_t            source;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [HITS-1:0]  pick;
+    logic             last;
+    logic             present;
+    logic             hit_present;
+    ppk_index_entry_t entry;
+    hit_t             item;
+    logic [1:0]       span;
+    for (int slot = 0; slot < PAIR; slot++) begin
+      if (slot == 0) begin
+        source  = walk_q[0];
+        pick    = first_pick;
+        last    = first_one;
+        present = walk_valid_q[0];
+      end else if (!first_one) begin
+        source  = walk_q[0];
+        pick    = second_pick;
+        last    = !first_more;
+        present = walk_valid_q[0];
+      end else begin
+        source  = walk_q[1];
+        pick    = next_pick;
+        last    = next_one;
+        present = walk_valid_q[1];
+      end
+      entry = '0;
+      for (int hit = 0; hit < HITS; hit++) begin
+        if (pick[hit]) begin
+          entry = entry | source.entries[hit];
+        end
+      end
+      hit_present = source.meta.prefilter && !source.solo;
+      item.tag = source.meta.tag;
+      item.slot = source.meta.slot;
+      item.pos = source.meta.pos;
+      item.direct = !source.meta.prefilter;
+      item.lookup = hit_present;
+      item.last = last;
+      item.window_free = source.meta.prefilter;
+      item.window = source.meta.window;
+      item.rule_base = source.meta.rule_base;
+      item.nocase = entry.nocase;
+      item.long_literal = hit_present && (entry.len_m1 >= 6'd3);
+      item.offset = entry.granule[1:0];
+      if (source.meta.prefilter) begin
+        item.rec = REC_W'(entry.fanout_rec);
+        item.cnt = FANOUT_CNT_W'(entry.fanout_cnt_m1) + 1'b1;
+        item.lit_len = LIT_LEN_W'(entry.len_m1) + 1'b1;
+        item.len_mask = 3'b010;
+      end else begin
+        item.rec = source.meta.fanout_rec;
+        item.cnt = source.meta.fanout_cnt;
+        item.lit_len = source.meta.lit_len;
+        item.len_mask = source.meta.len_mask;
+      end
+      word_req_meta.present[slot] = present;
+      word_req_meta.literal[slot] = item;
+      span = 2'((7'({entry.granule[1:0], 3'b000}) + 7'(entry.len_m1)) >> 5);
+      for (int word = 0; word < WORDS; word++) begin
+        word_req_valid[slot*WORDS+word] = present && item.long_literal && (2'(word) <= span);
+        word_req_addr[slot*WORDS+word] = source.meta.lit_base + LIT_ADDR_W'(store_place(
+            RULE_ADDR_W'(LIT_ADDR_W'(entry.granule >> 2) + LIT_ADDR_W'(word)), source.lit_blocks,
+            source.key));
+        word_req_bank[slot*WORDS+word] = STORE_BANKS'(1) << store_bank(
+            RULE_ADDR_W'(word_req_addr[slot*WORDS+word]));
       end
     end
-    walk_last  = ((walk_hits_q & ~walk_pick) == '0);
-    walk_entry = walk_entries_q[walk_index];
   end
 
-  assign walk_load = !walk_valid_q || (walk_last && word_in_ready);
-  assign index_out_ready = walk_load;
+  // Step the walker: drop what the pair took, keep the oldest first, fill from the index
+  always_comb begin
+    walk_t [1:0] after;
+    logic  [1:0] remains;
+    logic  [1:0] count;
+    after   = walk_q;
+    remains = walk_valid_q;
+    if (walk_advance) begin
+      if (first_more) begin
+        after[0].hits = walk_q[0].hits & ~first_pick & ~second_pick;
+      end else begin
+        remains[0] = 1'b0;
+      end
+      if (first_one && walk_valid_q[1]) begin
+        if (next_one) begin
+          remains[1] = 1'b0;
+        end else begin
+          after[1].hits = walk_q[1].hits & ~next_pick;
+        end
+      end
+    end
+    walk_next = '0;
+    walk_next_valid = '0;
+    count = '0;
+    for (int index = 0; index < 2; index++) begin
+      if (remains[index]) begin
+        walk_next[count[0]] = after[index];
+        walk_next_valid[count[0]] = 1'b1;
+        count = count + 1'b1;
+      end
+    end
+    index_out_ready = (count < 2'd2);
+    if (index_out_valid && (count < 2'd2)) begin
+      walk_next[count[0]] = walk_incoming;
+      walk_next_valid[count[0]] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_valid_q <= 1'b0;
-      walk_hits_q  <= '0;
-    end else if (walk_load) begin
-      walk_valid_q <= index_out_valid;
-      walk_hits_q  <= walk_hits;
-    end else if (word_in_ready) begin
-      walk_hits_q <= walk_hits_q & ~walk_pick;
+      walk_valid_q <= '0;
+    end else begin
+      walk_valid_q <= walk_next_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk_load && index_out_valid) begin
-      walk_meta_q <= index_out_meta;
-      walk_entries_q <= walk_entries;
-      walk_key_q <= rsm_verify_layout[index_out_meta.slot].key;
-      walk_lit_blocks_q <= rsm_verify_layout[index_out_meta.slot].lit_blocks;
+    walk_q <= walk_next;
+  end
+
+  // Register the pair with its placed words ahead of the word queues
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q <= 1'b0;
+    end else if (pair_free) begin
+      pair_valid_q <= walk_advance;
     end
   end
 
-  // Build the literal read for the picked hit
-  always_comb begin
-    logic hit_present;
-    hit_present = walk_meta_q.prefilter && (walk_hits_q != '0);
-    word_in_meta.tag = walk_meta_q.tag;
-    word_in_meta.slot = walk_meta_q.slot;
-    word_in_meta.pos = walk_meta_q.pos;
-    word_in_meta.direct = !walk_meta_q.prefilter;
-    word_in_meta.lookup = hit_present;
-    word_in_meta.last = walk_last;
-    word_in_meta.window_free = walk_meta_q.prefilter;
-    word_in_meta.window = walk_meta_q.window;
-    word_in_meta.rule_base = walk_meta_q.rule_base;
-    word_in_meta.nocase = walk_entry.nocase;
-    word_in_meta.long_literal = hit_present && (walk_entry.len_m1 >= 6'd3);
-    word_in_meta.offset = walk_entry.granule[1:0];
-    if (walk_meta_q.prefilter) begin
-      word_in_meta.rec = REC_W'(walk_entry.fanout_rec);
-      word_in_meta.cnt = FANOUT_CNT_W'(walk_entry.fanout_cnt_m1) + 1'b1;
-      word_in_meta.lit_len = LIT_LEN_W'(walk_entry.len_m1) + 1'b1;
-      word_in_meta.len_mask = 3'b010;
-    end else begin
-      word_in_meta.rec = walk_meta_q.fanout_rec;
-      word_in_meta.cnt = walk_meta_q.fanout_cnt;
-      word_in_meta.lit_len = walk_meta_q.lit_len;
-      word_in_meta.len_mask = walk_meta_q.len_mask;
-    end
-    word_span = 2'((7'({walk_entry.granule[1:0], 3'b000}) + 7'(walk_entry.len_m1)) >> 5);
-    for (int word = 0; word < WORDS; word++) begin
-      word_in_req_valid[word] = word_in_meta.long_literal && (2'(word) <= word_span);
-      word_in_req_addr[word] = walk_meta_q.lit_base + LIT_ADDR_W'(store_place(
-          RULE_ADDR_W'(LIT_ADDR_W'(walk_entry.granule >> 2) + LIT_ADDR_W'(word)),
-          walk_lit_blocks_q, walk_key_q));
+  always_ff @(posedge clk) begin
+    if (walk_advance) begin
+      pair_meta_q      <= word_req_meta;
+      pair_req_valid_q <= word_req_valid;
+      pair_req_addr_q  <= word_req_addr;
+      pair_req_bank_q  <= word_req_bank;
     end
   end
 
   ppk_verify_read #(
       .PORTS  (WORD_PORTS),
-      .REQS   (WORDS),
-      .META_W ($bits(hit_t)),
+      .REQS   (PAIR * WORDS),
+      .META_W ($bits(pair_t)),
       .ADDR_W (LIT_ADDR_W),
       .ENTRIES(4)
   ) u_word (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_valid      (walk_valid_q),
+      .in_valid      (pair_valid_q),
       .in_ready      (word_in_ready),
-      .in_meta       (word_in_meta),
-      .in_req_valid  (word_in_req_valid),
-      .in_req_addr   (word_in_req_addr),
+      .in_meta       (pair_meta_q),
+      .in_req_valid  (pair_req_valid_q),
+      .in_req_addr   (pair_req_addr_q),
+      .in_req_bank   (pair_req_bank_q),
       .port_req_valid(lit_req_valid[LIT_PORTS-1:INDEX_PORTS]),
       .port_req_addr (lit_req_addr[LIT_PORTS-1:INDEX_PORTS]),
       .port_req_bank (lit_req_bank[LIT_PORTS-1:INDEX_PORTS]),
@@ -537,13 +689,17 @@ module ppk_verify_lane
       .idle          (word_idle)
   );
 
-  // Line the literal bytes up with the window, last byte at byte 63
-  assign shift_bytes = 7'({word_out_meta.offset, 3'b000}) + 7'(word_out_meta.lit_len);
-
+  // Line each literal's bytes up with the window, last byte at byte 63
   always_comb begin
     logic [(WORDS*WORD_BYTES+TAIL_BYTES)*8-1:0] extended;
-    extended = {word_out_data[2], word_out_data[1], word_out_data[0], {(TAIL_BYTES * 8) {1'b0}}};
-    aligned  = (TAIL_BYTES * 8)'(extended >> {shift_bytes, 3'b000});
+    logic [6:0] shift_bytes;
+    for (int slot = 0; slot < PAIR; slot++) begin
+      shift_bytes = 7'({word_out_meta.literal[slot].offset, 3'b000}) +
+                    7'(word_out_meta.literal[slot].lit_len);
+      extended = {word_out_data[slot*WORDS+2], word_out_data[slot*WORDS+1],
+                  word_out_data[slot*WORDS], {(TAIL_BYTES * 8) {1'b0}}};
+      aligned[slot] = (TAIL_BYTES * 8)'(extended >> {shift_bytes, 3'b000});
+    end
   end
 
   assign compare_load   = !compare_valid_q || compare_done;
@@ -559,52 +715,75 @@ module ppk_verify_lane
 
   always_ff @(posedge clk) begin
     if (compare_load && word_out_valid) begin
-      compare_item_q <= word_out_meta;
+      compare_pair_q <= word_out_meta;
       compare_bytes_q <= aligned;
-      compare_key_q <= rsm_verify_layout[word_out_meta.slot].key;
-      compare_rule_blocks_q <= rsm_verify_layout[word_out_meta.slot].rule_blocks;
+      for (int slot = 0; slot < PAIR; slot++) begin
+        compare_key_q[slot] <= rsm_verify_layout[word_out_meta.literal[slot].slot].key;
+        compare_rule_blocks_q[slot] <=
+            rsm_verify_layout[word_out_meta.literal[slot].slot].rule_blocks;
+      end
     end
   end
 
-  // Compare the literal against raw or folded history
+  // Compare each literal against raw or folded history
+  // A literal that reaches back past the flow's restart point, whose bytes read as zero,
+  // is refused.
   always_comb begin
     logic [TAIL_BYTES*8-1:0] history;
-    history = compare_item_q.nocase ? window_fold_q[compare_item_q.window] :
-                                      window_raw_q[compare_item_q.window];
-    for (int index = 0; index < TAIL_BYTES; index++) begin
-      byte_match[index] = (compare_bytes_q[index*8+:8] == history[index*8+:8]) ||
-                          (7'(index) < 7'(TAIL_BYTES) - 7'(compare_item_q.lit_len));
+    logic [  TAIL_BYTES-1:0] byte_match;
+    logic                    within_history;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The slot and granule offset were used before the compare
+    hit_t                    item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < PAIR; slot++) begin
+      item = compare_pair_q.literal[slot];
+      history = item.nocase ? window_fold_q[item.window] : window_raw_q[item.window];
+      for (int index = 0; index < TAIL_BYTES; index++) begin
+        byte_match[index] = (compare_bytes_q[slot][index*8+:8] == history[index*8+:8]) ||
+                            (7'(index) < 7'(TAIL_BYTES) - 7'(item.lit_len));
+      end
+      within_history = (item.lit_len <= window_len_q[item.window]);
+      confirmed[slot] = compare_pair_q.present[slot] && item.lookup && within_history &&
+                        (!item.long_literal || (&byte_match));
+      has_records[slot] = item.direct || confirmed[slot];
+      forward[slot] = compare_pair_q.present[slot] && (has_records[slot] || item.last);
+      release_window[slot] = compare_pair_q.present[slot] && item.last && item.window_free;
+      fanout_tag[slot] = item.tag;
+      fanout_pos[slot] = item.pos;
+      fanout_rule_base[slot] = item.rule_base;
+      fanout_rec[slot] = item.rec;
+      fanout_cnt[slot] = item.cnt;
+      fanout_lit_len[slot] = item.lit_len;
+      fanout_len_mask[slot] = item.len_mask;
+      fanout_last[slot] = item.last;
     end
   end
 
-  assign literal_equal = &byte_match;
-  // Refuse a literal that reaches back past the flow's restart point, whose bytes read as zero
-  assign within_history = (compare_item_q.lit_len <= window_len_q[compare_item_q.window]);
-  assign confirmed = compare_item_q.lookup && within_history &&
-                     (!compare_item_q.long_literal || literal_equal);
-  assign has_records = compare_item_q.direct || confirmed;
-  assign forward = has_records || compare_item_q.last;
-  assign compare_done = compare_valid_q && (!forward || fanout_in_ready);
-  assign window_release = compare_done && compare_item_q.last && compare_item_q.window_free;
+  assign compare_done = compare_valid_q && ((forward == '0) || fanout_in_ready);
+  assign window_release = compare_done ?
+      WIN_W'(release_window[0]) + WIN_W'(release_window[1]) : '0;
 
   ppk_fanout #(
-      .FANOUT_PORTS(FANOUT_PORTS)
+      .FANOUT_PORTS(FANOUT_PORTS),
+      .PAIR        (PAIR)
   ) u_fanout (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .in_valid                (compare_valid_q && forward),
+      .in_valid                (compare_valid_q && (forward != '0)),
       .in_ready                (fanout_in_ready),
-      .in_tag                  (compare_item_q.tag),
-      .in_pos                  (compare_item_q.pos),
-      .in_rule_base            (compare_item_q.rule_base),
+      .in_present              (forward),
+      .in_tag                  (fanout_tag),
+      .in_pos                  (fanout_pos),
+      .in_rule_base            (fanout_rule_base),
       .in_rule_blocks          (compare_rule_blocks_q),
       .in_key                  (compare_key_q),
-      .in_rec                  (compare_item_q.rec),
-      .in_cnt                  (compare_item_q.cnt),
-      .in_lit_len              (compare_item_q.lit_len),
-      .in_len_mask             (compare_item_q.len_mask),
+      .in_rec                  (fanout_rec),
+      .in_cnt                  (fanout_cnt),
+      .in_lit_len              (fanout_lit_len),
+      .in_len_mask             (fanout_len_mask),
       .in_has_records          (has_records),
-      .in_last                 (compare_item_q.last),
+      .in_last                 (fanout_last),
       .rule_req_valid          (rule_req_valid),
       .rule_req_addr           (rule_req_addr),
       .rule_req_bank           (rule_req_bank),
@@ -618,24 +797,30 @@ module ppk_verify_lane
       .fanout_idle             (fanout_idle)
   );
 
-  // Keep the position of every item in flight
-  ppk_fifo #(
-      .WIDTH($bits(ppk_watermark_t)),
-      .DEPTH(FLIGHT)
-  ) u_flight (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (accept),
-      .in_ready (flight_ready),
-      .in_data  ({lane_verify_cand.tag, lane_verify_cand.pos}),
-      .out_valid(flight_valid),
-      .out_ready(fanout_retire),
-      .out_data (flight_oldest),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Occupancy is not needed, the ready is enough
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // Keep the position of every item in flight, retired up to six a cycle
+  assign flight_ready  = (flight_count_q != FLIGHT_COUNT_W'(FLIGHT));
+  assign flight_valid  = (flight_count_q != '0);
+  assign flight_oldest = flight_q[flight_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_head_q  <= '0;
+      flight_tail_q  <= '0;
+      flight_count_q <= '0;
+    end else begin
+      if (accept) begin
+        flight_tail_q <= flight_tail_q + 1'b1;
+      end
+      flight_head_q  <= flight_head_q + FLIGHT_W'(fanout_retire);
+      flight_count_q <= flight_count_q + FLIGHT_COUNT_W'(accept) - FLIGHT_COUNT_W'(fanout_retire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      flight_q[flight_tail_q] <= {lane_verify_cand.tag, lane_verify_cand.pos};
+    end
+  end
 
   // Pass the lane watermark on, held below the oldest item in flight
   // The mark must follow each retirement, since a tracker whose event FIFO is full above the
@@ -670,9 +855,21 @@ module ppk_verify_lane
     end
   end
 
+  // Pulse one confirmation a cycle, since the status port is one bit wide
+  assign confirm_total = 33'(confirm_pending_q) +
+      (compare_done ? 33'(confirmed[0]) + 33'(confirmed[1]) : 33'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      confirm_pending_q <= '0;
+    end else if (confirm_total != '0) begin
+      confirm_pending_q <= 32'(confirm_total - 1'b1);
+    end
+  end
+
   // Status
   assign verify_csr_candidate = accept;
-  assign verify_csr_confirm = compare_done && confirmed;
+  assign verify_csr_confirm = (confirm_total != '0);
   assign verify_lane_idle = !flight_valid && index_idle && word_idle && fanout_idle;
 
 endmodule

@@ -12,12 +12,14 @@ module ppk_verify_read
     input logic clk,
     input logic rst_n,
 
-    // Items with up to REQS word reads, read r on port r mod PORTS
-    input  logic                          in_valid,
-    output logic                          in_ready,
-    input  logic [META_W-1:0]             in_meta,
-    input  logic [  REQS-1:0]             in_req_valid,
-    input  logic [  REQS-1:0][ADDR_W-1:0] in_req_addr,
+    // Items with up to REQS word reads, read r on port r mod PORTS, each with its
+    // one-hot bank, folded by the caller in the stage before
+    input  logic                               in_valid,
+    output logic                               in_ready,
+    input  logic [META_W-1:0]                  in_meta,
+    input  logic [  REQS-1:0]                  in_req_valid,
+    input  logic [  REQS-1:0][     ADDR_W-1:0] in_req_addr,
+    input  logic [  REQS-1:0][STORE_BANKS-1:0] in_req_bank,
 
     // Store ports
     output logic [PORTS-1:0]             port_req_valid,
@@ -107,7 +109,7 @@ module ppk_verify_read
         value.entry = tail_q;
         value.req = REQ_W'(req);
         value.addr = in_req_addr[req];
-        value.bank = STORE_BANKS'(1) << store_bank(RULE_ADDR_W'(in_req_addr[req]));
+        value.bank = in_req_bank[req];
         for (int slot = 0; slot < SHARE; slot++) begin
           if (in_req_valid[req] && (count == QUEUE_COUNT_W'(slot))) begin
             share_valid[slot] = 1'b1;
