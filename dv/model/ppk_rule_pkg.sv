@@ -18,7 +18,12 @@ package ppk_rule_pkg;
   localparam int MAX_ANCHOR = 65535;
   localparam int MAX_BITMAP_HORIZON = 63;
   localparam int MAX_EVENTS_PER_POS = 12;
+  localparam int MAX_EXAMINED_PER_POS = 6;
+  localparam int MAX_ITEMS_PER_POS = 3;
+  localparam int MAX_LIT_WORDS_PER_POS = 2;
+  localparam int MAX_RULE_WORDS_PER_POS = 6;
   localparam int SPAN_CHECKED_LEN = 40;
+  localparam int ONE_WORD_LEN = 32;
   localparam int MAX_ROWS_LOG2 = 11;
   localparam int LIT_STORE_WORDS = 4096;
   localparam int RULE_STORE_WORDS = 16384;
@@ -102,6 +107,20 @@ package ppk_rule_pkg;
   int sc_lit_area[$];
   int sc_list[$];
   int sc_dp[66 * 34];
+  int sc_lit_granule[MAX_LITERALS + MAX_APPROX];
+
+  // Per-position scratch: class 0 groups by two folded tail bytes, class 1 and 2
+  // groups by three in a chained table, one-byte lists by folded byte
+  int sc_pair_count[65536];
+  int sc_pair_rule_words[65536];
+  int sc_tail_head[16384];
+  int sc_tail_key[$];
+  int sc_tail_count[$];
+  int sc_tail_lit_words[$];
+  int sc_tail_rule_words[$];
+  int sc_tail_next[$];
+  int sc_fold_one[256];
+  int sc_fold_one_words[256];
 
   // Byte buffer
   class ppk_bytes;
@@ -471,6 +490,8 @@ package ppk_rule_pkg;
       if (message != "") return message;
       message = this.place_index();
       if (message != "") return message;
+      message = this.check_positions();
+      if (message != "") return message;
       this.build_prefilter();
       this.write_image();
       return "";
@@ -625,13 +646,23 @@ package ppk_rule_pkg;
       sc_rec_last.delete();
       for (int l = 0; l < lt_size; l++) begin
         if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
+        this.pad_record(lt_records[lt_base + l]);
         sc_lit_first_rec[l] = sc_rec_comp.size();
         this.add_records_of(l);
         sc_lit_nrec[l] = sc_rec_comp.size() - sc_lit_first_rec[l];
       end
       for (int b = 0; b < 256; b++) begin
-        sc_byte_rec_first[b] = sc_rec_comp.size();
         folded = rs_fold_table[index][b];
+        total = 0;
+        for (int l = 0; l < lt_size; l++) begin
+          kind = lt_kind[lt_base + l];
+          first_byte = lt_bytes[lt_off[lt_base + l]];
+          if (kind == KIND_APPROX || lt_len[lt_base + l] != 1) continue;
+          if ((kind == KIND_CASE && first_byte == b) || (kind == KIND_NOCASE && first_byte == folded))
+            total += lt_records[lt_base + l];
+        end
+        this.pad_record(total);
+        sc_byte_rec_first[b] = sc_rec_comp.size();
         for (int l = 0; l < lt_size; l++) begin
           kind = lt_kind[lt_base + l];
           first_byte = lt_bytes[lt_off[lt_base + l]];
@@ -645,6 +676,7 @@ package ppk_rule_pkg;
       end
       for (int l = 0; l < lt_size; l++) begin
         if (lt_kind[lt_base + l] != KIND_APPROX) continue;
+        this.pad_record(lt_records[lt_base + l]);
         sc_lit_first_rec[l] = sc_rec_comp.size();
         this.add_records_of(l);
         sc_lit_nrec[l] = sc_rec_comp.size() - sc_lit_first_rec[l];
@@ -656,6 +688,15 @@ package ppk_rule_pkg;
       total = this.events_per_position();
       if (total > MAX_EVENTS_PER_POS) return $sformatf("component events per position: %0d can fire at once", total);
       return "";
+    endfunction
+
+    // Start a list of an even number of records on a word, which saves a rule store word
+    function void pad_record(int count);
+      if (count % 2 != 0 || sc_rec_comp.size() % 2 == 0) return;
+      sc_rec_comp.push_back(-1);
+      sc_rec_rule.push_back(-1);
+      sc_rec_k.push_back(0);
+      sc_rec_last.push_back(0);
     endfunction
 
     function void add_records_of(int l);
@@ -835,12 +876,15 @@ package ppk_rule_pkg;
         for (int j = 0; j < 3 && j < n; j++) entry[8 + 8 * j +: 8] = lt_bytes[off + n - 1 - j];
         if (n >= 4) begin
 
-          // Skip granules so that a long literal spans at most two words
-          while (n > SPAN_CHECKED_LEN && 8 * (granule % 4) + n > 64) begin
+          // Skip granules so that a literal of up to 32 bytes stays in one word and a
+          // longer one spans at most two
+          while ((n > SPAN_CHECKED_LEN && 8 * (granule % 4) + n > 64) ||
+                 (n <= ONE_WORD_LEN && 8 * (granule % 4) + n > 32)) begin
             for (int j = 0; j < 8; j++) sc_lit_area.push_back(8'h00);
             granule++;
           end
           entry[45:32] = granule;
+          sc_lit_granule[l] = granule;
           for (int j = 0; j < 8 * ((n + 7) / 8); j++) sc_lit_area.push_back(j < n ? lt_bytes[off + j] : 8'h00);
           granule += (n + 7) / 8;
         end
@@ -850,6 +894,142 @@ package ppk_rule_pkg;
       end
       lit_words = rows + (sc_lit_area.size() + 31) / 32;
       if (lit_words > LIT_STORE_WORDS) return $sformatf("literal store words: %0d above %0d", lit_words, LIT_STORE_WORDS);
+      return "";
+    endfunction
+
+    // Record words read for a list of records
+    function int record_words(int first, int count);
+      return count == 0 ? 0 : (first % 2 + count + 1) / 2;
+    endfunction
+
+    // Per-position limits of the verifier. Every literal that the walk can pass at a
+    // position has the position's folded tail, so the groups of equal folded tails
+    // bound what one position reads, and the approximate literals that can end
+    // together are bounded as the event count bounds them.
+    function string check_positions();
+      bit [31:0] value;
+      int n;
+      int key;
+      int chain;
+      int table_index;
+      int words;
+      int lit_words;
+      int examined;
+      int rule_words;
+      int approx_most;
+      int approx_words;
+      int together;
+      int together_words;
+      int one_byte;
+      int multi_byte;
+      int items;
+      int folded;
+
+      // Gather the one-byte lists by the folded byte they end on
+      for (int v = 0; v < 256; v++) begin
+        sc_fold_one[v] = 0;
+        sc_fold_one_words[v] = 0;
+      end
+      one_byte = 0;
+      for (int b = 0; b < 256; b++) begin
+        if (sc_byte_rec_count[b] == 0) continue;
+        one_byte = 1;
+        folded = rs_fold_table[index][b];
+        words = this.record_words(sc_byte_rec_first[b], sc_byte_rec_count[b]);
+        sc_fold_one[folded] = 1;
+        if (words > sc_fold_one_words[folded]) sc_fold_one_words[folded] = words;
+      end
+
+      // Gather the exact literals by length class and folded tail
+      for (int i = 0; i < 65536; i++) begin
+        sc_pair_count[i] = 0;
+        sc_pair_rule_words[i] = 0;
+      end
+      for (int i = 0; i < 16384; i++) sc_tail_head[i] = -1;
+      sc_tail_key.delete();
+      sc_tail_count.delete();
+      sc_tail_lit_words.delete();
+      sc_tail_rule_words.delete();
+      sc_tail_next.delete();
+      multi_byte = 0;
+      for (int l = 0; l < lt_size; l++) begin
+        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
+        multi_byte = 1;
+        n = lt_len[lt_base + l];
+        value = this.literal_value(l);
+        words = this.record_words(sc_lit_first_rec[l], sc_lit_nrec[l]);
+        if (n == 2) begin
+          sc_pair_count[value[15:0]]++;
+          sc_pair_rule_words[value[15:0]] += words;
+          continue;
+        end
+        key = int'(value[23:0]);
+        table_index = ((key ^ (key >> 10)) * 7) % 16384;
+        chain = sc_tail_head[table_index];
+        while (chain >= 0 && sc_tail_key[chain] != key) chain = sc_tail_next[chain];
+        if (chain < 0) begin
+          chain = sc_tail_key.size();
+          sc_tail_key.push_back(key);
+          sc_tail_count.push_back(0);
+          sc_tail_lit_words.push_back(0);
+          sc_tail_rule_words.push_back(0);
+          sc_tail_next.push_back(sc_tail_head[table_index]);
+          sc_tail_head[table_index] = chain;
+        end
+        sc_tail_count[chain] = sc_tail_count[chain] + 1;
+        sc_tail_rule_words[chain] = sc_tail_rule_words[chain] + words;
+        if (n >= 4)
+          sc_tail_lit_words[chain] = sc_tail_lit_words[chain] + (8 * (sc_lit_granule[l] % 4) + n + 31) / 32;
+      end
+
+      // Bound the approximate literals that can end at one offset
+      approx_most = 0;
+      approx_words = 0;
+      for (int l = 0; l < lt_size; l++) begin
+        if (lt_kind[lt_base + l] != KIND_APPROX) continue;
+        together = 0;
+        together_words = 0;
+        for (int m = 0; m < lt_size; m++)
+          if (lt_kind[lt_base + m] == KIND_APPROX &&
+              (m == l || suffix_distance(lt_off[lt_base + l], lt_len[lt_base + l], lt_off[lt_base + m],
+                                         lt_len[lt_base + m], index) <= 2)) begin
+            together++;
+            together_words += this.record_words(sc_lit_first_rec[m], sc_lit_nrec[m]);
+          end
+        if (together > approx_most) approx_most = together;
+        if (together_words > approx_words) approx_words = together_words;
+      end
+
+      // Take the worst tail: three bytes, two bytes, or the last byte alone
+      lit_words = 0;
+      examined = 0;
+      rule_words = 0;
+      for (int chain_index = 0; chain_index < sc_tail_key.size(); chain_index++) begin
+        key = sc_tail_key[chain_index];
+        n = sc_tail_count[chain_index] + sc_pair_count[key % 65536] + sc_fold_one[key % 256];
+        words = sc_tail_rule_words[chain_index] + sc_pair_rule_words[key % 65536] + sc_fold_one_words[key % 256];
+        if (n > examined) examined = n;
+        if (words > rule_words) rule_words = words;
+        if (sc_tail_lit_words[chain_index] > lit_words) lit_words = sc_tail_lit_words[chain_index];
+      end
+      for (int pair = 0; pair < 65536; pair++) begin
+        n = sc_pair_count[pair] + sc_fold_one[pair % 256];
+        words = sc_pair_rule_words[pair] + sc_fold_one_words[pair % 256];
+        if (n > examined) examined = n;
+        if (words > rule_words) rule_words = words;
+      end
+      examined += approx_most;
+      rule_words += approx_words;
+      items = multi_byte + one_byte + approx_most;
+
+      if (examined > MAX_EXAMINED_PER_POS)
+        return $sformatf("literals examined at one position: %0d above %0d", examined, MAX_EXAMINED_PER_POS);
+      if (items > MAX_ITEMS_PER_POS)
+        return $sformatf("verifier items at one position: %0d above %0d", items, MAX_ITEMS_PER_POS);
+      if (lit_words > MAX_LIT_WORDS_PER_POS)
+        return $sformatf("literal store words at one position: %0d above %0d", lit_words, MAX_LIT_WORDS_PER_POS);
+      if (rule_words > MAX_RULE_WORDS_PER_POS)
+        return $sformatf("rule store words at one position: %0d above %0d", rule_words, MAX_RULE_WORDS_PER_POS);
       return "";
     endfunction
 
@@ -987,7 +1167,7 @@ package ppk_rule_pkg;
         for (int half = 0; half < 2; half++) begin
           int i;
           i = 2 * w + half;
-          if (i >= record_count) continue;
+          if (i >= record_count || sc_rec_comp[i] < 0) continue;
           comp = sc_rec_comp[i];
           rule = sc_rec_rule[i];
           k = sc_rec_k[i];
