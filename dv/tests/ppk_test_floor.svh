@@ -3,9 +3,11 @@
   localparam int FLOOR_BYTES = 1000;
   localparam int FLOOR_JOBS_PER_LANE = 2;
   localparam int FLOOR_ROWS_LOG2 = 9;
-  localparam int FLOOR_LONG_PER_END = 8;
+  localparam int FLOOR_AIMED_PER_END = 2;
+  localparam int FLOOR_AIMED_LEN = 32;
 
   real floor_lowest;
+  real floor_aimed_lowest;
 
   // Pattern p alternates two letters, phase 1 being the second. The letters are
   // chosen so that the linear index hash puts no two pattern ends in one row.
@@ -57,11 +59,21 @@
   endfunction
 
   function automatic ppk_component floor_comp(input ppk_bytes bytes, input int gap_min,
-                                              input int gap_max);
+                                              input int gap_max, input ppk_lit_kind_e kind = LIT_EXACT);
     ppk_component comp;
-    comp = new(LIT_EXACT, "", gap_min, gap_max);
+    comp = new(kind, "", gap_min, gap_max);
     comp.bytes = bytes;
     return comp;
+  endfunction
+
+  // A rule led by a literal of the given kind, then a literal no payload holds
+  function automatic void floor_rule_kind(input ppk_ruleset rs, input int id, input ppk_bytes bytes,
+                                          input ppk_lit_kind_e kind);
+    ppk_rule rule;
+    rule = new(id);
+    rule.add(floor_comp(bytes, 0, 0, kind));
+    rule.add(floor_comp(floor_never(7, id, 4), 0, 40));
+    rs.add(rule);
   endfunction
 
   function automatic void floor_rule1(input ppk_ruleset rs, input int id, input ppk_bytes bytes);
@@ -171,15 +183,15 @@
     return rs;
   endfunction
 
-  // Literal word reads: eight 64-byte literals per pattern end share their last
-  // four bytes, each starting a word that the key places in bank 0, with pads
-  // moving them there
-  function automatic ppk_ruleset floor_word_reads();
+  // Aimed literal word reads: two one-word literals per pattern end share their last
+  // four bytes, each in a word that the key places in bank 0, with pads moving them
+  // there. This is the known weakness of a payload built with the key.
+  function automatic ppk_ruleset floor_aimed();
     ppk_ruleset rs;
     ppk_bytes target;
     ppk_bytes pad;
     int rows [LANES*2];
-    int starts [LANES*2*FLOOR_LONG_PER_END];
+    int starts [LANES*2*FLOOR_AIMED_PER_END];
     bit [31:0] key;
     bit clash;
     bit forbidden;
@@ -192,7 +204,7 @@
     int take;
     int id;
     int pad_serial;
-    count = LANES * 2 * FLOOR_LONG_PER_END;
+    count = LANES * 2 * FLOOR_AIMED_PER_END;
     key = 32'hF300_0000;
     do begin
       key++;
@@ -222,18 +234,18 @@
                && floor_bank(0, ppk_pkg::STORE_BANKS * blocks, word, key) != 0)
           word++;
         starts[t] = word;
-        word += 2;
+        word += 1;
       end
       if (word <= ppk_pkg::STORE_BANKS * blocks) break;
       blocks = (word + 2 * ppk_pkg::STORE_BANKS - 1) / ppk_pkg::STORE_BANKS;
 
       // Return the ruleset without rules when the store is too small, so that the builder refuses it
       if (blocks > ppk_pkg::LIT_STORE_WORDS / ppk_pkg::STORE_BANKS) begin
-        tb_error("lane floor, literal word reads: the literal store has too few words in bank 0");
+        tb_error("lane floor, aimed word reads: the literal store has too few words in bank 0");
         return rs;
       end
     end
-    tb_note($sformatf("lane floor, literal word reads: last long literal at word %0d of a %0d-word region",
+    tb_note($sformatf("lane floor, aimed word reads: last aimed literal at word %0d of a %0d-word region",
                       starts[count - 1], ppk_pkg::STORE_BANKS * blocks));
 
     granule = 4 * (1 << FLOOR_ROWS_LOG2);
@@ -261,19 +273,19 @@
       end
       if (t == count) break;
 
-      // Add the target: 55 marked bytes, then nine bytes of the pattern
+      // Add the target: marked bytes, then nine bytes of the pattern
       target = new();
       target.push(8'hC0 | 8'(t));
-      while (target.size() < 55) target.push(8'hE5);
-      target.append(floor_pattern(t / (2 * FLOOR_LONG_PER_END), 9, (t / FLOOR_LONG_PER_END) % 2), 0, 9);
+      while (target.size() < FLOOR_AIMED_LEN - 9) target.push(8'hE5);
+      target.append(floor_pattern(t / (2 * FLOOR_AIMED_PER_END), 9, (t / FLOOR_AIMED_PER_END) % 2), 0, 9);
       floor_rule1(rs, id, target);
       id++;
-      granule = 4 * starts[t] + 8;
+      granule = 4 * starts[t] + FLOOR_AIMED_LEN / 8;
     end
     return rs;
   endfunction
 
-  // Count the 64-byte literals of an image that start a word in bank 0
+  // Count the aimed literals of an image that start a word in bank 0
   function automatic int floor_bank_zero_starts(input ppk_ruleset rs, input int lit_first);
     bit [255:0] beat;
     bit [63:0] entry;
@@ -282,33 +294,119 @@
     for (int e = 0; e < 4 * (1 << rs.index_rows_log2); e++) begin
       beat = rs.image_beat(rs.lit_beat() + e / 4);
       entry = beat[64*(e%4)+:64];
-      if (entry[6:1] == 6'd63 && entry[33:32] == 2'd0
+      if (entry[6:1] == 6'(FLOOR_AIMED_LEN - 1) && entry[33:32] == 2'd0
           && floor_bank(lit_first, rs.lit_words, int'(entry[45:32]) / 4, rs.key) == 0)
         count++;
     end
     return count;
   endfunction
 
-  // Fanout reads: eight records of one literal and four of its suffix end at each
-  // position, starting at odd records so that they span five and three words
-  function automatic ppk_ruleset floor_fanout();
+  // Rule store words: literals of two, three and four bytes with four records each
+  // end at every position, two words each
+  function automatic ppk_ruleset floor_rule_words();
     ppk_ruleset rs;
     int id;
     rs = new(32'hF400_0001);
-    floor_rule1(rs, 0, floor_never(4, 0, 4));
-    id = 1;
+    id = 0;
+    for (int lane = 0; lane < LANES; lane++)
+      for (int phase = 0; phase < 2; phase++)
+        for (int length = 2; length <= 4; length++)
+          for (int r = 0; r < 4; r++) begin
+            floor_rule2(rs, id, floor_pattern(lane, length, phase), floor_never(5, id, 4), 40);
+            id++;
+          end
+    return rs;
+  endfunction
+
+  // Literals examined: case and nocase literals of two, three and four or eight bytes
+  // share the folded tail at every position
+  function automatic ppk_ruleset floor_examined();
+    ppk_ruleset rs;
+    int id;
+    rs = new(32'hF600_0001);
+    id = 0;
     for (int lane = 0; lane < LANES; lane++)
       for (int phase = 0; phase < 2; phase++) begin
-        for (int r = 0; r < 8; r++) begin
-          floor_rule2(rs, id, floor_never(5, 4 * lane + 2 * phase, 4), floor_pattern(lane, 2, phase), 40);
-          id++;
-        end
-        for (int r = 0; r < 4; r++) begin
-          floor_rule2(rs, id, floor_never(5, 4 * lane + 2 * phase + 1, 4), floor_pattern(lane, 3, phase), 40);
-          id++;
-        end
+        floor_rule_kind(rs, id, floor_pattern(lane, 2, phase), LIT_EXACT);
+        floor_rule_kind(rs, id + 1, floor_pattern(lane, 2, phase), LIT_NOCASE);
+        floor_rule_kind(rs, id + 2, floor_pattern(lane, 3, phase), LIT_EXACT);
+        floor_rule_kind(rs, id + 3, floor_pattern(lane, 3, phase), LIT_NOCASE);
+        floor_rule_kind(rs, id + 4, floor_pattern(lane, 4, phase), LIT_EXACT);
+        floor_rule_kind(rs, id + 5, floor_pattern(lane, 8, phase), LIT_NOCASE);
+        id += 6;
       end
     return rs;
+  endfunction
+
+  // Verifier items: a prefilter candidate, a one-byte literal and an approximate hit at
+  // every position. The approximate literal of four pattern bytes matches at one end
+  // exactly and at the other with its last byte deleted.
+  function automatic ppk_ruleset floor_items();
+    ppk_ruleset rs;
+    int id;
+    rs = new(32'hF700_0001);
+    id = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int phase = 0; phase < 2; phase++) begin
+        floor_rule_kind(rs, id, floor_pattern(lane, 2, phase), LIT_EXACT);
+        floor_rule_kind(rs, id + 1, floor_byte(floor_letter(lane, phase)), LIT_EXACT);
+        id += 2;
+      end
+      floor_rule_kind(rs, id, floor_pattern(lane, 4, 1), LIT_APPROX);
+      id++;
+    end
+    return rs;
+  endfunction
+
+  // Literal store words: a literal of 40 pattern bytes, held in two words, ends at
+  // every position
+  function automatic ppk_ruleset floor_lit_words();
+    ppk_ruleset rs;
+    int id;
+    rs = new(32'hF800_0001);
+    id = 0;
+    for (int lane = 0; lane < LANES; lane++)
+      for (int phase = 0; phase < 2; phase++) begin
+        floor_rule_kind(rs, id, floor_pattern(lane, 40, phase), LIT_EXACT);
+        id++;
+      end
+    return rs;
+  endfunction
+
+  // Build a ruleset one past a limit and check that the builder names the limit
+  function automatic void floor_refuse(input string limit, input ppk_ruleset rs);
+    string message;
+    message = rs.build();
+    if (message.len() < limit.len() || message.substr(0, limit.len() - 1) != limit)
+      tb_error($sformatf("lane floor, builder limits: %s not refused, builder said \"%s\"", limit, message));
+    else
+      tb_note($sformatf("lane floor, builder limits: refused, %s", message));
+  endfunction
+
+  // Rulesets one past each per-position limit
+  function automatic void floor_limits();
+    ppk_ruleset rs;
+    rs = floor_examined();
+    floor_rule_kind(rs, 900, floor_pattern(0, 12, 0), LIT_EXACT);
+    floor_refuse("literals examined at one position", rs);
+
+    rs = floor_items();
+    floor_rule_kind(rs, 900, floor_pattern(0, 5, 0), LIT_APPROX);
+    floor_refuse("verifier items at one position", rs);
+
+    rs = new(32'hF900_0001);
+    floor_rule_kind(rs, 0, floor_pattern(0, 40, 0), LIT_EXACT);
+    floor_rule_kind(rs, 1, floor_pattern(0, 4, 0), LIT_EXACT);
+    floor_refuse("literal store words at one position", rs);
+
+    rs = new(32'hF900_0002);
+    for (int r = 0; r < 3; r++) begin
+      floor_rule_kind(rs, r, floor_pattern(0, 2, 0), LIT_EXACT);
+      floor_rule_kind(rs, 10 + r, floor_pattern(0, 2, 0), LIT_NOCASE);
+      floor_rule_kind(rs, 20 + r, floor_pattern(0, 3, 0), LIT_EXACT);
+      floor_rule_kind(rs, 30 + r, floor_pattern(0, 4, 0), LIT_EXACT);
+    end
+    floor_refuse("rule store words at one position", rs);
   endfunction
 
   // Twelve component events per position, each adding an end to a live entry
@@ -328,7 +426,8 @@
   endfunction
 
   // Load a case into the slot, run one job per lane at once and check each lane's rate
-  task automatic floor_case(input string name, input int slot, input ppk_ruleset rs);
+  // An aimed case reports its rate beside the floor and is not held to it
+  task automatic floor_case(input string name, input int slot, input ppk_ruleset rs, input bit aimed = 0);
     string message;
     longint unsigned total_bytes;
     longint unsigned total_scan;
@@ -348,13 +447,13 @@
                       name, rs.num_rules(), rs.lit_words, rs.rule_words, rs.key));
     tb_load_regions(slot, rs, 0, rs.lit_words, 0, rs.rule_words, LOAD_OK, 1);
 
-    // Check from the image that every long literal starts in bank 0
-    if (name == "literal word reads") begin
+    // Check from the image that every aimed literal starts in bank 0
+    if (aimed) begin
       bank_zero = floor_bank_zero_starts(rs, 0);
-      tb_note($sformatf("lane floor, %s: %0d of %0d long literals start in bank 0", name,
-                        bank_zero, 2 * FLOOR_LONG_PER_END * LANES));
-      if (bank_zero != 2 * FLOOR_LONG_PER_END * LANES)
-        tb_error($sformatf("lane floor, %s: only %0d long literals start in bank 0", name, bank_zero));
+      tb_note($sformatf("lane floor, %s: %0d of %0d aimed literals start in bank 0", name,
+                        bank_zero, 2 * FLOOR_AIMED_PER_END * LANES));
+      if (bank_zero != 2 * FLOOR_AIMED_PER_END * LANES)
+        tb_error($sformatf("lane floor, %s: only %0d aimed literals start in bank 0", name, bank_zero));
     end
 
     // Queue two jobs per lane so that every lane scans, each job on its own pattern
@@ -388,6 +487,12 @@
         continue;
       end
       rate = real'(total_bytes) * real'(lane_state_cycles(lane, LS_SCAN)) / real'(total_scan) / real'(busy);
+      if (aimed) begin
+        if (rate < floor_aimed_lowest) floor_aimed_lowest = rate;
+        perf_report($sformatf("lane floor, %s, lane %0d", name, lane), rate, "bytes per cycle",
+                    "none, payload aimed with the key");
+        continue;
+      end
       if (rate < floor_lowest) floor_lowest = rate;
       perf_report($sformatf("lane floor, %s, lane %0d", name, lane), rate, "bytes per cycle", "at least 0.25");
       if (rate < 0.25)
@@ -398,17 +503,25 @@
     tb_wait_slot(slot, SLOT_FREE, 50000, {"lane floor slot free after ", name});
   endtask
 
-  // Every lane on payload that drives one stage to its limit
+  // Every lane on payload that drives one limit to its bound
   task automatic test_perf_floor();
     tb_cycle_limit = 4000000;
     tb_memory_fixed(PERF_LATENCY);
     u_mem.commit_on_b = 0;
     tb_init(4, 5);
     floor_lowest = 1.0e9;
+    floor_aimed_lowest = 1.0e9;
+    tb_note("lane floor: builder limits");
+    floor_limits();
     floor_case("candidate stream", 0, floor_candidates());
-    floor_case("verifier index reads", 1, floor_index_reads());
-    floor_case("literal word reads", 2, floor_word_reads());
-    floor_case("fanout reads", 3, floor_fanout());
-    floor_case("component events", 4, floor_events());
+    floor_case("index rows", 1, floor_index_reads());
+    floor_case("literals examined", 2, floor_examined());
+    floor_case("verifier items", 3, floor_items());
+    floor_case("literal store words", 4, floor_lit_words());
+    floor_case("rule store words", 5, floor_rule_words());
+    floor_case("component events", 6, floor_events());
     perf_report("lane floor, lowest lane", floor_lowest, "bytes per cycle", "at least 0.25");
+    floor_case("aimed word reads", 7, floor_aimed(), 1);
+    perf_report("lane floor, aimed word reads, lowest lane", floor_aimed_lowest, "bytes per cycle",
+                "none, payload aimed with the key");
   endtask

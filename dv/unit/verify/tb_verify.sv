@@ -222,7 +222,7 @@ module tb_verify;
     end
   endtask
 
-  // Region sizes in whole 16-word blocks, as the ruleset manager passes them
+  // Region sizes in whole 64-word blocks, as the ruleset manager passes them
   function automatic logic [STORE_BLOCK_W-1:0] lit_blocks();
     return STORE_BLOCK_W'(lit_words / STORE_BANKS);
   endfunction
