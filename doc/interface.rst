@@ -1000,8 +1000,19 @@ rates are stated for rulesets within them.
        63
    * - index rows read for one length class at one position
      - 2 (at most 8 entries)
+   * - literals examined at one position
+     - 6
+   * - verifier items at one position
+     - 3
+   * - literal store words read at one position
+     - 2
+   * - rule store words read at one position
+     - 6
+   * - component events at one position
+     - 12
    * - literal store words holding the bytes of one literal
-     - 1 or 2 (8 × granule offset in its word + length at most 64)
+     - 1 for up to 32 bytes, else 2 (8 × granule offset in its word + length at
+       most 32 or 64)
    * - index rows
      - 2^0 to 2^11
    * - literal store words of an image
@@ -1009,21 +1020,46 @@ rates are stated for rulesets within them.
    * - rule store words of an image
      - the slot's rule region, at most 16,384
 
-The work one position can cause is bounded by these limits: one index row
-read per fired length class and at most one more for a full row, one or two
-literal words per tail hit, and at most 8 component records per literal, with
-at most 12 component events per position in total. The image builder refuses
-a ruleset where more than 12 component records can fire at one position, and
-places the bytes of every literal longer than 40 bytes so that they span at
-most two words. The tracker takes four events a cycle, so a position costs
-it at most three cycles, and every other stage of a lane is held to the same
-three cycles by these limits. That leaves one cycle in four for bubbles at
-the lane floor.
+The per-position limits are counted from the folded bytes that end at a
+position. The verifier compares an index entry's tail before it reads the
+literal, so every exact literal that it examines at a position has the
+payload's folded last two bytes (a literal of two bytes) or last three bytes
+(a longer literal). The image builder groups the exact literals by length
+class and folded tail and refuses a ruleset whose worst tail exceeds a limit:
+
+* literals examined: the literals of two, three and more bytes whose folded
+  tails end in the same three bytes, plus one for a one-byte literal of the
+  last byte, plus the approximate literals that can end at one offset (the
+  largest number within suffix edit distance two of one approximate literal);
+* verifier items: one prefilter candidate, one one-byte candidate when the
+  ruleset has one-byte literals, and the approximate literals counted above;
+* literal store words: the words holding the bytes of the examined literals
+  of four bytes or more;
+* rule store words: the words holding the component records of every
+  examined literal, where n records from record r take (r mod 2 + n + 1) / 2
+  words, rounded down;
+* component events: the records of every literal that can match at one end
+  position.
+
+The builder keeps the bytes of a literal of up to 32 bytes within one word and
+of a longer literal within two, and starts an even number of records on an
+even record, which keeps these counts low.
+
+At these limits no verifier stage of a lane needs more than three cycles per
+position, and the four lanes bring at most 32 literal store reads and 24 rule
+store reads per position to the 64 banks of each store. With keyed placement
+the busiest bank is expected to take 2.7 literal store reads and 2.4 rule store
+reads per position, so a position fits in three cycles on average. The fourth
+cycle of the lane floor covers a busiest literal bank of four reads, which
+about 9% of read sets give. The floor therefore holds at the limits for a
+keyed placement except for about 0.8% of read sets, whose busiest bank takes
+five or more reads per position and holds the lanes below the floor for as
+long as the payload repeats that position.
 
 The index hash and the bank placement of literal words and component records
 are keyed by the image key, so payload cannot aim every lane's reads at one
 memory bank. An attacker who knows the key can still build payload whose reads
-collide in one bank and slow every lane to its floor; this is a known
+collide in one bank and slow every lane below its floor; this is a known
 weakness, because removing it would need a second copy of the literal and rule
 stores.
 
