@@ -221,8 +221,8 @@ While ``verify_lane_hold_valid`` is high, the lane keeps every byte at or
 after ``verify_lane_hold_pos − 63`` in its history window and stalls instead
 of overwriting one.
 
-The verifier sends each lane's tracker up to ``EVENTS_PER_CYCLE`` events per
-cycle in non-decreasing end position, all taken when
+The verifier sends each lane's tracker up to ``EVENTS_PER_CYCLE`` events of
+one end position per cycle, in non-decreasing end position, all taken when
 ``track_verify_event_ready`` is high, and ``verify_track_watermark`` once all
 events below its position are sent. The tracker processes a position only
 when the watermark is past it.
@@ -820,7 +820,11 @@ Verifier and stores
 -------------------
 
 ``ppk_verify`` holds one ``ppk_verify_lane`` per lane and the stores. A lane
-pipeline takes one candidate per cycle and keeps items in order throughout:
+pipeline takes one candidate per cycle and keeps items in order throughout.
+From the tail walk on it carries literals, two per cycle, where a literal is
+a tail hit of a prefilter candidate, a one-byte or approximate item, or the
+single empty literal of a prefilter candidate without hits (it releases the
+window and retires the candidate).
 
 .. list-table::
    :header-rows: 1
@@ -834,51 +838,79 @@ pipeline takes one candidate per cycle and keeps items in order throughout:
      - the 64 raw and folded bytes arrive and are kept in the window
    * - hash
      - one index row per fired length class (buckets 0 to 3, 4 to 7, 8 to
-       15) and the row after it
+       15) and the row after it, hashed, placed and their banks folded into
+       the request register
    * - index read
      - up to six rows on three literal store ports
-   * - tail compare
+   * - tail walk
      - entries of the right length whose tail matches, the second row only
-       when the first row's entry 0 has ``more``, walked one per cycle
+       when the first row's entry 0 has ``more``. Two literals a cycle are
+       taken from the oldest candidate and, when it has one left, from the
+       next, and registered with their word addresses placed
    * - word read
-     - up to three literal words on two ports for a literal of four bytes or
-       more (two within the ruleset limits)
+     - up to three literal words per literal, six per pair, on two ports
    * - compare
-     - the literal aligned to end at byte 63 and compared with the raw or
-       folded window, and refused when it is longer than the valid history
-   * - fanout
-     - up to five rule store words on three ports, up to four events per cycle
+     - each literal of the pair aligned to end at byte 63 and compared with
+       the raw or folded window, and refused when it is longer than the valid
+       history. A literal goes on when it is confirmed or is its candidate's
+       last
+   * - fanout read
+     - rule store words of both literals placed in a register, then up to
+       five words per literal on three ports
+   * - event send
+     - four events a cycle from up to six literals of one end position,
+       registered for the tracker
 
 One-byte and approximate items skip the index and word reads. Each read
 step is a ``ppk_verify_read`` of four items. As an item enters, its reads go
 into one queue per port (read r to port r mod the number of ports), and each
 port presents its own queue head from flops and pops it when granted, so one
 port can run ahead into younger items while another still serves an older
-one. An item records which reads it still waits for, and the returns clear
-them. Items leave in order once all their words are in, and an item without
-reads passes in one cycle. The lane
-watermark is passed on to the tracker once every item taken before it has
-left the fanout. While a candidate is in the intake or history stage its
-position is sent as the hold.
+one. The caller places the address and folds its bank in the register before
+the step, so a queue write only packs the reads. An item records which reads
+it still waits for, and the returns clear them. Items leave in order once all
+their words are in, and an item without reads passes in one cycle.
 
-Each store is a ``ppk_store_xbar`` of 16 single-port banks. A word's bank is
-the XOR of the 4-bit groups of its address and its row the address above
-the low four bits, so the words of one row spread over all banks. Before
-that, the word's offset in its slot's region is placed by the image key
-(``store_place`` in ``ppk_pkg``): in every whole 16-word block of the region
-the low four offset bits are XORed with a keyed mix of the block number (an
-add and two 4-bit substitutions), and the last partial block is left as it
+The walk keeps the two oldest candidates in registers, each with its 24 row
+entries and its mask of tail hits. Each cycle it sends the two lowest hits of
+the oldest, or its last hit and the first of the next candidate. The event
+stage keeps two literal pairs in registers and reads the fanout step's head
+as a third, so while an end position has four records left it sees at least
+four of them, and it registers the next four records of the position's
+literals as one tracker group. A group never mixes end positions, because the
+tracker takes one position per cycle. A literal whose records are all sent
+retires, and the candidate's last literal frees its place in the 32-entry
+flight queue, which holds the position of every item in flight. The lane
+watermark is passed on to the tracker once every item taken before it has
+left, that is from the flight queue's oldest position. While a candidate is
+in the intake or history stage its position is sent as the hold.
+
+The status port ``verify_csr_confirm`` carries one confirmation a cycle,
+so the lane keeps the second of a pair in a 32-bit count and pulses it in a
+later cycle. The confirm counter of ``PERF`` therefore lags behind the
+verifier by the count, and cannot lose a confirmation within 2^32 cycles.
+
+Each store is a ``ppk_store_xbar`` of 64 single-port banks. A word's bank is
+the XOR of the 6-bit groups of its address and its row the address above the
+low six bits, so the words of one row spread over all banks. Before that,
+the word's offset in its slot's region is placed by the image key
+(``store_place`` in ``ppk_pkg``): in every whole 64-word block of the region
+the low six offset bits are XORed with a keyed mix of the block number (an
+add and three 4-bit substitutions), and the last partial block is left as it
 is. The placement is a bijection inside the region, so the regions of other
 slots are untouched, and without the key the bank of a literal word or a
-component record cannot be predicted from its offset. The ruleset manager
-places the store words it writes, and the verifier places the index rows,
-literal words and record words it reads, with the region sizes the ruleset
-manager passes in the slot layout. A read step folds the bank as it queues
-a read and presents it one-hot beside the address, so the crossbar decodes
-no address on the grant path. Each bank grants one port by round-robin and
-serves every port asking for the same row in that cycle, and the data
-returns two cycles after the grant. Load writes take a bank only in a cycle
-that no port requests it.
+component record cannot be predicted from its offset. A region of fewer than
+64 words has no whole block and is not keyed. The ruleset manager places the
+store words it writes, and the verifier places the index rows, literal words
+and record words it reads, with the region sizes the ruleset manager passes
+in the slot layout. Each bank grants one port by round-robin and serves every
+port asking for the same row in that cycle, so lanes that scan the same
+content share their reads. The row equality of every pair of port heads is
+formed beside the arbiters, and a grant only ANDs the winner with it, which
+keeps a row multiplexer and comparator off the grant path. The data returns
+two cycles after the grant. Load writes take a bank in a cycle that no port
+requests it, and a write that has waited 16 cycles holds the port requests of
+its bank off for one cycle, so traffic cannot stall a load.
 
 .. list-table::
    :header-rows: 1
@@ -889,21 +921,20 @@ that no port requests it.
      - Read ports
    * - literal (``ppk_lit_store``)
      - 4,096 × 256 bits
-     - 16 × 256
+     - 64 × 64
      - 20 (five per lane)
    * - rule
      - 16,384 × 256 bits
-     - 16 × 1,024
+     - 64 × 256
      - 12 (three per lane)
 
 The lane floor of 0.25 bytes per cycle leaves four cycles per position, and
-the specification holds every stage to three of them within the ruleset
-limits. The table gives what each verifier stage of one lane needs per
-position at those limits, without bank conflicts. A position brings one
-prefilter item and d one-byte or approximate items, and its prefilter item
-makes h tail hits. The limits bound d only through the 12 component events
-(d at most 12) and h only through the eight entries of each class's two rows
-(h at most 24), and a literal's bytes span at most two words.
+the ruleset limits hold every stage to three of them. The table gives what
+each stage of one lane needs per position at those limits, without bank
+conflicts. A position brings one prefilter candidate and d one-byte or
+approximate items (1 + d at most 3), n literals are examined (at most 6),
+and their bytes and records take w literal words (at most 2), r rule words
+(at most 6) and e events (at most 12).
 
 .. list-table::
    :header-rows: 1
@@ -915,52 +946,71 @@ makes h tail hits. The limits bound d only through the 12 component events
    * - intake, history, hash
      - one item per cycle
      - 1 + d
-     - 13
+     - 3
    * - index read
      - one item per cycle, three ports
      - the larger of 1 + d and 2 (six rows)
-     - 13
+     - 3
    * - tail walk
-     - one hit or item per cycle
-     - the larger of h and 1, plus d
-     - 25
+     - two literals per cycle
+     - n over two, rounded up
+     - 3
    * - word read
-     - one item per cycle, two ports
-     - the larger of h and 1, plus d (two words per hit)
-     - 25
+     - one pair per cycle, two ports
+     - the larger of n over two and w over two
+     - 3
    * - compare
-     - one item per cycle
-     - the larger of h and 1, plus d
-     - 25
+     - one pair per cycle
+     - n over two
+     - 3
    * - fanout read
-     - one item per cycle, three ports
-     - one per literal passed on, and at most two for eight records
-     - 13
+     - one pair per cycle, three ports
+     - the larger of n over two and r over three
+     - 3
    * - event send
-     - four events of one item per cycle
-     - the sum over literals passed on of their records over four, rounded
-       up
-     - 13
+     - four events of one position per cycle
+     - e over four, rounded up
+     - 3
    * - tracker
      - four events per cycle
-     - events over four, rounded up
+     - e over four, rounded up
      - 3
 
-Only the tracker is within three cycles at the limits. Every other stage
-needs about one cycle per literal examined, so a position where four or more
-literals are examined exceeds the budget, as at every "b" of an "abab"
-payload scanned for "ab", "bab", "abab" and "abababab". Meeting the
-specification needs the walk, word read, compare, fanout and event send to
-take two literals per cycle, or literals that share a tail to share store
-words. In ``perf_floor`` (``make test``) the lanes' stall counters put the
-shortfall on the verifier. In the literal word read case, for example, each
-lane spends about 61,000 of its 64,600 cycles in the verifier state.
+Four lanes bring 4 × (6 + 2) = 32 literal store reads and 4 × 6 = 24 rule
+store reads per position into 64 banks of each store. The keyed placement
+spreads them as if at random, and reads that meet in one bank cost a cycle
+each. ``dv/unit/verify/bank_load.py`` computes the load of the busiest bank
+for independent, uniform placement:
 
-Four lanes issue up to 4 × (6 + 2h) literal store reads and the rule store
-words of their literals per position into 16 banks of each store. The keyed
-placement spreads them at random, and reads that all meet in one bank cost a
-cycle each. The four-lane figure is measured only as far as ``perf_floor``
-(``make test``) drives the lanes.
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Reads per position
+     - Busiest bank, expected
+     - Busiest above 3
+     - Busiest above 4
+   * - literal
+     - 32
+     - 2.72
+     - 9.4%
+     - 0.8%
+   * - rule
+     - 24
+     - 2.36
+     - 3.1%
+     - 0.2%
+
+The expected busiest bank fits in three cycles with 0.28 reads to spare on
+the literal store, and the fourth cycle of the floor covers a busiest bank of
+four. With the former 16 banks the literal store figure was 4.83. Words of one
+block never share a bank, so the two rows of a lookup and the words of one
+literal do better than the model. Note that the banks of a word are fixed
+for an image, so a payload that repeats one position keeps its busiest bank
+for the whole job: about 0.8% of read sets put five or more reads in one bank
+and hold the lane below the floor, and payload aimed with the key can put all
+of them in one bank. Lanes that read the same words in the same cycle share
+them, but lanes that run a few cycles apart on the same content do not.
 
 Tracker
 -------
