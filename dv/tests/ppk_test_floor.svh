@@ -426,8 +426,10 @@
   endfunction
 
   // Load a case into the slot, run one job per lane at once and check each lane's rate
-  // An aimed case reports its rate beside the floor and is not held to it
-  task automatic floor_case(input string name, input int slot, input ppk_ruleset rs, input bit aimed = 0);
+  // An aimed case reports its rate beside the floor and is not held to it. With one
+  // payload every lane scans lane 0's pattern.
+  task automatic floor_case(input string name, input int slot, input ppk_ruleset rs, input bit aimed = 0,
+                            input bit one_payload = 0);
     string message;
     longint unsigned total_bytes;
     longint unsigned total_scan;
@@ -460,7 +462,7 @@
     tb_hold_doorbell = 1;
     first_job = int'(tb_job_serial % JOBS);
     for (int j = 0; j < FLOOR_JOBS_PER_LANE * LANES; j++) begin
-      pattern = floor_pattern(j % LANES, FLOOR_BYTES, 1);
+      pattern = floor_pattern(one_payload ? 0 : j % LANES, FLOOR_BYTES, 1);
       tb_payload_len = FLOOR_BYTES;
       for (int i = 0; i < FLOOR_BYTES; i++) tb_payload[i] = pattern.get(i);
       js_segments = 1;
@@ -520,6 +522,7 @@
     floor_case("literal store words", 4, floor_lit_words());
     floor_case("rule store words", 5, floor_rule_words());
     floor_case("component events", 6, floor_events());
+    floor_case("rule store words, one payload on four lanes", 5, floor_rule_words(), 0, 1);
     perf_report("lane floor, lowest lane", floor_lowest, "bytes per cycle", "at least 0.25");
     floor_case("aimed word reads", 7, floor_aimed(), 1);
     perf_report("lane floor, aimed word reads, lowest lane", floor_aimed_lowest, "bytes per cycle",
