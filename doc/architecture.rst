@@ -862,7 +862,10 @@ window and retires the candidate).
        registered for the tracker
 
 One-byte and approximate items skip the index and word reads. Each read
-step is a ``ppk_verify_read`` of four items. As an item enters, its reads go
+step is a ``ppk_verify_read`` of eight items (six in the fanout). An item
+holds its place for at least five cycles, from its push to its pop, so four
+places would pass only 0.8 items a cycle, less than the three pairs per
+position of the limits need with bank conflicts. As an item enters, its reads go
 into one queue per port (read r to port r mod the number of ports), and each
 port presents its own queue head from flops and pops it when granted, so one
 port can run ahead into younger items while another still serves an older

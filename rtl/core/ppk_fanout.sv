@@ -177,7 +177,7 @@ module ppk_fanout
       .REQS   (REQS),
       .META_W ($bits(item_t) * PAIR),
       .ADDR_W (RULE_ADDR_W),
-      .ENTRIES(4)
+      .ENTRIES(6)
   ) u_read (
       .clk           (clk),
       .rst_n         (rst_n),

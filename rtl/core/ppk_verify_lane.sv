@@ -437,7 +437,7 @@ module ppk_verify_lane
       .REQS   (2 * CLASSES_LEN),
       .META_W ($bits(lookup_t)),
       .ADDR_W (LIT_ADDR_W),
-      .ENTRIES(4)
+      .ENTRIES(8)
   ) u_index (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -667,7 +667,7 @@ module ppk_verify_lane
       .REQS   (PAIR * WORDS),
       .META_W ($bits(pair_t)),
       .ADDR_W (LIT_ADDR_W),
-      .ENTRIES(4)
+      .ENTRIES(8)
   ) u_word (
       .clk           (clk),
       .rst_n         (rst_n),
