@@ -230,14 +230,14 @@
     forever begin
       word = 1 << FLOOR_ROWS_LOG2;
       for (int t = 0; t < count; t++) begin
-        while (word + 1 < ppk_pkg::STORE_BANKS * blocks
+        while (word < ppk_pkg::STORE_BANKS * blocks
                && floor_bank(0, ppk_pkg::STORE_BANKS * blocks, word, key) != 0)
           word++;
         starts[t] = word;
         word += 1;
       end
-      if (word <= ppk_pkg::STORE_BANKS * blocks) break;
-      blocks = (word + 2 * ppk_pkg::STORE_BANKS - 1) / ppk_pkg::STORE_BANKS;
+      if (starts[count - 1] < ppk_pkg::STORE_BANKS * blocks) break;
+      blocks++;
 
       // Return the ruleset without rules when the store is too small, so that the builder refuses it
       if (blocks > ppk_pkg::LIT_STORE_WORDS / ppk_pkg::STORE_BANKS) begin
