@@ -41,8 +41,9 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 # Known issues, as simulator/build/test, each with its reason:
 #   perf_scan       the scan rate is below 14 bytes per cycle, with the lanes held by the
 #                   verifier in about a third of their cycles
-#   perf_floor      lanes fall below 0.25 bytes per cycle on literal word reads and on
-#                   fanout reads, since the verifier takes about a cycle per literal examined
+#   perf_floor      every limit case reaches 0.33 bytes per cycle in the simulator; the
+#                   test stays listed until a whole run with the corrected aimed case
+#                   passes, and it has not run in Verilator or Icarus since the change
 #   perf_switch     the uncached switch takes 274 cycles against 230
 #   perf_latency in Verilator: its payloads differ from the simulator's, and two jobs whose
 #                   match is written late take 98 and 111 cycles against 96
