@@ -409,8 +409,8 @@ module tb_ppk_rsm;
         rsm_verify_layout[0].active && (rsm_verify_layout[0].key == 32'hC0FFEE01) &&
           (rsm_verify_layout[0].lit_base == 12'd100) && (rsm_verify_layout[0].rule_base == 14'd40) &&
           (rsm_verify_layout[0].index_rows_log2 == 4'd2) &&
-          (rsm_verify_layout[0].lit_blocks == STORE_BLOCK_W'(1)) &&
-          (rsm_verify_layout[0].rule_blocks == STORE_BLOCK_W'(0)),
+          (rsm_verify_layout[0].lit_blocks == STORE_BLOCK_W'(16 / STORE_BANKS)) &&
+          (rsm_verify_layout[0].rule_blocks == STORE_BLOCK_W'(8 / STORE_BANKS)),
         "slot 0 layout");
     check(outstanding_max > 8, $sformatf("several bursts in flight (%0d beats)", outstanding_max));
     command(0, SLOT_CMD_LOAD, MEM_BASE, image_bytes(3, 8, 4), region(100, 16), region(40, 8));
