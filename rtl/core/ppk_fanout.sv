@@ -105,7 +105,6 @@ module ppk_fanout
   logic       [WINDOW_LITERALS-1:0]                  same;
   logic       [WINDOW_LITERALS-1:0][      SUM_W-1:0] earlier;
   logic       [WINDOW_LITERALS-1:0][      SUM_W-1:0] reach;
-  logic       [WINDOW_LITERALS-1:0]                  finished;
   literal_t   [WINDOW_LITERALS-1:0]                  updated;
   ppk_event_t [EVENTS_PER_CYCLE-1:0]        beat_event;
   logic       [EVENTS_PER_CYCLE-1:0]        beat_event_valid;
@@ -122,33 +121,42 @@ module ppk_fanout
   logic                                     advance;
 
   // Place the words holding records rec to rec + cnt - 1 of each literal
+  // Each literal's fields are copied to locals first, because Icarus takes no
+  // variable index into a packed port or into a member of an array element.
   always_comb begin
     logic [FANOUT_CNT_W-1:0] cnt_used;
     logic [RULE_ADDR_W-1:0] first_word;
     logic [FANOUT_CNT_W:0] span;
+    logic [REC_W-1:0] rec;
+    logic [FANOUT_CNT_W-1:0] cnt;
+    logic [RULE_ADDR_W-1:0] addr;
+    item_t item;
     for (int slot = 0; slot < PAIR; slot++) begin
+      rec = in_rec[slot];
+      cnt = in_cnt[slot];
       cnt_used = '0;
       if (in_present[slot] && in_has_records[slot]) begin
-        cnt_used = (in_cnt[slot] > FANOUT_CNT_W'(FANOUT_MAX)) ? FANOUT_CNT_W'(FANOUT_MAX) : in_cnt[slot];
+        cnt_used = (cnt > FANOUT_CNT_W'(FANOUT_MAX)) ? FANOUT_CNT_W'(FANOUT_MAX) : cnt;
       end
-      first_word = RULE_ADDR_W'(in_rec[slot] >> 1);
-      span = (FANOUT_CNT_W + 1)'(in_rec[slot][0]) + (FANOUT_CNT_W + 1)'(cnt_used);
+      first_word = RULE_ADDR_W'(rec >> 1);
+      span = (FANOUT_CNT_W + 1)'(rec[0]) + (FANOUT_CNT_W + 1)'(cnt_used);
       for (int word = 0; word < WORDS; word++) begin
+        addr = in_rule_base[slot] + store_place(first_word + RULE_ADDR_W'(word), in_rule_blocks[slot],
+                                                in_key[slot]);
         place_req_valid[slot*WORDS+word] = (cnt_used != '0) &&
                                            ((FANOUT_CNT_W + 1)'(RECS_PER_WORD * word) < span);
-        place_req_addr[slot*WORDS+word] = in_rule_base[slot] + store_place(
-            first_word + RULE_ADDR_W'(word), in_rule_blocks[slot], in_key[slot]);
-        place_req_bank[slot*WORDS+word] = STORE_BANKS'(1) << store_bank(
-            place_req_addr[slot*WORDS+word]);
+        place_req_addr[slot*WORDS+word] = addr;
+        place_req_bank[slot*WORDS+word] = STORE_BANKS'(1) << store_bank(addr);
       end
-      place_meta[slot].present = in_present[slot];
-      place_meta[slot].head.tag = in_tag[slot];
-      place_meta[slot].head.pos = in_pos[slot];
-      place_meta[slot].head.lit_len = in_lit_len[slot];
-      place_meta[slot].head.len_mask = in_len_mask[slot];
-      place_meta[slot].head.last = in_last[slot];
-      place_meta[slot].odd = in_rec[slot][0];
-      place_meta[slot].cnt = cnt_used;
+      item.present = in_present[slot];
+      item.head.tag = in_tag[slot];
+      item.head.pos = in_pos[slot];
+      item.head.lit_len = in_lit_len[slot];
+      item.head.len_mask = in_len_mask[slot];
+      item.head.last = in_last[slot];
+      item.odd = rec[0];
+      item.cnt = cnt_used;
+      place_meta[slot] = item;
     end
   end
 
@@ -201,16 +209,27 @@ module ppk_fanout
 
   // Line up the head pair's records, first record at index 0
   always_comb begin
-    logic [2*WORDS-1:0][REC_BITS-1:0] words;
+    logic     [2*WORDS-1:0][REC_BITS-1:0] words;
+    item_t                                meta;
+    literal_t                             value;
+    logic     [       WORD_W-1:0]         word_value;
+    logic     [FANOUT_MAX-1:0][REC_BITS-1:0] recs;
     for (int slot = 0; slot < PAIR; slot++) begin
-      words = read_out_data[slot*WORDS+:WORDS];
-      head_literal[slot].present = read_out_valid && read_out_meta[slot].present;
-      head_literal[slot].head = read_out_meta[slot].head;
-      head_literal[slot].cnt = read_out_meta[slot].cnt;
-      head_literal[slot].sent = '0;
-      for (int rec = 0; rec < FANOUT_MAX; rec++) begin
-        head_literal[slot].recs[rec] = read_out_meta[slot].odd ? words[rec+1] : words[rec];
+      for (int word = 0; word < WORDS; word++) begin
+        word_value = read_out_data[slot*WORDS+word];
+        words[2*word] = word_value[REC_BITS-1:0];
+        words[2*word+1] = word_value[WORD_W-1:REC_BITS];
       end
+      meta = read_out_meta[slot];
+      value.present = read_out_valid && meta.present;
+      value.head = meta.head;
+      value.cnt = meta.cnt;
+      value.sent = '0;
+      for (int rec = 0; rec < FANOUT_MAX; rec++) begin
+        recs[rec] = meta.odd ? words[rec+1] : words[rec];
+      end
+      value.recs = recs;
+      head_literal[slot] = value;
     end
   end
 
@@ -218,13 +237,17 @@ module ppk_fanout
   assign use_head = (pair_valid_q == 2'b11) && read_out_valid;
 
   always_comb begin
+    literal_t value;
     for (int slot = 0; slot < PAIR; slot++) begin
-      window[slot] = pair_q[0][slot];
-      window[slot].present = pair_valid_q[0] && pair_q[0][slot].present;
-      window[PAIR+slot] = pair_q[1][slot];
-      window[PAIR+slot].present = pair_valid_q[1] && pair_q[1][slot].present;
-      window[2*PAIR+slot] = head_literal[slot];
-      window[2*PAIR+slot].present = use_head && head_literal[slot].present;
+      value = pair_q[0][slot];
+      value.present = pair_valid_q[0] && value.present;
+      window[slot] = value;
+      value = pair_q[1][slot];
+      value.present = pair_valid_q[1] && value.present;
+      window[PAIR+slot] = value;
+      value = head_literal[slot];
+      value.present = use_head && value.present;
+      window[2*PAIR+slot] = value;
     end
   end
 
@@ -238,52 +261,61 @@ module ppk_fanout
     logic                   found;
     logic [SUM_W-1:0]       left;
     logic [SUM_W-1:0]       total;
+    logic [SUM_W-1:0]       start;
+    logic [SUM_W-1:0]       reach_end;
     logic [REC_INDEX_W-1:0] rec_index;
     ppk_event_t             track_event;
+    literal_t               value;
+    logic                   member;
+    logic [FANOUT_MAX-1:0][REC_BITS-1:0] recs;
     first = '0;
     found = 1'b0;
     for (int index = 0; index < WINDOW_LITERALS; index++) begin
-      if (window[index].present && !found) begin
-        first = window[index].head;
+      value = window[index];
+      if (value.present && !found) begin
+        first = value.head;
         found = 1'b1;
       end
     end
     beat_any = found;
     total = '0;
-    for (int index = 0; index < WINDOW_LITERALS; index++) begin
-      same[index] = window[index].present && (window[index].head.tag == first.tag) &&
-                    (window[index].head.pos == first.pos);
-      left = same[index] ? SUM_W'(window[index].cnt - window[index].sent) : '0;
-      earlier[index] = total;
-      total = total + left;
-      reach[index] = total;
-      finished[index] = same[index] && (reach[index] <= SUM_W'(EVENTS_PER_CYCLE));
-      updated[index] = window[index];
-      if (finished[index]) begin
-        updated[index].present = 1'b0;
-        updated[index].sent = window[index].cnt;
-      end else if (same[index] && (earlier[index] < SUM_W'(EVENTS_PER_CYCLE))) begin
-        updated[index].sent = window[index].sent +
-                              FANOUT_CNT_W'(SUM_W'(EVENTS_PER_CYCLE) - earlier[index]);
-      end
-    end
-
     beat_retire = '0;
     for (int index = 0; index < WINDOW_LITERALS; index++) begin
-      beat_retire = beat_retire + RETIRE_W'(finished[index] && window[index].head.last);
+      value = window[index];
+      member = value.present && (value.head.tag == first.tag) && (value.head.pos == first.pos);
+      left = member ? SUM_W'(value.cnt - value.sent) : '0;
+      start = total;
+      total = total + left;
+      same[index] = member;
+      earlier[index] = start;
+      reach[index] = total;
+      beat_retire = beat_retire + RETIRE_W'(member && (total <= SUM_W'(EVENTS_PER_CYCLE)) &&
+                                            value.head.last);
+      if (member && (total <= SUM_W'(EVENTS_PER_CYCLE))) begin
+        value.present = 1'b0;
+        value.sent = value.cnt;
+      end else if (member && (start < SUM_W'(EVENTS_PER_CYCLE))) begin
+        value.sent = value.sent + FANOUT_CNT_W'(SUM_W'(EVENTS_PER_CYCLE) - start);
+      end
+      updated[index] = value;
     end
 
     rec_index = '0;
+    recs = '0;
     for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
       track_event = '0;
       track_event.tag = first.tag;
       track_event.end_pos = first.pos;
       for (int index = 0; index < WINDOW_LITERALS; index++) begin
-        if (same[index] && (SUM_W'(slot) >= earlier[index]) && (SUM_W'(slot) < reach[index])) begin
-          rec_index = REC_INDEX_W'(window[index].sent + FANOUT_CNT_W'(SUM_W'(slot) - earlier[index]));
-          track_event.lit_len = window[index].head.lit_len;
-          track_event.len_mask = window[index].head.len_mask;
-          track_event.rec = ppk_comp_rec_t'(window[index].recs[rec_index]);
+        value = window[index];
+        start = earlier[index];
+        reach_end = reach[index];
+        if (same[index] && (SUM_W'(slot) >= start) && (SUM_W'(slot) < reach_end)) begin
+          rec_index = REC_INDEX_W'(value.sent + FANOUT_CNT_W'(SUM_W'(slot) - start));
+          recs = value.recs;
+          track_event.lit_len = value.head.lit_len;
+          track_event.len_mask = value.head.len_mask;
+          track_event.rec = ppk_comp_rec_t'(recs[rec_index]);
         end
       end
       beat_event[slot] = track_event;
@@ -319,26 +351,28 @@ module ppk_fanout
   // that finds no free register was never touched and can stay in the read step.
   always_comb begin
     literal_t [PAIR-1:0] pair;
+    literal_t            first_slot;
+    literal_t            second_slot;
     logic                done;
     logic     [     1:0] count;
     next_pair = '0;
     next_pair_valid = '0;
     count = '0;
     for (int index = 0; index < 2; index++) begin
-      for (int slot = 0; slot < PAIR; slot++) begin
-        pair[slot] = advance ? updated[index*PAIR+slot] : window[index*PAIR+slot];
-      end
-      done = (pair[0].present == 1'b0) && (pair[1].present == 1'b0);
+      first_slot = advance ? updated[index*PAIR] : window[index*PAIR];
+      second_slot = advance ? updated[index*PAIR+1] : window[index*PAIR+1];
+      pair = {second_slot, first_slot};
+      done = !first_slot.present && !second_slot.present;
       if (pair_valid_q[index] && !(advance && done)) begin
         next_pair[count[0]] = pair;
         next_pair_valid[count[0]] = 1'b1;
         count = count + 1'b1;
       end
     end
-    for (int slot = 0; slot < PAIR; slot++) begin
-      pair[slot] = (use_head && advance) ? updated[2*PAIR+slot] : head_literal[slot];
-    end
-    done = use_head && advance && (pair[0].present == 1'b0) && (pair[1].present == 1'b0);
+    first_slot = (use_head && advance) ? updated[2*PAIR] : head_literal[0];
+    second_slot = (use_head && advance) ? updated[2*PAIR+1] : head_literal[1];
+    pair = {second_slot, first_slot};
+    done = use_head && advance && !first_slot.present && !second_slot.present;
     read_out_ready = read_out_valid && (done || (count < 2'd2));
     if (read_out_valid && !done && (count < 2'd2)) begin
       next_pair[count[0]] = pair;

@@ -62,10 +62,12 @@ module ppk_store_xbar
 
   // Compare the port rows beside the arbiters, so that a grant only ANDs the winner in
   always_comb begin
+    logic [PORTS-1:0] match;
     for (int port = 0; port < PORTS; port++) begin
       for (int other = 0; other < PORTS; other++) begin
-        same_row[port][other] = (port_row[port] == port_row[other]);
+        match[other] = (port_row[port] == port_row[other]);
       end
+      same_row[port] = match;
     end
   end
 

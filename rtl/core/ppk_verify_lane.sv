@@ -231,6 +231,8 @@ module ppk_verify_lane
   logic             [         PAIR-1:0][           31:0] compare_key_q;
   logic             [         PAIR-1:0][STORE_BLOCK_W-1:0] compare_rule_blocks_q;
   logic             [         PAIR-1:0][TAIL_BYTES*8-1:0] aligned;
+  logic             [         PAIR-1:0][           31:0] layout_key;
+  logic             [         PAIR-1:0][STORE_BLOCK_W-1:0] layout_rule_blocks;
   logic             [         PAIR-1:0]                  confirmed;
   logic             [         PAIR-1:0]                  has_records;
   logic             [         PAIR-1:0]                  forward;
@@ -533,6 +535,10 @@ module ppk_verify_lane
     ppk_index_entry_t entry;
     hit_t             item;
     logic [1:0]       span;
+    ppk_index_entry_t [HITS-1:0] entries;
+    logic [LIT_ADDR_W-1:0] addr;
+    logic [PAIR-1:0] presents;
+    hit_t [PAIR-1:0] literals;
     for (int slot = 0; slot < PAIR; slot++) begin
       if (slot == 0) begin
         source  = walk_q[0];
@@ -551,9 +557,10 @@ module ppk_verify_lane
         present = walk_valid_q[1];
       end
       entry = '0;
+      entries = source.entries;
       for (int hit = 0; hit < HITS; hit++) begin
         if (pick[hit]) begin
-          entry = entry | source.entries[hit];
+          entry = entry | entries[hit];
         end
       end
       hit_present = source.meta.prefilter && !source.solo;
@@ -580,18 +587,20 @@ module ppk_verify_lane
         item.lit_len = source.meta.lit_len;
         item.len_mask = source.meta.len_mask;
       end
-      word_req_meta.present[slot] = present;
-      word_req_meta.literal[slot] = item;
+      presents[slot] = present;
+      literals[slot] = item;
       span = 2'((7'({entry.granule[1:0], 3'b000}) + 7'(entry.len_m1)) >> 5);
       for (int word = 0; word < WORDS; word++) begin
-        word_req_valid[slot*WORDS+word] = present && item.long_literal && (2'(word) <= span);
-        word_req_addr[slot*WORDS+word] = source.meta.lit_base + LIT_ADDR_W'(store_place(
+        addr = source.meta.lit_base + LIT_ADDR_W'(store_place(
             RULE_ADDR_W'(LIT_ADDR_W'(entry.granule >> 2) + LIT_ADDR_W'(word)), source.lit_blocks,
             source.key));
-        word_req_bank[slot*WORDS+word] = STORE_BANKS'(1) << store_bank(
-            RULE_ADDR_W'(word_req_addr[slot*WORDS+word]));
+        word_req_valid[slot*WORDS+word] = present && item.long_literal && (2'(word) <= span);
+        word_req_addr[slot*WORDS+word] = addr;
+        word_req_bank[slot*WORDS+word] = STORE_BANKS'(1) << store_bank(RULE_ADDR_W'(addr));
       end
     end
+    word_req_meta.present = presents;
+    word_req_meta.literal = literals;
   end
 
   // Step the walker: drop what the pair took, keep the oldest first, fill from the index
@@ -693,9 +702,15 @@ module ppk_verify_lane
   always_comb begin
     logic [(WORDS*WORD_BYTES+TAIL_BYTES)*8-1:0] extended;
     logic [6:0] shift_bytes;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the granule offset and length place the bytes
+    hit_t [PAIR-1:0] literals;
+    hit_t item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    literals = word_out_meta.literal;
     for (int slot = 0; slot < PAIR; slot++) begin
-      shift_bytes = 7'({word_out_meta.literal[slot].offset, 3'b000}) +
-                    7'(word_out_meta.literal[slot].lit_len);
+      item = literals[slot];
+      shift_bytes = 7'({item.offset, 3'b000}) + 7'(item.lit_len);
       extended = {word_out_data[slot*WORDS+2], word_out_data[slot*WORDS+1],
                   word_out_data[slot*WORDS], {(TAIL_BYTES * 8) {1'b0}}};
       aligned[slot] = (TAIL_BYTES * 8)'(extended >> {shift_bytes, 3'b000});
@@ -704,6 +719,21 @@ module ppk_verify_lane
 
   assign compare_load   = !compare_valid_q || compare_done;
   assign word_out_ready = compare_load;
+
+  // Look up the key and rule region of each literal's slot
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the slot is read here
+    hit_t [PAIR-1:0] literals;
+    hit_t            item;
+    /* verilator lint_on UNUSEDSIGNAL */
+    literals = word_out_meta.literal;
+    for (int slot = 0; slot < PAIR; slot++) begin
+      item = literals[slot];
+      layout_key[slot] = rsm_verify_layout[item.slot].key;
+      layout_rule_blocks[slot] = rsm_verify_layout[item.slot].rule_blocks;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -717,11 +747,8 @@ module ppk_verify_lane
     if (compare_load && word_out_valid) begin
       compare_pair_q <= word_out_meta;
       compare_bytes_q <= aligned;
-      for (int slot = 0; slot < PAIR; slot++) begin
-        compare_key_q[slot] <= rsm_verify_layout[word_out_meta.literal[slot].slot].key;
-        compare_rule_blocks_q[slot] <=
-            rsm_verify_layout[word_out_meta.literal[slot].slot].rule_blocks;
-      end
+      compare_key_q <= layout_key;
+      compare_rule_blocks_q <= layout_rule_blocks;
     end
   end
 
@@ -735,20 +762,26 @@ module ppk_verify_lane
     /* verilator lint_off UNUSEDSIGNAL */
     // The slot and granule offset were used before the compare
     hit_t                    item;
+    hit_t [PAIR-1:0]         literals;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [TAIL_BYTES*8-1:0] bytes;
+    logic [PAIR-1:0]         presents;
+    literals = compare_pair_q.literal;
+    presents = compare_pair_q.present;
     for (int slot = 0; slot < PAIR; slot++) begin
-      item = compare_pair_q.literal[slot];
+      item = literals[slot];
+      bytes = compare_bytes_q[slot];
       history = item.nocase ? window_fold_q[item.window] : window_raw_q[item.window];
       for (int index = 0; index < TAIL_BYTES; index++) begin
-        byte_match[index] = (compare_bytes_q[slot][index*8+:8] == history[index*8+:8]) ||
+        byte_match[index] = (bytes[index*8+:8] == history[index*8+:8]) ||
                             (7'(index) < 7'(TAIL_BYTES) - 7'(item.lit_len));
       end
       within_history = (item.lit_len <= window_len_q[item.window]);
-      confirmed[slot] = compare_pair_q.present[slot] && item.lookup && within_history &&
+      confirmed[slot] = presents[slot] && item.lookup && within_history &&
                         (!item.long_literal || (&byte_match));
       has_records[slot] = item.direct || confirmed[slot];
-      forward[slot] = compare_pair_q.present[slot] && (has_records[slot] || item.last);
-      release_window[slot] = compare_pair_q.present[slot] && item.last && item.window_free;
+      forward[slot] = presents[slot] && (has_records[slot] || item.last);
+      release_window[slot] = presents[slot] && item.last && item.window_free;
       fanout_tag[slot] = item.tag;
       fanout_pos[slot] = item.pos;
       fanout_rule_base[slot] = item.rule_base;
