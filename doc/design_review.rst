@@ -288,7 +288,12 @@ and their findings start at DR-23.
        of 36. The engine takes malformed records at two in three cycles,
        so the stream of one per cycle that the case needs cannot be
        driven, and the test does not tell release by lowest tag from
-       round-robin release.
+       round-robin release. ``release_order`` holds records of eight rings
+       behind a closed write address channel and slow write responses, so
+       that several tags wait at once, and checks the wait bound of each
+       flow's next job (passes at seeds 1 to 3). At the ports records
+       still fall due at most about once a cycle, so neither test tells
+       the two release orders apart
    * - DR-30
      - With the tracker update split into lookup, read, test and update
        stages, an entry that frees itself after the place lookup and before
@@ -315,31 +320,30 @@ and their findings start at DR-23.
        bursts land, and the fill then writes memory's older beats over the
        saved tracker entries.
      - serious
-     - Adopted as a condition of the early context load, which is not built
-       yet. The save will wait while a fill is in progress on its entry,
-       and entries being filled already stay out of the write-back choice.
-     - not yet run (the early load is not built)
+     - The save waits while a fill is in progress on its entry, and
+       entries being filled stay out of the write-back choice.
+     - context checker assertion (no save write to a filling entry),
+       context manager unit test
    * - DR-33
      - A read error in a later burst of a context fill leaves the entry
        present with the valid header loaded from the first burst, so the
        flow's next job restores stale entries left in the bank with a clean
        status.
      - serious
-     - Adopted as a condition of the early context load. An error on any
-       burst will drop the entry at its job's discarding save, as an error
-       on the first burst does today, so the next lookup reads memory
-       again.
-     - not yet run (the early load is not built)
+     - An error on any burst drops the entry at its job's discarding
+       save, as an error on the first burst does, so the next lookup reads
+       memory again.
+     - context manager unit test case of an error in a later burst
    * - DR-34
      - An error in a context burst beyond the saved entries arrives after
        the lane has taken the last context beat, so the job completes
        without CTX_ERROR and saves its state, which the specification does
        not allow.
      - minor
-     - Adopted as a condition of the early context load. The last context
-       beat will be held until every burst of the fill is in, so a late
-       error still reaches the lane as CTX_ERROR.
-     - not yet run (the early load is not built)
+     - The last context beat is held until every burst of the fill is in,
+       so a late error still reaches the lane as CTX_ERROR.
+     - context checker assertion, context manager unit test case of an
+       error in a later burst
    * - DR-35
      - The payload pacing that holds a job's last two beats uses a
        consumption window of 176 cycles against a read loop of about 188.
@@ -411,9 +415,8 @@ and their findings start at DR-23.
        approximate literals). Banks with approximate literals of 29 bytes
        or more keep a switch above 8 cycles, a known issue, because a
        second set of matcher states would cost about 8,400 flops per lane.
-     - top-level test ``perf_switch``, whose ruleset has no approximate
-       literal, gives a cached switch of 6 cycles (``make test``, seed 1).
-       No test yet measures a bank with a long approximate literal
+     - superseded by DR-63: a second set of matcher states was built, and
+       ``perf_switch`` measures a slot of 32-byte approximate literals
    * - DR-41
      - Freeing the lane queue place when the save starts lets the job after
        next start while the first job's tracker entries are still being
@@ -489,8 +492,12 @@ and their findings start at DR-23.
        compared every record with the rule. One record was formed two
        cycles after its error response was accepted and had RESULT_ERROR
        set, which the RTL before the change lost, and one formed in the
-       cycle of the response had it clear. No committed test places a
-       response at that cycle
+       cycle of the response had it clear. The top-level test
+       ``result_error_formed`` sweeps the error response over offsets -20
+       to +2 cycles from the record's write address on the first and the
+       last result burst and checks the rule at each (passes at seeds 1 to
+       3). With the fix reverted on a copy of the RTL, as a deliberate test
+       bug in ``mutants/planted.tsv``, it fails (``make planted``)
    * - DR-45
      - No test checks the new context error addresses. The result writer
        checker compares ``ERR_ADDR`` with its own copy of the failed
@@ -539,3 +546,219 @@ and their findings start at DR-23.
        DR-44 met with 486 ps at ``error_addr_q``, 826 ps at
        ``entry_valid_q`` and 207 ps worst, in the lane packers (80,598
        cells)
+   * - DR-47
+     - Tracker entries as storage. A ruleset of 30 rules, each a three-
+       byte literal, a gap of 0 to 4,000 bytes of 'not LF' in interval
+       form and then 'z', over one job of 30 such literals each ended by
+       LF and no 'z'. With entries freed only once the applied position
+       passes their horizon, none of the 30 dead entries is freed, the
+       save of 25 entries drops five and sets OVERFLOW, and every later
+       job of the flow carries STATE_LOSS.
+     - serious
+     - Each class flags the newest failing byte that an advance takes
+       past 71 positions, and an entry whose newest end is older than
+       that byte frees itself, gated by its key's class enable.
+     - tracker unit test case of entries freed by old failing bytes
+       (passes)
+   * - DR-48
+     - The next job of the lane reaches its end while the previous job's
+       save is still streaming entries, and overwrites the end-of-job
+       position and class history that the save normalizes against, so
+       the saved bitmaps and caps are wrong and the flow's next job can
+       miss or invent a match.
+     - serious
+     - The class unit keeps two end-of-job history sets, each with its
+       job's tag and final position, and the save reads the set of its
+       own job.
+     - tracker unit test case of a save held while a one-beat job of
+       another flow finishes (passes, and fails on the RTL before the
+       change)
+   * - DR-49
+     - A restore beat of the next flow, arriving while the current job
+       scans, clears the age of the newest failure that has left the
+       128-position history, so a later event links a start across that
+       failure and reports a false match on a clean job.
+     - serious
+     - The age register is gone with the fix of DR-47. Caps are formed
+       when an entry is read from the newest 76 positions of class
+       history, which covers every valid entry.
+     - tracker unit test case of a failing byte that leaves the history
+       (passes)
+   * - DR-50
+     - The save path would form caps and align bitmaps in the cycle of
+       its lowest-pending pick and 128-way entry read, which had 29 ps
+       of slack.
+     - minor
+     - The picked entry is registered and normalized in a second save
+       stage.
+     - make synth-track: the save path has 179 ps of slack with full
+       tables
+   * - DR-51
+     - With the two history sets picked by tag, a tag reused on the same
+       lane could leave both sets with one tag.
+     - serious as first written
+     - The save takes the newer set whose tag matches. A job placed in a
+       freed lane queue place waits until the previous job's save has
+       streamed its entries (DR-41), so a job on a reused tag cannot
+       reach its end while the older save still reads its set.
+     - reasoned only. No directed test reuses a tag while a save is held
+   * - DR-52
+     - The save sends an entry whose only run has a cap 64 to 71
+       positions before the job end. The entry is restored, and its
+       failure lies outside the 64 restored positions, so it stays valid
+       until its horizon and can push the next save past 25 entries,
+       setting OVERFLOW where the earlier design was clean.
+     - minor
+     - Not fixed. Such an entry is freed only by its horizon. Listed in
+       the README's known issues.
+     - none
+   * - DR-53
+     - Per-position ruleset limits. Literals such as 'index.php',
+       'admin.php' and 'login.php' share their folded last three bytes
+       and need three literal store words at one position, so the image
+       builder refuses an ordinary ruleset.
+     - serious
+     - Not fixed. The 64-bit index entry has no room to compare earlier
+       bytes before the literal is read, and a wider entry is the way
+       out. Listed in the README's known issues.
+     - perf_floor builder refusal cases (a ruleset one past each limit
+       is refused)
+   * - DR-54
+     - Four lanes scanning the same payload read the same words in the
+       same cycles. Without same-row sharing every word is read four
+       times, a lane falls to 4 to 8 cycles a position, and a busy bank
+       starves the load writes.
+     - serious
+     - Same-row sharing is kept, with the row compare of every pair of
+       port heads formed beside the arbiters. A load write that has
+       waited 16 cycles holds the port requests of its bank off for one
+       cycle.
+     - perf_floor case of one payload on all four lanes (0.33 bytes per
+       cycle on each lane), store checker assertion on the load write
+       wait
+   * - DR-55
+     - The bank load margin is a probability over read sets. With keyed
+       placement about 0.8% of read sets put five or more reads in one
+       bank, and a repeating payload keeps such a set for the whole job.
+     - serious
+     - The specification states the floor for keyed placement except for
+       about 0.8% of read sets, as a known weakness beside the aimed
+       payload.
+     - dv/unit/verify/bank_load.py. No run over many image keys
+   * - DR-56
+     - Event groups that mix end positions cost the tracker extra
+       cycles, about 3.5 a position at the event limit.
+     - serious
+     - A group never mixes end positions. The event stage sees two
+       literal pairs and the fanout head, so it has at least four
+       records of a position while four remain.
+     - verifier checker, perf_floor event case (0.33)
+   * - DR-57
+     - The 16-bit count of confirmations waiting for the one-a-cycle
+       status port can saturate.
+     - minor
+     - The count is 32 bits wide.
+     - none
+   * - DR-58
+     - Read steps of four items passed only 0.8 items a cycle in the
+       fanout read case.
+     - serious
+     - The read steps hold eight items, six in the fanout read step.
+     - perf_floor
+   * - DR-59
+     - Early context load. A tail fold started only after both tail
+       beats landed leaves about 11 cycles of margin on the uncached
+       switch.
+     - serious
+     - The context is streamed to the lane from the landing of its
+       header, beat by beat, and the fold starts on the first tail beat.
+     - perf_switch uncached case (215 cycles)
+   * - DR-60
+     - Verifier events of a job whose class beats are held for its
+       restore could reach the tracker before the restore.
+     - serious unless excluded
+     - Not a fault. The tracker issues events only below the position
+       its class beats have reached, and the lane holds a job's class
+       beats until its restore is in.
+     - perf_switch uncached case with saved entries, dr03, retire_saved
+   * - DR-61
+     - A context fill uses two AXI IDs per fill slot, which must stay
+       distinct on the read data channel.
+     - minor
+     - The ID is the client and a 4-bit tag, so the eight fill tags are
+       distinct. The context checker asserts that the returned tag names
+       a busy slot.
+     - context manager unit test with reads returned out of order across
+       IDs
+   * - DR-62
+     - The spare matcher state set gets stage A only in cycles without a
+       lane beat, so after a job that sends beats without a gap the new
+       job's beats wait up to eight cycles in the matcher's queue and
+       its watermark lags.
+     - minor
+     - Kept and stated in the architecture. The first byte of the next
+       job is not delayed.
+     - perf_scan, perf_switch
+   * - DR-63
+     - The second set of matcher states of DR-40 might not be built,
+       leaving the cached switch above 8 cycles on long approximate
+       literals.
+     - minor
+     - Built (8,448 flops a lane).
+     - perf_switch case of 32-byte approximate literals
+   * - DR-64
+     - Scan rate. Side beats of the spare state set passing stages A and
+       B would pull the matcher's early mark back or push it past
+       untested lane beats.
+     - serious at merge
+     - The early mark is formed from lane beats' valid bits only, and
+       the matcher checker asserts that it never moves back within a job
+       and never passes a hit.
+     - approx unit test, perf_scan and perf_switch on the merged RTL
+   * - DR-65
+     - RUN_AHEAD raised to 1,024 bytes could exceed the lane's payload
+       buffer.
+     - minor
+     - Not a fault. The DMA clamps its reservation to 8 to 64 beats, the
+       input buffer's size.
+     - existing tests
+   * - DR-66
+     - A larger run-ahead leaves more bytes to scan when a job's last
+       beat arrives.
+     - minor
+     - The completion latency rests on the DMA's pacing of the last
+       read, changed at the same time. Both were measured together.
+     - perf_latency on the merged RTL, worst of job sets 1 to 8
+   * - DR-67
+     - A class FIFO of 16 beats gave 14.13 bytes per cycle in a trial,
+       because a candidate in the verifier holds the mark about 21
+       cycles.
+     - minor
+     - The FIFO holds 24 beats. Past about 22 beats a lane would stall
+       on its history window at a job start, which is a stall and not a
+       fault.
+     - perf_scan
+   * - DR-68
+     - Front-unit retiming. JR_BASE written while its ring is enabled,
+       between a fetch's selection and its request, is used at selection
+       where it was used at the request.
+     - minor
+     - The architecture states that such a base is used from an
+       unspecified burst on, and the ring fetch checker asserts that the
+       base holds from selection to request.
+     - the assertion, active in every top-level test
+   * - DR-69
+     - The slot reference taken at a descriptor check reaches the count
+       one cycle later, so proofs and assertions that count references
+       from the check's pulse fail in that cycle.
+     - minor
+     - The checker and the reference count proof count the registered
+       increment, and a DRAINING slot cannot go FREE while it is set.
+     - make formal (refcount), ruleset manager unit test case of a
+       reference taken in the cycle of RETIRE
+   * - DR-70
+     - A fallback that writes the tag table's flow a cycle after the
+       pick would need a bypass on the release lookup.
+     - minor
+     - Not built. The free tag's flow is written before the pick.
+     - make formal (dispatcher ordering), dispatcher unit tests
