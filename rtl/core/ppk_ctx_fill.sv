@@ -209,7 +209,7 @@ module ppk_ctx_fill
         end else begin
           rest_q[resp_slot] <= rest_q[resp_slot] + 1'b1;
         end
-        landed_q[resp_slot][resp_beat] <= 1'b1;
+        landed_q[resp_slot] <= landed_q[resp_slot] | (CTX_BEATS'(1) << resp_beat);
         if (resp_error) begin
           error_q[resp_slot] <= 1'b1;
           if (!error_q[resp_slot]) begin

@@ -58,6 +58,7 @@ module ppk_ctx_load
   logic                                    start_fire;
   logic                                    filling;
   logic                                    landed;
+  logic [CTX_FILL_SLOTS-1:0]               slot_landed_beat;
   logic                                    landed_error;
   logic                                    beat_error;
 
@@ -71,6 +72,12 @@ module ppk_ctx_load
   assign start_ready = !active_q;
   assign start_fire = start_valid && !active_q;
 
+  // Take each fill slot's landed bit of the current beat, one slot at a time because Icarus
+  // cannot select a bit of a variably indexed row
+  for (genvar slot = 0; slot < CTX_FILL_SLOTS; slot++) begin : g_landed
+    assign slot_landed_beat[slot] = slot_landed[slot][beat_q[CTX_BEAT_W-1:0]];
+  end
+
   // Find the beat in the fill still writing the entry
   always_comb begin
     filling = entry_filling[entry_q];
@@ -78,7 +85,7 @@ module ppk_ctx_load
     landed_error = 1'b0;
     for (int slot = 0; slot < CTX_FILL_SLOTS; slot++) begin
       if (slot_busy[slot] && (slot_entry[slot] == entry_q)) begin
-        landed = slot_landed[slot][beat_q[CTX_BEAT_W-1:0]];
+        landed = slot_landed_beat[slot];
         landed_error = slot_error[slot];
       end
     end
