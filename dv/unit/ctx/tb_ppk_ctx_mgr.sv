@@ -335,8 +335,10 @@ module tb_ppk_ctx_mgr;
       ok = (count == 1) && first.error && first.last && (first.tag == job_item.tag);
       check(ok, $sformatf("flow %0d: read error must give the header alone with error", flow));
     end else if (error_expected) begin
-      // An error after the header reaches the lane on the last beat at the latest
-      ok = (count == used_beats(header)) && got_beats[lane][count-1].error;
+      // An error after the header reaches the lane on the last beat at the latest. Copy the
+      // beat out first, since Icarus cannot take a field of an indexed array element here.
+      current = got_beats[lane][count-1];
+      ok = (count == used_beats(header)) && current.error;
       for (int beat = 0; ok && (beat < count); beat++) begin
         current = got_beats[lane][beat];
         ok = (current.index == CTX_BEAT_W'(beat)) && (current.tag == job_item.tag) &&
