@@ -716,7 +716,8 @@ and their findings start at DR-23.
        and never passes a hit.
      - approx unit test, perf_scan and perf_switch on the merged RTL
    * - DR-65
-     - RUN_AHEAD raised to 1,024 bytes could exceed the lane's payload
+     - RUN_AHEAD raised from 768 to 1,024 bytes (1,536 bytes after the
+       merge with the paced last read) could exceed the lane's payload
        buffer.
      - minor
      - Not a fault. The DMA clamps its reservation to 8 to 64 beats, the
@@ -728,7 +729,8 @@ and their findings start at DR-23.
      - minor
      - The completion latency rests on the DMA's pacing of the last
        read, changed at the same time. Both were measured together.
-     - perf_latency on the merged RTL, worst of job sets 1 to 8
+     - perf_latency on the merged RTL with RUN_AHEAD at 1,536 bytes: 41
+       cycles worst over job sets 1 to 8
    * - DR-67
      - A class FIFO of 16 beats gave 14.13 bytes per cycle in a trial,
        because a candidate in the verifier holds the mark about 21

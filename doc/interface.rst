@@ -160,7 +160,7 @@ Global registers
    * - 0x0020
      - ``RUN_AHEAD``
      - RW
-     - 1024
+     - 1536
      - Payload bytes per lane that may be requested but not yet scanned,
        rounded down to 32 bytes, at least 256
    * - 0x0024

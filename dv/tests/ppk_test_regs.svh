@@ -10,7 +10,7 @@
     reg_check(REG_CTX_BASE_HI, 32'h0, '1, {when, " CTX_BASE_HI"});
     reg_check(REG_MATCH_LIMIT, 32'hFFFF_FFFF, '1, {when, " MATCH_LIMIT"});
     reg_check(REG_CYCLE_BUDGET, 32'h0, '1, {when, " CYCLE_BUDGET"});
-    reg_check(REG_RUN_AHEAD, RUN_AHEAD_RESET, '1, {when, " RUN_AHEAD"});
+    reg_check(REG_RUN_AHEAD, 32'd1536, '1, {when, " RUN_AHEAD"});
     reg_check(REG_CTX_CMD, 32'h0, '1, {when, " CTX_CMD"});
     reg_check(REG_CRING_IRQ_STATUS, 32'h0, 32'hFFFF, {when, " CRING_IRQ_STATUS"});
     reg_check(REG_CRING_IRQ_MASK, 32'h0, 32'hFFFF, {when, " CRING_IRQ_MASK"});
@@ -85,9 +85,9 @@
     reg_write_strobe(REG_CYCLE_BUDGET, value, 4'b0001);
     reg_check(REG_CYCLE_BUDGET, value, '1, "CYCLE_BUDGET written with wstrb 0001");
     reg_write(REG_CYCLE_BUDGET, 32'h0);
-    reg_write(REG_RUN_AHEAD, 32'd1024);
-    reg_check(REG_RUN_AHEAD, 32'd1024, '1, "RUN_AHEAD");
-    reg_write(REG_RUN_AHEAD, RUN_AHEAD_RESET);
+    reg_write(REG_RUN_AHEAD, 32'd1280);
+    reg_check(REG_RUN_AHEAD, 32'd1280, '1, "RUN_AHEAD");
+    reg_write(REG_RUN_AHEAD, 32'd1536);
     reg_write(REG_CTRL, 32'h1);
     reg_check(REG_CTRL, 32'h1, 32'h1, "CTRL.STOP");
     reg_write(REG_CTRL, 32'h0);

@@ -180,7 +180,7 @@ package ppk_pkg;
   localparam logic [31:0] ENGINE_ID = 32'h5050_4B01;
   localparam logic [31:0] IMAGE_MAGIC = 32'h494B_5050;
   localparam int unsigned RING_SIZE_LOG2_MAX = 16;
-  localparam logic [31:0] RUN_AHEAD_RESET = 32'd1024;
+  localparam logic [31:0] RUN_AHEAD_RESET = 32'd1536;
 
   // Performance counter indices
   typedef enum logic [3:0] {
