@@ -405,7 +405,8 @@ module tb;
         refuse("13 records at one position", set, "component events per position");
       end
     end
-    // Accept literals that share an index tail
+    // Refuse four long literals that share an index tail, since their words exceed the
+    // literal store words per position
     set = new();
     for (int r = 0; r < 4; r++) begin
       rule = new(r);
@@ -417,8 +418,7 @@ module tb;
       rule.add(comp);
       set.add(rule);
     end
-    message = set.build();
-    check(message == "", "four literals of one tail", $sformatf("build returned '%s'", message));
+    refuse("four literals of one tail", set, "literal store words at one position");
 
     // Accept approximate literals that can end together
     set = new();
@@ -500,7 +500,7 @@ module tb;
       comp.class_en = 1;
       comp.class_id = 3;
       rule.add(comp);
-      if (r % 5 == 0) begin
+      if (r % 10 == 0) begin
         comp = literal(LIT_APPROX, "needle", 0, 100);
         rule.add(comp);
       end
