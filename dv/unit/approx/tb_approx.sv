@@ -242,20 +242,31 @@ module tb_approx;
   task automatic send_replay(input logic [TAG_W-1:0] tag, input int first, input int length);
     int index;
     int count;
+    ppk_approx_replay_t beat;
+    logic [LANE_BYTES-1:0] step_valid;
+    logic [LANE_BYTES-1:0][7:0] step_bytes;
+    logic [LANE_BYTES-1:0][7:0] step_folded;
     index = 0;
     do begin
       count = 1 + ($urandom % LANE_BYTES);
       if (count > length - index) count = length - index;
-      replay_valid <= 1'b1;
-      replay_beat.tag <= tag;
-      replay_beat.bank <= active_bank;
-      replay_beat.first <= (index == 0);
-      replay_beat.last <= (index + count >= length);
+      // Form the beat from plain arrays first, since Icarus cannot assign an element of a
+      // struct field by a loop index
+      beat = '0;
+      beat.tag = tag;
+      beat.bank = active_bank;
+      beat.first = (index == 0);
+      beat.last = (index + count >= length);
       for (int step = 0; step < LANE_BYTES; step++) begin
-        replay_beat.byte_valid[step] <= step < count;
-        replay_beat.bytes[step] <= (step < count) ? text[first+index+step] : 8'h00;
-        replay_beat.folded[step] <= (step < count) ? fold(text[first+index+step]) : 8'h00;
+        step_valid[step] = step < count;
+        step_bytes[step] = (step < count) ? text[first+index+step] : 8'h00;
+        step_folded[step] = (step < count) ? fold(text[first+index+step]) : 8'h00;
       end
+      beat.byte_valid = step_valid;
+      beat.bytes = step_bytes;
+      beat.folded = step_folded;
+      replay_valid <= 1'b1;
+      replay_beat <= beat;
       do begin
         @(negedge clk);
       end while (!replay_ready);
