@@ -82,6 +82,11 @@ module ppk_lane_ctx
   logic         [             2:0] replay_step_q;
   logic         [             6:0] replay_count;
   logic         [             6:0] replay_index;
+  logic         [TAIL_BYTES-1:0][7:0] replay_tail;
+  logic         [TAIL_BYTES-1:0][7:0] replay_tail_folded;
+  logic         [LANE_BYTES-1:0] replay_valid_bytes;
+  logic         [LANE_BYTES-1:0][7:0] replay_bytes;
+  logic         [LANE_BYTES-1:0][7:0] replay_folded;
   logic                            replay_advance;
   logic                            replay_take;
   logic                            track_pop_last;
@@ -316,6 +321,10 @@ module ppk_lane_ctx
   assign fold_bank  = entry_bank[fold_entry_q];
 
   assign fold_tail  = ctx_tail[fold_entry_q];
+
+  // Take the replayed entry's tail whole, since Icarus selects one variable index at a time
+  assign replay_tail = ctx_tail[replay_entry_q];
+  assign replay_tail_folded = ctx_tail_folded[replay_entry_q];
   assign fold_bytes = fold_tail[8*LANE_BYTES*fold_step_q+:8*LANE_BYTES];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -365,13 +374,15 @@ module ppk_lane_ctx
     replay_beat.last = ({2'b0, replay_step_q, 2'b0} + 7'(LANE_BYTES)) >= replay_count;
     // Zero the unused bytes, since a job without a tail can still be taking tail beats
     for (int position = 0; position < LANE_BYTES; position++) begin
-      replay_beat.byte_valid[position] = ({2'b0, replay_step_q, 2'b0} + 7'(position)) < replay_count;
-      replay_beat.bytes[position] = ctx_tail[replay_entry_q][6'(replay_index + 7'(position))] &
-                                    {8{replay_beat.byte_valid[position]}};
-      replay_beat.folded[position] =
-          ctx_tail_folded[replay_entry_q][6'(replay_index + 7'(position))] &
-          {8{replay_beat.byte_valid[position]}};
+      replay_valid_bytes[position] = ({2'b0, replay_step_q, 2'b0} + 7'(position)) < replay_count;
+      replay_bytes[position] = replay_tail[6'(replay_index + 7'(position))] &
+                               {8{replay_valid_bytes[position]}};
+      replay_folded[position] = replay_tail_folded[6'(replay_index + 7'(position))] &
+                                {8{replay_valid_bytes[position]}};
     end
+    replay_beat.byte_valid = replay_valid_bytes;
+    replay_beat.bytes = replay_bytes;
+    replay_beat.folded = replay_folded;
   end
 
   assign replay_live = entry_valid[replay_entry_q];

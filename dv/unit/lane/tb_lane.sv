@@ -22,6 +22,9 @@ module tb_lane;
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+
+  // Set from the first rate job on, declared here because the dispatch task sets it
+  logic strict_tracker = 1'b0;
   always #1.39 clk = !clk;
 
   // Lane ports
@@ -1019,8 +1022,8 @@ module tb_lane;
   // For the rate jobs the tracker keeps the real one's latencies: a two-beat class FIFO, the
   // mark latched a cycle after the lane sends it, a beat taken once the mark has passed it, and
   // the next job taken only after the last one is done
-  logic            strict_tracker = 1'b0;
-  ppk_class_beat_t strict_fifo[$];
+  // Beats kept as plain vectors, since Icarus has no queue of structs
+  logic [$bits(ppk_class_beat_t)-1:0] strict_fifo[$];
   ppk_watermark_t  strict_mark;
   logic            strict_popped;
   int tsave_job = -1;
@@ -1049,7 +1052,7 @@ module tb_lane;
       strict_popped = 1'b0;
       if (strict_fifo.size() != 0) begin
         ppk_class_beat_t head;
-        head = strict_fifo[0];
+        head = ppk_class_beat_t'(strict_fifo[0]);
         if ((strict_mark.tag == head.tag) &&
             (int'(strict_mark.pos) >= int'(head.pos) + $countones(head.valid))) begin
           void'(strict_fifo.pop_front());
@@ -1061,7 +1064,7 @@ module tb_lane;
       if (class_valid && class_ready) begin
         int j;
         j = tag_job[class_beat.tag];
-        if (strict_tracker) strict_fifo.push_back(class_beat);
+        if (strict_tracker) strict_fifo.push_back($bits(ppk_class_beat_t)'(class_beat));
         if (!got_tjob[j]) fail($sformatf("class beat of job %0d before its job", j));
         for (int b = 0; b < 4; b++) begin
           if (class_valid_bits[b]) begin
