@@ -574,3 +574,21 @@ file) and the reason. They are applied to the merged data before
 ``verilator_coverage`` writes its figures, so the RTL carries no coverage
 pragmas. A waiver that no longer matches any point is reported, and you
 should then remove it or move it with the code.
+
+Mutants and deliberate test bugs
+--------------------------------
+
+``make mutants`` applies each row of ``mutants/table.tsv`` to a copy of the
+RTL and runs the test the row names. The rows were drawn by
+``mutants/draw.sh`` from a fixed list of operators, and a later draw only adds
+rows: when a design change removes a row's line, the row leaves the table and
+a draw restricted to the changed units (``-q``) brings it back to 30 rows. A
+row that survives must be killed by a new test or proved equivalent
+(``make mutants-equiv``), and at most two rows may be waived with a reason in
+the table.
+
+``mutants/planted.tsv`` holds deliberate test bugs in the same form. Each
+reverts a design fix whose directed test must catch it, and ``make planted``
+fails unless every one is caught. The one row reverts the take of a late
+result error into the completion record (DR-44), which
+``result_error_formed`` must catch.
