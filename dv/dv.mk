@@ -40,21 +40,13 @@ DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
 DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
 # Known issues, as simulator/build/test, each with its reason:
-#   perf_scan       the scan rate is below 14 bytes per cycle, with the lanes held by the
-#                   verifier in about a third of their cycles
-#   perf_floor      every limit case reaches 0.33 bytes per cycle in the simulator; the
-#                   test stays listed until a whole run with the corrected aimed case
-#                   passes, and it has not run in Verilator or Icarus since the change
-#   perf_switch     in Verilator and Icarus: not run there since the early context load,
-#                   which brought the uncached switch in the simulator to 215 cycles
-#   perf_latency in Verilator: its payloads differ from the simulator's, and two jobs whose
-#                   match is written late take 98 and 111 cycles against 96
-# The three perf tests are listed for Icarus as well, because they measure the same design.
-# In Icarus perf_scan can also stop at DV_ICARUS_LIMIT on a loaded machine (see above).
-DV_KNOWN_ISSUES := team/full/perf_scan team/full/perf_floor \
-                   verilator/full/perf_scan verilator/full/perf_floor verilator/full/perf_switch \
+#   perf_scan, perf_floor, perf_switch, perf_latency in Verilator and Icarus: they meet
+#                   their targets in the simulator, but have not run in Verilator or Icarus
+#                   since the verifier, tracker, context load and scan rate changes, and
+#                   Verilator's perf_latency missed 96 cycles (111) before them
+DV_KNOWN_ISSUES := verilator/full/perf_scan verilator/full/perf_floor verilator/full/perf_switch \
                    verilator/full/perf_latency icarus/full/perf_scan icarus/full/perf_floor \
-                   icarus/full/perf_switch
+                   icarus/full/perf_switch icarus/full/perf_latency
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
