@@ -25,7 +25,7 @@ written in SystemVerilog for one clock of 2.78 ns (about 360 MHz) on ASAP7.
       |                                +----------^------------+
       |         +-------------------------+        |
       +-------->| literal verifier, stores|--------+
-                | 16 banks, fanout        |
+                | 64 banks, fanout        |
                 +-------------------------+
    every memory access: one AXI4 manager, 256-bit data, 64-bit address
 ```
@@ -34,17 +34,24 @@ written in SystemVerilog for one clock of 2.78 ns (about 360 MHz) on ASAP7.
 
 - Four lanes of 4 bytes per cycle, each testing every literal at all four
   alignments through a bucketed shift-or prefilter on a hashed byte pair.
-- A shared literal verifier with a 128 KiB banked literal store, an index
-  hash and bank placement keyed by the image key, and fanout of each literal
-  to up to eight rule components.
+- A shared literal verifier that takes two literals a cycle per lane, with a
+  128 KiB literal store and a rule store in 64 banks each, an index hash and
+  bank placement keyed by the image key, and fanout of each literal to up to
+  eight rule components.
 - Rules of up to 16 components: exact, case-insensitive and distance-one
   approximate literals, gaps of up to 4,095 bytes with byte classes, and
   offset, depth and within anchors.
-- Gap tracking in counter, bitmap and interval form, with re-trigger and
-  overflow flagged in the completion status, never missed silently.
+- Gap tracking in counter, bitmap and interval form, with 128 tracker entries
+  a lane held as plain storage and updated by one datapath per event slot.
+  Re-trigger and overflow are flagged in the completion status, never missed
+  silently.
 - Per-flow contexts (64-entry cache of 1 KiB contexts) carry history, class
   failures and tracker entries across jobs, with overlap trimming and gap
-  reset.
+  reset. A context read is issued at dispatch ahead of payload, and the job
+  scans once its header and tail are in.
+- A second set of approximate matcher states per lane, rebuilt from the next
+  job's tail while the current job scans, so a cached flow switch replays
+  only 12 bytes on every bank.
 - Eight ruleset slots with epochs and reference counts, loaded while the
   other slots scan.
 - 16 job rings and 16 completion rings with weighted round-robin, an
@@ -56,9 +63,10 @@ written in SystemVerilog for one clock of 2.78 ns (about 360 MHz) on ASAP7.
 
 Rules without a literal are outside this engine. The interface, registers
 and formats are specified in [doc/interface.rst](doc/interface.rst), the
-microarchitecture in [doc/architecture.rst](doc/architecture.rst) and the
-design review in [doc/design_review.rst](doc/design_review.rst). Software
-uses [include/ppk_regs.h](include/ppk_regs.h).
+microarchitecture in [doc/architecture.rst](doc/architecture.rst), the
+design review in [doc/design_review.rst](doc/design_review.rst) and the
+tests in [doc/test_plan.rst](doc/test_plan.rst). Software uses
+[include/ppk_regs.h](include/ppk_regs.h).
 
 ## Building and testing
 
@@ -74,27 +82,35 @@ latches, combinational loops, undriven and multiply driven nets, and `make
 test` runs the unit tests and the top-level tests and ends with one line
 `N passed, N failed`. A test on the known-issues list below is reported and
 does not fail the run. CI (`.ci/run`) runs these together with `make formal`
-(the proofs), `make mutants` (the mutation table in `mutants/table.tsv`) and
-`make coverage COV_TOP=1` (line and branch coverage and the cover points of
-`doc/test_plan.rst`). Outside CI, `make test-all` runs every top-level test
-in Verilator and in Icarus, `make mutants-equiv` proves the mutants that no
-test can kill equivalent to the RTL in about 25 minutes, `make coverage
-COV_TOP=all` adds every Verilator test to the coverage run, `make synth` and
-`make synth-reduced` synthesize the two builds, and `make pnr` lays out the
-reduced build. Every output goes to `build/`.
+(the proofs, side by side), `make mutants` (the mutation table in
+`mutants/table.tsv`), `make planted` (the deliberate test bugs of
+`mutants/planted.tsv`, each of which its test must catch) and `make coverage
+COV_TOP=1` (line and branch coverage and the cover points of
+`doc/test_plan.rst`).
 
-The full build has four lanes and 128-entry tracker tables. The reduced build
-(`PPK_REDUCED`, file list `rtl/ppk_reduced.f`) has one lane and 32-entry
-tables. It is the build that `make pnr` lays out, because the full design is
-far past 40,000 cells.
+Outside CI, `make test-all` runs every top-level test in Verilator and in
+Icarus, `make mutants-equiv` proves the mutants that no test can kill
+equivalent to the RTL, `make coverage COV_TOP=all` adds every Verilator test
+to the coverage run, `make synth` and `make synth-reduced` synthesize the two
+builds, `make synth-track` synthesizes the tracker of one lane alone, `make
+pnr` lays out the reduced build, and `make netlist-test` and `make
+netlist-reset` run the reduced build's synthesized netlist in the simulator,
+the first with one top-level test and the second from unknown state through
+reset, checking every output. Every output goes to `build/`.
+
+The full build has four lanes, 128-entry tracker tables and 64 approximate
+literals per ruleset. The reduced build (`PPK_REDUCED`, file list
+`rtl/ppk_reduced.f`) has one lane, 32-entry tracker tables and 32
+approximate literals per ruleset. It is the build that `make pnr` lays out,
+because the full design is far past 40,000 cells.
 
 The top-level tests run in the simulator named in `tools/`, in Verilator and
 in Icarus. In `make test` the simulator runs every test, and Verilator and
 Icarus run a smoke subset, because Verilator simulates the full design at a
 few hundred cycles a second and Icarus at 4 to 16. A whole Icarus pass of
-`make test-all` takes 5 to 19 hours, and each Icarus run stops and fails
-after six hours (`DV_ICARUS_LIMIT`). The tools that run each
-step, and their versions, are listed in [tools/README.rst](tools/README.rst).
+`make test-all` takes hours, and each Icarus run stops and fails after six
+hours (`DV_ICARUS_LIMIT`). The tools that run each step, and their versions,
+are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -103,44 +119,43 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained scan rate (test `perf_scan`) | at least 14 bytes per cycle | 9.95 bytes per cycle; each lane scans in 62% of its cycles and is held by the verifier in 33% and by the tracker in 1% | `make test` |
-| Lane floor (test `perf_floor`) | at least 0.25 bytes per cycle per lane | 0.03 on the literal word read case, whose 64 long literals all start a word in bank 0 under the image key, and 0.24 on the fanout read case; the candidate stream (0.26), index read (0.26) and component event (0.29) cases meet it | `make test` |
-| Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 6 cycles | `make test` |
-| Uncached flow switch (test `perf_switch`) | at most 230 cycles | 274 cycles: 190 waiting for payload, 81 for the context, 3 replaying | `make test` |
-| Completion latency (test `perf_latency`) | at most 96 cycles | 93 worst, 65 mean at seed 1; worst 75, 98, 71, 88 and 85 at seeds 2 to 6 (`SEED=n`, measured before the last merges of the testbench), and 111 in Verilator at seed 1 | `make test`, `make test-all` |
-| Unit and top-level runs | all pass | 85 pass; 3 more are known issues below (`perf_scan`, `perf_floor`, `perf_switch`) | `make test` |
-| Every top-level test in Verilator | all pass | 41 of 46 passed before the last merges of this release (result writer, lane state counters, tracker and context manager split); perf_scan, perf_floor, perf_switch and perf_latency miss their targets, and result_error failed on the error address fixed since. malformed_stream, dr23, dr24 and dr27 have not run in Verilator | `make test-all` |
-| Every top-level test in Icarus | all pass | 28 of 50 tests have passed and none has failed. On this release's RTL: `reg_reset`, `reset_first_cycle`, `malformed` and `approx_abcd` (the smoke subset of `make test`), `malformed_stream`, `dr24`, `result_error`, `cpl_ring_full` and `overflow_loss`. On the RTL before this release's design changes: 23 more of the older tests. The other 22, the perf tests among them, have not run in Icarus, because a whole pass takes 5 to 19 hours | `make test-all` |
-| Line and branch coverage of the RTL | 90% | 97.4% lines, 95.2% branches with the smoke tests; 98.7% and 97.2% with every Verilator test, before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
-| Cover points | all hit | 10 of 28 with the smoke tests; 28 of 28 with every Verilator test, before the last merges | `make coverage COV_TOP=1`, `make coverage COV_TOP=all` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M21 and M28 at full size, M27 at the reduced size with a written count for the full size), none waived, none waiting; M14 (does not build in the simulator) and M29 (line gone) left the table. | `make mutants`, `make mutants-equiv` |
+| Sustained scan rate (test `perf_scan`) | at least 14 bytes per cycle | 14.85 bytes per cycle; each lane scans in 92% to 93% of its cycles, waits for payload in about 4% and is held by the verifier in about 1% and by the tracker in 0.3% | `make test` |
+| Lane floor (test `perf_floor`), one case per per-position ruleset limit, all four lanes at once | at least 0.25 bytes per cycle per lane | 0.33 on the lowest lane (literals examined, verifier items, rule store words, component events, and one payload on all four lanes), 0.41 index rows, 0.44 candidate stream, 0.47 literal store words | `make test` |
+| Payload aimed at one bank by someone who knows the image key (`perf_floor`) | none, a known weakness | 0.13 bytes per cycle on the lowest lane | `make test` |
+| Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles; 4 on a slot of 32-byte approximate literals | `make test` |
+| Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
+| Completion latency (test `perf_latency`) | at most 96 cycles | 41 worst over the job sets of seeds 1 to 8 (seed 5), 35 mean | `make test` |
+| Unit and top-level runs | all pass | every unit run and top-level test of `make test` passes in the team simulator, Verilator and Icarus, with no known issue among them | `make test` |
+| Every top-level test in Verilator and Icarus | all pass | not run on this release's RTL; the smoke subsets of `make test` pass in both | `make test-all` |
+| Line and branch coverage of the RTL | 90% | 98.7% lines and 97.2% branches with every Verilator test and 97.4% and 95.2% with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
+| Cover points | all hit | 28 of 28 with every Verilator test and 10 of 28 with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M33, with its reason in the table) | `make mutants`, `make mutants-equiv` |
+| Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
-| Interval merge | proved | bounded proof, depth 12 | `make formal` |
-| Full design at the slow corner, 2,780 ps | no negative slack | 5,217,481 cells, 295 macros, worst slack −382 ps (tracker), on the previous release's RTL | `make synth` |
-| Reduced build at the slow corner, 2,780 ps | no negative slack | 1,013,684 cells, 186 macros, worst slack −270 ps (ruleset manager), on the previous release's RTL | `make synth-reduced` |
-| Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed, clock tree built and globally routed, on an earlier RTL; stopped in the repair after global routing, so no detailed routing yet | `make pnr` |
+| Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
+| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | 481,330 cells, 57,270 flops, worst slack −248 ps with 128 entries (622,686 cells and −67 ps before entries became storage); 211,006 cells, −188 ps with 32 entries | `make synth-track` |
+| Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, because the run ran out of the machine's memory beside other work | `make synth` |
+| Reduced build at the slow corner, 2,780 ps | no negative slack | 1,020,777 cells, 186 macros, worst slack −349 ps (ruleset manager slot count), on the RTL before this release's changes; 851,809 cells and −694 ps with 32 approximate literals, before the other changes (`make pnr`'s synthesis) | `make synth-reduced` |
+| Front units, synthesized with the lanes, trackers, verifier, DMA, context manager, AXI manager and result writer as black boxes | no negative slack | dispatcher +266 ps, ring fetch +330 ps, ruleset manager +989 ps, register block +394 ps (−22 to +403 before the retiming, and −620 ps on the dispatcher in the full build) | `make synth` with `SYNTH_BLACKBOX` |
+| Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on the RTL before this release's other changes; no routing | `make pnr` |
+| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes and every output is known after reset (a payload output while its valid is high), on the netlist of `make pnr`'s synthesis, of the RTL before this release's other changes | `make netlist-test`, `make netlist-reset` |
 
-Per-unit cells, flops, slack and the worst paths of the previous release are
-in the implementation section of [doc/architecture.rst](doc/architecture.rst).
-Synthesis has not been rerun since the result writer's address table, the
-lane state counter flops and the split of the tracker and the context
-manager into modules.
+Per-unit cells, flops, slack and the worst paths are in the implementation
+section of [doc/architecture.rst](doc/architecture.rst).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Scan rate 9.95 against 14 bytes per cycle (`team/full/perf_scan`) | After two attempts the lanes are held in about a third of their cycles, almost all of them by the verifier, whose watermark the tracker waits for; neither the dispatcher, the job tags nor the completion credits limit the rate |
-| Lane floor 0.03 against 0.25 bytes per cycle (`team/full/perf_floor`) | The verifier stages take about one cycle per literal examined at a position, and literal word reads that all meet in one bank cost a cycle each, so 32 long literals of four lanes that end together and start in one bank cost about 32 cycles; the rule store words per position are not bounded either (design review DR-14, DR-36, DR-37 and DR-39) |
-| A cached flow switch stays above 8 cycles on a lane whose bank holds approximate literals of 29 bytes or more | The replay must cover the longest approximate literal, and a second set of matcher states to avoid it would cost about 8,400 flops a lane (design review DR-40) |
-| Uncached flow switch 274 against 230 cycles (`team/full/perf_switch`) | The context read is not started before dispatch, the tail is folded serially and the job waits for every tracker entry; the early context load was reviewed (DR-32 to DR-34) but not built |
-| Completion latency above 96 cycles at seed 3 (98) and in Verilator at seed 1 (111, `verilator/full/perf_latency`) | The DMA issues a job's last beat as a read of its own once the beats in flight are at most two above what the lane consumed in the last 176 cycles. When the lane slows during that read, up to five beats are left to scan after the last one arrives. A slack of one beat gave 81 cycles worst at seeds 1 to 6 and 9.93 bytes per cycle in a trial, but that change to the pacing was not made in this release |
-| The clock of 2,780 ps is missed by 382 ps (full build) and 270 ps (reduced build) on the previous release's RTL | After two attempts eleven units still miss in synthesis, worst the tracker's scheduler into its position register, then the dispatcher's window pick (−350 ps), the slot reference count (−291 ps), the ring fetch (−266 ps), the DMA's address adder (−254 ps) and the verifier's index and word queues (−240 and −226 ps) |
-| `make pnr` has not completed a layout | The second attempt (154 macros, 40% utilization, halos of 12 and 4 µm) routed every net globally with 0.1% of the die over capacity, and was stopped in the repair after global routing with −281 ps of setup slack at the slow corner; there is no detailed routing, router DRC count or equivalence check. It ran on the RTL before the RAM mapping and the last timing fixes |
-| The approximate matcher takes about 336,000 cells a lane | Its 64 patterns of 32 bytes are held in flops and compared at every step, which makes it a third of the reduced build |
-| 22 of the 50 top-level tests have not run in Icarus, and 19 of those that passed there ran on the RTL before this release's design changes | Icarus simulates the full build at 4 to 16 cycles a second, so a whole pass of `make test-all` takes 5 to 19 hours; the runs that finished are listed in the results above, and each run stops and fails after six hours |
-| The three perf tests fail in Verilator and Icarus as in the simulator (`verilator/full/perf_*`, `icarus/full/perf_*`) | They measure the same design shortfalls as above; none of the three has run in Icarus yet |
-| The tracker split into modules has no equivalence proof | The context manager's split was proved equal to the old RTL by Yosys's equivalence checking at both sizes; for the tracker the same flow did not finish in an hour, so it rests on the unit and top-level tests |
-| The bank placement has no independent model | The aimed case of `perf_floor` takes the placement function from the design's package, because the specification states only that placement is keyed; the test shows that its reads are aimed, not that the placement is right |
-| No directed test puts a result write error in the exact cycle its record is formed | A scratch sweep hit that cycle once in 240 jobs and the record carried RESULT_ERROR, but the sweep is not a committed test (design review DR-44) |
-| `malformed_stream` cannot tell round-robin release from lowest-tag-first | The engine takes malformed records at two in three cycles with the memory always ready, so either order frees the held tag within a few cycles (design review DR-29) |
+| The clock of 2,780 ps is missed by the tracker alone, −248 ps with 128 entries and −188 ps with 32 (`make synth-track`) | After this third attempt the stage D update into the entry table and the stage B read of the link-in entry both hold the cap search. Registering the raw read in stage B and forming the caps at the start of stage C is the next step |
+| The full design and the verifier have not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran. The verifier's four registered placements (index queue, word queue, fanout read, crossbar grant), the DMA's split address adder and the candidate stream register have been timed only alone or not at all |
+| `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis already at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. There is no routing, router DRC count or equivalence check |
+| The per-position ruleset limits refuse some ordinary rulesets | Literals such as `index.php`, `admin.php` and `login.php` share their folded last three bytes and need three literal store words at one position, one above the limit. The 64-bit index entry cannot tell them apart before the literal is read (design review DR-53) |
+| The lane floor holds for keyed placement except for about 0.8% of read sets | With 64 banks about 0.8% of the read sets at the limits put five or more reads in one bank, and a repeating payload keeps such a set for a whole job. An aimed payload gives 0.13 bytes per cycle (DR-14, DR-55) |
+| A saved tracker entry whose only run was capped 64 to 71 positions before the job end stays valid in the flow's next job until its horizon | It can push that job's save past 25 entries and set OVERFLOW where the earlier design was clean (DR-52) |
+| Mutant M33 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test counts the literals the verifier examines, and the proofs were not rerun on the reworked tracker |
+| Most top-level tests have not run in Verilator or Icarus on this release's RTL, and `make coverage COV_TOP=all` has not been rerun | Verilator runs the full design at a few hundred cycles a second and Icarus at a few, and `make test-all` was not run for this release. The smoke subsets of `make test` and every unit test run in both. The perf tests are listed as known issues for Verilator and Icarus (`dv/dv.mk`) |
+| Neither `malformed_stream` nor `release_order` can tell round-robin release from lowest-tag-first | At the ports records fall due at most about once a cycle, and the specification states the wait bound but no release order (DR-29) |
+| `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
+| No top-level test gives a descriptor read an error | The ring fetch's base taken with a failed burst is checked only by its assertion |
+| The simulators' rates after the tracker storage change have not been measured | Verilator ran `counter_window` at 126 cycles per CPU second before the change; the run after it was not made |
