@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal mutants synth synth-reduced synth-track pnr netlist-test netlist-reset coverage clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal formal-refcount formal-interval formal-dispatch mutants synth synth-reduced synth-track pnr netlist-test netlist-reset coverage clean
 
 all: lint elab test
 
@@ -50,15 +50,35 @@ test:
 test-all:
 	@$(MAKE) --no-print-directory -f dv/dv.mk DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) DV_JOBS=$(JOBS) top-all
 
-# Proofs at small sizes; a proof that is not decided fails
+# Proofs at small sizes, side by side; a proof that is not decided fails
+FORMAL_PROOFS := refcount interval dispatch
+
 formal:
+	@$(MAKE) --no-print-directory -k -j3 $(FORMAL_PROOFS:%=formal-%)
+
+formal-refcount:
 	@mkdir -p $(BUILD)/formal
 	@echo "formal: slot reference counts"
-	cd formal/refcount && sby -f refcount.sby -d $(BUILD)/formal/refcount
+	cd formal/refcount && sby -f refcount.sby -d $(BUILD)/formal/refcount > /dev/null 2>&1 || \
+	  { tail -n 20 $(BUILD)/formal/refcount/logfile.txt; exit 1; }
+	@grep -q "DONE (PASS" $(BUILD)/formal/refcount/logfile.txt
+	@echo "formal: slot reference counts proved"
+
+formal-interval:
+	@mkdir -p $(BUILD)/formal
 	@echo "formal: interval merge"
-	cd formal/interval && sby -f interval.sby -d $(BUILD)/formal/interval
+	cd formal/interval && sby -f interval.sby -d $(BUILD)/formal/interval > /dev/null 2>&1 || \
+	  { tail -n 20 $(BUILD)/formal/interval/logfile.txt; exit 1; }
+	@grep -q "DONE (PASS" $(BUILD)/formal/interval/logfile.txt
+	@echo "formal: interval merge passed at its bound"
+
+formal-dispatch:
+	@mkdir -p $(BUILD)/formal
 	@echo "formal: dispatcher ordering"
-	cd formal/dispatch && sby -f dispatch.sby --prefix $(BUILD)/formal/dispatch
+	cd formal/dispatch && sby -f dispatch.sby --prefix $(BUILD)/formal/dispatch > /dev/null 2>&1 || \
+	  { tail -n 20 $(BUILD)/formal/dispatch_*/logfile.txt; exit 1; }
+	@for log in $(BUILD)/formal/dispatch_*/logfile.txt; do grep -q "DONE (PASS" $$log || exit 1; done
+	@echo "formal: dispatcher ordering proved"
 
 # Synthesis at the slow corner, full and reduced builds, with cells and slack by unit
 synth:
