@@ -68,7 +68,6 @@ module ppk_lane_ctx
   localparam logic [POS_W:0] RULE_SPAN = (POS_W + 1)'(MAX_RULE_SPAN);
   localparam int unsigned HALF_STEPS = FOLD_STEPS / 2;
 
-  logic         [             1:0] done_q;
   logic         [             1:0] header_q;
   logic         [             1:0] tail_first_q;
   logic         [             1:0] tail_second_q;
@@ -123,7 +122,7 @@ module ppk_lane_ctx
     match_valid = 1'b0;
     match_entry = 1'b0;
     for (int index = 0; index < 2; index++) begin
-      if (entry_valid[index] && !done_q[index] && (entry_tag[index] == load_beat.tag)) begin
+      if (entry_valid[index] && (entry_tag[index] == load_beat.tag)) begin
         match_valid = 1'b1;
         match_entry = index[0];
       end
@@ -223,7 +222,6 @@ module ppk_lane_ctx
     // started yet.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        done_q[index] <= 1'b0;
         header_q[index] <= 1'b0;
         tail_first_q[index] <= 1'b0;
         tail_second_q[index] <= 1'b0;
@@ -241,7 +239,6 @@ module ppk_lane_ctx
         restored_delay_q[index] <= restored_q[index];
         class_ready_q[index] <= restored_q[index] && restored_delay_q[index];
         if (alloc_valid && (alloc_entry == index[0])) begin
-          done_q[index] <= 1'b0;
           header_q[index] <= 1'b0;
           tail_first_q[index] <= 1'b0;
           tail_second_q[index] <= 1'b0;
@@ -280,9 +277,6 @@ module ppk_lane_ctx
             ctx_discard[index] <= load_beat.error;
             ctx_loss_valid[index] <= continuing && !gap && header.loss_valid;
             ctx_loss_offset[index] <= header.loss_offset;
-          end
-          if (load_beat.last) begin
-            done_q[index] <= 1'b1;
           end
         end
       end
