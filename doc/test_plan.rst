@@ -115,7 +115,7 @@ Features
      - ``split_align``
    * - Approximate literals at distance one
      - approx
-     - ``approx_abcd``, ``dr04``, ``approx_refill``
+     - ``approx_abcd``, ``approx_offset``, ``dr04``, ``approx_refill``
    * - Gap forms, classes and anchors
      - track
      - ``multi_component``, ``counter_window``, ``dr01``, ``dr02``, ``split_class``

@@ -301,6 +301,7 @@ module ppk_tb_top;
   `PPK_TEST(multi_component)
   `PPK_TEST(nocase)
   `PPK_TEST(approx_abcd)
+  `PPK_TEST(approx_offset)
   `PPK_TEST(counter_window)
   `PPK_TEST(split_align)
   `PPK_TEST(lanes_busy)

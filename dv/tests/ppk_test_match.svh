@@ -183,6 +183,34 @@
     check_clean_matches();
   endtask
 
+  // Exact and approximate candidates of one job at positions of 8,192 and above in the job,
+  // where the top bit of a 14-bit position is set
+  task automatic test_approx_offset();
+    ppk_ruleset rs;
+    string texts [4];
+    int job;
+    tb_cycle_limit = 2000000;
+    tb_init(2, 4);
+
+    rs = new(32'hABCD_0002);
+    tb_rule1(rs, 9, LIT_APPROX, "abcd");
+    tb_rule1(rs, 10, LIT_EXACT, "exact-literal");
+    tb_load(0, rs);
+
+    texts = '{"acd", "abxd", "aybcd", "abcd"};
+    for (int i = 0; i < 4; i++) begin
+      tb_note($sformatf("job %0d: both sources from position %0d on", i, 8192 + 1500 * i));
+      tb_random_payload(16384, "wxyz ");
+      for (int at = 8192 + 1500 * i; at < 16300; at += 700) begin
+        tb_plant({"exact-literal ", texts[(at / 700) % 4]}, at);
+      end
+      tb_submit(i % 2, 32'(80 + i), 0, tb_slot_epoch[0], 1, 32'(100 * i), 512, job);
+      expect_clean_match($sformatf("job %0d from position %0d", i, 8192 + 1500 * i));
+    end
+    tb_drain(1500000, "long jobs");
+    check_clean_matches();
+  endtask
+
   // Window forms (bitmap and intervals) must match, and the counter form must flag RETRIGGER
   task automatic counter_case(input string first, input string second, input string text,
                               input int gap_max, input int base_slot);
