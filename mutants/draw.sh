@@ -176,6 +176,7 @@ for entry in "${quota[@]}"; do
   for kind in control data; do
     count=$control
     [[ $kind == data ]] && count=$data
+    [[ $count -gt 0 ]] || continue
     awk -F'\t' -v unit="$unit" -v kind="$kind" '$1 == unit && $2 == kind' "$work/candidates" |
       shuf -n "$count" --random-source=<(stream "$seed/$unit/$kind")
   done
