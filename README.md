@@ -129,7 +129,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Every top-level test in Verilator and Icarus | all pass | not run on this release's RTL; the smoke subsets of `make test` pass in both | `make test-all` |
 | Line and branch coverage of the RTL | 90% | 98.7% lines and 97.2% branches with every Verilator test and 97.4% and 95.2% with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
 | Cover points | all hit | 28 of 28 with every Verilator test and 10 of 28 with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M33, with its reason in the table) | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 25 killed, 3 proved equivalent (M21; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 2 waived (M20 and M33, with their reasons in the table). M23, M26 and M17 left the table because their lines are gone, and M31 to M35 were drawn for the changed units | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
@@ -153,7 +153,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | The per-position ruleset limits refuse some ordinary rulesets | Literals such as `index.php`, `admin.php` and `login.php` share their folded last three bytes and need three literal store words at one position, one above the limit. The 64-bit index entry cannot tell them apart before the literal is read (design review DR-53) |
 | The lane floor holds for keyed placement except for about 0.8% of read sets | With 64 banks about 0.8% of the read sets at the limits put five or more reads in one bank, and a repeating payload keeps such a set for a whole job. An aimed payload gives 0.13 bytes per cycle (DR-14, DR-55) |
 | A saved tracker entry whose only run was capped 64 to 71 positions before the job end stays valid in the flow's next job until its horizon | It can push that job's save past 25 entries and set OVERFLOW where the earlier design was clean (DR-52) |
-| Mutant M33 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test counts the literals the verifier examines, and the proofs were not rerun on the reworked tracker |
+| Mutants M20 and M33 are waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test counts the literals the verifier examines (M33), no test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Most top-level tests have not run in Verilator or Icarus on this release's RTL, and `make coverage COV_TOP=all` has not been rerun | Verilator runs the full design at a few hundred cycles a second and Icarus at a few, and `make test-all` was not run for this release. The smoke subsets of `make test` and every unit test run in both. The perf tests are listed as known issues for Verilator and Icarus (`dv/dv.mk`) |
 | Neither `malformed_stream` nor `release_order` can tell round-robin release from lowest-tag-first | At the ports records fall due at most about once a cycle, and the specification states the wait bound but no release order (DR-29) |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
