@@ -135,7 +135,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
 | Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | 481,330 cells, 57,270 flops, worst slack −248 ps with 128 entries (622,686 cells and −67 ps before entries became storage); 211,006 cells, −188 ps with 32 entries | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, because the run ran out of the machine's memory beside other work | `make synth` |
-| Reduced build at the slow corner, 2,780 ps | no negative slack | 1,020,777 cells, 186 macros, worst slack −349 ps (ruleset manager slot count), on the RTL before this release's changes; 851,809 cells and −694 ps with 32 approximate literals, before the other changes (`make pnr`'s synthesis) | `make synth-reduced` |
+| Reduced build at the slow corner, 2,780 ps | no negative slack | 1,133,402 cells, worst slack −360 ps (the AXI manager's read skid into the ring fetch's descriptor buffer macros), then −329 ps in the tracker's stage B to C, on this release's RTL before the removal of the lane context's unused done flag; 1,020,777 cells and −349 ps on the RTL before this release's changes | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager, AXI manager and result writer as black boxes | no negative slack | dispatcher +266 ps, ring fetch +330 ps, ruleset manager +989 ps, register block +394 ps (−22 to +403 before the retiming, and −620 ps on the dispatcher in the full build) | `make synth` with `SYNTH_BLACKBOX` |
 | Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on the RTL before this release's other changes; no routing | `make pnr` |
 | Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes and every output is known after reset (a payload output while its valid is high), on the netlist of `make pnr`'s synthesis, of the RTL before this release's other changes | `make netlist-test`, `make netlist-reset` |
@@ -147,7 +147,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 
 | Issue | Reason |
 |---|---|
-| The clock of 2,780 ps is missed by the tracker alone, −248 ps with 128 entries and −188 ps with 32 (`make synth-track`) | After this third attempt the stage D update into the entry table and the stage B read of the link-in entry both hold the cap search. Registering the raw read in stage B and forming the caps at the start of stage C is the next step |
+| The clock of 2,780 ps is missed: the reduced build by 360 ps (`make synth-reduced`), the tracker alone by 248 ps with 128 entries and 188 ps with 32 (`make synth-track`) | After this third attempt the reduced build's worst path runs from the AXI manager's read skid into the write address of the ring fetch's descriptor buffer macros, a path the retiming of the ring fetch request did not cover. The tracker's stage D update and stage B read of the link-in entry both hold the cap search; registering the raw read in stage B and forming the caps at the start of stage C is the next step |
 | The full design and the verifier have not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran. The verifier's four registered placements (index queue, word queue, fanout read, crossbar grant), the DMA's split address adder and the candidate stream register have been timed only alone or not at all |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis already at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. There is no routing, router DRC count or equivalence check |
 | The per-position ruleset limits refuse some ordinary rulesets | Literals such as `index.php`, `admin.php` and `login.php` share their folded last three bytes and need three literal store words at one position, one above the limit. The 64-bit index entry cannot tell them apart before the literal is read (design review DR-53) |
