@@ -71,6 +71,17 @@ module tb_approx;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // Stop a run that hangs on a beat or replay the matcher never takes; a whole run is about
+  // 4,000 cycles
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL  watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
   // Patterns, text and the brute-force answer
   int unsigned       lit_count;
   int unsigned       lit_len        [APPROX_LITS];
