@@ -125,7 +125,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles; 4 on a slot of 32-byte approximate literals | `make test` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 41 worst over the job sets of seeds 1 to 8 (seed 5), 35 mean | `make test` |
-| Unit and top-level runs | all pass | every unit run and top-level test of `make test` passes in the team simulator, Verilator and Icarus, with no known issue among them | `make test` |
+| Unit and top-level runs | all pass | every top-level test passes in the simulator, and every unit run but one: the matcher unit test stops at its cycle watchdog in Verilator (a known issue below) while it passes in Icarus and the simulator. The Verilator smoke tests pass; of the Icarus smoke tests `reg_reset`, `reset_first_cycle` and `malformed` (full) and `reg_reset` (reduced) were run and pass | `make test` |
 | Every top-level test in Verilator and Icarus | all pass | not run on this release's RTL; the smoke subsets of `make test` pass in both | `make test-all` |
 | Line and branch coverage of the RTL | 90% | 98.7% lines and 97.2% branches with every Verilator test and 97.4% and 95.2% with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
 | Cover points | all hit | 28 of 28 with every Verilator test and 10 of 28 with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
@@ -133,6 +133,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
+| Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
 | Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | 481,330 cells, 57,270 flops, worst slack −248 ps with 128 entries (622,686 cells and −67 ps before entries became storage); 211,006 cells, −188 ps with 32 entries | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, because the run ran out of the machine's memory beside other work | `make synth` |
 | Reduced build at the slow corner, 2,780 ps | no negative slack | 1,133,402 cells, worst slack −360 ps (the AXI manager's read skid into the ring fetch's descriptor buffer macros), then −329 ps in the tracker's stage B to C, on this release's RTL before the removal of the lane context's unused done flag; 1,020,777 cells and −349 ps on the RTL before this release's changes | `make synth-reduced` |
@@ -158,4 +159,4 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Neither `malformed_stream` nor `release_order` can tell round-robin release from lowest-tag-first | At the ports records fall due at most about once a cycle, and the specification states the wait bound but no release order (DR-29) |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | No top-level test gives a descriptor read an error | The ring fetch's base taken with a failed burst is checked only by its assertion |
-| The simulators' rates after the tracker storage change have not been measured | Verilator ran `counter_window` at 126 cycles per CPU second before the change; the run after it was not made |
+| The matcher unit test stops at its cycle watchdog in Verilator (`unit/approx_verilator`) | Its random-pattern phase, which feeds replays for the spare state set beside the lane beats, stops making progress in Verilator only; the cause was not found. The same testbench passes in Icarus and the simulator, and `approx_abcd` passes in Verilator |
