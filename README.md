@@ -86,7 +86,10 @@ does not fail the run. CI (`.ci/run`) runs these together with `make formal`
 `mutants/table.tsv`), `make planted` (the deliberate test bugs of
 `mutants/planted.tsv`, each of which its test must catch) and `make coverage
 COV_TOP=1` (line and branch coverage and the cover points of
-`doc/test_plan.rst`).
+`doc/test_plan.rst`). A whole CI run took about 43 minutes on 8 cores in the
+previous release. In this release's last run, stopped during coverage, the
+proofs took 216 s and the mutants 1,179 s, one of them ending at the 900 s
+limit, so CI stays well above the aim of ten minutes.
 
 Outside CI, `make test-all` runs every top-level test in Verilator and in
 Icarus, `make mutants-equiv` proves the mutants that no test can kill
