@@ -40,13 +40,13 @@ DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
 DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 
 # Known issues, as simulator/build/test, each with its reason:
-#   perf_scan, perf_floor, perf_switch, perf_latency in Verilator and Icarus: they meet
-#                   their targets in the simulator, but have not run in Verilator or Icarus
-#                   since the verifier, tracker, context load and scan rate changes, and
-#                   Verilator's perf_latency missed 96 cycles (111) before them
-DV_KNOWN_ISSUES := verilator/full/perf_scan verilator/full/perf_floor verilator/full/perf_switch \
-                   verilator/full/perf_latency icarus/full/perf_scan icarus/full/perf_floor \
-                   icarus/full/perf_switch icarus/full/perf_latency
+#   perf_scan, perf_floor in Verilator, and the four perf tests in Icarus: they meet their
+#                   targets in the simulator, but have not run there since the verifier,
+#                   tracker, context load and scan rate changes (perf_switch and perf_latency
+#                   pass in Verilator)
+DV_KNOWN_ISSUES := verilator/full/perf_scan verilator/full/perf_floor \
+                   icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
+                   icarus/full/perf_latency
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
