@@ -36,6 +36,7 @@ module tb_approx;
   logic                                 replay_release;
   logic           [     TAG_W-1:0]      replay_release_tag;
   int unsigned                          releases;
+  int unsigned                          release_first;
   int                                   stale_tag;
 
   ppk_approx u_dut (
@@ -71,17 +72,6 @@ module tb_approx;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // Stop a run that hangs on a beat or replay the matcher never takes; a whole run is about
-  // 4,000 cycles
-  localparam int WATCHDOG_CYCLES = 200000;
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("FAIL  watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
-    $display("0 passed, 1 failed");
-    $finish;
-  end
-
   // Patterns, text and the brute-force answer
   int unsigned       lit_count;
   int unsigned       lit_len        [APPROX_LITS];
@@ -95,6 +85,8 @@ module tb_approx;
   ppk_cand_t         expected       [   MAX_HITS];
   int unsigned       expected_count;
   ppk_cand_t         received       [   MAX_HITS];
+  int unsigned       received_total;
+  int unsigned       received_first;
   int unsigned       received_count;
   int                backpressure;
   int unsigned       passed;
@@ -105,6 +97,24 @@ module tb_approx;
   logic              busy_seen;
   int unsigned       refill_cycle;
   int unsigned       cycle;
+
+  // Stop a run that hangs on a beat or replay the matcher never takes; a whole run is about
+  // 4,000 cycles
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL  watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    $display("  lane beat valid %b ready %b restart %b tag %0d pos %0d", in_valid, in_ready,
+             in_restart, in_tag, in_pos);
+    $display("  replay beat valid %b ready %b tag %0d first %b last %b, spare set full %b tag %0d",
+             replay_valid, replay_ready, replay_beat.tag, replay_beat.first, replay_beat.last,
+             u_dut.spare_full_q, u_dut.spare_tag_q);
+    $display("  %0d hits received of %0d, watermark %0d", received_total - received_first,
+             expected_count, watermark.pos);
+    $display("0 passed, 1 failed");
+    $finish;
+  end
 
   function automatic logic [7:0] fold(input logic [7:0] value);
     return ((value >= 8'h41) && (value <= 8'h5A)) ? value + 8'h20 : value;
@@ -226,14 +236,19 @@ module tb_approx;
     end
   endtask
 
-  always_ff @(posedge clk) begin
-    if (replay_release) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      releases <= 0;
+    end else if (replay_release) begin
       releases <= releases + 1;
     end
   end
 
   // Send the replayed bytes of every restart on the replay port, in beats of one to four
-  // bytes, after a replay for stale_tag when it is set, which no lane beat will claim
+  // bytes, after a replay for stale_tag when it is set, which no lane beat will claim.
+  // Keep valid high from one beat to the next and lower it once after the last. Writing it
+  // low and high again in one time step loses the high write in Verilator, which keeps the
+  // first of two nonblocking writes to one signal in a process that waits on the clock.
   task automatic feed_replays(input logic [TAG_W-1:0] tag);
     int last;
     if (stale_tag >= 0) begin
@@ -248,6 +263,7 @@ module tb_approx;
         send_replay(tag, start, last - start);
       end
     end
+    replay_valid <= 1'b0;
   endtask
 
   task automatic send_replay(input logic [TAG_W-1:0] tag, input int first, input int length);
@@ -278,21 +294,29 @@ module tb_approx;
       beat.folded = step_folded;
       replay_valid <= 1'b1;
       replay_beat <= beat;
+
+      // Sample the handshake before the edge that takes the beat
       do begin
         @(negedge clk);
-      end while (!replay_ready);
+      end while (!(replay_valid && replay_ready));
       @(posedge clk);
-      replay_valid <= 1'b0;
       index += count;
     end while (index < length);
   endtask
 
-  always_ff @(posedge clk) begin
-    cycle <= cycle + 1;
-    cand_ready <= ($urandom % 100) >= backpressure;
-    if (cand_valid && cand_ready) begin
-      received[received_count] <= cand;
-      received_count <= received_count + 1;
+  // Count cycles and collect hits from reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      cand_ready <= 1'b0;
+      received_total <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      cand_ready <= ($urandom % 100) >= backpressure;
+      if (cand_valid && cand_ready) begin
+        received[received_total%MAX_HITS] <= cand;
+        received_total <= received_total + 1;
+      end
     end
   end
 
@@ -301,7 +325,7 @@ module tb_approx;
     int index;
     int count;
     int errors;
-    received_count = 0;
+    received_first = received_total;
     index = 0;
     fork
       feed_replays(tag);
@@ -326,10 +350,10 @@ module tb_approx;
         in_bytes[step] <= (step < count) ? text[index+step] : 8'h00;
         in_folded[step] <= (step < count) ? fold(text[index+step]) : 8'h00;
       end
-      // Sample ready before the edge that takes the beat
+      // Sample the handshake before the edge that takes the beat
       do begin
         @(negedge clk);
-      end while (!in_ready);
+      end while (!(in_valid && in_ready));
       @(posedge clk);
       index += count;
       if ($urandom % 4 == 0) begin
@@ -340,18 +364,20 @@ module tb_approx;
     in_valid <= 1'b0;
     feed_done = 1'b1;
     for (int wait_cycles = 0; wait_cycles < 20000; wait_cycles++) begin
-      @(posedge clk);
+      @(negedge clk);
+      received_count = received_total - received_first;
       if ((received_count == expected_count) && !cand_valid &&
           (watermark.pos == POS_W'(BASE + text_len))) begin
         break;
       end
     end
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
+    received_count = received_total - received_first;
     errors = 0;
     for (int hit = 0; hit < expected_count && hit < received_count; hit++) begin
       ppk_cand_t got;
       ppk_cand_t want;
-      got  = received[hit];
+      got  = received[(received_first+hit)%MAX_HITS];
       want = expected[hit];
       if (got != want) begin
         errors++;
@@ -426,14 +452,13 @@ module tb_approx;
     replay_valid = 1'b0;
     replay_beat = '0;
     replay_live = 1'b1;
-    releases = 0;
     stale_tag = -1;
     backpressure = 0;
     fanout_base = 100;
     feed_done = 1'b0;
-    cycle = 0;
     passed = 0;
     failed = 0;
+    received_first = 0;
     received_count = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -474,7 +499,7 @@ module tb_approx;
         end
       end
       load_patterns(round % 2);
-      active_bank = 1'(round % 2);
+      active_bank <= 1'(round % 2);
       check_replay(round % 2);
       text_len = 1500;
       for (int index = 0; index < text_len; index++) begin
@@ -502,7 +527,7 @@ module tb_approx;
     lit_bytes[0][1] = "b";
     lit_bytes[0][2] = "c";
     load_patterns(0);
-    active_bank = 1'b0;
+    active_bank <= 1'b0;
     set_text("zzabczzabzz");
     expected_count = 0;
     run_text(TAG_W'(2), "three-byte literal gives no hit");
@@ -524,7 +549,7 @@ module tb_approx;
     lit_bytes[1][4] = "q";
     fanout_base = 100;
     load_patterns(0);
-    active_bank = 1'b0;
+    active_bank <= 1'b0;
     set_text("zzabcdzzWXYZQzabxdzzwxzqzzaxcdzzwxyqzzabcd");
     build_expected(TAG_W'(4));
     backpressure = 95;
@@ -536,10 +561,11 @@ module tb_approx;
       begin
         // Refill as the lane does, in the cycle after the bank stops being busy
         wait (feed_done);
-        @(posedge clk);
+        @(negedge clk);
         busy_seen = bank_busy[0];
-        while (bank_busy[0]) @(posedge clk);
+        while (bank_busy[0]) @(negedge clk);
         refill_cycle = cycle;
+        @(posedge clk);
         fanout_base = 400;
         load_patterns(0);
       end
@@ -562,19 +588,19 @@ module tb_approx;
     lit_bytes[0][2] = "c";
     lit_bytes[0][3] = "d";
     load_patterns(0);
-    active_bank = 1'b0;
+    active_bank <= 1'b0;
     set_text("zzabxdzz");
     build_expected(TAG_W'(3));
     stale_tag = 7;
-    releases = 0;
+    release_first = releases;
     run_text(TAG_W'(3), "hits after a dropped replay");
     stale_tag = -1;
-    if (releases == 2) begin
+    if (releases - release_first == 2) begin
       passed++;
       $display("  pass  the stale replay and the job's own were both released");
     end else begin
       failed++;
-      $display("  FAIL  %0d replays released, want 2", releases);
+      $display("  FAIL  %0d replays released, want 2", releases - release_first);
     end
 
     $display("%0d passed, %0d failed", passed, failed);
