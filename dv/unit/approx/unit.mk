@@ -10,8 +10,8 @@ TB := $(ROOT)/dv/unit/approx/tb_approx.sv
 .PHONY: approx-verilator approx-icarus approx-sim
 approx-verilator:
 	verilator --binary $(VERILATOR_COVERAGE) --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_approx \
-	  $(RTL) $(CHECK) $(TB) -Mdir approx_obj -o tb
-	./approx_obj/tb +seed=$(SEED)
+	  --x-initial unique --x-assign unique $(RTL) $(CHECK) $(TB) -Mdir approx_obj -o tb
+	./approx_obj/tb +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 approx-icarus:
 	iverilog -g2012 -s tb_approx -o approx.vvp $(RTL) $(TB)
