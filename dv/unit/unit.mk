@@ -29,11 +29,8 @@ UNIT_RUNS := \
   model_verilator:model:model-test-verilator \
   model_icarus:model:model-test-icarus
 
-# Known issues of the unit runs, each with its reason:
-#   approx_verilator  the random-pattern phase, which feeds replays beside the lane beats,
-#                     stops making progress in Verilator and ends at the testbench's cycle
-#                     watchdog; it passes in Icarus and the simulator
-UNIT_KNOWN_ISSUES := unit/approx_verilator
+# Known issues of the unit runs, each with its reason
+UNIT_KNOWN_ISSUES :=
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

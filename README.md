@@ -128,7 +128,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles; 4 on a slot of 32-byte approximate literals | `make test` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 41 worst over the job sets of seeds 1 to 8 (seed 5), 35 mean; 40 worst in Verilator | `make test`, `make test-all` |
-| Unit and top-level runs | all pass | every top-level test passes in the simulator, and every unit run but one: the matcher unit test stops at its cycle watchdog in Verilator (a known issue below) while it passes in Icarus and the simulator. The Verilator and Icarus smoke tests pass, run from the models of the merged RTL before the last removal of an unused flag | `make test` |
+| Unit and top-level runs | all pass | every top-level test passes in the simulator, and every unit run (the matcher unit test was rerun alone in Verilator, Icarus and the simulator after its testbench was changed). The Verilator and Icarus smoke tests pass, run from the models of the merged RTL before the last removal of an unused flag | `make test` |
 | Every top-level test in Verilator and Icarus | all pass | not run as a whole on this release's RTL; the smoke subsets of `make test` pass in both, and `perf_switch`, `perf_latency` and `counter_window` pass in Verilator | `make test-all` |
 | Line and branch coverage of the RTL | 90% | 98.7% lines and 97.2% branches with every Verilator test and 97.4% and 95.2% with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
 | Cover points | all hit | 28 of 28 with every Verilator test and 10 of 28 with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
@@ -162,4 +162,3 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Neither `malformed_stream` nor `release_order` can tell round-robin release from lowest-tag-first | At the ports records fall due at most about once a cycle, and the specification states the wait bound but no release order (DR-29) |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | No top-level test gives a descriptor read an error | The ring fetch's base taken with a failed burst is checked only by its assertion |
-| The matcher unit test stops at its cycle watchdog in Verilator (`unit/approx_verilator`) | Its random-pattern phase, which feeds replays for the spare state set beside the lane beats, stops making progress in Verilator only; the cause was not found. The same testbench passes in Icarus and the simulator, and `approx_abcd` passes in Verilator |
