@@ -20,7 +20,12 @@ Tests
 
 Unit testbenches are run by ``make unit``. Each one has a make fragment in
 ``dv/unit/<unit>/unit.mk`` and is run in Verilator and, where it builds, in
-Icarus.
+Icarus. The matcher's testbench runs in Verilator from random initial values.
+
+Write each testbench input at most once per time step, and sample a
+handshake on the falling edge. Verilator keeps the first of two nonblocking
+writes to one signal in one time step when the process waits on the clock,
+so a valid that is lowered and raised again at one edge stays low.
 
 .. list-table::
    :header-rows: 1
