@@ -35,7 +35,8 @@ bind ppk_irq ppk_irq_check u_irq_check (
 
 bind ppk_ring_fetch ppk_ring_fetch_check #(
     .CREDIT_W(CREDIT_W),
-    .OPEN_W  (OPEN_W)
+    .OPEN_W  (OPEN_W),
+    .ADDR_W  (BUFFER_ADDR_W)
 ) u_ring_fetch_check (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -55,7 +56,15 @@ bind ppk_ring_fetch ppk_ring_fetch_check #(
     .stopped_q               (stopped_q),
     .open_q                  (open_q),
     .burst_push              (burst_push),
-    .burst_valid             (burst_valid)
+    .burst_valid             (burst_valid),
+    .axi_ring_rd_resp_valid  (axi_ring_rd_resp_valid),
+    .write_addr              (write_addr),
+    .write_even_q            (write_even_q),
+    .write_odd_q             (write_odd_q),
+    .write_addr_q            (write_addr_q),
+    .burst_push_q            (burst_push_q),
+    .read_issue              (read_issue),
+    .read_addr               (read_addr)
 );
 
 bind ppk_dispatch ppk_dispatch_check u_dispatch_check (

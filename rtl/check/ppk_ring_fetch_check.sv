@@ -4,7 +4,8 @@ module ppk_ring_fetch_check
   import ppk_pkg::*;
 #(
     parameter int unsigned CREDIT_W = 4,
-    parameter int unsigned OPEN_W   = 5
+    parameter int unsigned OPEN_W   = 5,
+    parameter int unsigned ADDR_W   = 7
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -24,7 +25,15 @@ module ppk_ring_fetch_check
     input logic           [     RINGS-1:0]               stopped_q,
     input logic           [    OPEN_W-1:0]               open_q,
     input logic                                          burst_push,
-    input logic                                          burst_valid
+    input logic                                          burst_valid,
+    input logic                                          axi_ring_rd_resp_valid,
+    input logic           [    ADDR_W-1:0]               write_addr,
+    input logic                                          write_even_q,
+    input logic                                          write_odd_q,
+    input logic           [    ADDR_W-1:0]               write_addr_q,
+    input logic                                          burst_push_q,
+    input logic                                          read_issue,
+    input logic           [    ADDR_W-1:0]               read_addr
 );
 
   ppk_handshake_check #(
@@ -67,6 +76,19 @@ module ppk_ring_fetch_check
 
   assert property (@(posedge clk) disable iff (!rst_n) burst_valid |-> (open_q != '0))
   else $error("burst queued with none open");
+
+  // A buffer read never meets a write of its entry, which would return old data
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_issue && (write_even_q || write_odd_q)) |-> (read_addr != write_addr_q))
+  else $error("buffer entry %0h read in the cycle it is written", read_addr);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_issue && axi_ring_rd_resp_valid) |-> (read_addr != write_addr))
+  else $error("buffer entry %0h read as a beat for it arrives", read_addr);
+
+  // A burst enters the queue with the write of its last beat
+  assert property (@(posedge clk) disable iff (!rst_n) burst_push_q |-> write_odd_q)
+  else $error("burst queued without its last beat written");
 
   // A reference comes only with a passing descriptor
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -92,6 +92,12 @@ module ppk_ring_fetch
   logic        [       BEAT_W-1:0]                   resp_beat;
   logic        [BUFFER_ADDR_W-1:0]                   write_addr;
 
+  // Buffer write stage
+  logic                                              write_even_q;
+  logic                                              write_odd_q;
+  logic        [BUFFER_ADDR_W-1:0]                   write_addr_q;
+  logic        [   AXI_DATA_W-1:0]                   write_data_q;
+
   // Error report
   logic                                              error_valid_q;
   logic        [   AXI_ADDR_W-1:0]                   error_base_q;
@@ -102,6 +108,8 @@ module ppk_ring_fetch
   // Completed bursts and readout
   logic                                              burst_push;
   burst_t                                            burst_in;
+  logic                                              burst_push_q;
+  burst_t                                            burst_in_q;
   logic                                              burst_valid;
   logic                                              burst_pop;
   burst_t                                            burst_out;
@@ -361,6 +369,27 @@ module ppk_ring_fetch
   assign ring_csr_desc_error = desc_error_q;
   assign ring_csr_error_addr = error_addr_q;
 
+  // Register each beat's write ahead of the buffer macros
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_even_q <= 1'b0;
+      write_odd_q  <= 1'b0;
+      write_addr_q <= '0;
+    end else begin
+      write_even_q <= axi_ring_rd_resp_valid && !resp_beat[0];
+      write_odd_q  <= axi_ring_rd_resp_valid && resp_beat[0];
+      if (axi_ring_rd_resp_valid) begin
+        write_addr_q <= write_addr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axi_ring_rd_resp_valid) begin
+      write_data_q <= axi_ring_rd_resp.data;
+    end
+  end
+
   // Burst buffer, even and odd beats of each descriptor side by side
   ppk_ram_1r1w #(
       .WIDTH(AXI_DATA_W),
@@ -370,9 +399,9 @@ module ppk_ring_fetch
       .read      (read_issue),
       .read_addr (read_addr),
       .read_data (even_data),
-      .write     (axi_ring_rd_resp_valid && !resp_beat[0]),
-      .write_addr(write_addr),
-      .write_data(axi_ring_rd_resp.data)
+      .write     (write_even_q),
+      .write_addr(write_addr_q),
+      .write_data(write_data_q)
   );
 
   ppk_ram_1r1w #(
@@ -383,9 +412,9 @@ module ppk_ring_fetch
       .read      (read_issue),
       .read_addr (read_addr),
       .read_data (odd_data),
-      .write     (axi_ring_rd_resp_valid && resp_beat[0]),
-      .write_addr(write_addr),
-      .write_data(axi_ring_rd_resp.data)
+      .write     (write_odd_q),
+      .write_addr(write_addr_q),
+      .write_data(write_data_q)
   );
 
   // Queue completed bursts in arrival order
@@ -394,15 +423,29 @@ module ppk_ring_fetch
   assign burst_in.first = buffer_slot_q[resp_ring];
   assign burst_in.count = COUNT_W'(resp_beat[BEAT_W-1:1]) + 1'b1;
 
+  // Queue a burst in the cycle its last beat is written, so that its first read comes a cycle
+  // later. A read of the entry being written would return the old data.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_push_q <= 1'b0;
+      burst_in_q   <= '0;
+    end else begin
+      burst_push_q <= burst_push;
+      if (burst_push) begin
+        burst_in_q <= burst_in;
+      end
+    end
+  end
+
   ppk_fifo #(
       .WIDTH($bits(burst_t)),
       .DEPTH(OPEN_BURSTS)
   ) u_bursts (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (burst_push),
+      .in_valid (burst_push_q),
       .in_ready (burst_room),
-      .in_data  (burst_in),
+      .in_data  (burst_in_q),
       .out_valid(burst_valid),
       .out_ready(burst_pop),
       .out_data (burst_out),
