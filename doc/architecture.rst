@@ -359,14 +359,22 @@ software writes against that rule is used from an unspecified burst on.
 The fetch takes every response beat, because the credits keep a place for
 every selected descriptor. Beats land in two ``ppk_ram_1r1w`` arrays of
 128 × 256 bits, one for the first and one for the second half of each
-descriptor, addressed by {ring, window place}. A burst without an error
-advances ``JR_HEAD`` by its length when its last beat arrives and joins a
-16-entry queue of completed bursts. A burst with any error response stops
-the ring and sets ``JR_ERROR.STOPPED``. The ring's later bursts are then
-dropped as they return and give their credit back, and once none is in
-flight the fetch index is rewound to the head, so ``resume`` fetches again
-from ``JR_HEAD``. The failing address (ring base plus 64 × head) reaches the
-register block two cycles after the last beat.
+descriptor, addressed by {ring, window place}. The write enable, address and
+data of each beat are registered in front of the arrays, so the AXI
+manager's read skid drives flops only and the beat is written one cycle
+after it arrives. A burst without an error advances ``JR_HEAD`` by its
+length when its last beat arrives. It joins a 16-entry queue of completed
+bursts one cycle later, in the cycle its last beat is written, and the queue
+is read in the next cycle at the earliest. Every read of the arrays
+therefore comes after all writes of its burst, which matters because a read
+of the entry being written returns the old data. The ring fetch's checker
+asserts that no read meets the registered write of its entry or a beat
+arriving for it. A burst with any error response stops the ring and sets
+``JR_ERROR.STOPPED``. The ring's later bursts are then dropped as they
+return and give their credit back, and once none is in flight the fetch
+index is rewound to the head, so ``resume`` fetches again from ``JR_HEAD``.
+The failing address (ring base plus 64 × head) reaches the register block
+two cycles after the last beat.
 
 The queue is read out one descriptor per cycle, both halves at once, into
 ``ppk_desc_check``. Its first stage checks the flow ID range and the segment
@@ -1718,13 +1726,15 @@ figure of the table above was written before.
      - ``g_lane[n].u_track/g_entry[78].u_entry.body_q[33]``
      - −6
 
-The DMA's address adder has since been split (see Payload DMA). ``ppk_dma``
-synthesized alone at the slow corner gives a worst slack of +126 ps, against
-+7 ps for the earlier RTL on the same path to ``addr_q``, and its worst path
-now runs from ``pace_sum_q`` through the pacing compare and the read pick
-into the walker's load enable. The full design has not been synthesized
-again since. The approximate matcher's spare state set (8,448 flops a lane)
-and the context fill's landed bits are not in the figures above either.
+The ring fetch's buffer writes have since been registered (see Ring fetch
+and descriptor check), and the DMA's address adder has been split (see
+Payload DMA). ``ppk_dma`` synthesized alone at the slow corner gives a worst
+slack of +126 ps, against +7 ps for the earlier RTL on the same path to
+``addr_q``, and its worst path now runs from ``pace_sum_q`` through the
+pacing compare and the read pick into the walker's load enable. The full
+design has not been synthesized again since. The approximate matcher's spare
+state set (8,448 flops a lane) and the context fill's landed bits are not in
+the figures above either.
 
 Front units
 ~~~~~~~~~~~
@@ -1781,6 +1791,51 @@ in the full build: ``sel_ring_q`` to ``req_q`` in the ring fetch,
 ``taken_hash_q`` to ``candidate_flow_q`` in the dispatcher and the
 descriptor check's ``structure_desc_q`` to the slot's ``count_q``. The
 ruleset load is unchanged, so its figures show the spread between two runs.
+
+The runs above leave the AXI manager out, so they cannot see its path from
+the read skid into the ring fetch. That path is the worst of the reduced
+build (−360 ps, ``make synth-reduced``) on this release's RTL before the
+buffer writes were registered, as described under Ring fetch and descriptor
+check. The next table gives the ring fetch and the AXI manager from
+``make synth-reduced`` with ``SYNTH_BLACKBOX`` set to ``ppk_dma ppk_ctx_mgr
+ppk_result ppk_verify ppk_lane ppk_track``, before and after that change.
+The AXI manager's row leaves out its two write data FIFOs, which are kept
+apart and were not changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, before / after
+     - Flops, before / after
+     - Worst slack (ps), before / after
+     - Worst path before
+     - Worst path after
+   * - Ring fetch
+     - 12,282 / 13,205
+     - 2,377 / 2,653
+     - 229 / 94
+     - ``u_axi_mgr/u_r_skid.main_data_q`` to the write address of a
+       ``u_buffer_even`` macro
+     - ``sel_index_q`` to ``req_q``
+   * - AXI manager
+     - 11,835 / 11,608
+     - 2,248 / 2,248
+     - 1,073 / 387
+     - ``m_axi_awready`` to ``u_order_fifo.count_q``
+     - ``m_axi_arready`` to the ring fetch's request skid
+
+The 276 added flops hold the registered write (256 data bits, a 7-bit
+address and two enables) and the delayed queue entry. After the change no
+endpoint of the ring fetch, the write registers included, has less than
+94 ps. Both worst paths after the change run through logic that did not
+change. The request's address adder (``sel_index_q`` to ``req_q``) gave
+276 ps in the run before, and the AXI manager's new worst path had more than
+1,073 ps there. A repeat of the run after the change gave the same figures,
+so a change of the RTL nearby, not the run itself, can move unchanged paths
+by several hundred picoseconds. The whole reduced build has not been
+synthesized since the change, so the −360 ps path is not yet confirmed
+closed there.
 
 RAM macros
 ~~~~~~~~~~
