@@ -531,6 +531,32 @@ A descriptor that passes takes a reference on its slot at the check, and
 releases it once its completion record has been issued and its context save
 taken.
 
+Descriptor read errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+A fetch burst that returns SLVERR or DECERR on any beat stops its ring. None
+of the burst's descriptors is taken, not even those whose beats returned
+OKAY, and ``JR_HEAD`` stays at the burst's first descriptor. The engine sets
+``JR_ERROR.STOPPED`` and ``ERR_STATUS`` bit 0, and loads ``ERR_ADDR`` with
+the address of that descriptor (``JR_BASE`` + 64 × ``JR_HEAD``) when
+``ERR_STATUS`` was zero. Bursts of the ring still in flight are discarded.
+While STOPPED is set the ring fetches nothing, and tail doorbells written
+meanwhile are kept for later. Descriptors read before the failed burst are
+dispatched and complete as usual, and the other rings go on fetching and
+completing their jobs. No completion record is written for a descriptor
+that has not been read.
+
+STOPPED raises no interrupt of its own. The error interrupt follows
+``ERR_STATUS`` bit 0 and its mask bit, as described under Interrupts, and
+stays asserted until you clear that bit. A write to ``JR_ERROR`` leaves
+``ERR_STATUS`` as it is.
+
+To resume, write 1 to ``JR_ERROR``. STOPPED is clear once the write has
+completed, and the ring fetches again from ``JR_HEAD``, so every descriptor
+from the failed burst on is read and completes exactly once, in ring order.
+A burst that fails again stops the ring again at the same ``JR_HEAD``.
+Writing 1 while STOPPED is clear has no effect.
+
 Completion rings and records
 ----------------------------
 
