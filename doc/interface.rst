@@ -1110,6 +1110,9 @@ Ordering and collisions
   they never run at the same time and each sees the state saved by the one
   before it.
 * Jobs of different flows complete in any order.
+* Flows whose completion records are issued in the same window are released
+  in a free order, and each flow is released within 16 cycles of release wait
+  after its record is issued and its context save taken.
 * A tail doorbell written while a fetch burst of the ring is in flight is
   seen by a later fetch.
 * RETIRE written in the same cycle as a descriptor of that slot is checked:
