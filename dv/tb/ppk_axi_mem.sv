@@ -92,6 +92,7 @@ module ppk_axi_mem #(
   int          err_kind [ERR_RULES];
   logic [1:0]  err_resp [ERR_RULES];
   int          err_left [ERR_RULES];
+  bit          err_beats [ERR_RULES];
   int          rd_fail_after = 0;
   logic [1:0]  rd_fail_resp = 2'b10;
   int          wr_fail_after = 0;
@@ -114,11 +115,17 @@ module ppk_axi_mem #(
   longint unsigned rd_due [RD_SLOTS];
   int unsigned rd_seq [RD_SLOTS];
   logic [1:0]  rd_resp [RD_SLOTS];
+  longint unsigned rd_err_lo [RD_SLOTS];
+  longint unsigned rd_err_hi [RD_SLOTS];
   int          rd_log [RD_SLOTS];
   int unsigned rd_id_issued [64];
   int unsigned rd_id_done [64];
   int          rd_current = -1;
   int unsigned rd_order = 0;
+  // Range of the rule that error_for matched, when only its beats fail
+  bit          err_hit_beats = 0;
+  longint unsigned err_hit_lo = 0;
+  longint unsigned err_hit_hi = 0;
 
   // Write addresses in arrival order, write beats, write responses
   logic [5:0]  aw_id [WR_SLOTS];
@@ -312,6 +319,25 @@ module ppk_axi_mem #(
         err_kind[i] = kind;
         err_resp[i] = resp;
         err_left[i] = count;
+        err_beats[i] = 0;
+        return;
+      end
+    $error("ppk_axi_mem: no free error rule");
+    errors++;
+  endfunction
+
+  // A read rule whose error is given only on the beats that overlap the range, so that
+  // the beats before and after it in the burst return OKAY
+  function automatic void add_beat_error(input longint unsigned lo, input longint unsigned hi,
+                                         input logic [1:0] resp, input int count);
+    for (int i = 0; i < ERR_RULES; i++)
+      if (err_left[i] == 0) begin
+        err_lo[i] = lo;
+        err_hi[i] = hi;
+        err_kind[i] = 0;
+        err_resp[i] = resp;
+        err_left[i] = count;
+        err_beats[i] = 1;
         return;
       end
     $error("ppk_axi_mem: no free error rule");
@@ -328,6 +354,7 @@ module ppk_axi_mem #(
                                            input bit is_write);
     longint unsigned last;
     last = addr + 32 * (len + 1);
+    err_hit_beats = 0;
     if (!is_write && rd_fail_after > 0) begin
       rd_fail_after--;
       if (rd_fail_after == 0) return rd_fail_resp;
@@ -340,6 +367,9 @@ module ppk_axi_mem #(
       if (err_left[i] != 0 && (err_kind[i] == 2 || err_kind[i] == int'(is_write))
           && addr < err_hi[i] && last > err_lo[i]) begin
         if (err_left[i] > 0) err_left[i]--;
+        err_hit_beats = err_beats[i] && !is_write;
+        err_hit_lo = err_lo[i];
+        err_hit_hi = err_hi[i];
         return err_resp[i];
       end
     return 2'b00;
@@ -456,6 +486,12 @@ module ppk_axi_mem #(
     rd_seq[slot] = rd_id_issued[arid];
     rd_id_issued[arid]++;
     rd_resp[slot] = error_for(araddr, int'(arlen), 0);
+    rd_err_lo[slot] = 0;
+    rd_err_hi[slot] = '1;
+    if (err_hit_beats) begin
+      rd_err_lo[slot] = err_hit_lo;
+      rd_err_hi[slot] = err_hit_hi;
+    end
     if (rd_resp[slot] != 2'b00) rd_err_bursts++;
     rd_log[slot] = rlog_count % LOG_SIZE;
     rlog_addr[rd_log[slot]] = araddr;
@@ -482,6 +518,14 @@ module ppk_axi_mem #(
         else if (!reorder && rd_due[i] < rd_due[chosen]) chosen = i;
       end
     return chosen;
+  endfunction
+
+  // Response of the next beat of a read burst
+  function automatic logic [1:0] beat_resp(input int slot);
+    longint unsigned beat_addr;
+    beat_addr = rd_addr[slot] + 32 * rd_beat[slot];
+    if (beat_addr < rd_err_hi[slot] && beat_addr + 32 > rd_err_lo[slot]) return rd_resp[slot];
+    return 2'b00;
   endfunction
 
   function automatic int pick_response();
@@ -644,7 +688,7 @@ module ppk_axi_mem #(
         if (rd_current >= 0 && chance(r_valid_pct)) begin
           rvalid <= 1;
           rid <= rd_id[rd_current];
-          rresp <= rd_resp[rd_current];
+          rresp <= beat_resp(rd_current);
           rdata <= read_word(rd_addr[rd_current] + 32 * rd_beat[rd_current]);
           rlast <= (rd_beat[rd_current] == rd_len[rd_current]);
         end else begin
