@@ -101,6 +101,9 @@ Features
    * - Payload DMA, AXI manager and AXI error status
      - none
      - ``dma_error``
+   * - Descriptor read errors, ring stop and resume
+     - none
+     - ``desc_error``
    * - Context cache hit, miss and write-back
      - ctx
      - ``dr03``, ``dr10``, ``perf_switch``, ``ctx_no_victim``
@@ -121,7 +124,7 @@ Features
      - ``multi_component``, ``counter_window``, ``dr01``, ``dr02``, ``split_class``
    * - Tracker state across jobs, loss flags and table overflow
      - track
-     - ``loss_carry``, ``two_flow_tracker``, ``overflow_loss``
+     - ``loss_carry``, ``two_flow_tracker``, ``overflow_loss``, ``dr24``
    * - Result write errors, RESULT_ERROR and ``ERR_ADDR``
      - none
      - ``result_error``, ``result_error_formed``
@@ -430,6 +433,26 @@ contexts, and after a FLUSH the flow's header and history tail in memory
 must match the stream. At seeds 1 to 3 no read counted a job after its
 record write, so the test shows the state at IDLE but did not see a save
 that trailed its record.
+
+``desc_error`` runs jobs on four rings throughout and stops two other rings
+with descriptor read errors. On ring 6 the memory model gives SLVERR on the
+second beat of descriptor 6 alone, so the failed burst also holds OKAY
+beats. On ring 11, DECERR on every beat of descriptor 1 fails the first
+fetch and the refetch after the first resume. The failed burst is found in
+the read log, and its first descriptor gives the expected ``JR_HEAD`` and
+``ERR_ADDR``. For 3,000 cycles after each stop the test requires
+``JR_ERROR.STOPPED``, an unchanged ``JR_HEAD``, ``ERR_STATUS`` equal to 1,
+no descriptor read of the ring, no payload read or completion of any
+descriptor from ``JR_HEAD`` on (including three submitted during the stop)
+and the completion of every descriptor before it, while the other rings
+complete jobs. It checks ``irq`` low with ``ERR_MASK`` clear, the error line
+high once unmasked, moved by ``ERR_LINE`` and kept across a resume, and low
+after the W1C clear. The second error, taken while ``ERR_STATUS`` is still
+set, must leave ``ERR_ADDR`` at the first failure, and the third, after a
+clear, must load its own address. After each resume the first descriptor
+read must start at ``JR_HEAD`` and every descriptor of the ring must
+complete exactly once, in order, with the model's results. A write of 1 to
+``JR_ERROR`` of a running ring must have no effect.
 
 ``result_error_formed`` runs single jobs of 1,024 bytes whose 48 matches lie
 in the first 600 bytes and fill two result bursts exactly, so that no result

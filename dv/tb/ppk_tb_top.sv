@@ -263,6 +263,7 @@ module ppk_tb_top;
   `include "ppk_test_rows.svh"
   `include "ppk_test_cover.svh"
   `include "ppk_test_record.svh"
+  `include "ppk_test_fetch.svh"
 
   task automatic tb_finish();
     int total;
@@ -343,6 +344,7 @@ module ppk_tb_top;
   `PPK_TEST(cpl_ring_full)
   `PPK_TEST(result_error_formed)
   `PPK_TEST(release_order)
+  `PPK_TEST(desc_error)
 
   initial begin
     int seed_state;
