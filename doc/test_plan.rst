@@ -124,7 +124,7 @@ Features
      - ``multi_component``, ``counter_window``, ``dr01``, ``dr02``, ``split_class``
    * - Tracker state across jobs, loss flags and table overflow
      - track
-     - ``loss_carry``, ``two_flow_tracker``, ``overflow_loss``, ``dr24``
+     - ``loss_carry``, ``two_flow_tracker``, ``overflow_loss``, ``dr24``, ``dr52``
    * - Result write errors, RESULT_ERROR and ``ERR_ADDR``
      - none
      - ``result_error``, ``result_error_formed``
@@ -388,6 +388,9 @@ below. A row whose case has no test yet says so, with the reason.
    * - DR-44
      - none
      - ``result_error_formed``
+   * - DR-52
+     - none
+     - ``dr52``
 
 ``malformed_stream`` holds tags 0 to 14 with malformed jobs behind a closed
 write address channel, so that a lane job of 4,096 bytes on ring 15 takes tag
@@ -425,6 +428,21 @@ record must carry OVERFLOW, and after a FLUSH its header in memory must
 hold 25 entries, with loss_valid set and loss_offset at the job's last
 byte. At 24 and 25 entries the record has no OVERFLOW, and the next job of
 the flow is clean and finds every match.
+
+``dr52`` runs eight flows of three jobs on rules whose second component
+follows the first over a gap of up to 3,000 bytes of a class that excludes
+``z``. Each first job opens 20 entries and ends with one ``z`` 64 to 71
+bytes (one flow for each distance) after their ends and before the job's
+last byte, so that every one of the 20 saved entries has its only run capped
+outside the 64 positions of class history that the context holds. The
+second job opens 10 entries that stay live, so the 30 entries held at its
+end exceed the 25 that a context holds only because the capped ones are
+still there. The second job must be clean with its one match, its saved
+context must have no loss_valid, and the third job, which completes the 10
+live rules and the second components of four capped ones, must be clean with
+the model's 11 matches. The test prints, per flow, the entries saved after
+the first and the second job (read from memory after a FLUSH) and each
+job's status.
 
 ``dr27`` runs 40 single jobs over six flows, some with FLOW_END. While each
 job runs, ``SL_COUNT`` and ``STATUS`` are read in turn, about every 7

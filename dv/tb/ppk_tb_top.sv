@@ -345,6 +345,7 @@ module ppk_tb_top;
   `PPK_TEST(result_error_formed)
   `PPK_TEST(release_order)
   `PPK_TEST(desc_error)
+  `PPK_TEST(dr52)
 
   initial begin
     int seed_state;

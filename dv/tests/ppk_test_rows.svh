@@ -1,4 +1,4 @@
-// Design review rows DR-23, DR-24 and DR-27
+// Design review rows DR-23, DR-24, DR-27 and DR-52
 
   localparam int ROWS_CENSUS_JOBS = 24;
   localparam int ROWS_CENSUS_RINGS = 8;
@@ -426,4 +426,140 @@
     if (data != 0) tb_error($sformatf("SL_COUNT %0d after every flow ended", data));
     tb_retire(0);
     tb_wait_slot(0, SLOT_FREE, 20000, "slot 0 FREE after RETIRE");
+  endtask
+
+  localparam int DR52_FLOWS = 8;
+  localparam int DR52_CAPPED = 20;
+  localparam int DR52_LIVE = 10;
+  localparam int DR52_CAP_AGE = 64;
+  localparam int DR52_CLASS = 8;
+
+  // Rule r joins spread literals 2r and 2r+1 over a gap of bytes other than 'z'
+  function automatic ppk_ruleset dr52_set(input bit [31:0] key);
+    ppk_ruleset rs;
+    ppk_rule rule;
+    ppk_component second;
+    bit [15:0] bits;
+    rs = new(key);
+    for (int b = 0; b < 256; b++) begin
+      bits = rs.byte_class(b);
+      bits[DR52_CLASS] = (b != "z");
+      rs.set_byte_class(b, bits);
+    end
+    for (int r = 0; r < DR52_CAPPED + DR52_LIVE; r++) begin
+      rule = new(r);
+      rule.add(tb_spread_literal(2 * r, 0));
+      second = tb_spread_literal(2 * r + 1, 3000);
+      second.form = LINK_INTERVAL;
+      second.class_en = 1;
+      second.class_id = DR52_CLASS;
+      rule.add(second);
+      rs.add(rule);
+    end
+    for (int n = 0; n < 8; n++) tb_rule1(rs, 500 + n, LIT_EXACT, tb_signature(n));
+    return rs;
+  endfunction
+
+  // DR-52: entries saved with their only run capped 64 to 71 positions before the job
+  // end must not push the next job's save past 25 entries
+  task automatic test_dr52();
+    ppk_ruleset rs;
+    int first_job [DR52_FLOWS];
+    int second_job [DR52_FLOWS];
+    int third_job [DR52_FLOWS];
+    int saved_first [DR52_FLOWS];
+    int saved_second [DR52_FLOWS];
+    bit lost_second [DR52_FLOWS];
+    int length;
+    int flow;
+    int age;
+    bit valid;
+    bit loss_valid;
+    int slot;
+    int epoch;
+    int entries;
+    int tail_count;
+    logic [31:0] generation;
+    logic [31:0] next_offset;
+    logic [31:0] loss_offset;
+    logic [31:0] flow_id;
+    tb_cycle_limit = 2000000;
+    tb_memory_stress();
+    tb_init(4, 5);
+    rs = dr52_set(32'hD252_0001);
+    tb_load(0, rs);
+
+    // First jobs: 20 first components, then one 'z' 64 to 71 bytes before the end
+    tb_note($sformatf("first jobs: %0d entries capped 64 to 71 positions before the end", DR52_CAPPED));
+    for (int c = 0; c < DR52_FLOWS; c++) begin
+      length = 400;
+      age = DR52_CAP_AGE + c;
+      tb_random_payload(length, "abcdefgh");
+      tb_plant(tb_signature(0), 10);
+      for (int k = 0; k < DR52_CAPPED; k++) tb_plant_spread(2 * k, 40 + 9 * k);
+      tb_payload[length-1-age] = "z";
+      submit_next(c % 4, 3000 + c, 0, 1, 16);
+      first_job[c] = int'((tb_job_serial - 1) % JOBS);
+    end
+    tb_drain(200000, "first jobs");
+    rows_flush("after the first jobs");
+    for (int c = 0; c < DR52_FLOWS; c++) begin
+      rows_header(3000 + c, valid, loss_valid, slot, epoch, entries, generation, next_offset,
+                  loss_offset, flow_id, tail_count);
+      saved_first[c] = entries;
+      if (job_status[first_job[c]] != 16'h0)
+        tb_error($sformatf("flow %0d: first job status 0x%04h, expected clean", 3000 + c,
+                           job_status[first_job[c]]));
+      if (!valid || loss_valid || entries > ROWS_SAVED_MAX)
+        tb_error($sformatf("flow %0d: context after the first job valid %0d loss_valid %0d with %0d entries",
+                           3000 + c, valid, loss_valid, entries));
+    end
+
+    // Second jobs: ten first components that stay live, and one signature
+    tb_note($sformatf("second jobs: %0d live entries, %0d with the capped ones", DR52_LIVE,
+                      DR52_LIVE + DR52_CAPPED));
+    for (int c = 0; c < DR52_FLOWS; c++) begin
+      tb_random_payload(200, "abcdefgh");
+      for (int k = 0; k < DR52_LIVE; k++) tb_plant_spread(2 * (DR52_CAPPED + k), 20 + 9 * k);
+      tb_plant(tb_signature(1), 150);
+      submit_next(c % 4, 3000 + c, 0, 0, 16);
+      second_job[c] = int'((tb_job_serial - 1) % JOBS);
+    end
+    tb_drain(200000, "second jobs");
+    rows_flush("after the second jobs");
+    for (int c = 0; c < DR52_FLOWS; c++) begin
+      rows_header(3000 + c, valid, loss_valid, slot, epoch, entries, generation, next_offset,
+                  loss_offset, flow_id, tail_count);
+      saved_second[c] = entries;
+      lost_second[c] = loss_valid;
+    end
+
+    // Third jobs: second components of the live rules and of four capped ones
+    for (int c = 0; c < DR52_FLOWS; c++) begin
+      tb_random_payload(200, "abcdefgh");
+      for (int k = 0; k < DR52_LIVE; k++) tb_plant_spread(2 * (DR52_CAPPED + k) + 1, 10 + 9 * k);
+      for (int k = 0; k < 4; k++) tb_plant_spread(2 * k + 1, 120 + 9 * k);
+      tb_plant(tb_signature(2), 170);
+      submit_next(c % 4, 3000 + c, 0, 0, 32);
+      third_job[c] = int'((tb_job_serial - 1) % JOBS);
+    end
+    tb_drain(200000, "third jobs");
+
+    // Report the counts that show the case, then check each flow
+    for (int c = 0; c < DR52_FLOWS; c++) begin
+      tb_note($sformatf("flow %0d: cap %0d positions before the first job's end, %0d entries saved; second job status 0x%04h, %0d saved, loss_valid %0d; third job status 0x%04h with %0d matches",
+                        3000 + c, DR52_CAP_AGE + c, saved_first[c], job_status[second_job[c]],
+                        saved_second[c], lost_second[c], job_status[third_job[c]],
+                        job_match_count[third_job[c]]));
+      if (job_status[second_job[c]] != 16'h0 || job_match_count[second_job[c]] != 1)
+        tb_error($sformatf("flow %0d: second job with %0d live entries has status 0x%04h and %0d matches, expected clean with 1",
+                           3000 + c, DR52_LIVE, job_status[second_job[c]], job_match_count[second_job[c]]));
+      if (lost_second[c] || saved_second[c] > ROWS_SAVED_MAX)
+        tb_error($sformatf("flow %0d: context after the second job has loss_valid %0d with %0d entries",
+                           3000 + c, lost_second[c], saved_second[c]));
+      if (job_status[third_job[c]] != 16'h0 || job_match_count[third_job[c]] != 32'(DR52_LIVE + 1))
+        tb_error($sformatf("flow %0d: third job has status 0x%04h and %0d matches, expected clean with %0d",
+                           3000 + c, job_status[third_job[c]], job_match_count[third_job[c]],
+                           DR52_LIVE + 1));
+    end
   endtask
