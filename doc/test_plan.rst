@@ -507,8 +507,10 @@ to each other read client, after its held record's address is first
 presented. A flow freed while the channel was still closed must start its
 next job before the channel opens. The test prints, for every flow, the tag
 of its held record, the cycle the record's address was presented and the
-wait of its next job. The specification states no order among flows released
-together, so the test checks none, and it still cannot make two tags fall
+wait of its next job. The specification leaves the release order free among flows whose
+records are issued in the same window, so the test checks only each flow's
+bound and prints the number of pairs of flows whose next jobs read their
+payload in the other order than their records. It cannot make two tags fall
 due in one cycle, which is where round-robin release and lowest-tag-first
 release differ. At seeds 1 to 3 four records waited about 412 cycles for
 their tag's write response in the second round, and in each round two next
