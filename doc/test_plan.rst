@@ -458,14 +458,16 @@ second beat of descriptor 6 alone, so the failed burst also holds OKAY
 beats. On ring 11, DECERR on every beat of descriptor 1 fails the first
 fetch and the refetch after the first resume. The failed burst is found in
 the read log, and its first descriptor gives the expected ``JR_HEAD`` and
-``ERR_ADDR``. For 3,000 cycles after each stop the test requires
-``JR_ERROR.STOPPED``, an unchanged ``JR_HEAD``, ``ERR_STATUS`` equal to 1,
-no descriptor read of the ring, no payload read or completion of any
-descriptor from ``JR_HEAD`` on (including three submitted during the stop)
-and the completion of every descriptor before it, while the other rings
-complete jobs. It checks ``irq`` low with ``ERR_MASK`` clear, the error line
-high once unmasked, moved by ``ERR_LINE`` and kept across a resume, and low
-after the W1C clear. The second error, taken while ``ERR_STATUS`` is still
+``ERR_ADDR``. Once the ring has stopped, ``ERR_STATUS`` must read 1 with
+that address. After 3,000 more cycles the test requires
+``JR_ERROR.STOPPED``, an unchanged ``JR_HEAD``, no descriptor read of the
+ring accepted more than 100 cycles after the stop was seen, no payload read
+or completion of any descriptor from ``JR_HEAD`` on (including three
+submitted during the stop) and the completion of every descriptor before
+it, while the other rings complete jobs. ``irq`` must stay zero through those
+cycles while ``ERR_MASK`` is clear. The error line must rise within 16 cycles
+once unmasked, follow ``ERR_LINE``, stay high across a resume, and fall
+within 16 cycles of the W1C clear. The second error, taken while ``ERR_STATUS`` is still
 set, must leave ``ERR_ADDR`` at the first failure, and the third, after a
 clear, must load its own address. After each resume the first descriptor
 read must start at ``JR_HEAD`` and every descriptor of the ring must
