@@ -547,10 +547,10 @@
 
     // Report the counts that show the case, then check each flow
     for (int c = 0; c < DR52_FLOWS; c++) begin
-      tb_note($sformatf("flow %0d: cap %0d positions before the first job's end, %0d entries saved; second job status 0x%04h, %0d saved, loss_valid %0d; third job status 0x%04h with %0d matches",
+      tb_note($sformatf("flow %0d: cap %0d positions before the first job's end, %0d entries saved; second job status 0x%04h in its record at cycle %0d, %0d saved, loss_valid %0d; third job status 0x%04h with %0d matches",
                         3000 + c, DR52_CAP_AGE + c, saved_first[c], job_status[second_job[c]],
-                        saved_second[c], lost_second[c], job_status[third_job[c]],
-                        job_match_count[third_job[c]]));
+                        record_write(second_job[c]), saved_second[c], lost_second[c],
+                        job_status[third_job[c]], job_match_count[third_job[c]]));
       if (job_status[second_job[c]] != 16'h0 || job_match_count[second_job[c]] != 1)
         tb_error($sformatf("flow %0d: second job with %0d live entries has status 0x%04h and %0d matches, expected clean with 1",
                            3000 + c, DR52_LIVE, job_status[second_job[c]], job_match_count[second_job[c]]));
