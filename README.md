@@ -128,7 +128,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles; 4 on a slot of 32-byte approximate literals | `make test` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 41 worst over the job sets of seeds 1 to 8 (seed 5), 35 mean; 40 worst in Verilator | `make test`, `make test-all` |
-| Unit and top-level runs | all pass | every top-level test passes in the simulator, and every unit run but one: the matcher unit test stops at its cycle watchdog in Verilator (a known issue below) while it passes in Icarus and the simulator. The Verilator and Icarus smoke tests pass, run from the models of the merged RTL before the last removal of an unused flag | `make test` |
+| Unit and top-level runs | all pass | every top-level test passes in the simulator but `dr52`, added since and failing (a known issue below), and every unit run but one: the matcher unit test stops at its cycle watchdog in Verilator (a known issue below) while it passes in Icarus and the simulator. The Verilator and Icarus smoke tests pass, run from the models of the merged RTL before the last removal of an unused flag | `make test` |
 | Every top-level test in Verilator and Icarus | all pass | not run as a whole on this release's RTL; the smoke subsets of `make test` pass in both, and `perf_switch`, `perf_latency` and `counter_window` pass in Verilator | `make test-all` |
 | Line and branch coverage of the RTL | 90% | 98.7% lines and 97.2% branches with every Verilator test and 97.4% and 95.2% with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
 | Cover points | all hit | 28 of 28 with every Verilator test and 10 of 28 with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
@@ -156,10 +156,8 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis already at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. There is no routing, router DRC count or equivalence check |
 | The per-position ruleset limits refuse some ordinary rulesets | Literals such as `index.php`, `admin.php` and `login.php` share their folded last three bytes and need three literal store words at one position, one above the limit. The 64-bit index entry cannot tell them apart before the literal is read (design review DR-53) |
 | The lane floor holds for keyed placement except for about 0.8% of read sets | With 64 banks about 0.8% of the read sets at the limits put five or more reads in one bank, and a repeating payload keeps such a set for a whole job. An aimed payload gives 0.13 bytes per cycle (DR-14, DR-55) |
-| A saved tracker entry whose only run was capped 64 to 71 positions before the job end stays valid in the flow's next job until its horizon | It can push that job's save past 25 entries and set OVERFLOW where the earlier design was clean (DR-52) |
+| A saved tracker entry whose only run was capped 64 to 71 positions before the job end stays valid in the flow's next job until its horizon | It can push that job's save past 25 entries and set OVERFLOW where the earlier design was clean (DR-52). `dr52` shows it and fails in the simulator at seeds 1 and 2 |
 | Mutants M20 and M33 are waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test counts the literals the verifier examines (M33), no test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Most top-level tests have not run in Verilator or Icarus on this release's RTL, and `make coverage COV_TOP=all` has not been rerun | Verilator runs the full design at a few hundred cycles a second and Icarus at a few, and `make test-all` was not run for this release. The smoke subsets of `make test` and every unit test run in both. `perf_scan` and `perf_floor` in Verilator and the four perf tests in Icarus are listed as known issues (`dv/dv.mk`) |
-| Neither `malformed_stream` nor `release_order` can tell round-robin release from lowest-tag-first | At the ports records fall due at most about once a cycle, and the specification states the wait bound but no release order (DR-29) |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
-| No top-level test gives a descriptor read an error | The ring fetch's base taken with a failed burst is checked only by its assertion |
 | The matcher unit test stops at its cycle watchdog in Verilator (`unit/approx_verilator`) | Its random-pattern phase, which feeds replays for the spare state set beside the lane beats, stops making progress in Verilator only; the cause was not found. The same testbench passes in Icarus and the simulator, and `approx_abcd` passes in Verilator |
