@@ -429,20 +429,22 @@ hold 25 entries, with loss_valid set and loss_offset at the job's last
 byte. At 24 and 25 entries the record has no OVERFLOW, and the next job of
 the flow is clean and finds every match.
 
-``dr52`` runs eight flows of three jobs on rules whose second component
+``dr52`` runs ten flows of three jobs on rules whose second component
 follows the first over a gap of up to 3,000 bytes of a class that excludes
-``z``. Each first job opens 20 entries and ends with one ``z`` 64 to 71
-bytes (one flow for each distance) after their ends and before the job's
-last byte, so that every one of the 20 saved entries has its only run capped
-outside the 64 positions of class history that the context holds. The
-second job opens 10 entries that stay live, so the 30 entries held at its
-end exceed the 25 that a context holds only because the capped ones are
-still there. The second job must be clean with its one match, its saved
-context must have no loss_valid, and the third job, which completes the 10
-live rules and the second components of four capped ones, must be clean with
-the model's 11 matches. The test prints, per flow, the entries saved after
-the first and the second job (read from memory after a FLUSH) and each
-job's status.
+``z``. Each first job opens 20 entries and ends with one ``z`` after their
+ends, 64 to 71 bytes before the job's last byte on eight flows (one for each
+distance), so that every one of the 20 saved entries has its only run capped
+outside the 64 positions of class history that the context holds. On the
+other two flows the ``z`` lies 72 and 80 bytes before the end, just past
+and well past that range. The second job opens 10 entries that stay live,
+so wherever the capped entries are still held, the 30 entries at its end
+exceed the 25 that a context holds only because of them. Every
+second job must be clean with its one match, its saved context must have no
+loss_valid, and the third job, which completes the 10 live rules and the
+second components of four capped ones, must be clean with the model's 11
+matches. The test prints, per flow, the entries saved after the first and
+the second job (read from memory after a FLUSH), the cycle of the second
+job's record and each job's status.
 
 ``dr27`` runs 40 single jobs over six flows, some with FLOW_END. While each
 job runs, ``SL_COUNT`` and ``STATUS`` are read in turn, about every 7

@@ -428,7 +428,8 @@
     tb_wait_slot(0, SLOT_FREE, 20000, "slot 0 FREE after RETIRE");
   endtask
 
-  localparam int DR52_FLOWS = 8;
+  localparam int DR52_FLOWS = 10;
+  localparam int DR52_CAPPED_FLOWS = 8;
   localparam int DR52_CAPPED = 20;
   localparam int DR52_LIVE = 10;
   localparam int DR52_CAP_AGE = 64;
@@ -460,8 +461,14 @@
     return rs;
   endfunction
 
+  function automatic int dr52_age(input int c);
+    if (c < DR52_CAPPED_FLOWS) return DR52_CAP_AGE + c;
+    return (c == DR52_CAPPED_FLOWS) ? 72 : 80;
+  endfunction
+
   // DR-52: entries saved with their only run capped 64 to 71 positions before the job
-  // end must not push the next job's save past 25 entries
+  // end must not push the next job's save past 25 entries. Two more flows cap them 72
+  // and 80 positions before the end, just past and well past that range.
   task automatic test_dr52();
     ppk_ruleset rs;
     int first_job [DR52_FLOWS];
@@ -489,11 +496,12 @@
     rs = dr52_set(32'hD252_0001);
     tb_load(0, rs);
 
-    // First jobs: 20 first components, then one 'z' 64 to 71 bytes before the end
-    tb_note($sformatf("first jobs: %0d entries capped 64 to 71 positions before the end", DR52_CAPPED));
+    // First jobs: 20 first components, then one 'z' 64 to 80 bytes before the end
+    tb_note($sformatf("first jobs: %0d entries capped 64 to 71 positions before the end, and 72 and 80 on two more flows",
+                      DR52_CAPPED));
     for (int c = 0; c < DR52_FLOWS; c++) begin
       length = 400;
-      age = DR52_CAP_AGE + c;
+      age = dr52_age(c);
       tb_random_payload(length, "abcdefgh");
       tb_plant(tb_signature(0), 10);
       for (int k = 0; k < DR52_CAPPED; k++) tb_plant_spread(2 * k, 40 + 9 * k);
@@ -548,7 +556,7 @@
     // Report the counts that show the case, then check each flow
     for (int c = 0; c < DR52_FLOWS; c++) begin
       tb_note($sformatf("flow %0d: cap %0d positions before the first job's end, %0d entries saved; second job status 0x%04h in its record at cycle %0d, %0d saved, loss_valid %0d; third job status 0x%04h with %0d matches",
-                        3000 + c, DR52_CAP_AGE + c, saved_first[c], job_status[second_job[c]],
+                        3000 + c, dr52_age(c), saved_first[c], job_status[second_job[c]],
                         record_write(second_job[c]), saved_second[c], lost_second[c],
                         job_status[third_job[c]], job_match_count[third_job[c]]));
       if (job_status[second_job[c]] != 16'h0 || job_match_count[second_job[c]] != 1)
