@@ -106,6 +106,9 @@ Features
    * - Payload DMA, AXI manager and AXI error status
      - none
      - ``dma_error``
+   * - Descriptor read errors, ring stop and resume
+     - none
+     - ``desc_error``
    * - Context cache hit, miss and write-back
      - ctx
      - ``dr03``, ``dr10``, ``perf_switch``, ``ctx_no_victim``
@@ -126,7 +129,7 @@ Features
      - ``multi_component``, ``counter_window``, ``dr01``, ``dr02``, ``split_class``
    * - Tracker state across jobs, loss flags and table overflow
      - track
-     - ``loss_carry``, ``two_flow_tracker``, ``overflow_loss``
+     - ``loss_carry``, ``two_flow_tracker``, ``overflow_loss``, ``dr24``, ``dr52``
    * - Result write errors, RESULT_ERROR and ``ERR_ADDR``
      - none
      - ``result_error``, ``result_error_formed``
@@ -390,6 +393,9 @@ below. A row whose case has no test yet says so, with the reason.
    * - DR-44
      - none
      - ``result_error_formed``
+   * - DR-52
+     - none
+     - ``dr52``
 
 ``malformed_stream`` holds tags 0 to 14 with malformed jobs behind a closed
 write address channel, so that a lane job of 4,096 bytes on ring 15 takes tag
@@ -428,6 +434,23 @@ hold 25 entries, with loss_valid set and loss_offset at the job's last
 byte. At 24 and 25 entries the record has no OVERFLOW, and the next job of
 the flow is clean and finds every match.
 
+``dr52`` runs ten flows of three jobs on rules whose second component
+follows the first over a gap of up to 3,000 bytes of a class that excludes
+``z``. Each first job opens 20 entries and ends with one ``z`` after their
+ends, 64 to 71 bytes before the job's last byte on eight flows (one for each
+distance), so that every one of the 20 saved entries has its only run capped
+outside the 64 positions of class history that the context holds. On the
+other two flows the ``z`` lies 72 and 80 bytes before the end, just past
+and well past that range. The second job opens 10 entries that stay live,
+so wherever the capped entries are still held, the 30 entries at its end
+exceed the 25 that a context holds only because of them. Every
+second job must be clean with its one match, its saved context must have no
+loss_valid, and the third job, which completes the 10 live rules and the
+second components of four capped ones, must be clean with the model's 11
+matches. The test prints, per flow, the entries saved after the first and
+the second job (read from memory after a FLUSH), the cycle of the second
+job's record and each job's status.
+
 ``dr27`` runs 40 single jobs over six flows, some with FLOW_END. While each
 job runs, ``SL_COUNT`` and ``STATUS`` are read in turn, about every 7
 cycles. Once IDLE is read, ``SL_COUNT`` must equal the number of saved
@@ -435,6 +458,28 @@ contexts, and after a FLUSH the flow's header and history tail in memory
 must match the stream. At seeds 1 to 3 no read counted a job after its
 record write, so the test shows the state at IDLE but did not see a save
 that trailed its record.
+
+``desc_error`` runs jobs on four rings throughout and stops two other rings
+with descriptor read errors. On ring 6 the memory model gives SLVERR on the
+second beat of descriptor 6 alone, so the failed burst also holds OKAY
+beats. On ring 11, DECERR on every beat of descriptor 1 fails the first
+fetch and the refetch after the first resume. The failed burst is found in
+the read log, and its first descriptor gives the expected ``JR_HEAD`` and
+``ERR_ADDR``. Once the ring has stopped, ``ERR_STATUS`` must read 1 with
+that address. After 3,000 more cycles the test requires
+``JR_ERROR.STOPPED``, an unchanged ``JR_HEAD``, no descriptor read of the
+ring accepted more than 100 cycles after the stop was seen, no payload read
+or completion of any descriptor from ``JR_HEAD`` on (including three
+submitted during the stop) and the completion of every descriptor before
+it, while the other rings complete jobs. ``irq`` must stay zero through those
+cycles while ``ERR_MASK`` is clear. The error line must rise within 16 cycles
+once unmasked, follow ``ERR_LINE``, stay high across a resume, and fall
+within 16 cycles of the W1C clear. The second error, taken while ``ERR_STATUS`` is still
+set, must leave ``ERR_ADDR`` at the first failure, and the third, after a
+clear, must load its own address. After each resume the first descriptor
+read must start at ``JR_HEAD`` and every descriptor of the ring must
+complete exactly once, in order, with the model's results. A write of 1 to
+``JR_ERROR`` of a running ring must have no effect.
 
 ``result_error_formed`` runs single jobs of 1,024 bytes whose 48 matches lie
 in the first 600 bytes and fill two result bursts exactly, so that no result
@@ -471,8 +516,10 @@ to each other read client, after its held record's address is first
 presented. A flow freed while the channel was still closed must start its
 next job before the channel opens. The test prints, for every flow, the tag
 of its held record, the cycle the record's address was presented and the
-wait of its next job. The specification states no order among flows released
-together, so the test checks none, and it still cannot make two tags fall
+wait of its next job. The specification leaves the release order free among flows whose
+records are issued in the same window, so the test checks only each flow's
+bound and prints the number of pairs of flows whose next jobs read their
+payload in the other order than their records. It cannot make two tags fall
 due in one cycle, which is where round-robin release and lowest-tag-first
 release differ. At seeds 1 to 3 four records waited about 412 cycles for
 their tag's write response in the second round, and in each round two next
