@@ -1105,7 +1105,10 @@ Ordering and collisions
 * Jobs of one flow on one job ring are dispatched, scanned and completed in
   submission order. The next job of a flow is dispatched only after the
   previous one's completion record has been issued and its context save
-  taken, whether it was scanned or malformed.
+  taken, whether it was scanned or malformed. A record is issued when the
+  engine forms it, at least five cycles before its write address is
+  presented, so the next job's first payload read can come before that
+  address.
 * Jobs of one flow submitted on two rings have no defined relative order, but
   they never run at the same time and each sees the state saved by the one
   before it.
