@@ -1174,7 +1174,9 @@ once that position's class failures are in. Every event of the head beat is
 compared with the job's tag, the next position and the class beat's bytes
 in parallel, and the first event not yet issued only selects among those
 results, so the used mask of the head beat stays off the position
-compares. The scheduler's advance (positions, failing bytes per class) is
+compares. The class FIFO holds the position of each byte of a beat, and of
+the byte after it, beside the beat, so no adder sits between the FIFO's
+read mux and those compares. The scheduler's advance (positions, failing bytes per class) is
 registered, and the entry table and the class history apply it one cycle
 later. A second position register holds the position they have applied,
 and every age below is counted from it.
@@ -1193,23 +1195,25 @@ new group can enter every cycle:
        the entry of the previous component (link in) and of the own
        component (link out) of the same rule
    * - B, read
-     - read the link-in entry, cap its open runs and place its bitmap at the
-       applied position (see below), and take the applied position and the
-       link-in class history of this cycle with it; form the start, nearest
-       and farthest end ages of each start
+     - read the link-in and link-out entries as stored and register them,
+       with the applied position and the link-in class history of this
+       cycle; form the start, nearest and farthest end ages of each start
    * - C, test
-     - ``ppk_track_link`` tests the entry's ends, and the ends still on their
-       way into it, against each start with the gap bounds and the class
-       history; read the link-out entry for stage D
+     - ``ppk_track_link`` places the link-in entry's bitmap at the position
+       of stage B and tests its ends, and the ends still on their way into
+       it, against each start with the gap bounds and the class history of
+       stage B, which also blocks the open runs (see below); cap the
+       link-out entry's open runs up to this cycle's advance, and find the
+       first failing byte of the link-out class after the group's end up to
+       the same point
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component updates its own entry in ``ppk_track_update`` (one per
        event slot) and writes it back, allocating one of four free entries
        picked by ``ppk_track_alloc`` in the cycle before (the highest free
        entry goes to a restore and the four lowest of the rest to
-       allocations, both found in log steps); the end's age and the first
-       failing byte of the link-out class after it are formed here from the
-       history up to this cycle
+       allocations, both found in log steps); only this cycle's advance is
+       added to the caps of stage C, so no history is searched here
 
 The test in stage C sees the entry as it was in stage B, so it misses the
 ends that the groups one and two cycles ahead are still writing. Those ends
@@ -1219,13 +1223,16 @@ one against the history, which gives the same answer as the entry would on
 a clean job. An end at a position never serves an event at the same
 position, so groups of one position need nothing from each other.
 
-The link-out entry that stage D updates is read in stage C. The group two
-cycles ahead has written it by then. When the group in stage D writes the
-same rule and component in that cycle, into the entry or as a new
-allocation, stage C takes that write instead of the table. A group never
-holds two events of one rule and component, because its events share one
-end position and each component is in the record list of exactly one
-literal, so each entry has at most one write a cycle.
+The link-out entry that stage D updates is read in stage B, and the two
+groups ahead can still write it. When the group in stage D writes the same
+rule and component in that cycle, into the entry or as a new allocation,
+stage B takes that write instead of the table, and stage C does the same
+with the write of the group in stage D one cycle later. A write taken over
+is capped up to the advance of its own cycle already, so stage C caps only
+the copy read from the table. A group never holds two events of one rule
+and component, because its events share one end position and each component
+is in the record list of exactly one literal, so each entry has at most one
+write a cycle.
 
 The lookup in stage A misses entries allocated while the group is in
 flight, so stages B, C and D each take over the entries allocated in the
@@ -1258,12 +1265,14 @@ up to date only where an entry is read:
        its last end and the position at which the entry was written. Every
        such run of an entry therefore has the same cap, the first failing
        byte after the entry's newest end.
-     - In stage B, stage D and the save, from the class history: the
-       oldest failing byte younger than the newest end, within the 76 most
-       recent positions
+     - In stage C and the save, from the class history: the oldest failing
+       byte younger than the newest end, within the 76 most recent
+       positions. Stage C tests the link-in entry against these bytes
+       without writing the caps, and caps the link-out entry up to the
+       advance of its cycle, so stage D adds only its own advance.
    * - A bitmap is kept from its newest end: bit d is an end d positions
        before it, and bit 0 is set.
-     - In stage B, shifted left by the applied position less the newest
+     - In stage C, shifted left by the position of stage B less the newest
        end; in stage D, a new end e shifts it by e less the newest end and
        sets bit 0
    * - Runs that no event in flight can use are kept.

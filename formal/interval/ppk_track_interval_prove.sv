@@ -64,8 +64,8 @@ module ppk_track_interval_prove
     fail_row[0] = fail_in;
   end
 
-  // Keep the runs uncapped as the table does; the update caps them up to this position's
-  // failing byte and then adds this position's end
+  // Keep the runs uncapped as the table does; they are capped up to this position's failing
+  // byte, as stage C does, and the update then adds this position's end
   always_comb begin
     key = '0;
     key.form = FORM_INTERVAL;
@@ -78,14 +78,13 @@ module ppk_track_interval_prove
       .key             (key),
       .alloc           (1'b0),
       .stored_newest   (newest_q),
-      .stored_body     (body_q),
+      .stored_body     (lazy_caps(body_q, 1'b1, fail_row, POSM_W'(cur_q), newest_q)),
       .insert_end      (POSM_W'(cur_q)),
       .insert_cap_valid(1'b0),
       .insert_cap      ('0),
       .cur_pos         (POSM_W'(cur_q)),
       .expire_valid    (1'b0),
       .expire_age      ('0),
-      .fail_row        (fail_row),
       .fail_valid      (1'b0),
       .fail_pos        ('0),
       .newest          (newest_next),

@@ -21,7 +21,13 @@ bind ppk_track ppk_track_check u_track_check (
     .slot_d_q                (slot_d),
     .entry_insert_hit        (entry_insert_hit),
     .entry_load              (entry_load),
-    .insert                  (insert)
+    .insert                  (insert),
+    .hist                    (hist),
+    .want_insert             (u_stages.want_insert),
+    .place_found             (u_stages.place_found),
+    .place_hit_d             (u_stages.place_hit_d),
+    .place_newest_d_q        (u_stages.place_newest_d_q),
+    .place_body_d_q          (u_stages.place_body_d_q)
 );
 
 bind ppk_track ppk_handshake_check #(

@@ -24,7 +24,13 @@ module ppk_track_check
     input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                       slot_d_q,
     input logic               [   TRACK_ENTRIES-1:0][EVENTS_PER_CYCLE-1:0] entry_insert_hit,
     input logic               [   TRACK_ENTRIES-1:0]                       entry_load,
-    input ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0]                       insert
+    input ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0]                       insert,
+    input logic               [         CLASSES-1:0][HIST_W-1:0]           hist,
+    input logic               [EVENTS_PER_CYCLE-1:0]                       want_insert,
+    input logic               [EVENTS_PER_CYCLE-1:0]                       place_found,
+    input logic               [EVENTS_PER_CYCLE-1:0][TRACK_ENTRIES-1:0]    place_hit_d,
+    input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           place_newest_d_q,
+    input logic               [EVENTS_PER_CYCLE-1:0][BODY_W-1:0]           place_body_d_q
 );
 
   logic                                        seen_q;
@@ -39,6 +45,7 @@ module ppk_track_check
   logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key;
   logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key_q;
   logic [        TAG_W-1:0]                    written_tag_q;
+  logic                                        stale_copy;
 
   // Remember the last match end of the running job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -175,5 +182,39 @@ module ppk_track_check
 
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
   else $error("two entries with one key");
+
+  // The copy that stage D updates is the entry as the table holds it now, capped up to this
+  // position, whether it was read in stage B or taken from a write still in flight
+  always_comb begin
+    ppk_track_slot_t             one;
+    ppk_track_entry_t            held;
+    logic [HIST_W-1:0]           row;
+    logic [TRACK_ENTRIES-1:0]    place_row;
+    logic [       BODY_W-1:0]    expect_body;
+    stale_copy = 1'b0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_d_q[slot];
+      place_row = place_hit_d[slot];
+      held = '0;
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        if (place_row[index]) begin
+          held = entries[index];
+        end
+      end
+      row = hist[one.out_key.class_id];
+      expect_body = held.body;
+      if (one.out_key.form != FORM_BITMAP) begin
+        expect_body = lazy_caps(held.body, one.out_key.class_en, row[CAP_AGES-1:0],
+                                POSM_W'(track_pos_q), held.newest);
+      end
+      if (group_d_q && want_insert[slot] && place_found[slot] &&
+          ((place_newest_d_q[slot] != held.newest) || (place_body_d_q[slot] != expect_body))) begin
+        stale_copy = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !stale_copy)
+  else $error("update stage works on a stale copy of its entry");
 
 endmodule

@@ -13,7 +13,7 @@ module ppk_track_link
     input  logic             [  STARTS-1:0][POSM_W-1:0] start_age,
     input  logic             [  STARTS-1:0][POSM_W-1:0] near_age,
     input  logic             [  STARTS-1:0][POSM_W-1:0] far_age,
-    input  logic             [BITMAP_W-1:0]             class_in_fail,
+    input  logic             [CAP_AGES-1:0]             class_in_fail,
     input  logic             [FORWARDS-1:0]             forward_valid,
     input  logic             [FORWARDS-1:0][ AGE_W-1:0] forward_age,
     output logic                                        satisfied
@@ -22,12 +22,33 @@ module ppk_track_link
   ppk_track_span_t [   SPANS-1:0] span;
   logic            [BITMAP_W-1:0] bitmap;
   logic            [  STARTS-1:0] start_ok;
+  logic            [  POSM_W-1:0] newest_age;
+  logic            [CAP_AGES-1:0] fail_after;
+  logic            [  STARTS-1:0] open_blocked;
   logic            [  STARTS-1:0] entry_hit;
   logic            [  STARTS-1:0] forward_hit;
 
+  // Take the entry as stored: the bitmap is placed at this position here, and the open runs
+  // are tested against the failing bytes after the newest end, where the stored form would
+  // cap them
   assign span = entry.body;
-  assign bitmap = entry.body[BITMAP_W-1:0];
+  assign bitmap = align_bitmap(entry.body[BITMAP_W-1:0], cur_pos, entry.newest);
   assign start_ok = slot.start_ok;
+  assign newest_age = cur_pos - entry.newest;
+
+  // Find the failing bytes between each start and the newest end, which block every open run
+  always_comb begin
+    logic [CAP_AGES-1:0] older;
+    for (int age = 0; age < CAP_AGES; age++) begin
+      fail_after[age] = class_in_fail[age] && (POSM_W'(age) < newest_age);
+    end
+    for (int start = 0; start < STARTS; start++) begin
+      for (int age = 0; age < CAP_AGES; age++) begin
+        older[age] = POSM_W'(age) > start_age[start];
+      end
+      open_blocked[start] = slot.class_en && ((fail_after & older) != '0);
+    end
+  end
 
   // Test the previous component's ends against each start. A bitmap end is usable up to
   // the first failing byte older than the start; that byte is spread to every older age
@@ -54,7 +75,7 @@ module ppk_track_link
         for (int index = 0; index < SPANS; index++) begin
           if (span_hit(
                   span[index], cur_pos, start_age[start], near_age[start], far_age[start]
-              )) begin
+              ) && (span[index].cap_valid || !open_blocked[start])) begin
             entry_hit[start] = start_ok[start];
           end
         end

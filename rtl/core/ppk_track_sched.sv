@@ -49,6 +49,7 @@ module ppk_track_sched
   localparam int unsigned EVENTS = EVENTS_PER_CYCLE;
   localparam int unsigned EVENT_BEAT_W = EVENTS * (1 + $bits(ppk_event_t));
   localparam int unsigned CLASS_BEAT_W = $bits(ppk_class_beat_t);
+  localparam int unsigned CLASS_POS_W = (LANE_BYTES + 1) * (POS_W + 1);
   localparam int unsigned EVENT_BEATS = 16;
   localparam logic [POS_W:0] NO_LIMIT = {1'b1, {POS_W{1'b0}}};
 
@@ -74,6 +75,8 @@ module ppk_track_sched
   logic                                            class_fifo_valid;
   logic                                            class_fifo_ready;
   logic            [CLASS_BEAT_W-1:0]              class_fifo_data;
+  logic            [  LANE_BYTES:0][POS_W:0]       class_in_pos;
+  logic            [  LANE_BYTES:0][POS_W:0]       head_pos;
   ppk_class_beat_t                                 class_head;
   logic            [  LANE_BYTES-1:0]              head_bytes;
   logic            [  LANE_BYTES-1:0][CLASSES-1:0] head_classes;
@@ -97,18 +100,27 @@ module ppk_track_sched
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Keep each byte's position, and the one after the beat, with the beat, so the scheduler's
+  // compares start at the FIFO's read mux without an adder. Positions are one bit wider,
+  // since a job at offset 0 starts below the first byte.
+  always_comb begin
+    for (int index = 0; index <= LANE_BYTES; index++) begin
+      class_in_pos[index] = {1'b0, lane_track_class.pos} + (POS_W + 1)'(index);
+    end
+  end
+
   ppk_fifo #(
-      .WIDTH(CLASS_BEAT_W),
+      .WIDTH(CLASS_POS_W + CLASS_BEAT_W),
       .DEPTH(2)
   ) u_class_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (lane_track_class_valid),
       .in_ready (track_lane_class_ready),
-      .in_data  (lane_track_class),
+      .in_data  ({class_in_pos, lane_track_class}),
       .out_valid(class_fifo_valid),
       .out_ready(class_fifo_ready),
-      .out_data (class_fifo_data),
+      .out_data ({head_pos, class_fifo_data}),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -145,7 +157,6 @@ module ppk_track_sched
     ppk_event_t item;
     ppk_event_t other;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [POS_W:0] byte_pos;
     logic [LANE_BYTES-1:0] near_row;
     logic [EVENTS-1:0] same_row;
     for (int slot = 0; slot < EVENTS; slot++) begin
@@ -153,8 +164,7 @@ module ppk_track_sched
       slot_current[slot] = job_active && (item.tag == cur_tag);
       slot_due[slot] = {1'b0, item.end_pos} < cur_next;
       for (int index = 0; index < LANE_BYTES; index++) begin
-        byte_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
-        near_row[index] = byte_pos <= {1'b0, item.end_pos} + (POS_W + 1)'(AHEAD);
+        near_row[index] = head_pos[index] <= {1'b0, item.end_pos} + (POS_W + 1)'(AHEAD);
       end
       for (int source = 0; source < EVENTS; source++) begin
         other = head_event[source];
@@ -312,13 +322,13 @@ module ppk_track_sched
     advance_next = cur_next;
     open = class_current;
     for (int index = 0; index < LANE_BYTES; index++) begin
-      byte_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
+      byte_pos = head_pos[index];
       byte_pending[index] = head_bytes[index] && (byte_pos >= cur_next);
       if (byte_pending[index]) begin
         if (open && (byte_pos < mark_limit) && (!event_current || byte_near[index])) begin
           byte_apply[index] = 1'b1;
           advance_pos = byte_pos[POS_W-1:0];
-          advance_next = byte_pos + (POS_W + 1)'(1);
+          advance_next = head_pos[index+1];
         end else begin
           open = 1'b0;
         end
@@ -336,7 +346,7 @@ module ppk_track_sched
     mark_wait_next = 1'b0;
     wait_found = 1'b0;
     for (int index = 0; index < LANE_BYTES; index++) begin
-      wait_pos = {1'b0, class_head.pos} + (POS_W + 1)'(index);
+      wait_pos = head_pos[index];
       if (!wait_found && byte_pending[index] && !byte_apply[index]) begin
         wait_found = 1'b1;
         mark_wait_next = class_current && (wait_pos >= mark_limit) &&
@@ -377,7 +387,7 @@ module ppk_track_sched
           age = advance_pos - class_head.pos - POS_W'(index);
           class_fail = class_fail | (LANE_BYTES'(1) << age[1:0]);
           fail_any[class_index] = 1'b1;
-          fail_first[class_index] = POSM_W'(class_head.pos + POS_W'(index));
+          fail_first[class_index] = POSM_W'(head_pos[index]);
         end
       end
       advance_fail[class_index] = class_fail;

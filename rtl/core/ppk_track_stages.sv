@@ -76,7 +76,7 @@ module ppk_track_stages
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_b;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_b;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_b;
-  logic               [       EVENTS-1:0][     BITMAP_W-1:0]             hist_in_b;
+  logic               [       EVENTS-1:0][     CAP_AGES-1:0]             hist_in_b;
   ppk_track_slot_t    [       EVENTS-1:0]                                slot_c_q;
   logic                                                                  group_c_q;
   logic               [  MATCH_CNT_W-1:0]                                last_c_q;
@@ -85,7 +85,7 @@ module ppk_track_stages
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] start_age_c_q;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_c_q;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_c_q;
-  logic               [       EVENTS-1:0][     BITMAP_W-1:0]             hist_in_c_q;
+  logic               [       EVENTS-1:0][     CAP_AGES-1:0]             hist_in_c_q;
   logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c_q;
   logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c;
   logic               [       EVENTS-1:0][     FORWARDS-1:0]             forward_valid;
@@ -113,8 +113,17 @@ module ppk_track_stages
   logic               [       EVENTS-1:0][RULE_W+COMP_W-1:0]             alloc_key_q;
   logic               [       EVENTS-1:0]                                forward_valid_q;
   logic               [       EVENTS-1:0][       POSM_W-1:0]             forward_end_q;
+  logic               [       EVENTS-1:0][       EVENTS-1:0]             same_key_b;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             place_newest_b;
+  logic               [       EVENTS-1:0][       BODY_W-1:0]             place_body_b;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             place_newest_c_q;
+  logic               [       EVENTS-1:0][       BODY_W-1:0]             place_body_c_q;
   logic               [       EVENTS-1:0][       POSM_W-1:0]             place_newest_c;
   logic               [       EVENTS-1:0][       BODY_W-1:0]             place_body_c;
+  logic               [       EVENTS-1:0]                                cap_valid_c;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             cap_c;
+  logic               [       EVENTS-1:0]                                cap_valid_d_q;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             cap_d_q;
   logic               [       EVENTS-1:0][       POSM_W-1:0]             place_newest_d_q;
   logic               [       EVENTS-1:0][       BODY_W-1:0]             place_body_d_q;
   logic               [       EVENTS-1:0]                                write_d;
@@ -283,19 +292,32 @@ module ppk_track_stages
     end
   end
 
-  // Read the previous component's entry, with its open runs capped and its bitmap placed at
-  // this position
+  // Compare keys with the group now in stage D, whose writes land after this read
   always_comb begin
     // Whole-record copies, so only some fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    ppk_track_slot_t                      one;
-    logic             [HIST_W-1:0]        row;
+    ppk_track_slot_t one;
+    ppk_track_slot_t other;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic             [TRACK_ENTRIES-1:0] look_row;
-    ppk_track_entry_t                     held;
+    logic [EVENTS-1:0] match_row;
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_b_q[slot];
-      row = hist[one.class_id];
+      for (int source = 0; source < EVENTS; source++) begin
+        other = slot_d_q[source];
+        match_row[source] = {one.rule, one.comp} == {other.rule, other.comp};
+      end
+      same_key_b[slot] = match_row;
+    end
+  end
+
+  // Read both entries as stored, and take the write of the group in stage D for the own
+  // component; stage C brings them up to date
+  always_comb begin
+    logic [TRACK_ENTRIES-1:0] look_row;
+    logic [TRACK_ENTRIES-1:0] place_row;
+    logic [       EVENTS-1:0] match_row;
+    ppk_track_entry_t         held;
+    for (int slot = 0; slot < EVENTS; slot++) begin
       look_row = look_hit_b[slot];
       held = '0;
       for (int index = 0; index < TRACK_ENTRIES; index++) begin
@@ -305,14 +327,24 @@ module ppk_track_stages
           held.body = held.body | entries[index].body;
         end
       end
-      if (one.form_in == FORM_BITMAP) begin
-        held.body = BODY_W'(align_bitmap(held.body[BITMAP_W-1:0], POSM_W'(track_pos), held.newest));
-      end else begin
-        held.body = lazy_caps(held.body, one.class_en, row[CAP_AGES-1:0], POSM_W'(track_pos),
-                              held.newest);
-      end
-      held.newest = '0;
       look_entry[slot] = held;
+
+      place_row = place_hit_b[slot];
+      match_row = same_key_b[slot];
+      place_newest_b[slot] = '0;
+      place_body_b[slot] = '0;
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        if (place_row[index]) begin
+          place_newest_b[slot] = place_newest_b[slot] | entries[index].newest;
+          place_body_b[slot] = place_body_b[slot] | entries[index].body;
+        end
+      end
+      for (int source = 0; source < EVENTS; source++) begin
+        if (write_d[source] && match_row[source]) begin
+          place_newest_b[slot] = write_newest[source];
+          place_body_b[slot] = write_body[source];
+        end
+      end
     end
   end
 
@@ -341,7 +373,7 @@ module ppk_track_stages
       near_age_b[slot] = near_row;
       far_age_b[slot] = far_row;
       row = hist[one.class_id];
-      hist_in_b[slot] = row[BITMAP_W-1:0];
+      hist_in_b[slot] = row[CAP_AGES-1:0];
     end
   end
 
@@ -365,6 +397,8 @@ module ppk_track_stages
       far_age_c_q <= far_age_b;
       hist_in_c_q <= hist_in_b;
       place_hit_c_q <= place_hit_b;
+      place_newest_c_q <= place_newest_b;
+      place_body_c_q <= place_body_b;
     end
   end
 
@@ -443,27 +477,92 @@ module ppk_track_stages
     end
   end
 
-  // Read the own component's entry for the update, or take it from the group in stage D when
-  // that group writes the same key in this cycle, either into the entry or as a new one
+  // Bring the own component's entry up to date at this position and this cycle's advance, or
+  // take it from the group in stage D when that group writes the same key in this cycle,
+  // either into the entry or as a new one. That write is up to date already.
   always_comb begin
-    logic [TRACK_ENTRIES-1:0] place_row;
-    logic [       EVENTS-1:0] match_row;
+    // Whole-record copies, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t                      one;
+    logic            [HIST_W-1:0]         row;
+    ppk_track_key_t                       key;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic            [       EVENTS-1:0]  match_row;
+    logic            [      CLASSES-1:0]  fail_any;
+    logic            [      CLASSES-1:0][POSM_W-1:0] fail_first;
+    logic            [      CLASS_W-1:0]  class_id;
+    logic                                 fail_valid;
+    logic            [       POSM_W-1:0]  fail_pos;
+    ppk_track_span_t [        SPANS-1:0]  span;
+    ppk_track_span_t                      run;
+    fail_any = applied_advance.fail_any;
+    fail_first = applied_advance.fail_first;
     for (int slot = 0; slot < EVENTS; slot++) begin
-      place_row = place_hit_c[slot];
+      one = slot_c_q[slot];
+      key = one.out_key;
+      class_id = key.class_id;
+      row = hist[class_id];
       match_row = same_key_c[slot];
-      place_newest_c[slot] = '0;
-      place_body_c[slot] = '0;
-      for (int index = 0; index < TRACK_ENTRIES; index++) begin
-        if (place_row[index]) begin
-          place_newest_c[slot] = place_newest_c[slot] | entries[index].newest;
-          place_body_c[slot] = place_body_c[slot] | entries[index].body;
+      fail_valid = applied_advance.valid && key.class_en && fail_any[class_id];
+      fail_pos = fail_first[class_id];
+      place_newest_c[slot] = place_newest_c_q[slot];
+      place_body_c[slot] = place_body_c_q[slot];
+      span = '0;
+      run = '0;
+      if (key.form != FORM_BITMAP) begin
+        span = lazy_caps(place_body_c_q[slot], key.class_en, row[CAP_AGES-1:0], POSM_W'(track_pos),
+                         place_newest_c_q[slot]);
+        for (int index = 0; index < SPANS; index++) begin
+          run = span[index];
+          if (fail_valid && run.valid && !run.cap_valid) begin
+            run.cap_valid = 1'b1;
+            run.cap = fail_pos;
+          end
+          span[index] = run;
         end
+        place_body_c[slot] = BODY_W'(span);
       end
       for (int source = 0; source < EVENTS; source++) begin
         if (write_d[source] && match_row[source]) begin
           place_newest_c[slot] = write_newest[source];
           place_body_c[slot] = write_body[source];
         end
+      end
+    end
+  end
+
+  // Find the first failing byte of the outgoing link after each end, up to this position and
+  // then in this cycle's advance, so that stage D adds only its own advance
+  always_comb begin
+    // Whole-record copies, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    logic [HIST_W-1:0] row;
+    ppk_track_key_t key;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [AGE_W-1:0] age_c;
+    logic [CLASSES-1:0] fail_any;
+    logic [CLASSES-1:0][POSM_W-1:0] fail_first;
+    logic [CLASS_W-1:0] class_id;
+    fail_any = applied_advance.fail_any;
+    fail_first = applied_advance.fail_first;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_c_q[slot];
+      key = one.out_key;
+      class_id = key.class_id;
+      row = hist[class_id];
+      age_c = AGE_W'(POSM_W'(track_pos) - one.end_pos);
+      cap_valid_c[slot] = 1'b0;
+      cap_c[slot] = '0;
+      for (int age = 0; age < (1 << AGE_W); age++) begin
+        if ((AGE_W'(age) < age_c) && key.class_en && row[age]) begin
+          cap_valid_c[slot] = 1'b1;
+          cap_c[slot] = POSM_W'(track_pos) - POSM_W'(age);
+        end
+      end
+      if (!cap_valid_c[slot] && applied_advance.valid && key.class_en && fail_any[class_id]) begin
+        cap_valid_c[slot] = 1'b1;
+        cap_c[slot] = fail_first[class_id];
       end
     end
   end
@@ -476,6 +575,8 @@ module ppk_track_stages
       same_key_d_q <= same_key_c;
       place_newest_d_q <= place_newest_c;
       place_body_d_q <= place_body_c;
+      cap_valid_d_q <= cap_valid_c;
+      cap_d_q <= cap_c;
     end
   end
 
@@ -520,13 +621,11 @@ module ppk_track_stages
     end
   end
 
-  // Find the first failing byte of the outgoing link after each end, up to this position and
-  // then in this cycle's advance, which the entries would otherwise apply themselves
+  // Add this cycle's advance to the first failing byte after each end
   always_comb begin
     // Whole-record copy, so only some fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     ppk_track_slot_t one;
-    logic [HIST_W-1:0] row;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [CLASSES-1:0] fail_any;
     logic [CLASSES-1:0][POSM_W-1:0] fail_first;
@@ -534,16 +633,9 @@ module ppk_track_stages
     fail_first = applied_advance.fail_first;
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_d_q[slot];
-      row = hist[one.out_key.class_id];
-      cap_valid[slot] = 1'b0;
-      cap[slot] = '0;
-      for (int age = 0; age < (1 << AGE_W); age++) begin
-        if ((AGE_W'(age) < end_age[slot]) && one.out_key.class_en && row[age]) begin
-          cap_valid[slot] = 1'b1;
-          cap[slot] = POSM_W'(track_pos) - POSM_W'(age);
-        end
-      end
-      if (!cap_valid[slot] && applied_advance.valid && one.out_key.class_en &&
+      cap_valid[slot] = cap_valid_d_q[slot];
+      cap[slot] = cap_d_q[slot];
+      if (!cap_valid_d_q[slot] && applied_advance.valid && one.out_key.class_en &&
           fail_any[one.out_key.class_id]) begin
         cap_valid[slot] = 1'b1;
         cap[slot] = fail_first[one.out_key.class_id];
@@ -582,12 +674,11 @@ module ppk_track_stages
     end
   end
 
-  // Update each entry written, on the copy read in stage C
+  // Update each entry written, on the copy brought up to date in stage C
   for (genvar slot = 0; slot < EVENTS; slot++) begin : g_update
-    // Whole-record copies, so only some fields are read
+    // Whole-record copy, so only some fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     ppk_track_slot_t   one;
-    logic [HIST_W-1:0] row;
     /* verilator lint_on UNUSEDSIGNAL */
     ppk_track_key_t    key;
     logic              fail_valid;
@@ -603,7 +694,6 @@ module ppk_track_stages
       class_id = key.class_id;
       fail_any = applied_advance.fail_any;
       fail_first = applied_advance.fail_first;
-      row = hist[class_id];
       fail_valid = applied_advance.valid && key.class_en && fail_any[class_id];
       fail_pos = fail_first[class_id];
     end
@@ -619,7 +709,6 @@ module ppk_track_stages
         .cur_pos         (POSM_W'(track_pos)),
         .expire_valid    (expire_valid),
         .expire_age      (expire_age),
-        .fail_row        (row[CAP_AGES-1:0]),
         .fail_valid      (fail_valid),
         .fail_pos        (fail_pos),
         .newest          (write_newest[slot]),

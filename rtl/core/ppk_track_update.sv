@@ -17,7 +17,6 @@ module ppk_track_update
     input  logic           [  POSM_W-1:0] cur_pos,
     input  logic                          expire_valid,
     input  logic           [  POSM_W-1:0] expire_age,
-    input  logic           [CAP_AGES-1:0] fail_row,
     input  logic                          fail_valid,
     input  logic           [  POSM_W-1:0] fail_pos,
     output logic           [  POSM_W-1:0] newest,
@@ -41,13 +40,13 @@ module ppk_track_update
   ppk_track_span_t                counter_run;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Cap the open runs up to this position, then drop the runs that no event in flight can
-  // use. Expiry is judged from the position of the last advance, as the entries did at each
-  // advance, so that the counter and overflow tests below see the same runs.
+  // Drop the runs that no event in flight can use, from a copy whose open runs are capped up
+  // to this position. Expiry is judged from the position of the last advance, as the entries
+  // did at each advance, so that the counter and overflow tests below see the same runs.
   always_comb begin
     ppk_track_span_t run;
     run = '0;
-    span_base = lazy_caps(stored_body, key.class_en, fail_row, cur_pos, stored_newest);
+    span_base = stored_body;
     if (expire_valid) begin
       for (int index = 0; index < SPANS; index++) begin
         run = span_base[index];
