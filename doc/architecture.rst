@@ -1620,7 +1620,8 @@ its own top module with the same script, library and constraints, once with
 the full tables and once with the reduced ones. Its ports are timed against
 the clock with the input and output delays of the constraints, so the slack
 differs from that of the same tracker inside the design. The table compares
-the RTL before entries became storage with the RTL of this section.
+the RTL before the cap search left stages B and D (before) with the RTL of
+this section (after).
 
 .. list-table::
    :header-rows: 1
@@ -1629,48 +1630,61 @@ the RTL before entries became storage with the RTL of this section.
      - Before
      - After
    * - Cells, full tables (128 entries)
-     - 622,686
      - 481,330
+     - 493,891
    * - Flops, full tables
-     - 54,772
      - 57,270
+     - 58,414
    * - Worst slack, full tables (ps)
-     - −67 (free entry pick)
      - −248 (update of stage D into the table)
+     - −123 (restore from the ``lane_track_ctx`` port into the table)
    * - Scheduler into ``cur_next_q``, full tables (ps)
-     - −39
      - −85
+     - +83 or more (worst flop of ``ppk_track`` itself, ``cur_base_q``)
+   * - Worst slack of ``u_stages``, full tables (ps)
+     - −216 (link-in read of stage B)
+     - +114 (link-out entry of stage C)
    * - Cells, reduced tables (32 entries)
-     - 231,544
      - 211,006
+     - 215,235
    * - Flops, reduced tables
-     - 28,947
      - 31,493
+     - 32,637
    * - Worst slack, reduced tables (ps)
-     - −41 (entry update)
      - −188 (link-in read of stage B)
+     - −169 (save beat of ``u_save``)
    * - Scheduler into ``cur_next_q``, reduced tables (ps)
-     - −40
      - −3
+     - +106
+   * - Worst slack of ``u_stages``, reduced tables (ps)
+     - −188 (link-in read of stage B)
+     - −17 (link-out entry of stage C)
 
-With the full tables the tracker has 23% fewer cells, and with the reduced
-tables 9% fewer. It has about 2,500 more flops, because the two kept
-history sets (2,432 flops against 1,024 for the single 64-position copy
-before) and the stage D copies of the link-out entries (760) are added
-while the entry state itself is unchanged. The table's write selects and
-the read ports of stages B and C now make up most of the tracker (157,695
-cells in ``u_table`` and 176,433 in ``u_stages`` with the full tables).
+Before entries became storage, the tracker had 622,686 cells and 54,772
+flops with the full tables and 231,544 cells and 28,947 flops with the
+reduced ones. The table's write selects and the read ports of stage B make
+up most of the tracker (157,982 cells in ``u_table`` and 201,984 in
+``u_stages`` with the full tables). The retiming adds 1,144 flops, mostly
+the stored copy of the link-out entries between stages B and C (760) and the
+byte positions kept in the class FIFO (150).
 
-Two paths miss the clock by more than before. Stage D's update runs from
-the stage D registers through the cap search, the expiry and the merge
-into the table (−248 ps full, −156 ps reduced), and stage B's link-in read
-runs from the allocation takeover through the read and the cap search into
-the stage C register (−216 ps full, −188 ps reduced). Registering the raw
-read in stage B and bringing both entries up to date at the start of stage
-C would take the cap search off both paths. The scheduler's pick no longer
-starts from the used mask of the head beat, but its path from the class
-FIFO's read pointer into ``cur_next_q`` still misses (−85 ps full, −3 ps
-reduced).
+Stage B now ends at the raw reads, and the cap search runs at the start of
+stage C, so stage D updates a copy whose caps need only its own advance. The
+scheduler's compares start at the class FIFO's read mux without an adder,
+and its worst path now runs from the head register of the event FIFO into
+``advance_fail_q`` (+13 ps full, +2 ps reduced). Three paths still miss:
+
+- With the full tables, the restore runs from the ``lane_track_ctx`` port,
+  which the constraints give an input delay of 700 ps, through the anchor
+  of a restored bitmap (lowest set bit and shift) in ``ppk_track_save`` and
+  the entry's write select into ``body_q`` (−123 ps). Inside the design the
+  beat comes from the lane's context FIFO.
+- With the reduced tables, the save runs from the kept-history set select
+  ``set_q`` through the cap search of ``ppk_track_save`` into ``out_q``
+  (−169 ps), with the adders mapped as ripple carries.
+- With the reduced tables, the link-out entry's cap search in stage C misses
+  by 17 ps into ``place_body_d_q``, and the update of stage D by 2 ps into
+  the table, both from the applied position.
 
 Worst paths
 ~~~~~~~~~~~
