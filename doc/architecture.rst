@@ -1176,9 +1176,9 @@ in parallel, and the first event not yet issued only selects among those
 results, so the used mask of the head beat stays off the position
 compares. The class FIFO holds the position of each byte of a beat, and of
 the byte after it, beside the beat, so no adder sits between the FIFO's
-read mux and those compares. The scheduler's advance (positions, failing bytes per class) is
-registered, and the entry table and the class history apply it one cycle
-later. A second position register holds the position they have applied,
+read mux and those compares. The scheduler's advance (positions, failing
+bytes per class) is registered, and the entry table and the class history
+apply it one cycle later. A second position register holds the position they have applied,
 and every age below is counted from it.
 
 A group passes four stages in ``ppk_track_stages``, one per cycle, and a
