@@ -1182,9 +1182,11 @@ once that position's class failures are in. Every event of the head beat is
 compared with the job's tag, the next position and the class beat's bytes
 in parallel, and the first event not yet issued only selects among those
 results, so the used mask of the head beat stays off the position
-compares. The scheduler's advance (positions, failing bytes per class) is
-registered, and the entry table and the class history apply it one cycle
-later. A second position register holds the position they have applied,
+compares. The class FIFO holds the position of each byte of a beat, and of
+the byte after it, beside the beat, so no adder sits between the FIFO's
+read mux and those compares. The scheduler's advance (positions, failing
+bytes per class) is registered, and the entry table and the class history
+apply it one cycle later. A second position register holds the position they have applied,
 and every age below is counted from it.
 
 A group passes four stages in ``ppk_track_stages``, one per cycle, and a
@@ -1201,23 +1203,25 @@ new group can enter every cycle:
        the entry of the previous component (link in) and of the own
        component (link out) of the same rule
    * - B, read
-     - read the link-in entry, cap its open runs and place its bitmap at the
-       applied position (see below), and take the applied position and the
-       link-in class history of this cycle with it; form the start, nearest
-       and farthest end ages of each start
+     - read the link-in and link-out entries as stored and register them,
+       with the applied position and the link-in class history of this
+       cycle; form the start, nearest and farthest end ages of each start
    * - C, test
-     - ``ppk_track_link`` tests the entry's ends, and the ends still on their
-       way into it, against each start with the gap bounds and the class
-       history; read the link-out entry for stage D
+     - ``ppk_track_link`` places the link-in entry's bitmap at the position
+       of stage B and tests its ends, and the ends still on their way into
+       it, against each start with the gap bounds and the class history of
+       stage B, which also blocks the open runs (see below); cap the
+       link-out entry's open runs up to this cycle's advance, and find the
+       first failing byte of the link-out class after the group's end up to
+       the same point
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component updates its own entry in ``ppk_track_update`` (one per
        event slot) and writes it back, allocating one of four free entries
        picked by ``ppk_track_alloc`` in the cycle before (the highest free
        entry goes to a restore and the four lowest of the rest to
-       allocations, both found in log steps); the end's age and the first
-       failing byte of the link-out class after it are formed here from the
-       history up to this cycle
+       allocations, both found in log steps); only this cycle's advance is
+       added to the caps of stage C, so no history is searched here
 
 The test in stage C sees the entry as it was in stage B, so it misses the
 ends that the groups one and two cycles ahead are still writing. Those ends
@@ -1227,13 +1231,16 @@ one against the history, which gives the same answer as the entry would on
 a clean job. An end at a position never serves an event at the same
 position, so groups of one position need nothing from each other.
 
-The link-out entry that stage D updates is read in stage C. The group two
-cycles ahead has written it by then. When the group in stage D writes the
-same rule and component in that cycle, into the entry or as a new
-allocation, stage C takes that write instead of the table. A group never
-holds two events of one rule and component, because its events share one
-end position and each component is in the record list of exactly one
-literal, so each entry has at most one write a cycle.
+The link-out entry that stage D updates is read in stage B, and the two
+groups ahead can still write it. When the group in stage D writes the same
+rule and component in that cycle, into the entry or as a new allocation,
+stage B takes that write instead of the table, and stage C does the same
+with the write of the group in stage D one cycle later. A write taken over
+is capped up to the advance of its own cycle already, so stage C caps only
+the copy read from the table. A group never holds two events of one rule
+and component, because its events share one end position and each component
+is in the record list of exactly one literal, so each entry has at most one
+write a cycle.
 
 The lookup in stage A misses entries allocated while the group is in
 flight, so stages B, C and D each take over the entries allocated in the
@@ -1266,12 +1273,14 @@ up to date only where an entry is read:
        its last end and the position at which the entry was written. Every
        such run of an entry therefore has the same cap, the first failing
        byte after the entry's newest end.
-     - In stage B, stage D and the save, from the class history: the
-       oldest failing byte younger than the newest end, within the 76 most
-       recent positions
+     - In stage C and the save, from the class history: the oldest failing
+       byte younger than the newest end, within the 76 most recent
+       positions. Stage C tests the link-in entry against these bytes
+       without writing the caps, and caps the link-out entry up to the
+       advance of its cycle, so stage D adds only its own advance.
    * - A bitmap is kept from its newest end: bit d is an end d positions
        before it, and bit 0 is set.
-     - In stage B, shifted left by the applied position less the newest
+     - In stage C, shifted left by the position of stage B less the newest
        end; in stage D, a new end e shifts it by e less the newest end and
        sets bit 0
    * - Runs that no event in flight can use are kept.
@@ -1619,7 +1628,8 @@ its own top module with the same script, library and constraints, once with
 the full tables and once with the reduced ones. Its ports are timed against
 the clock with the input and output delays of the constraints, so the slack
 differs from that of the same tracker inside the design. The table compares
-the RTL before entries became storage with the RTL of this section.
+the RTL before the cap search left stages B and D (before) with the RTL of
+this section (after).
 
 .. list-table::
    :header-rows: 1
@@ -1628,48 +1638,61 @@ the RTL before entries became storage with the RTL of this section.
      - Before
      - After
    * - Cells, full tables (128 entries)
-     - 622,686
      - 481,330
+     - 493,891
    * - Flops, full tables
-     - 54,772
      - 57,270
+     - 58,414
    * - Worst slack, full tables (ps)
-     - −67 (free entry pick)
      - −248 (update of stage D into the table)
+     - −123 (restore from the ``lane_track_ctx`` port into the table)
    * - Scheduler into ``cur_next_q``, full tables (ps)
-     - −39
      - −85
+     - +83 or more (worst flop of ``ppk_track`` itself, ``cur_base_q``)
+   * - Worst slack of ``u_stages``, full tables (ps)
+     - −216 (link-in read of stage B)
+     - +114 (link-out entry of stage C)
    * - Cells, reduced tables (32 entries)
-     - 231,544
      - 211,006
+     - 215,235
    * - Flops, reduced tables
-     - 28,947
      - 31,493
+     - 32,637
    * - Worst slack, reduced tables (ps)
-     - −41 (entry update)
      - −188 (link-in read of stage B)
+     - −169 (save beat of ``u_save``)
    * - Scheduler into ``cur_next_q``, reduced tables (ps)
-     - −40
      - −3
+     - +106
+   * - Worst slack of ``u_stages``, reduced tables (ps)
+     - −188 (link-in read of stage B)
+     - −17 (link-out entry of stage C)
 
-With the full tables the tracker has 23% fewer cells, and with the reduced
-tables 9% fewer. It has about 2,500 more flops, because the two kept
-history sets (2,432 flops against 1,024 for the single 64-position copy
-before) and the stage D copies of the link-out entries (760) are added
-while the entry state itself is unchanged. The table's write selects and
-the read ports of stages B and C now make up most of the tracker (157,695
-cells in ``u_table`` and 176,433 in ``u_stages`` with the full tables).
+Before entries became storage, the tracker had 622,686 cells and 54,772
+flops with the full tables and 231,544 cells and 28,947 flops with the
+reduced ones. The table's write selects and the read ports of stage B make
+up most of the tracker (157,982 cells in ``u_table`` and 201,984 in
+``u_stages`` with the full tables). The retiming adds 1,144 flops, mostly
+the stored copy of the link-out entries between stages B and C (760) and the
+byte positions kept in the class FIFO (150).
 
-Two paths miss the clock by more than before. Stage D's update runs from
-the stage D registers through the cap search, the expiry and the merge
-into the table (−248 ps full, −156 ps reduced), and stage B's link-in read
-runs from the allocation takeover through the read and the cap search into
-the stage C register (−216 ps full, −188 ps reduced). Registering the raw
-read in stage B and bringing both entries up to date at the start of stage
-C would take the cap search off both paths. The scheduler's pick no longer
-starts from the used mask of the head beat, but its path from the class
-FIFO's read pointer into ``cur_next_q`` still misses (−85 ps full, −3 ps
-reduced).
+Stage B now ends at the raw reads, and the cap search runs at the start of
+stage C, so stage D updates a copy whose caps need only its own advance. The
+scheduler's compares start at the class FIFO's read mux without an adder,
+and its worst path now runs from the head register of the event FIFO into
+``advance_fail_q`` (+13 ps full, +2 ps reduced). Three paths still miss:
+
+- With the full tables, the restore runs from the ``lane_track_ctx`` port,
+  which the constraints give an input delay of 700 ps, through the anchor
+  of a restored bitmap (lowest set bit and shift) in ``ppk_track_save`` and
+  the entry's write select into ``body_q`` (−123 ps). Inside the design the
+  beat comes from the lane's context FIFO.
+- With the reduced tables, the save runs from the kept-history set select
+  ``set_q`` through the cap search of ``ppk_track_save`` into ``out_q``
+  (−169 ps), with the adders mapped as ripple carries.
+- With the reduced tables, the link-out entry's cap search in stage C misses
+  by 17 ps into ``place_body_d_q``, and the update of stage D by 2 ps into
+  the table, both from the applied position.
 
 Worst paths
 ~~~~~~~~~~~
