@@ -764,3 +764,132 @@ and their findings start at DR-23.
      - minor
      - Not built. The free tag's flow is written before the pick.
      - make formal (dispatcher ordering), dispatcher unit tests
+
+Verifier index, read queues and bank placement
+----------------------------------------------
+
+The change to the verifier's index, read queues and bank placement was
+reviewed from its plan by a reviewer who had no part in it. The change is not
+built yet, so no case in the last column has been written or run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-71
+     - A lane ends a job of one slot and starts a job of another whose long
+       class index falls on a word column of the first (literal bases 0 and
+       1,064, bank 40). Its word port asks bank 40 for row 3 and its index
+       port for row 28. The bank reads row 31, the OR of both, and the grant
+       pops both ports, so a clean job misses a match.
+     - serious
+     - A bank takes one row and one pop per lane. The word port's row goes
+       first, and the grant pops only the port whose row was presented. The
+       store checker asserts that a grant pops at most one port of a lane.
+     - top-level slot-change test checked against the model, store unit test
+       case of an index and a word port at one bank (not built yet)
+   * - DR-72
+     - The index hash is linear, so the key only moves rows by a constant.
+       Nine literals of 4 to 7 bytes ending in '.php' share one row under
+       every key, and so do ten 8-byte padding literals such as 'AAAAAAAA'
+       and eight 0x90 bytes in the long class. Every count is within its
+       limit, yet every key fails with the third-row message.
+     - serious
+     - The long class hashes its last four bytes with the four before them
+       passed through the fingerprint's keyed substitution, so the padding
+       literals separate under the key and the literals of ``perf_scan`` keep
+       their balance. A new limit allows at most 8 literals that share a row
+       under every key, and the builder checks it before it tries keys.
+     - image builder cases, the nine '.php' literals refused at once, eight of
+       them and the padding literals accepted (not built yet)
+   * - DR-73
+     - Each length class rounds its rows up to a power of two and takes whole
+       columns, and so do the word ranges. 4,100 literals of 8 bytes and
+       4,092 of 6 bytes need 81 of 64 columns and are refused, though a single
+       index holds them in 4,096 words. 1,100 and 948 such literals take 2,048
+       words, so two rulesets of that size fit side by side, not four.
+     - serious
+     - None found that keeps one read per lane per bank, because two classes
+       that share a column can meet in one bank. The specification gives the
+       capacity rule with its examples, the builder reports the image's
+       lines, and mixed rulesets of 8,192 literals are a known issue.
+     - builder runs on both sets against the rule, the 2,048-literal scan mix
+       in four side-by-side regions (not built yet)
+   * - DR-74
+     - Rule records were split into six column ranges by literal kind, each
+       at least 6 wide. 4,096 rules of 4 components then need 129 lines, or
+       158 with a one-byte and an approximate literal, so two of them no
+       longer fit side by side and one cannot replace the other under
+       traffic.
+     - serious
+     - The rule region has 1 to 256 lines and no kind ranges. Records are read
+       only for confirmed literals, so only literals that can match at one end
+       position must take disjoint columns, and 4,096 rules of 4 components
+       fit in 128 lines when every line is filled.
+     - builder runs with and without one-byte and approximate literals, two
+       such images side by side and one replaced under traffic (not built
+       yet)
+   * - DR-75
+     - A class of one to four literals could have one row, whose next row is
+       itself, so a lookup reads one bank twice. Four slots holding only
+       'abc', 'bca' and 'cab' at literal bases 0, 1,024, 2,048 and 3,072, each
+       scanned with 'abcabc' on its own lane, hold every lane at 0.125 bytes
+       per cycle.
+     - serious
+     - A present class has at least 2 rows in 2 columns, and the ruleset
+       manager fails any other load with BAD_COUNT. The verifier checker
+       asserts that a lane never has two reads of one position at one bank.
+     - perf_floor case of the four slots (not built yet)
+   * - DR-76
+     - The compare paired literals only within one candidate. All-'z' payload
+       against 'z', 'zz', 'zzz', 'zzzz', 'zzzzz' and 'zzzzzzzz' then needs 4
+       compare cycles and 4 fanout items per position, and with its record
+       banks shared by four lanes a lane reaches 0.19 bytes per cycle.
+     - serious
+     - When the head item has one literal left, the compare takes the second
+       from the next item, as the walk pairs today. A position then brings at
+       most 3 fanout pairs.
+     - perf_floor case of the all-'z' payload on four slots, store unit test
+       with fanout items on shared banks (not built yet)
+   * - DR-77
+     - The record bank check was stated per tail or fingerprint group.
+       '.php' and 'c99.php' both match at every 'c99.php' but lie in different
+       groups, so their records could share a bank that a lane then reads
+       twice per position.
+     - minor
+     - The check covers every pair of literals that can match at one end
+       position, across classes, lengths and kinds. Their records take
+       disjoint columns and share no word.
+     - builder case that must separate the two, placement check on every
+       image the testbench loads (not built yet)
+   * - DR-78
+     - A second floor of 0.25 × 15/16 bytes per cycle was stated for a lane
+       while a load runs, and the floor was measured only without a load,
+       although loads run under traffic and the target has no exemption.
+     - minor
+     - Not fixed, because a bank that four lanes share fully has no idle cycle
+       for a forced write. No second floor is stated, and the fall to 0.234
+       bytes per cycle is listed as a known issue.
+     - perf_floor load case, reported against 0.25 (not built yet)
+   * - DR-79
+     - The flop estimate left out the walk's wider entries and the
+       fingerprints held in the walk and the hash stage, about 5.5k flops.
+     - minor
+     - The estimate is about 21.5k flops more for the whole change.
+     - make synth flop count (not built yet)
+   * - DR-80
+     - A class layout's first bank is a column of the region, whose bank
+       depends on the region base. The rule region's lines were not given,
+       and several paragraphs of the interface specification would become
+       false.
+     - minor
+     - The field is the first column, its bank is the region base plus the
+       column, modulo 64, and every paragraph to rewrite is listed with the
+       change.
+     - testbench loads at region bases that are not multiples of 64 (not
+       built yet)
