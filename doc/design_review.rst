@@ -769,8 +769,10 @@ Verifier index, read queues and bank placement
 ----------------------------------------------
 
 The change to the verifier's index, read queues and bank placement was
-reviewed from its plan by a reviewer who had no part in it. The change is not
-built yet, so no case in the last column has been written or run.
+reviewed from its plan by a reviewer who had no part in it (DR-71 to DR-80),
+and the plan with those fixes was reviewed again by another (DR-81 to DR-85).
+The change is not built yet, so no case in the last column has been written
+or run.
 
 .. list-table::
    :header-rows: 1
@@ -893,3 +895,54 @@ built yet, so no case in the last column has been written or run.
        change.
      - testbench loads at region bases that are not multiples of 64 (not
        built yet)
+   * - DR-81
+     - Eight '.php' and eight '/php' literals of 4 to 7 bytes each form a tie
+       group of exactly 8, so the tie check passes, but their home rows
+       differ only in bit 0 under every key. The second row is filled by the
+       first one's spill, its own eight need a third row, and every key fails
+       although every count limit holds.
+     - minor
+     - Before the key loop the builder refuses at once when two key-
+       independent groups on rows that differ in bit 0 hold more than 12
+       literals, and the message names that limit. The Ruleset limits state
+       that the count limits are necessary but not sufficient.
+     - builder refusal of 8 + 8 and acceptance of 8 + 4 (not built yet)
+   * - DR-82
+     - At a slot change a lane's index row is presented one cycle after an
+       old word read is granted, and a later old word read takes the bank's
+       row back, so the index port is served 8 cycles after its word port
+       emptied instead of 4.
+     - minor
+     - A presented row is kept until it is granted, and the word port goes
+       first only when the lane picks a new row. The checker asserts the
+       overall bound.
+     - store unit case with gaps between old word reads, slot-change test
+       with sparse old traffic (not built yet)
+   * - DR-83
+     - One two-byte, 4,096 six-byte and 4,095 eight-byte literals (8,192 in
+       all) need 66 columns of 64, because every present class costs at least
+       two columns, so the image is refused.
+     - minor
+     - The capacity rule and its known issue state that every class in use
+       takes at least two columns, with this case among the examples.
+     - builder refusal naming the columns, and acceptance with the two-byte
+       literal dropped (not built yet)
+   * - DR-84
+     - Approximate 'abcd' and one-byte 'x' both match at the 'x' of 'abcx',
+       but the co-match rule pairs a one-byte literal only by its byte. Their
+       records can share a bank, and reach 10 rule words at one position
+       against a limit of 6.
+     - minor
+     - Every approximate literal is taken to co-match every one-byte literal,
+       in placement, in the word and event counts and in the placement check.
+     - builder case with 8 records each, top-level test over repeated 'abcx'
+       (not built yet)
+   * - DR-85
+     - A fixed loss of c cycles per job at job starts and slot changes costs
+       c / (4N + c) of the floor, about 3% at 8 cycles on 64-byte jobs, which
+       the plan called a fraction of a percent and did not list.
+     - minor
+     - The loss is measured and listed with its figure, or the claim is
+       dropped.
+     - perf_floor on 64-byte jobs alternating between two slots with
+       overlapping columns (not built yet)
