@@ -1309,12 +1309,25 @@ entries of tags other than the new job and the one before it are dropped.
 
 The save takes the set of kept history of its own tag at the request,
 streams the four class failure beats and up to 25 entries and then frees
-the job's entries. It picks the lowest entry still to send into a register
-a beat ahead, and there caps the open runs and places the bitmap at the
-job's last position from the kept set, so a saved entry beat has the layout
-that the interface specification gives for the context: the body in bits
-[175:0], the newest end in [189:176] and the link-out key in [235:190], with
-the rest zero.
+the job's entries. It picks the lowest counted entry still to send into a
+register a beat ahead, and there caps the open runs and places the bitmap
+at the job's last position from the kept set, so a saved entry beat has the
+layout that the interface specification gives for the context: the body in
+bits [175:0], the newest end in [189:176] and the link-out key in
+[235:190], with the rest zero.
+
+In the four cycles after the request the save tests a quarter of the table
+a cycle and counts the job's entries that the flow's next job can still
+use. It leaves out an entry whose newest end lies its horizon or more
+before the job's last position, and a counter or interval entry whose first
+failing byte of the link class after the newest end lies 63 or more
+positions before it, because a start in the next job lies at most 63
+positions before its end. The context holds only 64 positions of class
+history, so the next job would never free such an entry at its failing
+byte, and the entry would hold a table entry and a place in each later save
+until its horizon. Only more than 25 counted entries set OVERFLOW. The last
+class failure beat waits for the count, which makes the save one cycle
+longer.
 
 Matches
 ~~~~~~~

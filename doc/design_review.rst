@@ -609,9 +609,17 @@ and their findings start at DR-23.
        until its horizon and can push the next save past 25 entries,
        setting OVERFLOW where the earlier design was clean.
      - minor
-     - Not fixed. Such an entry is freed only by its horizon. Listed in
-       the README's known issues.
-     - none
+     - The save leaves out every entry that no event of the next job can
+       use: its newest end lies its horizon or more before the job's last
+       position, or the first failing byte of its link class after that
+       end lies 63 or more positions before it. A quarter of the table is
+       tested a cycle while the class failure beats stream, and only more
+       than 25 remaining entries set OVERFLOW.
+     - tracker unit test ``test_capped_save``: 14 counter and interval
+       links capped 67 positions before the job end, then a next job that
+       allocates 12 entries and must complete and save without OVERFLOW,
+       and a 64-byte literal from the failing byte with the cap 60 to 66
+       positions before the end
    * - DR-53
      - Per-position ruleset limits. Literals such as 'index.php',
        'admin.php' and 'login.php' share their folded last three bytes

@@ -23,6 +23,13 @@
 // expected offset. The table keeps open runs uncapped and a bitmap from its
 // newest end, so both are brought to this form on the way out and a bitmap
 // is moved back on the way in.
+//
+// An entry that no event of the next job can use is left out: its newest end
+// lies a horizon or more before the job's last position, or the first failing
+// byte of its link class after the newest end lies 63 or more positions
+// before it. The context keeps only 64 positions of class history, so the
+// next job could never free such an entry at its failing byte, and it would
+// take room in the table and in the next save until its horizon.
 
 module ppk_track_save
   import ppk_pkg::*;
@@ -66,6 +73,10 @@ module ppk_track_save
 
   localparam int unsigned HIST_BEATS = CTX_ENTRY_BEAT - CTX_FAIL_BEAT;
   localparam int unsigned KEY_LO = BODY_W + POSM_W;
+  localparam int unsigned SCAN_STEPS = 4;
+  localparam int unsigned SCAN_WIDTH = (TRACK_ENTRIES + SCAN_STEPS - 1) / SCAN_STEPS;
+  localparam int unsigned OLD_AGES = CAP_AGES - REACH;
+  localparam int unsigned OLD_W = $clog2(OLD_AGES);
 
   typedef enum logic [1:0] {
     SAVE_IDLE  = 2'd0,
@@ -82,7 +93,16 @@ module ppk_track_save
   logic             [TRACK_ENTRIES-1:0] pending_q;
   logic             [TRACK_ENTRIES-1:0] pending_d;
   logic             [TRACK_ENTRIES-1:0] owned;
-  logic             [  ENTRY_CNT_W-1:0] owned_count;
+  logic             [   SCAN_STEPS:0]   scan_q;
+  logic                                 scan_done;
+  logic             [TRACK_ENTRIES-1:0] live_q;
+  logic             [   SCAN_WIDTH-1:0] slice_owned;
+  logic             [   SCAN_WIDTH-1:0] slice_live;
+  logic             [  ENTRY_CNT_W-1:0] live_count_q;
+  logic             [  ENTRY_CNT_W-1:0] live_total;
+  logic             [      CLASSES-1:0] old_found;
+  logic             [CLASSES-1:0][OLD_W-1:0] old_first;
+  logic                                 hist_send;
   logic             [              7:0] count_q;
   logic                                 dropped_q;
   logic             [              7:0] sent_q;
@@ -147,34 +167,103 @@ module ppk_track_save
     end
   end
 
-  // Count the job's entries at the request
+  // Mark the job's entries at the request
   always_comb begin
-    owned_count = '0;
     for (int index = 0; index < TRACK_ENTRIES; index++) begin
       owned[index] = entries[index].valid && (entries[index].tag == lane_track_save_tag);
-      owned_count  = owned_count + ENTRY_CNT_W'(owned[index]);
     end
   end
 
   assign track_lane_save_req_ready = (state_q == SAVE_IDLE) && save_allowed;
   assign request_take = lane_track_save_req_valid && track_lane_save_req_ready;
 
+  // Find the youngest failing byte of each class that no start of the next job can reach
+  always_comb begin
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      old_found[class_index] = 1'b0;
+      old_first[class_index] = '0;
+      for (int age = CAP_AGES - 1; age >= int'(REACH); age--) begin
+        if (saved_rows[class_index][age]) begin
+          old_found[class_index] = 1'b1;
+          old_first[class_index] = OLD_W'(age - int'(REACH));
+        end
+      end
+    end
+  end
+
+  // Test one slice of the entries a cycle for a use in the next job
+  always_comb begin
+    // Whole-entry copy, so only the newest end and the key are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_entry_t  entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [POSM_W-1:0] newest_age;
+    logic              past_horizon;
+    logic              past_class;
+    live_total = live_count_q;
+    for (int slot = 0; slot < SCAN_WIDTH; slot++) begin
+      entry = '0;
+      slice_owned[slot] = 1'b0;
+      for (int step = 0; step < SCAN_STEPS; step++) begin
+        if ((step * SCAN_WIDTH + slot < TRACK_ENTRIES) && scan_q[step]) begin
+          entry = entries[step*SCAN_WIDTH+slot];
+          slice_owned[slot] = owned_q[step*SCAN_WIDTH+slot];
+        end
+      end
+      newest_age = saved_pos - entry.newest;
+      past_horizon = (newest_age >= POSM_W'(entry.key.horizon));
+      past_class = (entry.key.form != FORM_BITMAP) && entry.key.class_en &&
+          old_found[entry.key.class_id] &&
+          (newest_age > POSM_W'(REACH) + POSM_W'(old_first[entry.key.class_id]));
+      slice_live[slot] = !past_horizon && !past_class;
+      live_total = live_total + ENTRY_CNT_W'(slice_owned[slot] && slice_live[slot]);
+    end
+  end
+
+  assign scan_done = scan_q[SCAN_STEPS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q <= (SCAN_STEPS + 1)'(1) << SCAN_STEPS;
+      live_count_q <= '0;
+    end else if (request_take) begin
+      scan_q <= (SCAN_STEPS + 1)'(1);
+      live_count_q <= '0;
+    end else if (!scan_done) begin
+      scan_q <= scan_q << 1;
+      live_count_q <= live_total;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int step = 0; step < SCAN_STEPS; step++) begin
+      for (int slot = 0; slot < SCAN_WIDTH; slot++) begin
+        if ((step * SCAN_WIDTH + slot < TRACK_ENTRIES) && scan_q[step]) begin
+          live_q[step*SCAN_WIDTH+slot] <= slice_live[slot];
+        end
+      end
+    end
+  end
+
   // Pick the lowest entry still to send into a register, a beat ahead of the output
   always_comb begin
     pick_index = '0;
     for (int index = TRACK_ENTRIES - 1; index >= 0; index--) begin
-      if (pending_q[index]) begin
+      if (pending_q[index] && live_q[index]) begin
         pick_index = ENTRY_W'(index);
       end
     end
     pick_entry = entries[pick_index];
   end
 
+  // Hold the last history beat until the scan has counted the entries to send
   assign save_beat = hist_beat_q;
   assign out_load  = !out_valid_q || lane_track_save_ready;
+  assign hist_send = (state_q == SAVE_HIST) && out_load &&
+      ((hist_beat_q != 2'(HIST_BEATS - 1)) || scan_done);
   assign pick_take = (state_q == SAVE_ENTRY) && out_load && pick_valid_q;
-  assign pick_load = ((state_q == SAVE_HIST) || (state_q == SAVE_ENTRY)) && (picked_q != count_q) &&
-      (!pick_valid_q || pick_take);
+  assign pick_load = ((state_q == SAVE_HIST) || (state_q == SAVE_ENTRY)) && scan_done &&
+      (picked_q != count_q) && (!pick_valid_q || pick_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +327,7 @@ module ppk_track_save
         end
       end
       SAVE_HIST: begin
-        if (out_load) begin
+        if (hist_send) begin
           out_d = '0;
           out_d.tag = tag_q;
           out_d.index = CTX_BEAT_W'(CTX_FAIL_BEAT) + CTX_BEAT_W'(hist_beat_q);
@@ -289,18 +378,20 @@ module ppk_track_save
     end else begin
       state_q <= state_d;
       if (out_load) begin
-        out_valid_q <= (state_q == SAVE_HIST) || pick_take;
+        out_valid_q <= hist_send || pick_take;
       end
       if (request_take) begin
         hist_beat_q <= '0;
         sent_q <= '0;
-        count_q <= (owned_count > ENTRY_CNT_W'(CTX_MAX_ENTRIES)) ?
-            8'(CTX_MAX_ENTRIES) : 8'(owned_count);
-        dropped_q <= (owned_count > ENTRY_CNT_W'(CTX_MAX_ENTRIES));
-      end else if (out_load && (state_q == SAVE_HIST)) begin
+      end else if (hist_send) begin
         hist_beat_q <= hist_beat_q + 2'd1;
       end else if (pick_take) begin
         sent_q <= sent_q + 8'd1;
+      end
+      if (scan_q[SCAN_STEPS-1]) begin
+        count_q <= (live_total > ENTRY_CNT_W'(CTX_MAX_ENTRIES)) ?
+            8'(CTX_MAX_ENTRIES) : 8'(live_total);
+        dropped_q <= (live_total > ENTRY_CNT_W'(CTX_MAX_ENTRIES));
       end
     end
   end
