@@ -1171,6 +1171,113 @@ module tb_ppk_track;
           !saved_dropped && saved_count < 12);
   endtask
 
+  // Count the two-component rules whose first component ends in the job at an end that a
+  // start in the flow's next job could still extend, from the job's bytes alone
+  task automatic next_job_uses(input int flow, input int last, output int uses);
+    int  lowest;
+    int  stop;
+    bit  usable;
+    bit  clean;
+    uses = 0;
+    for (int rule = 0; rule < rule_count; rule++) begin
+      if (rule_comps[rule] != 2) continue;
+      compute_reach(flow, rule);
+      usable = 0;
+      lowest = last + 2 - longest(rule, 1);
+      for (int prior = 0; prior <= last && !usable; prior++) begin
+        if (!reach[0][prior]) continue;
+        for (int start = (lowest > prior + 1) ? lowest : prior + 1;
+             start - prior - 1 <= link_max[rule][1] && !usable; start++) begin
+          if (start - prior - 1 < link_min[rule][1]) continue;
+          stop  = (start - 1 < last) ? start - 1 : last;
+          clean = 1;
+          if (link_class_en[rule][1]) begin
+            for (int gap = prior + 1; gap <= stop; gap++) begin
+              if (!has_class(flow, gap, link_class[rule][1])) clean = 0;
+            end
+          end
+          usable = clean;
+          if (start - 1 >= last) break;
+        end
+      end
+      uses += usable;
+    end
+  endtask
+
+  // Entries whose runs were all capped 64 to 71 positions before the job end can serve no
+  // start of the next job. Restored, they would stay until their horizon, because the context
+  // holds 64 positions of class history, and leave the next job too little room.
+  task automatic test_capped_save();
+    string text_a;
+    string text_b;
+    string text;
+    string literal;
+    string old_letters;
+    string new_letters;
+    int    split;
+    int    uses;
+    old_letters = "ABCDEFGHIJKLMN";
+    new_letters = "QRSTUVWXYabc";
+    rules_clear();
+    for (int rule = 0; rule < old_letters.len(); rule++) begin
+      rule_add(2);
+      comp_set(0, old_letters.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, (rule < 7) ? "z" : "y", 0, 0, 3000,
+               (rule < 7) ? int'(FORM_INTERVAL) : int'(FORM_COUNTER), 1, CLASS_LINE);
+    end
+    rule_add(2);
+    comp_set(0, "P", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "z", 0, 0, 3000, int'(FORM_INTERVAL), 1, CLASS_LINE);
+    for (int rule = 0; rule < new_letters.len(); rule++) begin
+      rule_add(2);
+      comp_set(0, new_letters.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, (rule < 6) ? "x" : "w", 0, 0, 3000, int'(FORM_INTERVAL), 1, CLASS_LINE);
+    end
+    text_a = {old_letters, "\n"};
+    for (int i = 0; i < 10; i++) text_a = {text_a, "."};
+    text_a = {text_a, "P"};
+    for (int i = 0; i < 56; i++) text_a = {text_a, "."};
+    split  = text_a.len();
+    text_b = {new_letters, "..x.w.z.y.."};
+    set_flow(0, 6000, {text_a, text_b});
+    run_job("links capped 67 positions before the job end", 33, TRACK_CLEAR, 0, 0, split - 1, 1,
+            0, 0);
+    save_job(33);
+    next_job_uses(0, split - 1, uses);
+    check($sformatf("save of capped links: %0d entries, %0d still usable", saved_count, uses),
+          !saved_dropped && saved_count >= uses && saved_total == 4 + saved_count);
+    restore_job(34);
+    run_job("next job after the capped links", 34, TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
+    save_job(34);
+    check($sformatf("save of the next job: %0d entries", saved_count), !saved_dropped);
+
+    // Sweep the cap around the last age at which a 64-byte literal from the failing byte
+    // still ends in the next job
+    literal = "\n";
+    for (int i = 0; i < 63; i++) literal = {literal, "."};
+    for (int form = 0; form < 3; form += 2) begin
+      for (int age = 60; age <= 66; age++) begin
+        rules_clear();
+        rule_add(2);
+        comp_set(0, "A", 0, 0, 0, 0, 0, 0);
+        comp_set(1, literal, 0, 0, 3000, form, 1, CLASS_LINE);
+        text = {"A..", literal, "........"};
+        split = 3 + age + 1;
+        set_flow(0, 6200 + 128 * form + age, text);
+        run_job($sformatf("cap %0d before the job end, form %0d", age, form), 35, TRACK_CLEAR, 0,
+                0, split - 1, 1, 0, 0);
+        save_job(35);
+        next_job_uses(0, split - 1, uses);
+        check($sformatf("save with the cap %0d before the end: %0d entries, %0d usable", age,
+                        saved_count, uses), !saved_dropped && saved_count >= uses);
+        restore_job(36);
+        run_job($sformatf("next job, cap %0d before, form %0d", age, form), 36, TRACK_KEEP, 0,
+                split, flow_len[0] - 1, 1, 0, 0);
+        save_job(36);
+      end
+    end
+  endtask
+
   // A failing byte leaves the history before the next component arrives, while the next
   // flow's context is restored
   task automatic test_fail_leaves_history();
@@ -1289,6 +1396,7 @@ module tb_ppk_track;
     test_wrap();
     test_save_held();
     test_capped_free();
+    test_capped_save();
     test_fail_leaves_history();
     test_random(20);
     repeat (20) @(negedge clk);
