@@ -58,8 +58,9 @@ module ppk_verify_read
   logic  [ META_W-1:0]             meta_q            [ENTRIES];
   logic  [   REQS-1:0][WORD_W-1:0] data_q            [ENTRIES];
   logic  [ENTRIES-1:0][  REQS-1:0] outstanding_q;
-  logic  [  PTR_W-1:0]             head_q;
-  logic  [  PTR_W-1:0]             tail_q;
+  logic  [ENTRIES-1:0]             head_q;
+  logic  [ENTRIES-1:0]             tail_q;
+  logic  [  PTR_W-1:0]             tail_index;
   logic  [COUNT_W-1:0]             count_q;
   logic                            push;
   logic                            pop;
@@ -74,16 +75,41 @@ module ppk_verify_read
   logic  [ENTRIES*REQS-1:0]        returned;
   logic  [ENTRIES*REQS*PORTS-1:0]  returned_port;
 
-  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
-    return (ptr == PTR_W'(ENTRIES - 1)) ? '0 : ptr + 1'b1;
+  // Step a one-hot pointer, from the last entry back to the first, so that no pointer value
+  // names a place past the end of a table whose size is not a power of two
+  function automatic logic [ENTRIES-1:0] next_ptr(input logic [ENTRIES-1:0] ptr);
+    return (ptr << 1) | (ptr >> (ENTRIES - 1));
   endfunction
+
+  // Number the tail entry for the read tags
+  always_comb begin
+    tail_index = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (tail_q[entry]) begin
+        tail_index = tail_index | PTR_W'(entry);
+      end
+    end
+  end
+
+  // Select the head entry
+  always_comb begin
+    logic [REQS-1:0] head_outstanding;
+    head_outstanding = '0;
+    out_meta = '0;
+    out_data = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (head_q[entry]) begin
+        head_outstanding = head_outstanding | outstanding_q[entry];
+        out_meta = out_meta | meta_q[entry];
+        out_data = out_data | data_q[entry];
+      end
+    end
+    out_valid = (count_q != '0) && (head_outstanding == '0);
+  end
 
   assign in_ready = (count_q != COUNT_W'(ENTRIES));
   assign push = in_valid && in_ready;
-  assign out_valid = (count_q != '0) && (outstanding_q[head_q] == '0);
   assign pop = out_valid && out_ready;
-  assign out_meta = meta_q[head_q];
-  assign out_data = data_q[head_q];
   assign idle = (count_q == '0);
 
   // One read queue per port, read r of an item on port r mod PORTS
@@ -106,7 +132,7 @@ module ppk_verify_read
         share_read[slot] = '0;
       end
       for (int req = port; req < REQS; req += PORTS) begin
-        value.entry = tail_q;
+        value.entry = tail_index;
         value.req = REQ_W'(req);
         value.addr = in_req_addr[req];
         value.bank = in_req_bank[req];
@@ -186,14 +212,19 @@ module ppk_verify_read
   // Track items and the reads each still waits for
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q <= '0;
-      tail_q <= '0;
+      head_q <= ENTRIES'(1);
+      tail_q <= ENTRIES'(1);
       count_q <= '0;
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q & ~returned;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (push && tail_q[entry]) begin
+          outstanding_q[entry] <= in_req_valid;
+        end else begin
+          outstanding_q[entry] <= outstanding_q[entry] & ~returned[entry*REQS+:REQS];
+        end
+      end
       if (push) begin
-        outstanding_q[tail_q] <= in_req_valid;
         tail_q <= next_ptr(tail_q);
       end
       if (pop) begin
@@ -207,8 +238,10 @@ module ppk_verify_read
 
   // Store item fields and returned words
   always_ff @(posedge clk) begin
-    if (push) begin
-      meta_q[tail_q] <= in_meta;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (push && tail_q[entry]) begin
+        meta_q[entry] <= in_meta;
+      end
     end
     for (int entry = 0; entry < ENTRIES; entry++) begin
       for (int req = 0; req < REQS; req++) begin
