@@ -21,6 +21,7 @@ rtl/check/ppk_rsm_slots_check.sv
 rtl/check/ppk_store_check.sv
 rtl/check/ppk_track_check.sv
 rtl/check/ppk_verify_check.sv
+rtl/check/ppk_verify_read_check.sv
 rtl/check/ppk_cover_bind.sv
 rtl/check/ppk_dispatch_order_bind.sv
 rtl/check/ppk_front_bind.sv

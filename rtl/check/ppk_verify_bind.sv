@@ -64,3 +64,15 @@ bind ppk_verify_read ppk_handshake_check #(
     .ready(out_ready),
     .data (out_meta)
 );
+
+bind ppk_verify_read ppk_verify_read_check #(
+    .ENTRIES(ENTRIES)
+) u_pointer_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .pop  (pop),
+    .head (head_q),
+    .tail (tail_q),
+    .count(count_q)
+);

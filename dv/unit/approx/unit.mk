@@ -4,7 +4,8 @@ SEED ?= 1
 VERILATOR_COVERAGE ?=
 RTL := $(ROOT)/rtl/core/ppk_pkg.sv $(ROOT)/rtl/prim/ppk_fifo.sv $(ROOT)/rtl/core/ppk_approx.sv
 CHECK := $(addprefix $(ROOT)/rtl/check/,ppk_handshake_check.sv ppk_fifo_check.sv ppk_prim_bind.sv \
-         ppk_verify_check.sv ppk_store_check.sv ppk_approx_check.sv ppk_verify_bind.sv)
+         ppk_verify_check.sv ppk_verify_read_check.sv ppk_store_check.sv ppk_approx_check.sv \
+         ppk_verify_bind.sv)
 TB := $(ROOT)/dv/unit/approx/tb_approx.sv
 
 .PHONY: approx-verilator approx-icarus approx-sim

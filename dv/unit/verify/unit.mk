@@ -8,7 +8,8 @@ RTL := $(ROOT)/rtl/core/ppk_pkg.sv $(ROOT)/rtl/prim/ppk_fifo.sv $(ROOT)/rtl/prim
        $(ROOT)/rtl/core/ppk_fanout.sv $(ROOT)/rtl/core/ppk_verify_lane.sv \
        $(ROOT)/rtl/core/ppk_verify.sv
 CHECK := $(addprefix $(ROOT)/rtl/check/,ppk_handshake_check.sv ppk_fifo_check.sv ppk_prim_bind.sv \
-         ppk_verify_check.sv ppk_store_check.sv ppk_approx_check.sv ppk_verify_bind.sv)
+         ppk_verify_check.sv ppk_verify_read_check.sv ppk_store_check.sv ppk_approx_check.sv \
+         ppk_verify_bind.sv)
 TB := $(ROOT)/dv/unit/verify/tb_verify.sv
 
 # Stop a hung Icarus run. The run takes about 60 s on an idle core, most of it in the verifier.
