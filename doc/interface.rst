@@ -747,14 +747,14 @@ a miss, and handled as follows:
   context read before the failure.
 
 At the end of the job the state is saved: header, tail, class failures and
-the live tracker entries. An entry is not live when no component of the
-flow's next job can use it, that is, when its newest end lies the link's
+the live tracker entries. An entry that no component of the flow's next job
+can use is not live and is left out: one whose newest end lies the link's
 horizon (gap maximum plus longest match of the next component) or more
-before the job's last byte, or when a byte after its newest end fails the
-link's class and lies 63 or more bytes before the job's last byte. Live
-entries beyond 25 are dropped and OVERFLOW is set on the job that dropped
-them. After a DMA_ERROR or BUDGET abort the next
-expected offset is the offset after the last scanned byte. When the job has
+before the job's last byte, and one with a byte after its newest end that
+fails the link's class and lies 63 or more bytes before the job's last
+byte. Live entries beyond 25 are dropped and OVERFLOW is set on the job
+that dropped them. After a DMA_ERROR or BUDGET abort the next expected
+offset is the offset after the last scanned byte. When the job has
 FLOW_END, the context is invalidated instead and its slot reference released.
 When a job sets RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET, the saved
 context records loss_offset (the job's last stream offset), and every later
