@@ -179,11 +179,16 @@ module ppk_track_save
 
   // Find the youngest failing byte of each class that no start of the next job can reach
   always_comb begin
+    // Only the ages past the reach of a start are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [CAP_AGES-1:0] row;
+    /* verilator lint_on UNUSEDSIGNAL */
     for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      row = saved_rows[class_index];
       old_found[class_index] = 1'b0;
       old_first[class_index] = '0;
       for (int age = CAP_AGES - 1; age >= int'(REACH); age--) begin
-        if (saved_rows[class_index][age]) begin
+        if (row[age]) begin
           old_found[class_index] = 1'b1;
           old_first[class_index] = OLD_W'(age - int'(REACH));
         end
