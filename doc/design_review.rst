@@ -619,7 +619,8 @@ and their findings start at DR-23.
        links capped 67 positions before the job end, then a next job that
        allocates 12 entries and must complete and save without OVERFLOW,
        and a 64-byte literal from the failing byte with the cap 60 to 66
-       positions before the end
+       positions before the end (passes in Verilator, Icarus and the
+       simulator)
    * - DR-53
      - Per-position ruleset limits. Literals such as 'index.php',
        'admin.php' and 'login.php' share their folded last three bytes
