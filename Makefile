@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal formal-refcount formal-interval formal-dispatch mutants synth synth-reduced synth-track pnr netlist-test netlist-reset coverage clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-summary test-all unit top model formal formal-refcount formal-interval formal-dispatch mutants synth synth-reduced synth-track pnr netlist-test netlist-reset coverage clean
 
 all: lint elab test
 
@@ -43,6 +43,10 @@ elab:
 test:
 	@rm -f $(DV_RESULTS) $(UNIT_RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) unit dv-results
+	@$(MAKE) --no-print-directory test-summary
+
+# Count the results of the last make test again, without running anything
+test-summary:
 	@$(MAKE) --no-print-directory dv-summary DV_ONLY="unit verilator icarus team" \
 	  DV_KNOWN_ISSUES="$(DV_KNOWN_ISSUES) $(UNIT_KNOWN_ISSUES)"
 
