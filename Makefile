@@ -39,10 +39,11 @@ elab:
 	$(ELAB) --top ppk_top -f $(RTL_F)
 	$(ELAB) --top ppk_top -D PPK_REDUCED -f $(RTL_F)
 
-# Unit and top-level tests, one closing count for both
+# Unit and top-level tests, one closing count for both. The top-level models go first,
+# because the full Verilator build is the longest job.
 test:
 	@rm -f $(DV_RESULTS) $(UNIT_RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) unit dv-results
+	@$(MAKE) --no-print-directory -k -j$(JOBS) dv-results unit
 	@$(MAKE) --no-print-directory test-summary
 
 # Count the results of the last make test again, without running anything
