@@ -44,7 +44,8 @@ unit: $(UNIT_RESULTS)
 
 # Run one fragment target and keep its verdict. A run passes only with its closing count or
 # PASS line in the log, because some fragments pipe the simulator into tee and so lose its
-# exit status when it dies early.
+# exit status when it dies early. Verilator's C++ is compiled at -O1, as for the full
+# model, because a unit build takes minutes at the default optimization and its run seconds.
 $(UNIT_BUILD)/%.result:
 	@mkdir -p $(UNIT_BUILD)/$*
 	@run="$(filter $*:%,$(UNIT_RUNS))"; unit=$$(echo $$run | cut -d: -f2); target=$$(echo $$run | cut -d: -f3); \
@@ -54,7 +55,7 @@ $(UNIT_BUILD)/%.result:
 	case $* in *_verilator) coverage='$(UNIT_COVERAGE)';; *) coverage=;; esac; \
 	if cd $(UNIT_BUILD)/$* && rm -f coverage.dat && $(MAKE) --no-print-directory -f $$fragment $$target \
 	     BUILD=$(UNIT_BUILD)/$* MODEL_BUILD=$(UNIT_BUILD)/$* SEED=$(SEED) DISPATCH_SEED=$(SEED) \
-	     VERILATOR_COVERAGE="$$coverage" > run.log 2>&1 \
+	     VERILATOR_COVERAGE="$$coverage" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 > run.log 2>&1 \
 	   && ! grep -qE '^(ERROR|FAIL)|%Error' run.log \
 	   && ! grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | grep -qv ' 0 failed' \
 	   && grep -qE '^([0-9]+ passed, 0 failed|PASS)[[:space:]]*$$' run.log; then \
