@@ -144,10 +144,18 @@ for id in "${ids[@]}"; do
   fi
 done
 
-# Start the slowest builds first
+# Start the slowest runs first: Verilator builds, then top-level tests, then unit tests in
+# the simulator
 mapfile -t runnable < <(for id in "${runnable[@]}"; do
-  echo "$(field "$id" test | grep -Eo 'track|ctx|verify|approx|lane|dispatch|rsm|dv\.mk' | head -1) $id"
-done | awk '{ print index("track ctx verify approx lane dispatch rsm dv.mk", $1), $2 }' | sort -n | cut -d' ' -f2)
+  test=$(field "$id" test)
+  case $test in
+    *dv.mk*) kind=2 ;;
+    *-sim|*sim-team|*" team") kind=3 ;;
+    *) kind=1 ;;
+  esac
+  echo "$kind $(echo "$test" | grep -Eo 'track|ctx|verify|approx|lane|dispatch|rsm|dv\.mk' | head -1) $id"
+done | awk '{ print $1, index("track ctx verify approx lane dispatch rsm dv.mk", $2), $3 }' |
+  sort -n -k1,1 -k2,2 | cut -d' ' -f3)
 
 # Run the mutants side by side
 echo "run: ${#runnable[@]} mutants on $jobs jobs in $build"
@@ -163,6 +171,11 @@ for id in "${runnable[@]}"; do
   result=$(cat "$build/$id/result")
   count[$result]=$((${count[$result]:-0} + 1))
   printf '%s\t%s\n' "$id" "$result" >> "$build/results.tsv"
+  # A run that timed out or did not build has not shown the row killed or survived
+  if [[ $result == "timed out" || $result == "not built" ]]; then
+    echo "run: $id $result, which is no verdict"
+    failing=1
+  fi
   if [[ $result == survived ]]; then
     status=$(field "$id" status)
     if [[ $status == equivalent* || $status == "proved equivalent"* || $status == waived* ]]; then
