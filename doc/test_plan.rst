@@ -554,7 +554,11 @@ The output is placed in ``$(BUILD)/coverage``, and the summary is kept in
        compile on eight cores and is kept for the next run.
    * - ``COV_TOP=all``
      - Adds every Verilator test of ``make test-all`` and the cover points.
-       ``COV_REUSE=1`` keeps the runs that ``make test-all`` already made.
+   * - ``COV_REUSE=1``
+     - Keeps the unit and top-level runs that ``make test`` or ``make
+       test-all`` already made, with their data, instead of running them
+       again. CI runs ``make coverage COV_TOP=1 COV_REUSE=1`` right after
+       ``make test``.
    * - ``COV_TOP_TESTS``
      - Top-level tests to run with ``COV_TOP=1``
    * - ``COV_SEED``
@@ -586,6 +590,16 @@ a draw restricted to the changed units (``-q``) brings it back to 30 rows. A
 row that survives must be killed by a new test or proved equivalent
 (``make mutants-equiv``), and at most two rows may be waived with a reason in
 the table.
+
+Each row names the shortest test known to kill it, and a row moved to a
+shorter test was run once against it and killed there. The lane, tracker,
+verifier and matcher rows run their unit testbench in the simulator, which
+builds a unit far sooner than Verilator does. The front, memory and result
+rows, and the context manager's row, run a short top-level test in the
+simulator. A row that a shorter test did not kill keeps the test it was
+drawn with, as the ruleset manager's row does, and so does every row that
+survives. A run that times out or fails to build gives no verdict, so it
+fails ``make mutants``.
 
 ``mutants/planted.tsv`` holds deliberate test bugs in the same form. Each
 reverts a design fix whose directed test must catch it, and ``make planted``
