@@ -40,9 +40,11 @@ elab:
 	$(ELAB) --top ppk_top -D PPK_REDUCED -f $(RTL_F)
 
 # Unit and top-level tests, one closing count for both. The top-level models go first,
-# because the full Verilator build is the longest job.
+# because the full Verilator build is the longest job. Their file lists are made in a run of
+# their own, or make starts every unit run while it waits for them.
 test:
 	@rm -f $(DV_RESULTS) $(UNIT_RESULTS)
+	@$(MAKE) --no-print-directory $(foreach sim,verilator icarus team,$(DV_BUILD)/$(sim)/rtl.f)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) dv-results unit
 	@$(MAKE) --no-print-directory test-summary
 
