@@ -11,8 +11,9 @@ CHECK := $(addprefix $(ROOT)/rtl/check/,ppk_handshake_check.sv ppk_fifo_check.sv
          ppk_verify_check.sv ppk_store_check.sv ppk_approx_check.sv ppk_verify_bind.sv)
 TB := $(ROOT)/dv/unit/verify/tb_verify.sv
 
-# Stop a hung Icarus run. The run takes about 60 s on an idle core, most of it in the verifier.
-ICARUS_LIMIT ?= 300
+# Stop a hung Icarus run. The run takes about 60 s on an idle core, most of it in the verifier,
+# and was stopped at 300 s in its last test on two cores shared with a Verilator build.
+ICARUS_LIMIT ?= 1200
 
 .PHONY: verify-verilator verify-icarus verify-sim
 verify-verilator:
