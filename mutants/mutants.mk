@@ -6,7 +6,9 @@
 MUTANT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 MUTANT_BUILD ?= $(abspath $(MUTANT_DIR)/../build/mutants)
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_TIMEOUT ?= 900
+# The verifier's Verilator build alone took 1,050 s on two busy cores, and a run that is
+# stopped gives no verdict
+MUTANT_TIMEOUT ?= 2400
 MUTANT_IDS ?=
 
 .PHONY: mutants

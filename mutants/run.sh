@@ -15,7 +15,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=${MUTANT_TABLE:-$root/mutants/table.tsv}
 build=${MUTANT_BUILD:-$(dirname "$root")/build/mutants}
-timeout=${MUTANT_TIMEOUT:-900}
+timeout=${MUTANT_TIMEOUT:-2400}
 ci_units=${MUTANT_CI_UNITS:-front memory slots lane verifier tracker}
 jobs=$(nproc)
 
