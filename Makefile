@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-all unit top model formal formal-refcount formal-interval formal-dispatch mutants synth synth-reduced synth-track pnr netlist-test netlist-reset coverage clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-summary test-all unit top model formal formal-refcount formal-interval formal-dispatch mutants synth synth-reduced synth-track pnr netlist-test netlist-reset coverage clean
 
 all: lint elab test
 
@@ -39,10 +39,17 @@ elab:
 	$(ELAB) --top ppk_top -f $(RTL_F)
 	$(ELAB) --top ppk_top -D PPK_REDUCED -f $(RTL_F)
 
-# Unit and top-level tests, one closing count for both
+# Unit and top-level tests, one closing count for both. The top-level models go first,
+# because the full Verilator build is the longest job. Their file lists are made in a run of
+# their own, or make starts every unit run while it waits for them.
 test:
 	@rm -f $(DV_RESULTS) $(UNIT_RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) unit dv-results
+	@$(MAKE) --no-print-directory $(foreach sim,verilator icarus team,$(DV_BUILD)/$(sim)/rtl.f)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) dv-results unit
+	@$(MAKE) --no-print-directory test-summary
+
+# Count the results of the last make test again, without running anything
+test-summary:
 	@$(MAKE) --no-print-directory dv-summary DV_ONLY="unit verilator icarus team" \
 	  DV_KNOWN_ISSUES="$(DV_KNOWN_ISSUES) $(UNIT_KNOWN_ISSUES)"
 
