@@ -520,10 +520,13 @@ read latency of payload ahead of it. At a lower memory latency the window
 overestimates what the lane consumes while the read is in flight, so the
 last read leaves earlier and more beats wait when it arrives.
 
-The walker adds a read's length to the low byte of the address only. A read
-never crosses a 256-byte block, so the block number either stays or moves
-to the next block, whose number is kept in a register a cycle ahead. This
-keeps a 48-bit adder off the walker's loop.
+When the walker loads a segment, it records how many blocks past the first
+one the segment ends in and the offset of its last byte there. Each step
+then decides the cut of the next read from these registers, so the walker's
+load and step enables need no compare or adder on the remaining length. A
+read never crosses a 256-byte block, so a step moves the address either to
+the next block, whose number is kept in a register a cycle ahead, or to the
+start of the job's last beat.
 
 The lane number is the client tag, so each lane's reads return in
 issue order and the info ring tells which read each beat belongs to. Each

@@ -15,7 +15,10 @@ module ppk_dma_check
     input ppk_rd_req_t                                     rd_req,
     input logic         [        LANES-1:0]                payload_valid,
     input logic         [        LANES-1:0]                payload_ready,
-    input ppk_payload_t [        LANES-1:0]                payload
+    input ppk_payload_t [        LANES-1:0]                payload,
+    input logic         [        LANES-1:0]                walk_active,
+    input logic         [        LANES-1:0]                walk_end_here,
+    input logic         [        LANES-1:0]                walk_split
 );
 
   localparam int unsigned MAX_OUTSTANDING = 32;
@@ -33,7 +36,17 @@ module ppk_dma_check
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_W'(MAX_OUTSTANDING))
   else $error("more than 32 payload reads outstanding");
 
+  // Keep every read inside its 256-byte block
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_req_valid |-> (32'(rd_req.addr[7:5]) + 32'(rd_req.len)) <= 7)
+  else $error("payload read crosses a 256-byte block");
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // Cut a job's last beat off only in the block where its segment ends
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_active[lane] && walk_split[lane]) |-> walk_end_here[lane])
+    else $error("lane %0d walker splits the last beat outside the segment's last block", lane);
+
     ppk_handshake_check #(
         .WIDTH($bits(ppk_payload_t))
     ) u_payload_check (

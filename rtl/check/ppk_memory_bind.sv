@@ -34,7 +34,10 @@ bind ppk_dma ppk_dma_check #(
     .rd_req       (dma_axi_rd_req),
     .payload_valid(dma_lane_payload_valid),
     .payload_ready(lane_dma_payload_ready),
-    .payload      (dma_lane_payload)
+    .payload      (dma_lane_payload),
+    .walk_active  (walk_active),
+    .walk_end_here(walk_end_here),
+    .walk_split   (walk_split)
 );
 
 bind ppk_ctx_mgr ppk_ctx_check #(

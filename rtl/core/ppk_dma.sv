@@ -36,6 +36,7 @@ module ppk_dma
   localparam int unsigned BEAT_W = 3;
   localparam int unsigned BYTE_W = 5;
   localparam int unsigned WINDOW_W = 8;
+  localparam int unsigned END_BLOCK_W = SEG_LEN_W + 1 - WINDOW_W;
   localparam int unsigned INFO_DEPTH = 16;
   localparam int unsigned INFO_PTR_W = $clog2(INFO_DEPTH);
   localparam int unsigned INFO_COUNT_W = $clog2(INFO_DEPTH + 1);
@@ -45,7 +46,6 @@ module ppk_dma
   localparam int unsigned RESERVE_W = 8;
   localparam int unsigned LIMIT_MIN = 8;
   localparam int unsigned LIMIT_MAX = INPUT_BUFFER_BEATS;
-  localparam int unsigned TAIL_BEATS = 1;
   localparam int unsigned PACE_BUCKETS = 22;
   localparam int unsigned PACE_BUCKET_CYCLES = 16;
   localparam int unsigned PACE_PHASE_W = $clog2(PACE_BUCKET_CYCLES);
@@ -95,6 +95,9 @@ module ppk_dma
   logic          [        LANES-1:0]                lane_resp_accept;
   logic          [        LANES-1:0]                lane_resp_here;
   logic          [        LANES-1:0]                lane_idle;
+  logic          [        LANES-1:0]                walk_active;
+  logic          [        LANES-1:0]                walk_end_here;
+  logic          [        LANES-1:0]                walk_split;
 
   logic                                             req_free;
   logic                                             req_load;
@@ -181,20 +184,23 @@ module ppk_dma
     logic          [               SEG_W-1:0]                    seg_index_q;
     logic          [          SEG_ADDR_W-1:0]                    addr_q;
     logic          [ SEG_ADDR_W-WINDOW_W-1:0]                    addr_block_next_q;
-    logic          [              WINDOW_W:0]                    addr_low_sum;
     logic          [          SEG_ADDR_W-1:0]                    seg_addr;
-    logic          [           SEG_LEN_W-1:0]                    remaining_q;
+    logic          [             SEG_LEN_W:0]                    seg_end;
+    logic          [               SEG_W-1:0]                    load_index;
+    logic          [               SEG_W-1:0]                    load_next_index;
+    logic                                                        load_last;
+    logic                                                        load_end_here;
+    logic                                                        walk_load;
+    logic                                                        walk_step;
+    logic          [         END_BLOCK_W-1:0]                    end_blocks_q;
+    logic          [            WINDOW_W-1:0]                    end_byte_q;
+    logic                                                        end_here_q;
+    logic                                                        last_seg_q;
+    logic                                                        split_q;
     logic          [            WINDOW_W-1:0]                    offset;
-    logic          [              WINDOW_W:0]                    room;
-    logic          [              WINDOW_W:0]                    read_bytes;
     logic          [            WINDOW_W-1:0]                    last_offset;
-    logic          [              BYTE_W-1:0]                    end_low;
-    logic          [              WINDOW_W:0]                    tail_bytes;
-    logic                                                        tail_split;
-    logic          [              WINDOW_W:0]                    room_bytes;
     logic                                                        seg_done;
     logic          [               SEG_W-1:0]                    next_index;
-    logic                                                        next_exists;
     logic                                                        cand_valid_q;
     ppk_dma_cand_t                                               cand_q;
     logic                                                        cand_load;
@@ -205,7 +211,7 @@ module ppk_dma
     logic                                                        kill_set;
     logic          [               SEQ_W-1:0]                    kill_set_seq;
 
-    ppk_dma_read_t                                               info_q           [INFO_DEPTH];
+    ppk_dma_read_t                                               info_q            [INFO_DEPTH];
     logic          [          INFO_DEPTH-1:0][        SEQ_W-1:0] info_seq_q;
     ppk_seg_t      [            SEGMENTS-1:0]                    head_seg;
     logic          [          INFO_DEPTH-1:0]                    info_drop_q;
@@ -290,36 +296,26 @@ module ppk_dma
       end
     end
 
-    // Size the next read, at most to the 256-byte boundary
+    // Cut the read at the block end, the segment end or the job's last beat
     assign offset = addr_q[WINDOW_W-1:0];
-    assign room = (WINDOW_W + 1)'(256) - {1'b0, offset};
-    assign room_bytes = (remaining_q < SEG_LEN_W'(room)) ? remaining_q[WINDOW_W:0] : room;
-
-    // Keep the last beat of a job for a read of its own, which is paced below
-    assign end_low = addr_q[BYTE_W-1:0] + remaining_q[BYTE_W-1:0] - 1'b1;
-    assign tail_bytes = (WINDOW_W + 1)'(end_low) + (WINDOW_W + 1)'((TAIL_BEATS - 1) * WORD_BYTES + 1);
-    assign tail_split = !next_exists && (remaining_q > SEG_LEN_W'(tail_bytes)) &&
-                        ((remaining_q - SEG_LEN_W'(tail_bytes)) < SEG_LEN_W'(room_bytes));
-    assign read_bytes = tail_split ? (WINDOW_W + 1)'(remaining_q - SEG_LEN_W'(tail_bytes)) :
-                                     room_bytes;
-    assign last_offset = WINDOW_W'({1'b0, offset} + read_bytes - 1'b1);
-    assign seg_done = (remaining_q == SEG_LEN_W'(read_bytes));
+    assign seg_done = end_here_q && !split_q;
+    assign last_offset = split_q ? {end_byte_q[WINDOW_W-1:BYTE_W] - 1'b1, {BYTE_W{1'b1}}} :
+                         end_here_q ? end_byte_q : '1;
     assign next_index = seg_index_q + 1'b1;
     assign head_seg = job_head.seg;
-    assign next_exists = (seg_index_q != SEG_W'(SEGMENTS - 1)) && (head_seg[next_index].len != '0);
 
     // Stop issuing for a killed job
     assign head_killed = kill_pending_q && job_out_valid && (job_head.seq == kill_seq_q);
     assign cand_killed[lane] = kill_pending_q && cand_valid_q && (cand_q.read.seq == kill_seq_q);
     assign cand_load = active_q && !head_killed && (!cand_valid_q || lane_take[lane]);
-    assign job_pop = head_killed || (cand_load && seg_done && !next_exists);
+    assign job_pop = head_killed || (cand_load && seg_done && last_seg_q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         active_q <= 1'b0;
         cand_valid_q <= 1'b0;
       end else begin
-        if (head_killed || (cand_load && seg_done && !next_exists)) begin
+        if (head_killed || (cand_load && seg_done && last_seg_q)) begin
           active_q <= 1'b0;
         end else if (!active_q && job_out_valid) begin
           active_q <= 1'b1;
@@ -332,24 +328,44 @@ module ppk_dma
       end
     end
 
-    // Walk the segments. A read never crosses a 256-byte block, so only the low byte is added
-    // and the block number steps to its successor, which is kept ready a cycle ahead.
-    assign seg_addr = active_q ? head_seg[next_index].addr : head_seg[0].addr;
-    assign addr_low_sum = {1'b0, addr_q[WINDOW_W-1:0]} + read_bytes;
+    // Find where a new segment ends, in blocks past its first and the byte within the last
+    assign load_index = active_q ? next_index : '0;
+    assign load_next_index = load_index + 1'b1;
+    assign seg_addr = head_seg[load_index].addr;
+    assign seg_end = (SEG_LEN_W + 1)'(seg_addr[WINDOW_W-1:0]) +
+                     (SEG_LEN_W + 1)'(head_seg[load_index].len) - 1'b1;
+    assign load_end_here = (seg_end[SEG_LEN_W:WINDOW_W] == '0);
+    assign load_last = (load_index == SEG_W'(SEGMENTS - 1)) ||
+                       (head_seg[load_next_index].len == '0);
+
+    // Walk the segments. The cut of the next read is decided when the walker steps, from the
+    // segment end found at its load, so the step enable comes from registers alone. A read
+    // never crosses a 256-byte block, so the block number either stays or moves to its
+    // successor, which is kept ready a cycle ahead.
+    assign walk_load = (!active_q && job_out_valid) || (cand_load && seg_done);
+    assign walk_step = cand_load && !seg_done;
 
     always_ff @(posedge clk) begin
-      if ((!active_q && job_out_valid) || (cand_load && seg_done)) begin
-        seg_index_q <= active_q ? next_index : '0;
+      if (walk_load) begin
+        seg_index_q <= load_index;
         addr_q <= seg_addr;
         addr_block_next_q <= seg_addr[SEG_ADDR_W-1:WINDOW_W] + 1'b1;
-        remaining_q <= active_q ? head_seg[next_index].len : head_seg[0].len;
-      end else if (cand_load) begin
-        addr_q[WINDOW_W-1:0] <= addr_low_sum[WINDOW_W-1:0];
-        if (addr_low_sum[WINDOW_W]) begin
-          addr_q[SEG_ADDR_W-1:WINDOW_W] <= addr_block_next_q;
-          addr_block_next_q <= addr_block_next_q + 1'b1;
-        end
-        remaining_q <= remaining_q - SEG_LEN_W'(read_bytes);
+        end_blocks_q <= seg_end[SEG_LEN_W:WINDOW_W];
+        end_byte_q <= seg_end[WINDOW_W-1:0];
+        end_here_q <= load_end_here;
+        last_seg_q <= load_last;
+        split_q <= load_last && load_end_here &&
+                   (seg_end[WINDOW_W-1:BYTE_W] > seg_addr[WINDOW_W-1:BYTE_W]);
+      end else if (walk_step && split_q) begin
+        addr_q[WINDOW_W-1:0] <= {end_byte_q[WINDOW_W-1:BYTE_W], BYTE_W'(0)};
+        split_q <= 1'b0;
+      end else if (walk_step) begin
+        addr_q <= {addr_block_next_q, WINDOW_W'(0)};
+        addr_block_next_q <= addr_block_next_q + 1'b1;
+        end_blocks_q <= end_blocks_q - 1'b1;
+        end_here_q <= (end_blocks_q == END_BLOCK_W'(1));
+        split_q <= last_seg_q && (end_blocks_q == END_BLOCK_W'(1)) &&
+                   (end_byte_q[WINDOW_W-1:BYTE_W] != '0);
       end
     end
 
@@ -360,11 +376,14 @@ module ppk_dma
         cand_q.read.first <= offset[BYTE_W-1:0];
         cand_q.read.last_byte <= last_offset[BYTE_W-1:0];
         cand_q.read.beats_m1 <= last_offset[WINDOW_W-1:BYTE_W] - offset[WINDOW_W-1:BYTE_W];
-        cand_q.read.job_last <= seg_done && !next_exists;
+        cand_q.read.job_last <= seg_done && last_seg_q;
       end
     end
 
     assign cand[lane] = cand_q;
+    assign walk_active[lane] = active_q;
+    assign walk_end_here[lane] = end_here_q;
+    assign walk_split[lane] = split_q;
 
     // Remember which job to stop issuing
     always_ff @(posedge clk or negedge rst_n) begin
@@ -609,7 +628,9 @@ module ppk_dma
   ppk_job_t unused_job;
   assign unused_job = dispatch_all_job;
   logic unused_cfg;
-  assign unused_cfg = ^{csr_all_cfg, reserve, info_empty, axi_dma_rd_resp.resp[0]};
+  assign unused_cfg = ^{
+    csr_all_cfg, reserve, info_empty, axi_dma_rd_resp.resp[0], walk_active, walk_end_here, walk_split
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
