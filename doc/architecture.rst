@@ -1767,13 +1767,19 @@ figure of the table above was written before.
 
 The ring fetch's buffer writes have since been registered (see Ring fetch
 and descriptor check), and the DMA's address adder has been split (see
-Payload DMA). ``ppk_dma`` synthesized alone at the slow corner gives a worst
+Payload DMA). ``ppk_dma`` synthesized alone at the slow corner gave a worst
 slack of +126 ps, against +7 ps for the earlier RTL on the same path to
-``addr_q``, and its worst path now runs from ``pace_sum_q`` through the
-pacing compare and the read pick into the walker's load enable. The full
-design has not been synthesized again since. The approximate matcher's spare
-state set (8,448 flops a lane) and the context fill's landed bits are not in
-the figures above either.
+``addr_q``. ``make synth-reduced`` at commit 11b67a8 then missed by 254 ps
+from ``remaining_q`` through the read's cut into the walker's enables, so the
+cut is now decided from registers (see Payload DMA). Synthesized alone
+(``SYNTH_TOP=ppk_dma make synth``), the DMA gives +173 ps before that change,
+from a candidate's beat count through the read pick into the walker's
+enables, and +157 ps after it. The paths into ``addr_q`` then have +245 ps,
+and the worst path runs from the job FIFO's read pointer through the segment
+select and the block number's increment into ``addr_block_next_q``. Neither
+the full nor the reduced build has been synthesized since that change. The
+approximate matcher's spare state set (8,448 flops a lane) and the context
+fill's landed bits are not in the figures above either.
 
 Front units
 ~~~~~~~~~~~
