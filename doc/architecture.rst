@@ -520,10 +520,13 @@ read latency of payload ahead of it. At a lower memory latency the window
 overestimates what the lane consumes while the read is in flight, so the
 last read leaves earlier and more beats wait when it arrives.
 
-The walker adds a read's length to the low byte of the address only. A read
-never crosses a 256-byte block, so the block number either stays or moves
-to the next block, whose number is kept in a register a cycle ahead. This
-keeps a 48-bit adder off the walker's loop.
+When the walker loads a segment, it records how many blocks past the first
+one the segment ends in and the offset of its last byte there. Each step
+then decides the cut of the next read from these registers, so the walker's
+load and step enables need no compare or adder on the remaining length. A
+read never crosses a 256-byte block, so a step moves the address either to
+the next block, whose number is kept in a register a cycle ahead, or to the
+start of the job's last beat.
 
 The lane number is the client tag, so each lane's reads return in
 issue order and the info ring tells which read each beat belongs to. Each
@@ -1764,13 +1767,19 @@ figure of the table above was written before.
 
 The ring fetch's buffer writes have since been registered (see Ring fetch
 and descriptor check), and the DMA's address adder has been split (see
-Payload DMA). ``ppk_dma`` synthesized alone at the slow corner gives a worst
+Payload DMA). ``ppk_dma`` synthesized alone at the slow corner gave a worst
 slack of +126 ps, against +7 ps for the earlier RTL on the same path to
-``addr_q``, and its worst path now runs from ``pace_sum_q`` through the
-pacing compare and the read pick into the walker's load enable. The full
-design has not been synthesized again since. The approximate matcher's spare
-state set (8,448 flops a lane) and the context fill's landed bits are not in
-the figures above either.
+``addr_q``. ``make synth-reduced`` at commit 11b67a8 then missed by 254 ps
+from ``remaining_q`` through the read's cut into the walker's enables, so the
+cut is now decided from registers (see Payload DMA). Synthesized alone
+(``SYNTH_TOP=ppk_dma make synth``), the DMA gives +173 ps before that change,
+from a candidate's beat count through the read pick into the walker's
+enables, and +157 ps after it. The paths into ``addr_q`` then have +245 ps,
+and the worst path runs from the job FIFO's read pointer through the segment
+select and the block number's increment into ``addr_block_next_q``. Neither
+the full nor the reduced build has been synthesized since that change. The
+approximate matcher's spare state set (8,448 flops a lane) and the context
+fill's landed bits are not in the figures above either.
 
 Front units
 ~~~~~~~~~~~
