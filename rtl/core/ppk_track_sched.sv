@@ -77,7 +77,10 @@ module ppk_track_sched
   logic            [CLASS_BEAT_W-1:0]              class_fifo_data;
   logic            [  LANE_BYTES:0][POS_W:0]       class_in_pos;
   logic            [  LANE_BYTES:0][POS_W:0]       head_pos;
+  // Whole-record copy, since the FIFO keeps the byte positions
+  /* verilator lint_off UNUSEDSIGNAL */
   ppk_class_beat_t                                 class_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [  LANE_BYTES-1:0]              head_bytes;
   logic            [  LANE_BYTES-1:0][CLASSES-1:0] head_classes;
 
@@ -215,7 +218,9 @@ module ppk_track_sched
   // Scheduler
 
   logic                                                                  class_current;
+  logic               [     EVENTS:0][   LANE_BYTES-1:0]                 slot_apply;
   logic               [   LANE_BYTES-1:0]                                byte_apply;
+  logic               [   LANE_BYTES-1:0]                                byte_last;
   logic               [   LANE_BYTES-1:0]                                byte_pending;
   logic                                                                  mark_wait_next;
   ppk_track_advance_t                                                    advance;
@@ -312,29 +317,71 @@ module ppk_track_sched
   assign class_current = class_fifo_valid && job_active && !done_valid &&
       (class_head.tag == cur_tag);
 
-  // Compare positions one bit wider, since a job at offset 0 starts below the first byte
+  // Test every byte's limits for each event of the head beat that could come first, so the
+  // pick of the first event left only selects among the results. Positions are one bit
+  // wider, since a job at offset 0 starts below the first byte.
   always_comb begin
-    logic [POS_W:0] byte_pos;
-    logic           open;
-    byte_apply = '0;
-    byte_pending = '0;
-    advance_pos = cur_base;
-    advance_next = cur_next;
-    open = class_current;
+    logic [LANE_BYTES-1:0] byte_below;
+    logic [LANE_BYTES-1:0] near_row;
+    logic [LANE_BYTES-1:0] allow_row;
+    logic [LANE_BYTES-1:0] apply_row;
+    logic                  open;
     for (int index = 0; index < LANE_BYTES; index++) begin
-      byte_pos = head_pos[index];
-      byte_pending[index] = head_bytes[index] && (byte_pos >= cur_next);
-      if (byte_pending[index]) begin
-        if (open && (byte_pos < mark_limit) && (!event_current || byte_near[index])) begin
-          byte_apply[index] = 1'b1;
-          advance_pos = byte_pos[POS_W-1:0];
-          advance_next = head_pos[index+1];
+      byte_pending[index] = head_bytes[index] && (head_pos[index] >= cur_next);
+      byte_below[index] = head_pos[index] < mark_limit;
+    end
+    for (int slot = 0; slot <= EVENTS; slot++) begin
+      near_row = slot_near[slot%EVENTS];
+      for (int index = 0; index < LANE_BYTES; index++) begin
+        if (slot == EVENTS) begin
+          allow_row[index] = byte_below[index];
         end else begin
-          open = 1'b0;
+          allow_row[index] = byte_below[index] && (!slot_current[slot%EVENTS] || near_row[index]);
         end
       end
+      open = class_current;
+      apply_row = '0;
+      for (int index = 0; index < LANE_BYTES; index++) begin
+        if (byte_pending[index]) begin
+          apply_row[index] = open && allow_row[index];
+          open = open && allow_row[index];
+        end
+      end
+      slot_apply[slot] = apply_row;
+    end
+  end
+
+  // Take the bytes of the first event left, and find the last byte applied
+  always_comb begin
+    logic [LANE_BYTES-1:0] above;
+    byte_apply = head_left == '0 ? slot_apply[EVENTS] : '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      if (head_first[slot]) begin
+        byte_apply = byte_apply | slot_apply[slot];
+      end
+    end
+    above = '0;
+    for (int index = LANE_BYTES - 1; index >= 0; index--) begin
+      byte_last[index] = byte_apply[index] && (above == '0);
+      above[index] = byte_apply[index];
     end
     beat_finished = class_current && (byte_pending == byte_apply);
+  end
+
+  // Select the new position among the bytes' own, as a one-hot mux off the apply chain
+  always_comb begin
+    logic [POS_W:0] pos_row;
+    logic [POS_W:0] next_row;
+    pos_row = '0;
+    next_row = '0;
+    for (int index = 0; index < LANE_BYTES; index++) begin
+      if (byte_last[index]) begin
+        pos_row = pos_row | head_pos[index];
+        next_row = next_row | head_pos[index+1];
+      end
+    end
+    advance_pos = (byte_last == '0) ? cur_base : pos_row[POS_W-1:0];
+    advance_next = (byte_last == '0) ? cur_next : next_row;
   end
 
   assign class_fifo_ready = beat_finished;
@@ -365,17 +412,19 @@ module ppk_track_sched
     end
   end
 
-  // Collect the failures of the positions processed this cycle
+  // Collect the failures of the positions processed this cycle. Bit k of a class is the
+  // byte k positions before the last one applied, and the beat's bytes are consecutive, so
+  // each last byte gives its own fixed wiring and no age is subtracted.
   always_comb begin
-    // Ages below four need two bits
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [     POS_W-1:0]             age;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic [   CLASSES-1:0]             byte_classes;
     logic [LANE_BYTES-1:0]             class_fail;
     logic [   CLASSES-1:0]             fail_any;
     logic [   CLASSES-1:0][POSM_W-1:0] fail_first;
-    age = '0;
+    // Only the low bits of a position give the step
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [           POS_W:0]             byte_pos;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [               2:0]             delta_pos;
     advance_fail = '0;
     fail_any = '0;
     fail_first = '0;
@@ -384,16 +433,29 @@ module ppk_track_sched
       for (int index = LANE_BYTES - 1; index >= 0; index--) begin
         byte_classes = head_classes[index];
         if (byte_apply[index] && !byte_classes[class_index]) begin
-          age = advance_pos - class_head.pos - POS_W'(index);
-          class_fail = class_fail | (LANE_BYTES'(1) << age[1:0]);
           fail_any[class_index] = 1'b1;
           fail_first[class_index] = POSM_W'(head_pos[index]);
+        end
+      end
+      for (int last = 0; last < LANE_BYTES; last++) begin
+        for (int age = 0; age <= last; age++) begin
+          byte_classes = head_classes[last-age];
+          if (byte_last[last] && byte_apply[last-age] && !byte_classes[class_index]) begin
+            class_fail[age] = 1'b1;
+          end
         end
       end
       advance_fail[class_index] = class_fail;
     end
     advance.valid = |byte_apply;
-    advance.delta = 3'(advance_pos - cur_base);
+    advance.delta = '0;
+    for (int index = 0; index < LANE_BYTES; index++) begin
+      byte_pos = head_pos[index];
+      delta_pos = byte_pos[2:0] - cur_base[2:0];
+      if (byte_last[index]) begin
+        advance.delta = advance.delta | delta_pos;
+      end
+    end
     advance.fail_any = fail_any;
     advance.fail_first = fail_first;
   end
