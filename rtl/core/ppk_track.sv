@@ -253,7 +253,7 @@ module ppk_track
 
   assign last_delta = step_seen_q ? 3'(POSM_W'(track_pos) - step_pos_q) : 3'd0;
   assign expire_valid = applied_advance.valid || step_seen_q;
-  assign expire_age = applied_advance.valid ? '0 : (POSM_W'(track_pos) - step_pos_q);
+  assign expire_age = applied_advance.valid ? '0 : pos_diff(POSM_W'(track_pos), step_pos_q);
 
   // ==========================================================================
   // Entry table

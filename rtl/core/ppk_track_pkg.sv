@@ -103,6 +103,33 @@ package ppk_track_pkg;
     logic [2:0][LIT_LEN_W-1:0] start_back;
   } ppk_track_slot_t;
 
+  // Subtract two positions with log-depth carries. Synthesis maps a plain subtraction here as
+  // a ripple carry, which is too slow for the cap searches that start from the applied position.
+  function automatic logic [POSM_W-1:0] pos_diff(input logic [POSM_W-1:0] minuend,
+                                                 input logic [POSM_W-1:0] subtrahend);
+    logic [POSM_W-1:0] propagate;
+    logic [POSM_W-1:0] generate_row;
+    logic [POSM_W-1:0] group_propagate;
+    logic [POSM_W-1:0] group_generate;
+    logic [POSM_W-1:0] carry;
+    propagate = minuend ^ ~subtrahend;
+    generate_row = minuend & ~subtrahend;
+
+    // Take the carry in of one at bit 0
+    group_generate = generate_row;
+    group_generate[0] = generate_row[0] | propagate[0];
+    group_propagate = propagate;
+    for (int distance = 1; distance < POSM_W; distance = distance * 2) begin
+      for (int index = POSM_W - 1; index >= distance; index--) begin
+        group_generate[index] = group_generate[index] |
+            (group_propagate[index] & group_generate[index-distance]);
+        group_propagate[index] = group_propagate[index] & group_propagate[index-distance];
+      end
+    end
+    carry = {group_generate[POSM_W-2:0], 1'b1};
+    return propagate ^ carry;
+  endfunction
+
   // A run of ends that can serve a start at distance start_age, gaps between the bounds
   function automatic logic span_hit(input ppk_track_span_t span, input logic [POSM_W-1:0] cur_pos,
                                     input logic [POSM_W-1:0] start_age,
@@ -132,7 +159,7 @@ package ppk_track_pkg;
     logic            [     127:0] found;
     logic            [127:0][6:0] oldest;
     span = body;
-    newest_age = cur_pos - newest;
+    newest_age = pos_diff(cur_pos, newest);
     for (int age = 0; age < CAP_AGES; age++) begin
       after[age] = fail_row[age] && (POSM_W'(age) < newest_age);
     end
@@ -153,7 +180,7 @@ package ppk_track_pkg;
       run = span[index];
       if (class_en && found[0] && run.valid && !run.cap_valid) begin
         run.cap_valid = 1'b1;
-        run.cap = cur_pos - POSM_W'(oldest[0]);
+        run.cap = pos_diff(cur_pos, POSM_W'(oldest[0]));
       end
       span[index] = run;
     end

@@ -551,7 +551,7 @@ module ppk_track_stages
       key = one.out_key;
       class_id = key.class_id;
       row = hist[class_id];
-      age_c = AGE_W'(POSM_W'(track_pos) - one.end_pos);
+      age_c = AGE_W'(pos_diff(POSM_W'(track_pos), one.end_pos));
       cap_valid_c[slot] = 1'b0;
       cap_c[slot] = '0;
       for (int age = 0; age < (1 << AGE_W); age++) begin

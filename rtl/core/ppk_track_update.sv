@@ -50,9 +50,9 @@ module ppk_track_update
     if (expire_valid) begin
       for (int index = 0; index < SPANS; index++) begin
         run = span_base[index];
-        if ((POSM_W'(cur_pos - run.last) > POSM_W'(key.horizon) + POSM_W'(SLACK) + expire_age) ||
+        if ((pos_diff(cur_pos, run.last) > POSM_W'(key.horizon) + POSM_W'(SLACK) + expire_age) ||
             (run.cap_valid &&
-             (POSM_W'(cur_pos - run.cap) > POSM_W'(REACH + SLACK) + expire_age))) begin
+             (pos_diff(cur_pos, run.cap) > POSM_W'(REACH + SLACK) + expire_age))) begin
           run.valid = 1'b0;
         end
         span_base[index] = run;
