@@ -1182,12 +1182,17 @@ once that position's class failures are in. Every event of the head beat is
 compared with the job's tag, the next position and the class beat's bytes
 in parallel, and the first event not yet issued only selects among those
 results, so the used mask of the head beat stays off the position
-compares. The class FIFO holds the position of each byte of a beat, and of
-the byte after it, beside the beat, so no adder sits between the FIFO's
-read mux and those compares. The scheduler's advance (positions, failing
+compares. The bytes to apply are also found for each event that could come
+first, and for none, and the first event left selects among the five. The
+class FIFO holds the position of each byte of a beat, and of the byte after
+it, beside the beat, so no adder sits between the FIFO's read mux and those
+compares. The last byte applied is found as a one-hot, which selects the new
+positions and the step size among values formed per byte. Because the bytes
+of a beat are consecutive, each last byte places the failing bytes at fixed
+ages, and no age is subtracted. The scheduler's advance (positions, failing
 bytes per class) is registered, and the entry table and the class history
-apply it one cycle later. A second position register holds the position they have applied,
-and every age below is counted from it.
+apply it one cycle later. A second position register holds the position
+they have applied, and every age below is counted from it.
 
 A group passes four stages in ``ppk_track_stages``, one per cycle, and a
 new group can enter every cycle:
@@ -1259,8 +1264,11 @@ form, horizon, class, merge width), the newest end and a 176-bit body, used
 as one run for the counter form, a 72-bit bitmap or four runs for the
 interval form. A run holds its first and last end and the first failing
 byte of the link class after its last end (the cap). Positions are kept
-modulo 2^14. Apart from the lookup compares of stage A, the only logic of
-an entry is its write select and its free test. Every update is done by the
+modulo 2^14. The ages and caps that the cap searches and the expiry tests
+count from the applied position are subtracted with log-depth carries
+(``pos_diff`` of ``ppk_track_pkg``), because synthesis maps a plain
+subtraction as a ripple carry. Apart from the lookup compares of stage A,
+the only logic of an entry is its write select and its free test. Every update is done by the
 four ``ppk_track_update`` units of stage D, and the stored form is brought
 up to date only where an entry is read:
 
