@@ -1,16 +1,21 @@
 // Checker bindings for the verifier and approximate matcher
 
 bind ppk_verify_lane ppk_verify_check u_verify_check (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cand_valid    (lane_verify_cand_valid),
-    .cand_ready    (verify_lane_cand_ready),
-    .cand          (lane_verify_cand),
-    .lane_watermark(lane_verify_watermark),
-    .event_valid   (verify_track_event_valid),
-    .event_ready   (track_verify_event_ready),
-    .events        (verify_track_event),
-    .watermark     (verify_track_watermark)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cand_valid     (lane_verify_cand_valid),
+    .cand_ready     (verify_lane_cand_ready),
+    .cand           (lane_verify_cand),
+    .lane_watermark (lane_verify_watermark),
+    .event_valid    (verify_track_event_valid),
+    .event_ready    (track_verify_event_ready),
+    .events         (verify_track_event),
+    .watermark      (verify_track_watermark),
+    .compare_done   (compare_done),
+    .confirmed      (confirmed),
+    .confirm_new    (confirm_new_q),
+    .confirm_pending(confirm_pending_q),
+    .confirm        (verify_csr_confirm)
 );
 
 bind ppk_store_xbar ppk_store_check #(

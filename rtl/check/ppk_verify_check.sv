@@ -12,7 +12,12 @@ module ppk_verify_check
     input logic           [EVENTS_PER_CYCLE-1:0] event_valid,
     input logic                                  event_ready,
     input ppk_event_t     [EVENTS_PER_CYCLE-1:0] events,
-    input ppk_watermark_t                        watermark
+    input ppk_watermark_t                        watermark,
+    input logic                                  compare_done,
+    input logic           [                 1:0] confirmed,
+    input logic           [                 1:0] confirm_new,
+    input logic           [                31:0] confirm_pending,
+    input logic                                  confirm
 );
 
   logic                       event_taken;
@@ -28,6 +33,8 @@ module ppk_verify_check
   logic                       lane_new_job;
   ppk_watermark_t             mark_last_q;
   logic                       mark_restart_q;
+  logic           [     32:0] confirm_owed_q;
+  logic           [     32:0] confirm_held;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the tag and end position are ordered
   ppk_event_t                 first_event;
@@ -136,5 +143,22 @@ module ppk_verify_check
     (!mark_restart_q && !(lane_new_job && (lane_watermark.tag == watermark.tag)) &&
      (watermark.tag == mark_last_q.tag)) |-> (watermark.pos >= mark_last_q.pos))
   else $error("watermark went back");
+
+  // Count confirmations from the compare until they are pulsed on the status port
+  assign confirm_held = 33'(confirm_pending) + 33'(confirm_new[0]) + 33'(confirm_new[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      confirm_owed_q <= '0;
+    end else if (compare_done) begin
+      confirm_owed_q <= confirm_owed_q + 33'(confirmed[0]) + 33'(confirmed[1]) - 33'(confirm);
+    end else begin
+      confirm_owed_q <= confirm_owed_q - 33'(confirm);
+    end
+  end
+
+  // Hold every confirmation either in the register after the compare or in the count
+  assert property (@(posedge clk) disable iff (!rst_n) confirm_held == confirm_owed_q)
+  else $error("confirmation lost or made up");
 
 endmodule

@@ -264,8 +264,8 @@ module ppk_verify_lane
   ppk_watermark_t                                        watermark_q;
 
   // Confirmations waiting for the one-bit status port
+  logic             [         PAIR-1:0]                  confirm_new_q;
   logic             [             31:0]                  confirm_pending_q;
-  logic             [             32:0]                  confirm_total;
 
   // Lane state
   logic                                                  event_refused;
@@ -889,21 +889,31 @@ module ppk_verify_lane
     end
   end
 
-  // Pulse one confirmation a cycle, since the status port is one bit wide
-  assign confirm_total = 33'(confirm_pending_q) +
-      (compare_done ? 33'(confirmed[0]) + 33'(confirmed[1]) : 33'd0);
+  // Register the pair's confirmations, so that the compare ends at a flop and not at the count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      confirm_new_q <= '0;
+    end else begin
+      confirm_new_q <= compare_done ? confirmed : '0;
+    end
+  end
 
+  // Pulse one confirmation a cycle, since the status port is one bit wide
+  // The count gains one when both literals of a pair confirm and loses one in a cycle that
+  // brings none, so it steps by one and needs no adder from the compare.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       confirm_pending_q <= '0;
-    end else if (confirm_total != '0) begin
-      confirm_pending_q <= 32'(confirm_total - 1'b1);
+    end else if (&confirm_new_q) begin
+      confirm_pending_q <= confirm_pending_q + 1'b1;
+    end else if ((confirm_new_q == '0) && (confirm_pending_q != '0)) begin
+      confirm_pending_q <= confirm_pending_q - 1'b1;
     end
   end
 
   // Status
   assign verify_csr_candidate = accept;
-  assign verify_csr_confirm = (confirm_total != '0);
+  assign verify_csr_confirm = (confirm_new_q != '0) || (confirm_pending_q != '0);
   assign verify_lane_idle = !flight_valid && index_idle && word_idle && fanout_idle;
 
 endmodule
