@@ -1043,8 +1043,11 @@ stage its position is sent as the hold.
 
 The status port ``verify_csr_confirm`` carries one confirmation a cycle,
 so the lane keeps the second of a pair in a 32-bit count and pulses it in a
-later cycle. The confirm counter of ``PERF`` therefore lags behind the
-verifier by the count, and cannot lose a confirmation within 2^32 cycles.
+later cycle. The compare's confirmations are registered before they reach
+the count, which then only steps up or down by one, and the first pulse
+comes a cycle after the compare. The confirm counter of ``PERF`` therefore
+lags behind the verifier by the count and that cycle, and cannot lose a
+confirmation within 2^32 cycles.
 
 Each store is a ``ppk_store_xbar`` of 64 single-port banks. A word's bank is
 the XOR of the 6-bit groups of its address and its row the address above the
