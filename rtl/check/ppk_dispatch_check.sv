@@ -29,6 +29,7 @@ module ppk_dispatch_check
     input logic     [   RINGS-1:0]                    grant,
     input logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_outstanding,
     input logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_mask,
+    input logic     [   RINGS-1:0]                    reserve_pending_q,
     input logic     [JOB_TAGS-1:0]                    tag_busy_q,
     input logic     [JOB_TAGS-1:0][       FLOW_W-1:0] tag_flow_q
 );
@@ -114,6 +115,11 @@ module ppk_dispatch_check
     assert property (@(posedge clk) disable iff (!rst_n)
       (pick && grant[ring]) |-> (cring_outstanding[ring] < cring_mask[ring]))
     else $error("ring %0d reserved past its size", ring);
+
+    // A pending reservation is the last cycle's pick of the ring
+    assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_pending_q[ring] |-> dispatch_ring_window_pop[ring])
+    else $error("ring %0d reserved without a pick", ring);
   end
 
 endmodule

@@ -92,6 +92,7 @@ bind ppk_dispatch ppk_dispatch_check u_dispatch_check (
     .grant                        (grant),
     .cring_outstanding            (cring_outstanding),
     .cring_mask                   (cring_mask),
+    .reserve_pending_q            (reserve_pending_q),
     .tag_busy_q                   (tag_busy_q),
     .tag_flow_q                   (tag_flow_q)
 );

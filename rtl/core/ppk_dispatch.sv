@@ -37,6 +37,7 @@ module ppk_dispatch
   localparam int unsigned LANE_COUNT_W = TAG_W + 1;
   localparam int unsigned BANKS = 2;
   localparam int unsigned HASH_W = FLOW_W / 2;
+  localparam int unsigned ROOM_STEPS = 3;
 
   // Windows
   logic                                       insert_ready_q;
@@ -55,10 +56,16 @@ module ppk_dispatch
 
   // Completion entry reservations
   logic     [   RINGS-1:0][CRING_INDEX_W-1:0] reserve_tail_q;
+  logic     [   RINGS-1:0]                    reserve_pending_q;
   logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_mask;
-  logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_outstanding;
+  logic     [   RINGS-1:0][   ROOM_STEPS:1]   cring_head_meet;
   logic     [   RINGS-1:0]                    cring_free;
   logic     [   RINGS-1:0]                    cring_free_two;
+
+  // Read by the checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [   RINGS-1:0][CRING_INDEX_W-1:0] cring_outstanding;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pick
   logic     [   RINGS-1:0]                    request;
@@ -66,6 +73,7 @@ module ppk_dispatch
   logic     [   RINGS-1:0][              7:0] weight;
   logic                                       pick_allowed;
   logic                                       pick;
+  logic     [   RINGS-1:0]                    pick_grant;
   logic     [  RING_W-1:0]                    pick_ring;
   logic     [ INDEX_W-1:0]                    pick_index;
   logic     [  FLOW_W-1:0]                    pick_flow;
@@ -134,23 +142,47 @@ module ppk_dispatch
     end
   end
 
-  // Count completion entries reserved but not consumed
+  // Track completion entries reserved but not consumed
   for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring
     assign cring_mask[ring] = CRING_INDEX_W'((17'(1) << csr_all_cring_cfg[ring].size_log2) -
                                              17'(1));
-    assign cring_outstanding[ring] = (reserve_tail_q[ring] - csr_all_cring_cfg[ring].head) &
-        cring_mask[ring];
-    assign cring_free[ring] = (cring_outstanding[ring] != cring_mask[ring]);
-    assign cring_free_two[ring] = cring_free[ring] &&
-        (cring_outstanding[ring] != (cring_mask[ring] - 1'b1));
     assign weight[ring] = csr_ring_jring_cfg[ring].weight;
+
+    // Find where the tail would meet the head, one to three entries on
+    for (genvar step = 1; step <= ROOM_STEPS; step++) begin : g_step
+      assign cring_head_meet[ring][step] = ((((reserve_tail_q[ring] + CRING_INDEX_W'(step)) ^
+                                              csr_all_cring_cfg[ring].head) &
+                                             cring_mask[ring]) == '0);
+    end
+
+    // Count entries reserved and not consumed, the pending one included
+    assign cring_outstanding[ring] = (reserve_tail_q[ring] +
+                                      CRING_INDEX_W'(reserve_pending_q[ring]) -
+                                      csr_all_cring_cfg[ring].head) & cring_mask[ring];
+
+    // Leave room for the pick still pending, then for one or two more entries
+    assign cring_free[ring] = reserve_pending_q[ring] ? !cring_head_meet[ring][2] :
+        !cring_head_meet[ring][1];
+    assign cring_free_two[ring] = reserve_pending_q[ring] ?
+        (!cring_head_meet[ring][2] && !cring_head_meet[ring][3]) :
+        (!cring_head_meet[ring][1] && !cring_head_meet[ring][2]);
+
+    // Add a pick's entry to the tail in the cycle after it, to keep the grant off the tail's
+    // enables. A clear in the pick's cycle drops the entry, as it would have without the delay.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserve_pending_q[ring] <= 1'b0;
+      end else begin
+        reserve_pending_q[ring] <= pick_grant[ring] && !csr_all_cring_clear[ring];
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         reserve_tail_q[ring] <= '0;
       end else if (csr_all_cring_clear[ring]) begin
         reserve_tail_q[ring] <= '0;
-      end else if (pick && grant[ring]) begin
+      end else if (reserve_pending_q[ring]) begin
         reserve_tail_q[ring] <= (reserve_tail_q[ring] + 1'b1) & cring_mask[ring];
       end
     end
@@ -165,7 +197,7 @@ module ppk_dispatch
         .insert_index      (insert_index[ring]),
         .window_full       (window_full[ring]),
         .window_empty      (window_empty[ring]),
-        .pick_valid        (pick && grant[ring]),
+        .pick_valid        (pick_grant[ring]),
         .pick_any          (pick),
         .pick_hash         (pick_hash),
         .taken_valid       (taken_valid_q),
@@ -232,6 +264,7 @@ module ppk_dispatch
   );
 
   assign pick = pick_allowed && (grant != '0);
+  assign pick_grant = pick_allowed ? grant : '0;
 
   always_comb begin
     pick_ring = '0;
@@ -270,7 +303,7 @@ module ppk_dispatch
       freed_valid_q <= 1'b0;
       freed_flow_q <= '0;
     end else begin
-      window_pop_q  <= pick ? grant : '0;
+      window_pop_q  <= pick_grant;
       taken_valid_q <= pick;
       taken_flow_q  <= pick_flow;
       freed_valid_q <= result_dispatch_release_valid;
