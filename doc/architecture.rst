@@ -431,6 +431,12 @@ Three measures cover that cycle:
 * The completion ring's room is computed for one and for two more entries,
   and the window of the picked ring uses the second.
 
+A pick's completion entry is added to the ring's reserved tail in the next
+cycle, from a flag registered at the pick, so that the grant drives no
+enable of the tail. The room is found without a subtraction, by comparing
+the tail plus one, two and three with ``CR_HEAD`` under the ring's size
+mask, and the flag chooses which of these compares apply.
+
 To keep the arbiter's grant short, each window finds two next candidates
 from its registers alone: the oldest eligible place with room for one more
 entry, and the oldest eligible place other than the candidate with room for
