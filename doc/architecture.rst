@@ -1798,6 +1798,71 @@ the full nor the reduced build has been synthesized since that change. The
 approximate matcher's spare state set (8,448 flops a lane) and the context
 fill's landed bits are not in the figures above either.
 
+Reduced build after the last retiming
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two runs of ``make synth-reduced`` on the current RTL show the last two
+rounds of retiming. The first followed the ring fetch's registered buffer
+writes, the tracker's raw reads in stage B and the save that leaves out
+entries the next job cannot use. The second added the DMA walker's
+registered read cut, the verifier's registered confirmations, the
+dispatcher's delayed reserved tail and the tracker scheduler's per-event
+byte selection. The table gives the worst slack in ps of every unit that
+misses in either run, with the lanes taken together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - First run
+     - Second run
+     - Worst path of the second run
+   * - Payload DMA
+     - −254.4
+     - met
+     -
+   * - Verifier lane
+     - −192.4
+     - −35.3
+     - ``s3_layout_q`` to ``s4_req_bank_q`` (index bank placement)
+   * - Verifier word step
+     - met
+     - −39.2
+     - ``g_port[n].read_ptr_q`` to itself
+   * - Verifier fanout
+     - +58.3
+     - −9.8
+     - ``pair_valid_q`` to ``beat_event_q``
+   * - Dispatcher
+     - −88.4
+     - met
+     -
+   * - Tracker scheduler
+     - −75.5
+     - met
+     -
+   * - Tracker stages
+     - −54.1
+     - −73.2
+     - ``slot_d_q`` to ``place_newest_d_q`` (stage D forward into stage C)
+   * - Tracker table
+     - −14.5
+     - −61.3
+     - ``u_sched/track_pos_q`` to ``body_q``
+   * - Tracker save
+     - +101.1
+     - −9.9
+     - ``scan_q`` to ``count_q``
+   * - Whole build
+     - −254.4 (1,144,128 cells)
+     - −73.2 (1,145,006 cells)
+     -
+
+Units that met the clock in one run and missed in the other by tens of ps
+moved without a change to their own logic, so a single run is not precise
+to better than about 50 ps. The verifier's word step and the tracker's table
+and stages are where the next stages are needed.
+
 Front units
 ~~~~~~~~~~~
 
