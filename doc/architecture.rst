@@ -1858,9 +1858,9 @@ misses in either run, with the lanes taken together.
      - −73.2 (1,145,006 cells)
      -
 
-Units that met the clock in one run and missed in the other by tens of ps
-moved without a change to their own logic, so a single run is not precise
-to better than about 50 ps. The verifier's word step and the tracker's table
+The verifier's fanout and word step moved by 70 and 220 ps without a
+change to their own logic, so one run is not precise to better than tens of
+ps. The verifier's word step and the tracker's table
 and stages are where the next stages are needed.
 
 Front units
@@ -2045,6 +2045,13 @@ and neither is part of ``make test``.
    * - Check
      - Netlist
      - Result
+   * - ``make netlist-test`` (``reg_reset``, from unknown state)
+     - ``make synth-reduced`` after the last retiming (second run of the
+       table above)
+     - passed in 54 s
+   * - ``make netlist-reset``
+     - the same netlist
+     - passed, 0 unknown output samples in 47 s
    * - ``make netlist-test`` (``reg_reset``, from unknown state)
      - the flat netlist of ``make pnr``, commit a004217
      - passed, 1,191 cycles in 66 s
