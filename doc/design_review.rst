@@ -620,7 +620,9 @@ and their findings start at DR-23.
        allocates 12 entries and must complete and save without OVERFLOW,
        and a 64-byte literal from the failing byte with the cap 60 to 66
        positions before the end (passes in Verilator, Icarus and the
-       simulator)
+       simulator), and top-level test ``dr52``, flows with links capped 64
+       to 72 positions before the end whose next job must complete clean
+       (failed on the save before the fix, passes in the simulator)
    * - DR-53
      - Per-position ruleset limits. Literals such as 'index.php',
        'admin.php' and 'login.php' share their folded last three bytes
