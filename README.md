@@ -81,15 +81,22 @@ build, `make elab` reads the whole design as synthesis does and refuses
 latches, combinational loops, undriven and multiply driven nets, and `make
 test` runs the unit tests and the top-level tests and ends with one line
 `N passed, N failed`. A test on the known-issues list below is reported and
-does not fail the run. CI (`.ci/run`) runs these together with `make formal`
-(the proofs, side by side), `make mutants` (the mutation table in
-`mutants/table.tsv`), `make planted` (the deliberate test bugs of
-`mutants/planted.tsv`, each of which its test must catch) and `make coverage
-COV_TOP=1` (line and branch coverage and the cover points of
-`doc/test_plan.rst`). A whole CI run took about 43 minutes on 8 cores in the
-previous release. In this release's last run, stopped during coverage, the
-proofs took 216 s and the mutants 1,179 s, one of them ending at the 900 s
-limit, so CI stays well above the aim of ten minutes.
+does not fail the run. CI (`.ci/run`) runs the test command first, then
+`make coverage COV_TOP=1 COV_REUSE=1` (line and branch coverage and the cover
+points of `doc/test_plan.rst`, from the unit and Verilator smoke runs that
+`make test` left), `make formal` (the proofs, side by side), `make mutants`
+(the mutation table in `mutants/table.tsv`) and `make planted` (the
+deliberate test bugs of `mutants/planted.tsv`, each of which its test must
+catch). It goes on after a failed step, prints each step's wall and processor
+time, ends with the test command's count again, and fails if any step
+failed. A mutant that times out or does not build fails `make mutants`.
+On this machine's 8 cores, with nothing else running, the last `.ci/run` took
+3,776 s: `make lint elab test` 2,487 s (16,342 s of processor time, most of
+it in the C++ builds of the Verilator testbenches), coverage 8 s, the proofs
+320 s, the mutants 944 s (M21's Verilator build of the verifier unit test
+alone 943 s) and the deliberate test bugs 17 s. That is above the aim of half
+an hour, and CI does not yet fit a machine of 2 cores (see the known
+issues).
 
 Outside CI, `make test-all` runs every top-level test in Verilator and in
 Icarus, `make mutants-equiv` proves the mutants that no test can kill
@@ -128,21 +135,21 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles; 4 on a slot of 32-byte approximate literals | `make test` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 41 worst over the job sets of seeds 1 to 8 (seed 5), 35 mean; 40 worst in Verilator | `make test`, `make test-all` |
-| Unit and top-level runs | all pass | every top-level test passes in the simulator but `dr52`, added since and failing (a known issue below), and every unit run (the matcher unit test was rerun alone in Verilator, Icarus and the simulator after its testbench was changed). The Verilator and Icarus smoke tests pass, run from the models of the merged RTL before the last removal of an unused flag | `make test` |
+| Unit and top-level runs | all pass | on the merged RTL before the last retiming round, every top-level test passed in the simulator (59 of 59, `make top-team`); after it, the tests of each changed unit passed (tracker, dispatcher and verifier unit runs, and 24 top-level tests of those units), and `make lint` and `make elab` passed. On the final RTL, `make test` in `.ci/run` gave 93 passed, 0 failed | `make test` |
 | Every top-level test in Verilator and Icarus | all pass | not run as a whole on this release's RTL; the smoke subsets of `make test` pass in both, and `perf_switch`, `perf_latency` and `counter_window` pass in Verilator | `make test-all` |
-| Line and branch coverage of the RTL | 90% | 98.7% lines and 97.2% branches with every Verilator test and 97.4% and 95.2% with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
-| Cover points | all hit | 28 of 28 with every Verilator test and 10 of 28 with the smoke tests, on the previous release's RTL; rerun in CI on this release's RTL | `make coverage COV_TOP=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 25 killed, 3 proved equivalent (M21; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 2 waived (M20 and M33, with their reasons in the table). M23, M26 and M17 left the table because their lines are gone, and M31 to M35 were drawn for the changed units | `make mutants`, `make mutants-equiv` |
+| Line and branch coverage of the RTL | 90% | 97.6% lines and 94.9% branches with the unit runs and the Verilator smoke tests on the final RTL (`ppk_csr` alone is below, at 89.3% and 85.0%); 98.7% and 97.2% with every Verilator test on the previous release's RTL | `make coverage COV_TOP=1` |
+| Cover points | all hit | 10 of 28 with the smoke tests on the final RTL; 28 of 28 with every Verilator test on the previous release's RTL | `make coverage COV_TOP=1` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M20, with its reason in the table). M33, waived before, is killed by the verifier unit test in the simulator, where its stale row entries trip the verifier's checkers. Eleven rows were moved to a unit test in the simulator or to `literal`, each run once against its new test | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
-| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | 481,330 cells, 57,270 flops, worst slack −248 ps with 128 entries (622,686 cells and −67 ps before entries became storage); 211,006 cells, −188 ps with 32 entries | `make synth-track` |
-| Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, because the run ran out of the machine's memory beside other work | `make synth` |
-| Reduced build at the slow corner, 2,780 ps | no negative slack | 1,133,402 cells, worst slack −360 ps (the AXI manager's read skid into the ring fetch's descriptor buffer macros), then −329 ps in the tracker's stage B to C, on this release's RTL before the removal of the lane context's unused done flag; 1,020,777 cells and −349 ps on the RTL before this release's changes | `make synth-reduced` |
-| Front units, synthesized with the lanes, trackers, verifier, DMA, context manager, AXI manager and result writer as black boxes | no negative slack | dispatcher +266 ps, ring fetch +330 ps, ruleset manager +989 ps, register block +394 ps (−22 to +403 before the retiming, and −620 ps on the dispatcher in the full build) | `make synth` with `SYNTH_BLACKBOX` |
-| Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on the RTL before this release's other changes; no routing | `make pnr` |
-| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes and every output is known after reset (a payload output while its valid is high), on the netlist of `make pnr`'s synthesis, of the RTL before this release's other changes | `make netlist-test`, `make netlist-reset` |
+| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | 493,891 cells, 58,414 flops, worst slack −123 ps with 128 entries (a restore path from the context port, which carries the constraints' input delay only when the tracker is synthesized alone); 215,235 cells, −169 ps with 32 entries (the save's scan), after stage B's raw reads and stage C's caps, and before the scheduler's per-event byte selection, which was not timed alone since. Before both, −248 ps and −188 ps | `make synth-track` |
+| Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, first because the run ran out of the machine's memory beside other work and then for lack of a time with the machine idle | `make synth` |
+| Reduced build at the slow corner, 2,780 ps | no negative slack | 1,145,006 cells, worst slack −73 ps (the tracker's stage D forward into stage C), with six units missing by 10 to 73 ps in the tracker and verifier; −254 ps before the last retiming round and −360 ps before the one ahead of it | `make synth-reduced` |
+| Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
+| Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on the RTL before this release's other changes; no routing. Not started again, because the reduced build's synthesis still has negative slack | `make pnr` |
+| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (54 s) and no output is unknown in the 32 cycles after reset (a payload output while its valid is high), on the netlist of `make synth-reduced` of the current RTL | `make netlist-test`, `make netlist-reset` |
 
 Per-unit cells, flops, slack and the worst paths are in the implementation
 section of [doc/architecture.rst](doc/architecture.rst).
@@ -151,12 +158,12 @@ section of [doc/architecture.rst](doc/architecture.rst).
 
 | Issue | Reason |
 |---|---|
-| The clock of 2,780 ps is missed: the reduced build by 360 ps (`make synth-reduced`), the tracker alone by 248 ps with 128 entries and 188 ps with 32 (`make synth-track`) | After this third attempt the reduced build's worst path runs from the AXI manager's read skid into the write address of the ring fetch's descriptor buffer macros, a path the retiming of the ring fetch request did not cover. The tracker's stage D update and stage B read of the link-in entry both hold the cap search; registering the raw read in stage B and forming the caps at the start of stage C is the next step |
-| The full design and the verifier have not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran. The verifier's four registered placements (index queue, word queue, fanout read, crossbar grant), the DMA's split address adder and the candidate stream register have been timed only alone or not at all |
-| `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis already at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. There is no routing, router DRC count or equivalence check |
-| The per-position ruleset limits refuse some ordinary rulesets | Literals such as `index.php`, `admin.php` and `login.php` share their folded last three bytes and need three literal store words at one position, one above the limit. The 64-bit index entry cannot tell them apart before the literal is read (design review DR-53) |
+| The clock of 2,780 ps is missed: the reduced build by 73 ps (`make synth-reduced`), the tracker alone by 123 ps with 128 entries and 169 ps with 32 before the scheduler's last change (`make synth-track`) | After the fourth and fifth rounds of retiming (ring fetch buffer writes, tracker stages B to D, the DMA's read cut, the verifier's confirmations, the dispatcher's reserved tail and the tracker scheduler) six units still miss: the tracker's stage D forward into stage C (−73 ps) and table update from the scheduler's position (−61 ps), the verifier's word step pointer (−39 ps) and index bank placement (−35 ps), and the save's scan count and the fanout's event beat (−10 ps each) |
+| The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last round the machine was not free for it. The verifier's four lanes, the DMA and the candidate stream have been timed in the reduced build only |
+| `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis already at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. It was not started again, because the reduced build's synthesis still misses by 73 ps. There is no routing, router DRC count or equivalence check |
+| The per-position ruleset limits refuse some ordinary rulesets | Literals such as `index.php`, `admin.php` and `login.php` share their folded last three bytes and need three literal store words at one position, one above the limit. The 64-bit index entry cannot tell them apart before the literal is read (design review DR-53). A change of the verifier's index, read queues and bank placement that removes this and the next issue has been planned and reviewed twice (DR-71 to DR-85) and is not built |
 | The lane floor holds for keyed placement except for about 0.8% of read sets | With 64 banks about 0.8% of the read sets at the limits put five or more reads in one bank, and a repeating payload keeps such a set for a whole job. An aimed payload gives 0.13 bytes per cycle (DR-14, DR-55) |
-| A saved tracker entry whose only run was capped 64 to 71 positions before the job end stays valid in the flow's next job until its horizon | It can push that job's save past 25 entries and set OVERFLOW where the earlier design was clean (DR-52). `dr52` shows it and fails in the simulator at seeds 1 and 2 |
-| Mutants M20 and M33 are waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test counts the literals the verifier examines (M33), no test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
+| Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Most top-level tests have not run in Verilator or Icarus on this release's RTL, and `make coverage COV_TOP=all` has not been rerun | Verilator runs the full design at a few hundred cycles a second and Icarus at a few, and `make test-all` was not run for this release. The smoke subsets of `make test` and every unit test run in both. `perf_scan` and `perf_floor` in Verilator and the four perf tests in Icarus are listed as known issues (`dv/dv.mk`) |
+| CI does not fit a machine of 2 cores | On 2 cores, with other work loading the machine, `make test` alone was still running after 113 minutes of `.ci/run`: the unit runs took about 42 minutes, the reduced Verilator testbench's build 2,131 s, and the full one was still compiling after 65 minutes. The C++ builds of the Verilator testbenches take nearly all of that time, while their runs take seconds. The later steps were not reached, so no whole 2-core figure exists |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
