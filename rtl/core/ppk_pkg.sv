@@ -73,7 +73,8 @@ package ppk_pkg;
   localparam int unsigned EVENTS_PER_CYCLE = 4;
   localparam int unsigned BUCKET_LEN2_LO = 0;
   localparam int unsigned BUCKET_LEN3_LO = 4;
-  localparam int unsigned BUCKET_LONG_LO = 8;
+  localparam int unsigned BUCKET_MID_LO = 8;
+  localparam int unsigned BUCKET_LONG_LO = 12;
   localparam int unsigned MAX_RULE_SPAN = 66560;
 
   // Stores
@@ -369,12 +370,33 @@ package ppk_pkg;
     logic valid;
   } ppk_ctx_hdr_t;
 
+  // Index length classes: 2 bytes, 3 bytes, 4 to 7 bytes, 8 bytes or more
+  localparam int unsigned LEN_CLASSES = 4;
+  localparam int unsigned LEN_CLASS_W = 2;
+  localparam int unsigned LEN_CLASS_2 = 0;
+  localparam int unsigned LEN_CLASS_3 = 1;
+  localparam int unsigned LEN_CLASS_MID = 2;
+  localparam int unsigned LEN_CLASS_LONG = 3;
+  localparam int unsigned FP_W = 24;
+  localparam int unsigned FP_BYTES = 8;
+  localparam int unsigned INDEX_ROWS_LOG2_MAX = 11;
+  localparam int unsigned IMAGE_VERSION = 2;
+
+  // Index layout of one length class, as the image header carries it
+  typedef struct packed {
+    logic present;
+    logic [1:0] reserved;
+    logic [5:0] first_column;
+    logic [2:0] columns_log2;
+    logic [3:0] rows_log2;
+  } ppk_index_class_hdr_t;
+
   // Ruleset image header, first 32 bytes of an image
   typedef struct packed {
-    logic [63:0] reserved;
+    ppk_index_class_hdr_t [LEN_CLASSES-1:0] index_class;
     logic [15:0] rule_words;
     logic [15:0] lit_words;
-    logic [15:0] index_rows_log2;
+    logic [15:0] reserved;
     logic [15:0] approx_count;
     logic [15:0] rule_count;
     logic [15:0] literal_count;
@@ -543,15 +565,21 @@ package ppk_pkg;
     logic [FLOW_W-1:0] flow_id;
   } ppk_ctx_cmd_t;
 
+  // Internal: index layout of one length class in a slot's literal region
+  typedef struct packed {
+    logic present;
+    logic [5:0] first_column;
+    logic [2:0] columns_log2;
+    logic [3:0] rows_log2;
+  } ppk_index_class_t;
+
   // Internal: per-slot store layout from the ruleset manager
   typedef struct packed {
     logic active;
     logic [31:0] key;
     logic [LIT_ADDR_W-1:0] lit_base;
-    logic [3:0] index_rows_log2;
     logic [RULE_ADDR_W-1:0] rule_base;
-    logic [STORE_BLOCK_W-1:0] lit_blocks;
-    logic [STORE_BLOCK_W-1:0] rule_blocks;
+    ppk_index_class_t [LEN_CLASSES-1:0] index_class;
   } ppk_slot_layout_t;
 
   typedef struct packed {
@@ -731,17 +759,12 @@ package ppk_pkg;
     return mixed[11:0] ^ mixed[23:12] ^ {4'd0, mixed[31:24]} ^ {mixed[7:0], 4'd0};
   endfunction
 
-  // Store bank of a word address, the XOR of its 4-bit groups
+  // Store bank of a word address
   function automatic logic [STORE_BANK_W-1:0] store_bank(input logic [RULE_ADDR_W-1:0] addr);
-    logic [STORE_BANK_W-1:0] folded;
-    folded = '0;
-    for (int group = 0; group < RULE_ADDR_W; group += STORE_BANK_W) begin
-      folded ^= STORE_BANK_W'(addr >> group);
-    end
-    return folded;
+    return addr[STORE_BANK_W-1:0];
   endfunction
 
-  // Four-bit substitution of the bank mix
+  // Four-bit substitution of the byte mix
   function automatic logic [3:0] store_bank_sbox(input logic [3:0] value);
     logic [3:0] result;
     unique case (value)
@@ -765,31 +788,56 @@ package ppk_pkg;
     return result;
   endfunction
 
-  // Keyed bank offset of one 64-word block of a store region
-  function automatic logic [STORE_BANK_W-1:0] store_bank_mix(
-      input logic [STORE_BLOCK_W-2:0] block, input logic [31:0] key);
-    logic [7:0] mixed;
-    logic [3:0] low;
-    logic [3:0] high;
-    mixed = 8'((block ^ (STORE_BLOCK_W - 1)'(key[7:0])) + (STORE_BLOCK_W - 1)'(key[15:8]));
-    low = store_bank_sbox(mixed[3:0] ^ key[19:16]);
-    high = store_bank_sbox(mixed[7:4] ^ low ^ key[23:20]);
-    low = store_bank_sbox(low ^ high ^ key[27:24]);
-    return STORE_BANK_W'({high[1:0], low} ^ key[31:26]);
+  // Keyed mix of the folded byte at distance back from the position, 0 to 7
+  function automatic logic [7:0] index_byte_mix(input logic [7:0] value, input logic [2:0] back,
+                                                input logic [31:0] key);
+    logic [7:0] keyed;
+    keyed = value ^ key[8*back[1:0]+:8] ^ (back[2] ? 8'h9E : 8'h00);
+    return {store_bank_sbox(keyed[7:4]), store_bank_sbox(keyed[3:0])};
   endfunction
 
-  // Region word of a store word offset, permuted inside each full block of the region
-  function automatic logic [RULE_ADDR_W-1:0] store_place(input logic [RULE_ADDR_W-1:0] offset,
-                                                         input logic [STORE_BLOCK_W-1:0] blocks,
-                                                         input logic [31:0] key);
-    logic [STORE_BLOCK_W-2:0] block;
-    logic [STORE_BANK_W-1:0] word;
-    block = offset[RULE_ADDR_W-1:STORE_BANK_W];
-    word = offset[STORE_BANK_W-1:0];
-    if ({1'b0, block} < blocks) begin
-      word = word ^ store_bank_mix(block, key);
+  // Multiply by 0x02 in GF(2^8) modulo 0x11D
+  function automatic logic [7:0] gf_double(input logic [7:0] value);
+    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1D : 8'h00);
+  endfunction
+
+  // Fingerprint term of one mixed byte at distance back: {s, a*s, a*a*s} with a = 0x02^back
+  function automatic logic [FP_W-1:0] index_fp_term(input logic [7:0] mixed, input logic [2:0] back);
+    logic [7:0] single;
+    logic [7:0] square;
+    single = mixed;
+    for (int step = 0; step < 7; step++) begin
+      if (step < int'(back)) single = gf_double(single);
     end
-    return {block, word};
+    square = single;
+    for (int step = 0; step < 7; step++) begin
+      if (step < int'(back)) square = gf_double(square);
+    end
+    return {mixed, single, square};
+  endfunction
+
+  // Fingerprint of the last count folded bytes (4 to 8) from their accumulated terms
+  function automatic logic [FP_W-1:0] index_fp_finish(input logic [FP_W-1:0] terms,
+                                                      input logic [3:0] count,
+                                                      input logic [31:0] key);
+    logic [2*FP_W-1:0] doubled;
+    logic [FP_W-1:0] rotated;
+    logic [FP_W-1:0] substituted;
+    doubled = {key[FP_W-1:0], key[FP_W-1:0]};
+    rotated = doubled[2*FP_W-1-int'(count)-:FP_W];
+    rotated = terms ^ rotated;
+    for (int nibble = 0; nibble < FP_W / 4; nibble++) begin
+      substituted[4*nibble+:4] = store_bank_sbox(rotated[4*nibble+:4]);
+    end
+    return substituted ^ {substituted[FP_W-8:0], substituted[FP_W-1-:7]}
+        ^ {substituted[FP_W-14:0], substituted[FP_W-1-:13]};
+  endfunction
+
+  // Hash value of the long class: the last four folded bytes, keyed in its upper bytes by the
+  // mixed bytes four to seven back
+  function automatic logic [31:0] index_long_value(input logic [31:0] last_four,
+                                                   input logic [3:0][7:0] mixed_upper);
+    return last_four ^ mixed_upper;
   endfunction
 
   // Prefilter mask index from a folded byte pair
