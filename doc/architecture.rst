@@ -661,19 +661,21 @@ with its regions captured, and loads run one at a time.
 ``ppk_rsm_load`` first checks that the length is a multiple of 32 and lies
 between the smallest and the largest image, and fails with BAD_LENGTH
 without a read otherwise. It then reads the header and checks, in this
-order, magic and version, the counts, the total length, the region fit and
-the overlap with every other slot that is not FREE. A passing image has its
-320 resident table words written (zero past its approximate literals),
-then its literal and rule store words, and the slot becomes ACTIVE with its
-epoch increased. After an error the loader drains the outstanding read data
-before it reports.
+order, magic and version 2, the counts and class layouts, the total length,
+the region fit and the overlap with every other slot that is not FREE. The
+layout checks of the four classes are formed in parallel in the check
+cycle: six compares of share pairs for overlap, and for each class the
+region word of its last row, 64 × (2^(n−b) − 1) + B + 2^b − 1, against the
+literal word count. A passing image has its 320 resident table words
+written (zero past its approximate literals), then its literal and rule
+store words, and the slot becomes ACTIVE with its epoch increased. After an
+error the loader drains the outstanding read data before it reports.
 
 Reads are bursts of up to eight beats within a 256-byte block, issued
 against the credit of a 64-beat ``ppk_ram_1r1w`` buffer, with a two-entry
-FIFO behind it to hide the read latency. Besides the counts listed in the
-interface specification, a rule word count of zero and a literal word count
-below the index size fail with BAD_COUNT. Store writes take bank cycles
-that no lane uses.
+FIFO behind it to hide the read latency. Store word w of a section goes
+to the region base plus w, one word a cycle as the store takes it, and the
+write takes a bank cycle that no lane uses.
 
 The resident tables of all slots sit in one single-port RAM of
 8 × 320 words of 256 bits (decoder 64, prefilter 128, approximate 128).
@@ -683,8 +685,9 @@ round-robin, decided one cycle ahead so that the ready never follows its own
 valid. It then reads the 320 words one per cycle and broadcasts each as a
 ``ppk_table_wr_t`` (bank, table, address, ``last`` on the final word) to that
 lane, which cannot refuse it. A bank fill takes about 320 cycles. The
-manager also hands the verifier each slot's layout (active, key, literal
-base, index size, rule base).
+manager also hands the verifier each slot's layout: active, key, literal
+base, rule base and, for each length class, its present bit, first column,
+columns log2 and rows log2 from the header.
 
 Lane
 ----
@@ -981,10 +984,10 @@ Verifier and stores
 
 ``ppk_verify`` holds one ``ppk_verify_lane`` per lane and the stores. A lane
 pipeline takes one candidate per cycle and keeps items in order throughout.
-From the tail walk on it carries literals, two per cycle, where a literal is
-a tail hit of a prefilter candidate, a one-byte or approximate item, or the
-single empty literal of a prefilter candidate without hits (it releases the
-window and retires the candidate).
+From the tail walk on, an item is a prefilter candidate with its hit list
+(at most six literals), a one-byte or approximate item, or the single empty
+item of a prefilter candidate without hits, which releases the window and
+retires the candidate.
 
 .. list-table::
    :header-rows: 1
@@ -997,58 +1000,98 @@ window and retires the candidate).
    * - history
      - the 64 raw and folded bytes arrive and are kept in the window
    * - hash
-     - one index row per fired length class (buckets 0 to 3, 4 to 7, 8 to
-       15) and the row after it, hashed, placed and their banks folded into
-       the request register
+     - for every present length class whose buckets fired (0 to 3, 4 to 7,
+       8 to 11, 12 to 15), its home row and the row after it, eight row
+       requests in all with their addresses and one-hot banks, and the
+       fingerprints fp(4) to fp(8). The class-3 row takes the mixed bytes
+       s4 to s7
    * - index read
-     - up to six rows on three literal store ports
+     - up to eight rows on eight ports bound to banks
    * - tail walk
-     - entries of the right length whose tail matches, the second row only
-       when the first row's entry 0 has ``more``. Two literals a cycle are
-       taken from the oldest candidate and, when it has one left, from the
-       next, and registered with their word addresses placed
+     - 32 entries (two rows of each class), an entry passing on its class,
+       length, ``more`` and tail or fingerprint. Each candidate leaves as
+       one item with its hit list
+   * - word gather
+     - the word addresses of the hits (at most 6 × 3) reduced to at most four
+       distinct words, the region base added and the one-hot banks decoded
    * - word read
-     - up to three literal words per literal, six per pair, on two ports
+     - up to four literal words per item on four ports bound to banks
    * - compare
-     - each literal of the pair aligned to end at byte 63 and compared with
-       the raw or folded window, and refused when it is longer than the valid
-       history. A literal goes on when it is confirmed or is its candidate's
-       last
+     - two literals a cycle, taken from the oldest two items when the head
+       has one left, each aligned to end at byte 63 and compared with the
+       raw or folded window, and refused when it is longer than the valid
+       history. A literal goes on when it is confirmed or is its item's last
    * - fanout read
-     - rule store words of both literals placed in a register, then up to
-       five words per literal on three ports
+     - rule store words of both literals of a pair on six ports bound to
+       banks
    * - event send
-     - four events a cycle from up to six literals of one end position,
+     - four events a cycle from the literals of one end position,
        registered for the tracker
 
-One-byte and approximate items skip the index and word reads. Each read
-step is a ``ppk_verify_read`` of eight items (six in the fanout). An item
-holds its place for at least five cycles, from its push to its pop, so four
-places would pass only 0.8 items a cycle, less than the three pairs per
-position of the limits need with bank conflicts. As an item enters, its reads go
-into one queue per port (read r to port r mod the number of ports), and each
-port presents its own queue head from flops and pops it when granted, so one
-port can run ahead into younger items while another still serves an older
-one. The caller places the address and folds its bank in the register before
-the step, so a queue write only packs the reads. An item records which reads
-it still waits for, and the returns clear them. Items leave in order once all
-their words are in, and an item without reads passes in one cycle.
+One-byte and approximate items skip the index, gather and word reads. Each
+read step is a ``ppk_verify_read``:
 
-The walk keeps the two oldest candidates in registers, each with its 24 row
-entries and its mask of tail hits. Each cycle it sends the two lowest hits of
-the oldest, or its last hit and the first of the next candidate. The event
-stage keeps two literal pairs in registers and reads the fanout step's head
-as a third, so while an end position has four records left it sees at least
-four of them, and it registers the next four records of the position's
-literals as one tracker group. A group never mixes end positions, because the
-tracker takes one position per cycle. A literal whose records are all sent
-retires, and the candidate's last literal frees its place in the 32-entry
-flight queue, which holds the position of every item in flight. The lane
-watermark is passed on to the tracker once every item taken before it has
-left, that is from the flight queue's oldest position. While no item is in
-flight the lane watermark is passed through in the cycle it arrives, and
-otherwise from a register. While a candidate is in the intake or history
-stage its position is sent as the hold.
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Ports
+     - Reads per item
+     - Items
+   * - index read
+     - 8
+     - 8
+     - 8
+   * - word read
+     - 4
+     - 4
+     - 8
+   * - fanout read
+     - 6
+     - 6
+     - 6
+
+A port is bound to one bank while it holds reads, and it keeps its lane's
+reads for that bank in a two-deep FIFO (positions p and p + 1), so it keeps
+requesting at a busy bank across two positions. A step never binds two
+ports to one bank. Each cycle the step places the reads of its oldest item
+with unplaced reads, from flops:
+
+* a read whose bank is bound to a port with room joins that port's FIFO;
+* a read of an unbound bank is a candidate for a new binding, ranked by its
+  read index;
+* a second read of one item at one bank waits a cycle and then joins that
+  bank's port. Within the ruleset limits this happens only to a fanout pair
+  that straddles two positions, where the second read belongs to the next
+  position;
+* free ports take the candidates in rank order, first the ports found empty
+  in flops, then the ports whose last read is granted in this cycle.
+
+The late part of the last step is a prefix count over the grant bits and a
+select, about seven levels after the grant, so a port that is rebound
+requests in the next cycle with no bubble. Positions that alternate between
+two disjoint sets of fully contended banks need exactly that. An item that
+is not fully placed stays the oldest, and items leave in order once all
+their words are in. The step asserts that no two reads of one item name one
+bank, and a testbench that loads an image outside the limits turns the
+assertion off.
+
+The walk keeps the two oldest candidates in registers, each with its 32 row
+entries and its mask of hits. A candidate with more than six hits, which
+only an image outside the limits has, leaves as several items, slower but
+never wrong. The event stage keeps two literal pairs in registers and reads
+the fanout step's head as a third, so while an end position has four
+records left it sees at least four of them, and it registers the next four
+records of the position's literals as one tracker group. A group never
+mixes end positions, because the tracker takes one position per cycle. A
+literal whose records are all sent retires, and the candidate's last
+literal frees its place in the 32-entry flight queue, which holds the
+position of every item in flight. The lane watermark is passed on to the
+tracker once every item taken before it has left, that is from the flight
+queue's oldest position. While no item is in flight the lane watermark is
+passed through in the cycle it arrives, and otherwise from a register.
+While a candidate is in the intake or history stage its position is sent as
+the hold.
 
 The status port ``verify_csr_confirm`` carries one confirmation a cycle,
 so the lane keeps the second of a pair in a 32-bit count and pulses it in a
@@ -1058,27 +1101,16 @@ comes a cycle after the compare. The confirm counter of ``PERF`` therefore
 lags behind the verifier by the count and that cycle, and cannot lose a
 confirmation within 2^32 cycles.
 
-Each store is a ``ppk_store_xbar`` of 64 single-port banks. A word's bank is
-the XOR of the 6-bit groups of its address and its row the address above the
-low six bits, so the words of one row spread over all banks. Before that,
-the word's offset in its slot's region is placed by the image key
-(``store_place`` in ``ppk_pkg``): in every whole 64-word block of the region
-the low six offset bits are XORed with a keyed mix of the block number (an
-add and three 4-bit substitutions), and the last partial block is left as it
-is. The placement is a bijection inside the region, so the regions of other
-slots are untouched, and without the key the bank of a literal word or a
-component record cannot be predicted from its offset. A region of fewer than
-64 words has no whole block and is not keyed. The ruleset manager places the
-store words it writes, and the verifier places the index rows, literal words
-and record words it reads, with the region sizes the ruleset manager passes
-in the slot layout. Each bank grants one port by round-robin and serves every
-port asking for the same row in that cycle, so lanes that scan the same
-content share their reads. The row equality of every pair of port heads is
-formed beside the arbiters, and a grant only ANDs the winner with it, which
-keeps a row multiplexer and comparator off the grant path. The data returns
-two cycles after the grant. Load writes take a bank in a cycle that no port
-requests it, and a write that has waited 16 cycles holds the port requests of
-its bank off for one cycle, so traffic cannot stall a load.
+Stores
+~~~~~~
+
+Each store is a ``ppk_store_xbar`` of 64 single-port banks. Store word a is
+in bank a mod 64 at bank row a / 64, so region word w of a slot whose
+region starts at b is in bank (b + w) mod 64. The verifier adds the region
+base to every index row, literal word and record word it reads, and the
+ruleset manager writes image word w to base + w, with no placement function
+in between. The ports are grouped by lane, port p belonging to lane
+p / ports per lane.
 
 .. list-table::
    :header-rows: 1
@@ -1090,95 +1122,202 @@ its bank off for one cycle, so traffic cannot stall a load.
    * - literal (``ppk_lit_store``)
      - 4,096 × 256 bits
      - 64 × 64
-     - 20 (five per lane)
+     - 48, 12 per lane: 4 word ports, then 8 index ports
    * - rule
      - 16,384 × 256 bits
      - 64 × 256
-     - 12 (three per lane)
+     - 24, 6 per lane (fanout)
 
-The lane floor of 0.25 bytes per cycle leaves four cycles per position, and
-the ruleset limits hold every stage to three of them. The table gives what
-each stage of one lane needs per position at those limits, without bank
-conflicts. A position brings one prefilter candidate and d one-byte or
-approximate items (1 + d at most 3), n literals are examined (at most 6),
-and their bytes and records take w literal words (at most 2), r rule words
-(at most 6) and e events (at most 12).
+Each port has a request, an address, a one-hot bank and a grant, and its
+data returns two cycles after the grant on the port's own 64:1 multiplexer,
+with the (item, read) tag following in a two-stage pipeline. At every bank a
+lane has one request, the OR of its ports bound to the bank, and one
+presented row. A lane keeps its presented row at a bank until it is granted.
+When it picks a new row, the lowest port index asking for the bank wins, so
+a word port goes before an index port. A grant pops exactly that one port
+of the lane. In one image, index and word columns are disjoint, so an index
+port and a word port of one lane meet at a bank only when the lane crosses
+a change of slot.
+
+Each bank arbitrates round-robin over the four lanes, work-conserving, with
+a 2-bit pointer that moves past the winner. Same-row sharing is kept: the
+bank serves every requesting lane whose presented row equals the winner's,
+and the pointer moves on the winner only. The six row compares of the
+lanes' presented rows at each bank are formed beside the arbiter, and a
+grant only ANDs the winner with them, which keeps a row multiplexer and
+comparator off the grant path. The store exports each bank's grant bits per
+lane to its checker.
+
+A load write takes its bank in any cycle in which the bank has no request.
+A write that has waited 16 cycles holds off the requests of its bank for one
+cycle, so every store takes at least one write per 16 cycles under any
+traffic. The writes go one at a time in image order, so consecutive writes
+move across columns.
+
+``ppk_store_check`` asserts, for every bank and lane:
+
+* a lane's request held at a bank is granted within 4 cycles of its first
+  presentation, itself included, or 5 when a forced load write took the
+  bank in that window, and while it is held no other lane wins the bank
+  twice;
+* a grant pops at most one port of a lane;
+* an index port waiting behind its lane's word port at a bank presents its
+  row once the word port is empty, and is granted within the bound above
+  from then. The word port holds at most the eight older-slot items of the
+  word step, one read each, so the wait is at most 36 cycles, once per
+  change of slot;
+* a load write waits at most 16 cycles, one write goes per cycle, and no
+  grant is given without a request.
+
+Bank bound
+~~~~~~~~~~
+
+The image builder places every image so that each bank of either store
+takes at most one read per lane per position, and the interface
+specification (Ruleset limits) states the rules. A bank therefore takes at
+most four reads per position, which its round-robin arbiter serves in four
+cycles, the lane floor. This bound replaces the earlier probability table of
+the busiest bank under keyed placement.
+
+Some cases from the bound:
+
+* Banks A, B and C read by every lane at every position with different
+  rows: every lane gets each bank once in four cycles, 4 cycles a position.
+* Four lanes aimed at one bank with four payloads, their other reads in
+  banks of their own: the bank grants lane 0 to lane 3 in turn, exactly the
+  bound.
+* Positions that alternate between two disjoint sets of banks, each fully
+  contended: 8 cycles per two positions, with no slack, which is why the
+  rebind must have no bubble.
+* A lane that changes from slot A (literal base 0, Λ = 16, word column 40)
+  to slot B (base 1,064, class-3 share from column 0): its word port
+  presents bank 40 row 3 and is popped first, then its index port presents
+  row 28. Neither port takes the other's data.
+* Four slots at literal bases 0, 1,024, 2,048 and 3,072, each holding only
+  ``abc``, ``bca`` and ``cab``: class 1 has two rows in two columns, each
+  lane reads two banks once per position, and each bank takes four reads, 4
+  cycles a position.
+
+Four lanes aimed at one bank, and the alternating sets, run at exactly four
+cycles a position. A job start or a change of slot can cost a few cycles on
+top, which matters on short jobs. The interface specification (Performance
+targets) lists that case and the load case.
+
+Budget
+~~~~~~
+
+The lane floor of 0.25 bytes per cycle leaves four cycles per position. The
+table gives what each stage of one lane needs per position at the ruleset
+limits: d one-byte or approximate items (d at most 2), n examined literals
+including the direct ones (at most 6), w literal words (at most 4), r rule
+words (at most 6) and e events (at most 12). The contended column assumes
+that every bank the position reads is shared by all four lanes with
+different rows.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Rate
-     - Cycles per position
-     - At most
+     - Uncontended
+     - Contended
    * - intake, history, hash
      - one item per cycle
-     - 1 + d
-     - 3
-   * - index read
-     - one item per cycle, three ports
-     - the larger of 1 + d and 2 (six rows)
-     - 3
+     - 1 + d, at most 3
+     - the same
+   * - index read (8 ports)
+     - up to 8 rows in 8 banks at once
+     - 1 + d, at most 3
+     - 4
    * - tail walk
-     - two literals per cycle
-     - n over two, rounded up
-     - 3
-   * - word read
-     - one pair per cycle, two ports
-     - the larger of n over two and w over two
-     - 3
+     - one candidate per cycle
+     - 1 + d, at most 3
+     - the same
+   * - word gather
+     - one item per cycle
+     - 1 + d, at most 3
+     - the same
+   * - word read (4 ports)
+     - up to 4 words at once
+     - 1 + d, at most 3
+     - 4
    * - compare
-     - one pair per cycle
-     - n over two
-     - 3
-   * - fanout read
-     - one pair per cycle, three ports
-     - the larger of n over two and r over three
-     - 3
-   * - event send
-     - four events of one position per cycle
-     - e over four, rounded up
-     - 3
-   * - tracker
+     - two literals per cycle, across items
+     - n over two, rounded up, at most 3
+     - the same
+   * - fanout read (6 ports)
+     - up to 3 pairs, 6 words
+     - n over two, rounded up, at most 3
+     - 4
+   * - event send, tracker
      - four events per cycle
-     - e over four, rounded up
-     - 3
+     - e over four, rounded up, at most 3
+     - the same
 
-Four lanes bring 4 × (6 + 2) = 32 literal store reads and 4 × 6 = 24 rule
-store reads per position into 64 banks of each store. The keyed placement
-spreads them as if at random, and reads that meet in one bank cost a cycle
-each. ``dv/unit/verify/bank_load.py`` computes the load of the busiest bank
-for independent, uniform placement:
+Because the compare pairs literals across items, a position never brings
+more than three fanout pairs, and the six-place fanout step holds two
+positions. The all-``z`` payload against ``z``, ``zz``, ``zzz``, ``zzzz``,
+``zzzzz`` and ``zzzzzzzz`` gives three pairs, so compare takes 3 cycles and
+the fanout 3 items.
+
+The word gather stage and the read placement add about four cycles to a
+candidate's path, so a prefilter candidate holds the lane's mark for about
+25 cycles (21 before). At 0.875 beats per cycle that needs about 22 + 6
+beats, and the lane's class FIFO holds 32 entries (24 before). Completion
+latency grows by about four cycles. These figures are estimates, and
+``perf_scan`` and ``perf_latency`` (``make test``) will measure the rate and
+the latency.
+
+Estimated cost
+~~~~~~~~~~~~~~
+
+The change of the index, read queues and bank placement adds the cells and
+flops below to the full build. They are estimates from the design, not
+synthesis results, and ``make synth`` will count them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Store
-     - Reads per position
-     - Busiest bank, expected
-     - Busiest above 3
-     - Busiest above 4
-   * - literal
-     - 32
-     - 2.72
-     - 9.4%
-     - 0.8%
-   * - rule
-     - 24
-     - 2.36
-     - 3.1%
-     - 0.2%
+   * - Item
+     - Cells, est.
+     - Flops, est.
+   * - return ports, 48 literal (was 20) and 24 rule (was 12), 64:1 × 256 bits each
+     - +240k
+     - +10k
+   * - port binding, FIFOs and placement of the read steps
+     - +20k
+     - +2.5k
+   * - walk of 2 × 32 entries, 8 more entries × 64 bits × 2 × 4 lanes
+     -
+     - +4.1k
+   * - walk fingerprints, 5 × 24 bits × 2 candidates × 4 lanes
+     -
+     - +1.0k
+   * - hash stage fingerprints, 5 × 24 bits × 4 lanes
+     -
+     - +0.5k
+   * - fingerprint, class-3 row and walk compare logic
+     - +30k
+     -
+   * - compare across items, held literal and second window select
+     - +2k
+     - +0.5k
+   * - row select and pop priority per bank and lane
+     - +2k
+     - 0
+   * - four-lane round-robin arbiters per bank, replacing the 20- and 12-port
+       arbiters
+     - −10k
+     - −0.5k
+   * - class FIFO, 8 more entries per lane
+     - +2k
+     - +3.4k
 
-The expected busiest bank fits in three cycles with 0.28 reads to spare on
-the literal store, and the fourth cycle of the floor covers a busiest bank of
-four. With the former 16 banks the literal store figure was 4.83. Words of one
-block never share a bank, so the two rows of a lookup and the words of one
-literal do better than the model. Note that the banks of a word are fixed
-for an image, so a payload that repeats one position keeps its busiest bank
-for the whole job: about 0.8% of read sets put five or more reads in one bank
-and hold the lane below the floor, and payload aimed with the key can put all
-of them in one bank. Lanes that read the same words in the same cycle share
-them, but lanes that run a few cycles apart on the same content do not.
+That comes to about 286k cells and 21.5k flops more than the verifier's
+558,923 cells and 130,572 flops in the table of cells, flops and macros. The
+40 extra 64:1 return ports are the largest cost, and the verifier's worst
+slack in that table is −276 ps. The rebind adds about seven levels after the grant
+and the row select one more.
 
 Tracker
 -------
@@ -1507,10 +1646,10 @@ lane, 32 tracker entries and 32 context cache entries.
      - 2 × 64 × 32 bytes per lane, state 64 × 4 × 33 bits
      - flops
    * - literal store
-     - 16 × 256 × 256 bits (128 KiB)
+     - 64 × 64 × 256 bits (128 KiB)
      - ``ppk_ram_sp`` macros
    * - rule store
-     - 16 × 1,024 × 256 bits (512 KiB)
+     - 64 × 256 × 256 bits (512 KiB)
      - ``ppk_ram_sp`` macros
    * - tracker entries
      - 128 per lane
@@ -1518,7 +1657,8 @@ lane, 32 tracker entries and 32 context cache entries.
 
 Smaller state is kept in flops: the dispatcher windows and tag table, the
 context cache tags, the decoder's folded values (2 × 256 bytes per lane),
-the verifier's history windows (8 × 128 bytes per lane), the tracker class
+the verifier's history windows (8 × 128 bytes per lane), the lane's class
+FIFO (32 entries), the tracker class
 history (16 × 128 bits per lane) and the result beat buffers.
 
 Implementation

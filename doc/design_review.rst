@@ -908,52 +908,65 @@ or run.
        built yet)
    * - DR-81
      - Eight '.php' and eight '/php' literals of 4 to 7 bytes each form a tie
-       group of exactly 8, so the tie check passes, but their home rows
-       differ only in bit 0 under every key. The second row is filled by the
-       first one's spill, its own eight need a third row, and every key fails
-       although every count limit holds.
+       class of exactly 8, so the tie check passes, but their home rows
+       differ only in bit 0 under every key. The first row's spill fills the
+       second, its own eight need a third row, and every key fails although
+       every count limit holds.
      - minor
-     - Before the key loop the builder refuses at once when two key-
-       independent groups on rows that differ in bit 0 hold more than 12
-       literals, and the message names that limit. The Ruleset limits state
-       that the count limits are necessary but not sufficient.
-     - builder refusal of 8 + 8 and acceptance of 8 + 4 (not built yet)
+     - Before the key loop the builder takes every group whose rows do not
+       depend on the key, and refuses at once when two of them on rows that
+       differ only in bit 0 hold more than 12 literals, with
+       ``exact literals tied to two adjacent index rows: 16 above 12``. The
+       Ruleset limits give that limit and say that the tie limits are
+       necessary but not sufficient.
+     - builder refusal of the eight '.php' and eight '/php' literals, and
+       acceptance of eight and four (not run yet)
    * - DR-82
      - At a slot change a lane's index row is presented one cycle after an
        old word read is granted, and a later old word read takes the bank's
        row back, so the index port is served 8 cycles after its word port
        emptied instead of 4.
      - minor
-     - A presented row is kept until it is granted, and the word port goes
-       first only when the lane picks a new row. The checker asserts the
-       overall bound.
-     - store unit case with gaps between old word reads, slot-change test
-       with sparse old traffic (not built yet)
+     - A lane keeps its presented row at a bank until it is granted, and
+       the word port goes first only when the lane picks a new row. The
+       index port is then granted within 4 cycles of its first
+       presentation, or 5 with a forced load write in that window, and the
+       store checker asserts that bound.
+     - store unit test case of an index and a word port of one lane at one
+       bank, with a gap of one old word read between two others, and the
+       top-level slot-change test with sparse old traffic (not run yet)
    * - DR-83
      - One two-byte, 4,096 six-byte and 4,095 eight-byte literals (8,192 in
        all) need 66 columns of 64, because every present class costs at least
        two columns, so the image is refused.
      - minor
-     - The capacity rule and its known issue state that every class in use
-       takes at least two columns, with this case among the examples.
+     - The Store regions capacity rule states that every class in use takes
+       at least two whole columns however few literals it has, and gives this
+       case, refused, and the same set without the two-byte literal,
+       accepted, among its examples.
      - builder refusal naming the columns, and acceptance with the two-byte
-       literal dropped (not built yet)
+       literal dropped (not run yet)
    * - DR-84
      - Approximate 'abcd' and one-byte 'x' both match at the 'x' of 'abcx',
-       but the co-match rule pairs a one-byte literal only by its byte. Their
+       but the co-match rule paired a one-byte literal only by its byte. Their
        records can share a bank, and reach 10 rule words at one position
        against a limit of 6.
      - minor
-     - Every approximate literal is taken to co-match every one-byte literal,
-       in placement, in the word and event counts and in the placement check.
-     - builder case with 8 records each, top-level test over repeated 'abcx'
-       (not built yet)
+     - Every approximate literal co-matches every one-byte literal. The
+       builder uses that in rule store placement, in the rule word and event
+       counts and in the record placement check, and the Ruleset limits
+       state it.
+     - builder case of 'abcd' and 'x' with 8 records each, which must take
+       disjoint columns or be refused with
+       ``rule store words read at one position: 10 above 6``, and a top-level
+       test over repeated 'abcx' against the model (not run yet)
    * - DR-85
      - A fixed loss of c cycles per job at job starts and slot changes costs
        c / (4N + c) of the floor, about 3% at 8 cycles on 64-byte jobs, which
        the plan called a fraction of a percent and did not list.
      - minor
-     - The loss is measured and listed with its figure, or the claim is
-       dropped.
-     - perf_floor on 64-byte jobs alternating between two slots with
-       overlapping columns (not built yet)
+     - The Performance targets list the case with no figure until it is
+       measured. It is then listed as a known issue with its figure, or the
+       claim is dropped if no loss shows.
+     - ``perf_floor`` case of 64-byte jobs alternating between two slots
+       whose columns overlap, on one aimed bank, rate per lane (not run yet)

@@ -827,22 +827,106 @@ Store regions
 ~~~~~~~~~~~~~
 
 The literal store has 4,096 words of 32 bytes (128 KiB) and the rule store
-16,384 words of 32 bytes (32,768 component records of 16 bytes). Both are
-pooled: each slot names its own region of each, and LOAD fails with
-REGION_FIT when a region runs past its store or is smaller than the image
-needs, and with REGION_OVERLAP when it overlaps the region of another slot
-that is not FREE.
+16,384 words of 32 bytes (32,768 component records of 16 bytes). Each store
+has 64 banks, and store word a is in bank a mod 64 at bank row a / 64. Both
+stores are pooled: each slot names its own region of each, and LOAD fails
+with REGION_FIT when a region runs past its store or is smaller than the
+image needs, and with REGION_OVERLAP when it overlaps the region of another
+slot that is not FREE.
 
-A ruleset needs 2^n index words plus ceil(L/8) granules of 8 bytes for each
-exact literal of four bytes or more, four granules to a word. A ruleset of
-8,192 literals of up to 8 bytes with an index of 2,048 rows fills the whole
-literal store (64 KiB of index and 64 KiB of literal bytes). A ruleset of
-2,048 such literals with 512 rows needs 1,024 words, so four of them fit
-side by side. The rule store needs one word per two component records. A
-ruleset of 4,096 rules of four components needs 8,192 words, so two of them
+A region can start on any word. Word w of a region at base b is store word
+b + w, in bank (b + w) mod 64. The engine treats a region as a grid of 64
+columns, in which word w lies in column w mod 64 and line w / 64. Column k
+is therefore in bank (b + k) mod 64 whatever base you choose, and words of
+different columns are always in different banks. The image builder places
+index rows, literal bytes and component records by column, and the key
+takes no part in placement.
+
+A literal region has 64 columns and Λ lines (Λ = 1 to 64), so an image has
+64Λ literal store words, or fewer than 64 in a single partial line. Its
+columns are used as follows:
+
+* every length class in use has an index share of 2^b whole columns, at
+  least 2 however few literals the class has, and the columns of a share
+  hold no literal bytes;
+* the bytes of the class-2 literals (4 to 7 bytes) and of the class-3
+  literals (8 bytes or more) take two further ranges of whole columns, each
+  as wide as the larger of its words / Λ, rounded up, and the words of its
+  largest examined set.
+
+The builder takes the smallest Λ at which the shares and the two ranges fit
+in 64 columns. Four entries fill an index row, and a literal of up to 8
+bytes takes one granule, four to a word. With even hashing this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Literals
+     - Index shares
+     - Literal words
+     - Λ
+     - Image words
+     - Side by side
+   * - 8,192 of 8 bytes
+     - class 3, 2^11 rows in 32 columns
+     - 2,048 in 32 columns
+     - 64
+     - 4,096
+     - 1
+   * - 4,096 of 8 bytes, 4,096 of 6 bytes
+     - 2^10 + 2^10 rows in 16 + 16 columns
+     - 1,024 + 1,024 in 16 + 16 columns
+     - 64
+     - 4,096
+     - 1
+   * - 4,100 of 8 bytes, 4,092 of 6 bytes
+     - 2^11 + 2^10 rows in 32 + 16 columns
+     - 1,025 + 1,023 in 17 + 16 columns
+     - none (81 columns)
+     - refused
+     - 0
+   * - 1 of 2 bytes, 4,096 of 6 bytes, 4,095 of 8 bytes
+     - 2 + 2^10 + 2^10 rows in 2 + 16 + 16 columns
+     - 1,024 + 1,024 in 16 + 16 columns
+     - none (66 columns)
+     - refused
+     - 0
+   * - 4,096 of 6 bytes, 4,095 of 8 bytes
+     - 2^10 + 2^10 rows in 16 + 16 columns
+     - 1,024 + 1,024 in 16 + 16 columns
+     - 64
+     - 4,096
+     - 1
+   * - 2,048 of 8 bytes
+     - 2^9 rows in 32 columns
+     - 512 in 32 columns
+     - 16
+     - 1,024
+     - 4
+   * - 1,100 of 8 bytes, 948 of 6 bytes
+     - 2^9 + 2^8 rows in 16 + 8 columns
+     - 275 + 237 in 9 + 8 columns
+     - 32
+     - 2,048
+     - 2
+
+Each class rounds its rows up to a power of two on its own, and every share
+and range rounds up to whole columns. A ruleset that mixes lengths can
+therefore need up to twice the words of a ruleset of one length, and a mixed
+ruleset of 8,192 literals can be refused although it is within the literal
+count (the third and fourth rows). A class in use always costs at least two
+columns, so a single two-byte literal can decide whether a full ruleset fits.
+
+A rule region has 64 columns and 1 to 256 lines, so an image has 64 × lines
+rule store words, or fewer than 64 in a single partial line. A word holds two
+component records. 4,096 rules of four components are 16,384 records, or
+8,192 words at 128 lines when the builder fills every line, so two of them
 fit together and one can replace the other without stopping traffic: load
 the new ruleset into a FREE slot whose regions do not overlap the old one,
-move traffic to its slot and epoch, and retire the old slot.
+move traffic to its slot and epoch, and retire the old slot. When the builder
+cannot fill every line, such a ruleset takes 129 lines (8,256 words) or more,
+and two of them no longer fit side by side. The builder reports the literal
+lines Λ and the rule lines of every image it builds.
 
 Image format
 ~~~~~~~~~~~~
@@ -862,9 +946,9 @@ Header (beat 0):
    * - [31:0]
      - magic, 0x494B5050
    * - [63:32]
-     - version, 1
+     - version, 2
    * - [95:64]
-     - key, for the index hash and bank placement
+     - key, for the index hash, the class-3 row and the fingerprint
    * - [111:96]
      - number of exact literals (0 to 8,192, one-byte literals included)
    * - [127:112]
@@ -872,15 +956,52 @@ Header (beat 0):
    * - [143:128]
      - number of approximate literals, 0 to 64
    * - [159:144]
-     - log2 of the number of index rows, 0 to 11
+     - reserved, zero
    * - [175:160]
-     - number of literal store words in the image
+     - number of literal store words, 64Λ with Λ = 1 to 64, or 0 to 63
    * - [191:176]
-     - number of rule store words in the image
+     - number of rule store words, 64 × lines with 1 to 256 lines, or 1 to 63
+   * - [192 + 16c + 15 : 192 + 16c]
+     - index layout of length class c, c = 0 to 3
 
-A count outside its range, zero rule store words, or fewer literal store
-words than index rows fails with BAD_COUNT, a wrong magic or version with
-BAD_MAGIC.
+Index layout of a length class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [3:0]
+     - n, log2 of the class's index rows, 1 to 11
+   * - [6:4]
+     - b, log2 of the columns of its share, 1 to n
+   * - [12:7]
+     - B, first column of its share, a multiple of 2^b
+   * - [14:13]
+     - reserved, zero
+   * - [15]
+     - present, set when the ruleset has literals of the class
+
+The class's share is columns B to B + 2^b − 1 of the literal region. A
+column is a column of the region, so its bank is (region base + column)
+mod 64. The fields of a class whose present bit is clear are ignored.
+
+LOAD fails with BAD_MAGIC on a wrong magic or a version other than 2, so an
+image of version 1 is refused. It fails with BAD_COUNT when:
+
+* a count lies outside its range, or the image has no rule store words;
+* the literal or rule store word count is neither below 64 nor 64 times a
+  number of lines in its range;
+* a present class has n outside 1 to 11, or b outside 1 to n;
+* a present class has B not a multiple of 2^b, or its share runs past
+  column 63 or overlaps the share of another present class;
+* the last row of a present class (row 2^n − 1, placed as described under
+  the literal store words) lies at or beyond the image's literal store words.
+
+The engine does not check index entries, literal bytes or records. It
+writes literal word w of the image to store word lit_base + w and rule word
+w to rule_base + w, where lit_base and rule_base are the first words of the
+slot's regions.
 
 Decoder table: 256 entries of 8 bytes, entry b for byte value b, four per
 beat, entry b in bits [64(b mod 4)+63:64(b mod 4)] of beat b/4. Bits [15:0]
@@ -895,56 +1016,174 @@ v(p), the index is i(p) = v(p) XOR (v(p−1) rotated left by 3 bits). Each
 bucket has an 8-bit state S that is zero when a flow starts or restarts,
 with v(p−1) taken as zero at the first byte after the restart, and at each
 position S becomes (S shifted left by one) OR entry i(p) bits [8k+7:8k]. A
-zero start lets a literal that ends within the first seven bytes fire. Bucket k fires at p when bit 7 of its new state is zero.
-Buckets 0 to 3 hold literals of two bytes, 4 to 7 literals of three bytes and
-8 to 15 longer literals. The image builder must set the entries so that every
-occurrence of every literal of at least two bytes fires the literal's bucket
-at its last byte. Each position where a bucket fires is a candidate.
+zero start lets a literal that ends within the first seven bytes fire. Bucket
+k fires at p when bit 7 of its new state is zero. The image builder must set
+the entries so that every occurrence of every literal of at least two bytes
+fires the literal's bucket at its last byte, and it assigns the buckets by
+length class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buckets
+     - Length class
+     - Bucket of a literal of length L
+   * - 0 to 3
+     - 0 (2 bytes)
+     - last folded byte mod 4
+   * - 4 to 7
+     - 1 (3 bytes)
+     - 4 + last folded byte mod 4
+   * - 8 to 11
+     - 2 (4 to 7 bytes)
+     - 8 + L − 4
+   * - 12 to 15
+     - 3 (8 bytes or more)
+     - 12 + last folded byte mod 4
+
+A literal of more than 8 bytes is tested on its last 8 bytes. Each position
+where a bucket fires is a candidate, and the verifier looks up the index of
+every length class that has a firing bucket.
 
 Approximate literal n: beat A holds the pattern, byte i in bits [8i+7:8i];
 beat B holds [5:0] length − 1 (4 to 32), [6] nocase, [31:16] first component
 record and [35:32] number of records. A nocase pattern is stored folded.
 
-Literal store words, starting at the slot's first literal word: first the
-index, 2^n rows of four 8-byte entries (entry 0 in bits [63:0]); then the
-bytes of the literals of four bytes or more, each starting on an 8-byte
-granule, byte i of the literal at byte i from its granule, running on into
-the next words. Index entry fields: [0] more (the following row also holds
-entries of this hash), [6:1] length − 1 (zero marks an empty entry), [7]
-nocase, [31:8] tail (the literal's last byte in [15:8], the one before in
-[23:16] and the one before that in [31:24]; bytes beyond the literal zero),
-[45:32] first granule of the literal's bytes, relative to the region's first
-word, [60:46] first component record, relative to the region's first record,
-[63:61] number of records − 1. Nocase literals are stored folded, in the tail
-and in the bytes.
+Literal store words
+~~~~~~~~~~~~~~~~~~~
 
-The index row of an exact literal of length L ending at position p is
-computed from the folded bytes v(p−n+1) ... v(p) with n = min(L, 4): value =
-v(p) + 256 v(p−1) + 65,536 v(p−2) + 16,777,216 v(p−3) (bytes not in the n
-zero), class c = 0 for L = 2, 1 for L = 3, 2 for L of 4 or more, and
-x = value XOR key XOR (c × 2^30); row = (x[11:0] XOR x[23:12] XOR x[31:24]
-XOR (x[7:0] × 16)) mod 2^n, where n is the header's index rows log2. An
-entry sits in its row or, when that row's four entries are taken, in the
-next row (wrapping at 2^n), and then every entry of its own row has
-``more`` set. A lookup reads its row and also the next row when the first
-row's entry 0 has ``more`` set; no lookup reads a third row. A literal
-matches at p when its bytes equal the payload's (folded for nocase). All
-component record numbers (decoder, index and approximate entries) are
-relative to the slot's rule region.
+The literal store words of an image fill its literal region, word w of the
+image at region word w. They hold the index rows of the length classes in
+use and the bytes of the exact literals of four bytes or more. An exact
+literal of two bytes or more is indexed by its length class:
 
-Rule store words: two component records of 16 bytes each, record 2w in bits
-[127:0] of word w. Component record fields: [11:0] rule, [15:12] component
-index k, [16] last component, [20:19] form of the link into this component
-(the form of the previous component's entry), [32:21] gap minimum of the link
-into it, [44:33] gap maximum, [48:45] its byte class, [49] class enable,
-[51:50] form of the link out (0 counter, 1 bitmap, 2 intervals), [64:52]
-horizon out (gap maximum of the link out plus the longest match of the next
-component), [80:65] offset anchor, [96:81] depth anchor (0 none), [112:97]
-within anchor (0 none), [116:113] byte class of the link out, [117] its
-class enable, [127:118] gap maximum minus gap minimum of the link out,
-limited to 1,023. The fields of the link out are zero in a last
-component's record. The records of one literal are contiguous, at most 8,
-and each component of each rule appears in the list of exactly its literal.
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Length
+     - Index entry [31:8]
+   * - 0
+     - 2
+     - tail
+   * - 1
+     - 3
+     - tail
+   * - 2
+     - 4 to 7
+     - fingerprint fp(L)
+   * - 3
+     - 8 or more
+     - fingerprint fp(8)
+
+One-byte literals are held in the decoder table and approximate literals in
+their own table, and neither is indexed.
+
+Class c has 2^n rows in a share of 2^b columns from column B, taken from its
+index layout. Row r is at region word 64 × (r / 2^b) + B + (r mod 2^b), so
+the share holds 2^(n−b) lines, and rows r and r + 1 (mod 2^n) always lie in
+different columns. A row holds four index entries of 64 bits, entry 0 in
+bits [63:0]:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - more, the next row of the class also holds entries of this row
+   * - [6:1]
+     - length − 1, zero for an empty entry
+   * - [7]
+     - nocase
+   * - [31:8]
+     - class 0 and 1: the tail, the literal's last byte in [15:8], the one
+       before in [23:16] and, for class 1, the one before that in [31:24]
+       (zero for class 0). Class 2 and 3: the fingerprint, bit 0 in bit 8
+   * - [45:32]
+     - first granule of the literal's bytes, relative to the region's first
+       word
+   * - [60:46]
+     - first component record, relative to the region's first record
+   * - [63:61]
+     - number of records − 1
+
+The bytes of a literal of four bytes or more start on an 8-byte granule.
+Granule g is bytes 8(g mod 4) to 8(g mod 4) + 7 of region word g / 4, byte i
+of the literal is byte i from its granule, and the bytes run on into the
+next region words, up to three words for one literal. Nocase literals are
+stored folded, in the tail and in the bytes.
+
+The index works on the folded payload bytes that end at a position p, where
+v_j is the folded byte j positions before p (v_0 is the byte at p). The
+header key K gives the byte keys k_j = K[8(j mod 4) + 7 : 8(j mod 4)], XORed
+with 0x9E for j of 4 or more. The mixed byte of v_j is s_j = S(v_j XOR k_j),
+j = 0 to 7, where S replaces each nibble x of the byte by σ(x), and σ maps
+the nibbles 0 to F, in this order, to C, 5, 6, B, 9, 0, A, D, 3, E, F, 8, 4,
+7, 1 and 2.
+
+The home row of a literal of class c that ends at p is formed from a 32-bit
+value, with lo = v_0 + 2^8 v_1 + 2^16 v_2 + 2^24 v_3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Value
+   * - 0
+     - v_0 + 2^8 v_1
+   * - 1
+     - v_0 + 2^8 v_1 + 2^16 v_2
+   * - 2
+     - lo
+   * - 3
+     - lo XOR (s_4 + 2^8 s_5 + 2^16 s_6 + 2^24 s_7)
+
+With F(x) = x[11:0] XOR x[23:12] XOR x[31:24] XOR (x[7:0] × 16), taken to 12
+bits, the home row is F(value XOR K XOR (c × 2^30)) mod 2^n. F is linear, so
+for classes 0 to 2 the key moves every row of a class by the same XOR.
+
+An entry sits in its home row or, when that row's four entries are taken, in
+the next row of its class (row r + 1 mod 2^n), and then every entry of its
+home row has ``more`` set. A lookup reads its home row, and also the next
+row when entry 0 of the home row has ``more`` set. No lookup reads a third
+row, so at most 8 literals can share a home row.
+
+The fingerprint fp(m) of the last m folded bytes, m = 4 to 8, is 24 bits.
+Each mixed byte gives the term t_j = {s_j, α^j s_j, α^2j s_j}, with s_j in
+bits [23:16], α^j s_j in [15:8] and α^2j s_j in [7:0]. The products are in
+GF(2^8) with the polynomial x^8 + x^4 + x^3 + x^2 + 1 (0x11D) and α = 0x02.
+Let y = t_0 XOR ... XOR t_(m−1) XOR rotl(K[23:0], m), where rotl(z, k)
+rotates the 24 bits of z left by k. T(y) replaces each of the six nibbles of
+y by σ, and fp(m) = T(y) XOR rotl(T(y), 7) XOR rotl(T(y), 13). Two strings of
+m bytes that differ in one to three folded bytes never share a fingerprint.
+
+A lookup passes an entry whose length is in the looked-up class and whose
+tail equals the payload's last two or three bytes (folded for a nocase
+entry), or whose fingerprint equals fp(L) for class 2 or fp(8) for class 3.
+The tail and the fingerprint only select the literals that are read. A
+literal matches at p only when its bytes equal the payload's, folded for a
+nocase literal. All component record numbers (decoder, index and approximate
+entries) are relative to the slot's rule region.
+
+Rule store words
+~~~~~~~~~~~~~~~~
+
+The rule store words of an image fill its rule region, word w of the image
+at region word w. A word holds two component records of 16 bytes each,
+record 2w in bits [127:0] of word w. Component record fields: [11:0] rule,
+[15:12] component index k, [16] last component, [20:19] form of the link
+into this component (the form of the previous component's entry), [32:21]
+gap minimum of the link into it, [44:33] gap maximum, [48:45] its byte
+class, [49] class enable, [51:50] form of the link out (0 counter, 1 bitmap,
+2 intervals), [64:52] horizon out (gap maximum of the link out plus the
+longest match of the next component), [80:65] offset anchor, [96:81] depth
+anchor (0 none), [112:97] within anchor (0 none), [116:113] byte class of
+the link out, [117] its class enable, [127:118] gap maximum minus gap
+minimum of the link out, limited to 1,023. The fields of the link out are
+zero in a last component's record. The records of one literal are
+contiguous, at most 8, and each component of each rule appears in the list
+of exactly its literal.
 
 Match semantics
 ---------------
@@ -1039,70 +1278,163 @@ rates are stated for rulesets within them.
    * - bitmap form
      - horizon (gap maximum plus longest match of the next component) at most
        63
+   * - exact literals tied to one index row
+     - 8
+   * - exact literals tied to two adjacent index rows
+     - 12
+   * - index rows of a present length class
+     - 2^1 to 2^11
    * - index rows read for one length class at one position
-     - 2 (at most 8 entries)
+     - 2 (8 in all for the four classes)
    * - literals examined at one position
      - 6
    * - verifier items at one position
      - 3
    * - literal store words read at one position
-     - 2
+     - 4
    * - rule store words read at one position
-     - 6
+     - 6, counted over the literals that can match at one end position
    * - component events at one position
      - 12
    * - literal store words holding the bytes of one literal
-     - 1 for up to 32 bytes, else 2 (8 × granule offset in its word + length at
-       most 32 or 64)
-   * - index rows
-     - 2^0 to 2^11
+     - up to 3, (8 × granule offset in its first word + length) / 32,
+       rounded up
    * - literal store words of an image
-     - the slot's literal region, at most 4,096
+     - 64Λ with Λ = 1 to 64 lines, or fewer than 64
    * - rule store words of an image
-     - the slot's rule region, at most 16,384
+     - 64 × lines with 1 to 256 lines, or fewer than 64
 
-The per-position limits are counted from the folded bytes that end at a
-position. The verifier compares an index entry's tail before it reads the
-literal, so every exact literal that it examines at a position has the
-payload's folded last two bytes (a literal of two bytes) or last three bytes
-(a longer literal). The image builder groups the exact literals by length
-class and folded tail and refuses a ruleset whose worst tail exceeds a limit:
+A refusal names the limit as this table does, in the form
+``<limit>: <count> above <value>``, for example
+``exact literals tied to one index row: 9 above 8``. A hash that needs a
+third row is refused with
+``index rows read for one length class at one position: a hash needs a third row``,
+and a placement that fails with
+``literal store banks at one position: <set> cannot take distinct banks``,
+or the same with ``rule store banks``. The builder reports the key it used,
+which the image header carries, and the image's literal and rule lines.
 
-* literals examined: the literals of two, three and more bytes whose folded
-  tails end in the same three bytes, plus one for a one-byte literal of the
-  last byte, plus the approximate literals that can end at one offset (the
-  largest number within suffix edit distance two of one approximate literal);
-* verifier items: one prefilter candidate, one one-byte candidate when the
-  ruleset has one-byte literals, and the approximate literals counted above;
-* literal store words: the words holding the bytes of the examined literals
-  of four bytes or more;
-* rule store words: the words holding the component records of every
-  examined literal, where n records from record r take (r mod 2 + n + 1) / 2
-  words, rounded down;
-* component events: the records of every literal that can match at one end
-  position.
+Tied literals
+~~~~~~~~~~~~~
 
-The builder keeps the bytes of a literal of up to 32 bytes within one word and
-of a longer literal within two, and starts an even number of records on an
-even record, which keeps these counts low.
+Two exact literals of one length class are tied when their home rows are
+equal under every key. For classes 0 to 2 the key moves a row only by an XOR
+with a constant, so two literals are tied exactly when their rows are equal
+with a zero key at the class's row count. Literals of 4 to 7 bytes whose last
+four folded bytes are equal are always tied (``.php``, ``x.php`` and
+``up.php``). For class 3 the difference of two rows is F(lo XOR lo′) XOR the
+terms F(2^(8(j−4)) × (s_j XOR s′_j)), j = 4 to 7, all taken mod 2^n, and
+each term depends on its own key byte alone. Two class-3 literals are tied
+exactly when every term is the same for all 256 values of its key byte and
+the terms cancel F(lo XOR lo′). Class-3 literals that share their bytes 5 to
+8 from the end are tied exactly when F(lo XOR lo′) mod 2^n is zero.
 
-At these limits no verifier stage of a lane needs more than three cycles per
-position, and the four lanes bring at most 32 literal store reads and 24 rule
-store reads per position to the 64 banks of each store. With keyed placement
-the busiest bank is expected to take 2.7 literal store reads and 2.4 rule store
-reads per position, so a position fits in three cycles on average. The fourth
-cycle of the lane floor covers a busiest literal bank of four reads, which
-about 9% of read sets give. The floor therefore holds at the limits for a
-keyed placement except for about 0.8% of read sets, whose busiest bank takes
-five or more reads per position and holds the lanes below the floor for as
-long as the payload repeats that position.
+Ties form classes. A tie class holds at most 8 literals, a row and its
+spill. The builder also takes every group whose rows do not depend on the
+key, that is a tie class of class 0 to 2 or a set of class-3 literals that
+share their bytes 5 to 8 from the end. Two such groups of one class whose
+rows differ only in bit 0 hold at most 12 literals together, because the
+spill of the first row fills the second. For example, eight literals ending
+in ``.php`` and eight ending in ``/php`` are refused with
+``exact literals tied to two adjacent index rows: 16 above 12``, and eight
+and four of them are accepted. The builder checks both tie limits before it
+tries a key. When a tie class holds more than 8 literals at the class's row
+count, it doubles the class's rows while the region has room, and otherwise
+refuses. The two limits are necessary but not sufficient, because a ruleset
+within them can still find no key under which every lookup stays within two
+rows.
 
-The index hash and the bank placement of literal words and component records
-are keyed by the image key, so payload cannot aim every lane's reads at one
-memory bank. An attacker who knows the key can still build payload whose reads
-collide in one bank and slow every lane below its floor; this is a known
-weakness, because removing it would need a second copy of the literal and rule
-stores.
+Counts at one position
+~~~~~~~~~~~~~~~~~~~~~~
+
+The per-position limits are counted on the folded bytes that end at a
+position. The read set R of a lookup is its home row, together with the next
+row when the home row has ``more``. For every read set the builder counts:
+
+* class 0 and 1: P0(t) and P1(t), the literals with folded tail t, exact;
+* class 2: S2(R), the sum over L = 4 to 7 of the largest number of entries of
+  length L in R that share one fp(L), a safe bound;
+* class 3: m3(R), the largest number of entries of R that share one
+  fingerprint, exact, because every row and fingerprint is taken as
+  reachable.
+
+The literals examined at one position are then at most the sum of:
+
+* 1 for a one-byte literal of the last byte, when the ruleset has one;
+* the largest of P1(t) + P0(t[1:0]) + S2(R2(u, t)) over class-1 tails t and
+  bytes u, where t[1:0] is the last two bytes of t and R2(u, t) the class-2
+  read set of u followed by t, of P0(t) over class-0 tails that end no
+  class-1 tail plus the largest S2, and of the largest S2 alone;
+* the largest m3(R);
+* the largest number of approximate literals within suffix edit distance two
+  of one approximate literal.
+
+The verifier items at one position are one prefilter candidate, one
+one-byte candidate when the ruleset has one-byte literals, and the
+approximate literals counted above. The literal store words read at one
+position are the distinct words that hold the bytes of the examined literals
+of four bytes or more, so a word shared by two of them counts once.
+
+The fanout reads records only for confirmed and direct literals, and every
+literal confirmed at one position ends there. Two literals can match at one
+end position when:
+
+* both are exact and the shorter is a suffix of the longer, compared raw,
+  folded or mixed by their nocase flags;
+* one is a one-byte literal and the other is a literal whose last byte it
+  matches, or any approximate literal;
+* one is approximate and the other is an exact literal within suffix edit
+  distance one of it, or an approximate literal within two.
+
+An approximate literal can end on any byte, by a substitution or an insertion
+at its end, so approximate ``abcd`` and one-byte ``x`` both match at the
+``x`` of ``abcx``. The rule store words read at one position are the words
+holding the records of a set of literals that can all match at one end
+position, where n records from record r take (r mod 2 + n + 1) / 2 words,
+rounded down. The component events at one position are the records of such
+a set.
+
+First the builder forms every count without fingerprint collisions, with the
+literals grouped by their true folded last min(L, 8) bytes, and refuses at
+once a ruleset over a limit. It then tries the header key and up to 63 more
+(key + i × 0x9E3779B9), and rejects a key under which a hash needs a third
+row, a count exceeds a limit or the placement fails. After the last key it
+refuses with the limit of the last failure.
+
+Packing and placement
+~~~~~~~~~~~~~~~~~~~~~
+
+The builder packs the literals of each examined set back to back by
+granules, longest first, so a literal can cross word boundaries and take up
+to three words. The verifier reads a word shared by several literals of one
+position once. The builder starts an even number of records on an even
+record.
+
+Every image is placed so that no lane reads one bank twice at one position,
+in either store. A run is a sequence of consecutive region words, and it can
+cross a line. The builder checks on every image, from its words alone, that:
+
+* the rows of one lookup lie in different columns, every share has at least
+  2 columns and 2 rows, and the shares are disjoint from each other and from
+  the columns of literal bytes;
+* for every class-2 read set, the word runs of its literals, across lengths,
+  lie in pairwise disjoint columns unless they share a word;
+* for every class-3 read set and fingerprint, the word runs of its literals
+  lie in disjoint columns;
+* for every pair of literals that can match at one end position, of any
+  class, length or kind, the record runs lie in disjoint columns and share
+  no word (``.php`` and ``c99.php`` are such a pair).
+
+Class-2 and class-3 literal bytes keep separate column ranges, because a
+fingerprint collision can bring any class-2 set together with any class-3
+set at one position.
+
+Within these limits every bank of either store takes at most one read per
+lane per position, so at most four reads per position from the four lanes,
+which its round-robin arbiter serves in four cycles. The lane floor of one
+byte every four cycles therefore holds for every payload and every key within
+the limits, with no load running. A running load can take a bank for one
+cycle in 16, which is a known shortfall (see Performance targets).
 
 Ordering and collisions
 -----------------------
@@ -1153,7 +1485,8 @@ Performance targets
    * - lane floor
      - no lane below one byte every four cycles
      - Bytes per cycle of each lane on payload built from the ruleset to fire
-       the prefilter and verifier at every position, all lanes at once
+       the prefilter and verifier at every position, all lanes at once,
+       with no load running
    * - flow switch
      - at most 8 cycles cached, 230 not cached
      - ``PERF[11]`` for the cached case; for the uncached case, cycles from
@@ -1166,6 +1499,22 @@ Performance targets
      - Cycles from the last payload read beat of a job to its completion
        record's write address, at 180 cycles' latency, with no verifier
        backlog
+
+The lane floor is measured with no load running. Two cases fall short of the
+targets or have no figure yet:
+
+* While a load runs, a store write that has waited 16 cycles holds off the
+  requests of its bank for one cycle. A bank that four lanes share at every
+  position has no idle cycle, so each lane gets 15 of every 64 cycles there
+  and can fall to 0.25 × 15/16 = 0.234 bytes per cycle. This is a bound, not
+  a measurement, and the target has no exemption for loads. The load case of
+  ``perf_floor`` (``make test``) measures it against 0.25. It has not run on
+  the version-2 verifier.
+* A lane loses a few cycles at a job start and at a change of slot, which on
+  short jobs is a share of the floor (c / (4N + c) for a loss of c cycles on
+  N-byte jobs). ``perf_floor`` measures it on 64-byte jobs that alternate
+  between two slots whose columns overlap, on one aimed bank. It has not run,
+  so no figure is stated.
 
 The dispatcher picks at most one job a cycle. A malformed job completes from
 the pick, while a lane job also needs a context lookup, so lane jobs start at
