@@ -57,50 +57,50 @@ module ppk_rsm
   localparam int unsigned LOAD_CMD_W = $bits(load_cmd_t);
 
   // Slot table
-  ppk_slot_state_e [          SLOTS-1:0]              slot_state;
-  logic            [          SLOTS-1:0][EPOCH_W-1:0] slot_epoch;
-  logic            [          SLOTS-1:0][COUNT_W-1:0] slot_count;
-  ppk_load_error_e [          SLOTS-1:0]              slot_error;
-  logic                                               load_accept;
-  logic            [          SLOTS-1:0]              slot_used;
+  ppk_slot_state_e  [          SLOTS-1:0]                  slot_state;
+  logic             [          SLOTS-1:0][    EPOCH_W-1:0] slot_epoch;
+  logic             [          SLOTS-1:0][    COUNT_W-1:0] slot_count;
+  ppk_load_error_e  [          SLOTS-1:0]                  slot_error;
+  logic                                                    load_accept;
+  logic             [          SLOTS-1:0]                  slot_used;
 
   // Load queue and regions
-  load_cmd_t                                          cmd_push;
-  load_cmd_t                                          cmd_head;
+  load_cmd_t                                               cmd_push;
+  load_cmd_t                                               cmd_head;
   // One entry per loading slot, so the queue never refuses a push
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                               cmd_in_ready;
+  logic                                                    cmd_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                               cmd_head_valid;
+  logic                                                    cmd_head_valid;
   // Occupancy is not needed beyond the valid
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [$clog2(SLOTS+1)-1:0]              cmd_count;
+  logic             [$clog2(SLOTS+1)-1:0]                  cmd_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [          SLOTS-1:0][       31:0] lit_region_q;
-  logic            [          SLOTS-1:0][       31:0] rule_region_q;
+  logic             [          SLOTS-1:0][           31:0] lit_region_q;
+  logic             [          SLOTS-1:0][           31:0] rule_region_q;
 
   // Loader
-  logic                                               load_start_ready;
-  logic                                               load_table_wr_valid;
-  logic                                               table_load_wr_ready;
-  logic            [   TABLE_ADDR_W-1:0]              load_table_wr_addr;
-  logic            [         WORD_W-1:0]              load_table_wr_data;
-  logic                                               load_done_valid;
-  logic            [         SLOT_W-1:0]              load_done_slot;
-  ppk_load_error_e                                    load_done_error;
-  logic            [               31:0]              load_done_key;
-  logic            [                3:0]              load_done_index_rows_log2;
-  logic                                               load_busy;
+  logic                                                    load_start_ready;
+  logic                                                    load_table_wr_valid;
+  logic                                                    table_load_wr_ready;
+  logic             [   TABLE_ADDR_W-1:0]                  load_table_wr_addr;
+  logic             [         WORD_W-1:0]                  load_table_wr_data;
+  logic                                                    load_done_valid;
+  logic             [         SLOT_W-1:0]                  load_done_slot;
+  ppk_load_error_e                                         load_done_error;
+  logic             [               31:0]                  load_done_key;
+  ppk_index_class_t [    LEN_CLASSES-1:0]                  load_done_index_class;
+  logic                                                    load_busy;
 
   // Fill
-  logic                                               fill_table_rd_valid;
-  logic            [   TABLE_ADDR_W-1:0]              fill_table_rd_addr;
-  logic            [         WORD_W-1:0]              table_read_data;
-  logic                                               fill_busy;
+  logic                                                    fill_table_rd_valid;
+  logic             [   TABLE_ADDR_W-1:0]                  fill_table_rd_addr;
+  logic             [         WORD_W-1:0]                  table_read_data;
+  logic                                                    fill_busy;
 
   // Layout
-  logic            [          SLOTS-1:0][       31:0] layout_key_q;
-  logic            [          SLOTS-1:0][        3:0] layout_rows_log2_q;
+  logic             [          SLOTS-1:0][           31:0] layout_key_q;
+  ppk_index_class_t [          SLOTS-1:0][LEN_CLASSES-1:0] layout_class_q;
 
   ppk_rsm_slots #(
       .SLOT_COUNT(SLOTS),
@@ -163,37 +163,37 @@ module ppk_rsm
   end
 
   ppk_rsm_load u_load (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .rsm_load_start_valid         (cmd_head_valid),
-      .load_rsm_start_ready         (load_start_ready),
-      .rsm_load_start_slot          (cmd_head.slot),
-      .rsm_load_start_addr          (cmd_head.addr),
-      .rsm_load_start_len           (cmd_head.len),
-      .rsm_load_lit_region          (lit_region_q),
-      .rsm_load_rule_region         (rule_region_q),
-      .rsm_load_slot_used           (slot_used),
-      .rsm_axi_rd_req_valid         (rsm_axi_rd_req_valid),
-      .axi_rsm_rd_req_ready         (axi_rsm_rd_req_ready),
-      .rsm_axi_rd_req               (rsm_axi_rd_req),
-      .axi_rsm_rd_resp_valid        (axi_rsm_rd_resp_valid),
-      .rsm_axi_rd_resp_ready        (rsm_axi_rd_resp_ready),
-      .axi_rsm_rd_resp              (axi_rsm_rd_resp),
-      .rsm_verify_store_wr_valid    (rsm_verify_store_wr_valid),
-      .verify_rsm_store_wr_ready    (verify_rsm_store_wr_ready),
-      .rsm_verify_store_wr          (rsm_verify_store_wr),
-      .load_table_wr_valid          (load_table_wr_valid),
-      .table_load_wr_ready          (table_load_wr_ready),
-      .load_table_wr_addr           (load_table_wr_addr),
-      .load_table_wr_data           (load_table_wr_data),
-      .load_rsm_done_valid          (load_done_valid),
-      .load_rsm_done_slot           (load_done_slot),
-      .load_rsm_done_error          (load_done_error),
-      .load_rsm_done_key            (load_done_key),
-      .load_rsm_done_index_rows_log2(load_done_index_rows_log2),
-      .load_rsm_read_error          (rsm_csr_load_error),
-      .load_rsm_error_addr          (rsm_csr_error_addr),
-      .load_rsm_busy                (load_busy)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rsm_load_start_valid     (cmd_head_valid),
+      .load_rsm_start_ready     (load_start_ready),
+      .rsm_load_start_slot      (cmd_head.slot),
+      .rsm_load_start_addr      (cmd_head.addr),
+      .rsm_load_start_len       (cmd_head.len),
+      .rsm_load_lit_region      (lit_region_q),
+      .rsm_load_rule_region     (rule_region_q),
+      .rsm_load_slot_used       (slot_used),
+      .rsm_axi_rd_req_valid     (rsm_axi_rd_req_valid),
+      .axi_rsm_rd_req_ready     (axi_rsm_rd_req_ready),
+      .rsm_axi_rd_req           (rsm_axi_rd_req),
+      .axi_rsm_rd_resp_valid    (axi_rsm_rd_resp_valid),
+      .rsm_axi_rd_resp_ready    (rsm_axi_rd_resp_ready),
+      .axi_rsm_rd_resp          (axi_rsm_rd_resp),
+      .rsm_verify_store_wr_valid(rsm_verify_store_wr_valid),
+      .verify_rsm_store_wr_ready(verify_rsm_store_wr_ready),
+      .rsm_verify_store_wr      (rsm_verify_store_wr),
+      .load_table_wr_valid      (load_table_wr_valid),
+      .table_load_wr_ready      (table_load_wr_ready),
+      .load_table_wr_addr       (load_table_wr_addr),
+      .load_table_wr_data       (load_table_wr_data),
+      .load_rsm_done_valid      (load_done_valid),
+      .load_rsm_done_slot       (load_done_slot),
+      .load_rsm_done_error      (load_done_error),
+      .load_rsm_done_key        (load_done_key),
+      .load_rsm_done_index_class(load_done_index_class),
+      .load_rsm_read_error      (rsm_csr_load_error),
+      .load_rsm_error_addr      (rsm_csr_error_addr),
+      .load_rsm_busy            (load_busy)
   );
 
   ppk_rsm_fill u_fill (
@@ -228,11 +228,11 @@ module ppk_rsm
   // Record the layout of a loaded slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      layout_key_q <= '0;
-      layout_rows_log2_q <= '0;
+      layout_key_q   <= '0;
+      layout_class_q <= '0;
     end else if (load_done_valid && (load_done_error == LOAD_OK)) begin
-      layout_key_q[load_done_slot] <= load_done_key;
-      layout_rows_log2_q[load_done_slot] <= load_done_index_rows_log2;
+      layout_key_q[load_done_slot]   <= load_done_key;
+      layout_class_q[load_done_slot] <= load_done_index_class;
     end
   end
 
@@ -245,10 +245,8 @@ module ppk_rsm
                                             (slot_state[slot] == SLOT_DRAINING);
     assign rsm_verify_layout[slot].key = layout_key_q[slot];
     assign rsm_verify_layout[slot].lit_base = lit_region_q[slot][LIT_ADDR_W-1:0];
-    assign rsm_verify_layout[slot].index_rows_log2 = layout_rows_log2_q[slot];
     assign rsm_verify_layout[slot].rule_base = rule_region_q[slot][RULE_ADDR_W-1:0];
-    assign rsm_verify_layout[slot].lit_blocks = lit_region_q[slot][16+STORE_BANK_W+:STORE_BLOCK_W];
-    assign rsm_verify_layout[slot].rule_blocks = rule_region_q[slot][16+STORE_BANK_W+:STORE_BLOCK_W];
+    assign rsm_verify_layout[slot].index_class = layout_class_q[slot];
   end
 
   assign rsm_csr_idle = !load_busy && !cmd_head_valid && !fill_busy;

@@ -46,14 +46,14 @@ module ppk_rsm_load
     output logic [      WORD_W-1:0] load_table_wr_data,
 
     // Load result
-    output logic                             load_rsm_done_valid,
-    output logic            [    SLOT_W-1:0] load_rsm_done_slot,
-    output ppk_load_error_e                  load_rsm_done_error,
-    output logic            [          31:0] load_rsm_done_key,
-    output logic            [           3:0] load_rsm_done_index_rows_log2,
-    output logic                             load_rsm_read_error,
-    output logic            [AXI_ADDR_W-1:0] load_rsm_error_addr,
-    output logic                             load_rsm_busy
+    output logic                               load_rsm_done_valid,
+    output logic             [     SLOT_W-1:0] load_rsm_done_slot,
+    output ppk_load_error_e                    load_rsm_done_error,
+    output logic             [           31:0] load_rsm_done_key,
+    output ppk_index_class_t [LEN_CLASSES-1:0] load_rsm_done_index_class,
+    output logic                               load_rsm_read_error,
+    output logic             [ AXI_ADDR_W-1:0] load_rsm_error_addr,
+    output logic                               load_rsm_busy
 );
 
   localparam int unsigned BURST_BEATS = 8;
@@ -65,6 +65,8 @@ module ppk_rsm_load
   localparam int unsigned CREDIT_W = $clog2(BUFFER_BEATS + 1);
   localparam int unsigned OFFSET_W = $clog2(TABLE_WORDS);
   localparam int unsigned REGION_W = 17;
+  localparam int unsigned COLUMN_W = STORE_BANK_W + 3;
+  localparam int unsigned LINE_WORDS = STORE_BANKS;
 
   typedef enum logic [2:0] {
     PHASE_IDLE   = 3'd0,
@@ -82,88 +84,90 @@ module ppk_rsm_load
     logic [15:0] base;
   } region_t;
 
-  phase_e                             phase_q;
-  logic            [      SLOT_W-1:0] slot_q;
-  logic            [            26:0] image_beats_q;
-  region_t                            lit_region_q;
-  region_t                            rule_region_q;
-  ppk_load_error_e                    error_q;
+  phase_e                                  phase_q;
+  logic                 [      SLOT_W-1:0] slot_q;
+  logic                 [            26:0] image_beats_q;
+  region_t                                 lit_region_q;
+  region_t                                 rule_region_q;
+  ppk_load_error_e                         error_q;
 
   // Issue state
-  logic                               issuing_q;
-  logic            [  AXI_ADDR_W-1:0] issue_addr_q;
-  logic            [     BEATS_W-1:0] issue_left_q;
-  logic            [    CREDIT_W-1:0] credit_q;
-  logic            [     BEATS_W-1:0] pending_q;
-  logic                               req_valid_q;
-  ppk_rd_req_t                        req_q;
-  logic            [             3:0] burst_room;
-  logic            [             3:0] burst_beats;
-  logic                               launch;
-  logic            [  AXI_ADDR_W-9:0] page_next_q;
-  logic                               page_ready_q;
-  logic            [             8:0] page_offset_next;
-  logic                               req_accept;
+  logic                                    issuing_q;
+  logic                 [  AXI_ADDR_W-1:0] issue_addr_q;
+  logic                 [     BEATS_W-1:0] issue_left_q;
+  logic                 [    CREDIT_W-1:0] credit_q;
+  logic                 [     BEATS_W-1:0] pending_q;
+  logic                                    req_valid_q;
+  ppk_rd_req_t                             req_q;
+  logic                 [             3:0] burst_room;
+  logic                 [             3:0] burst_beats;
+  logic                                    launch;
+  logic                 [  AXI_ADDR_W-9:0] page_next_q;
+  logic                                    page_ready_q;
+  logic                 [             8:0] page_offset_next;
+  logic                                    req_accept;
 
   // Receive state
-  logic                               resp_accept;
-  logic            [  AXI_ADDR_W-1:0] receive_addr_q;
-  logic                               read_error_q;
-  logic                               read_error_pulse_q;
-  logic            [  AXI_ADDR_W-1:0] error_addr_q;
+  logic                                    resp_accept;
+  logic                 [  AXI_ADDR_W-1:0] receive_addr_q;
+  logic                                    read_error_q;
+  logic                                    read_error_pulse_q;
+  logic                 [  AXI_ADDR_W-1:0] error_addr_q;
 
   // Beat buffer
-  logic            [    BUFFER_W-1:0] buffer_write_ptr_q;
-  logic            [    BUFFER_W-1:0] buffer_read_ptr_q;
-  logic            [    CREDIT_W-1:0] buffer_count_q;
-  logic                               buffer_read;
-  logic                               buffer_read_q;
-  logic            [      WORD_W-1:0] buffer_read_data;
-  logic                               head_valid;
-  logic                               head_pop;
-  logic            [      WORD_W-1:0] head_data;
-  logic            [             1:0] head_count;
+  logic                 [    BUFFER_W-1:0] buffer_write_ptr_q;
+  logic                 [    BUFFER_W-1:0] buffer_read_ptr_q;
+  logic                 [    CREDIT_W-1:0] buffer_count_q;
+  logic                                    buffer_read;
+  logic                                    buffer_read_q;
+  logic                 [      WORD_W-1:0] buffer_read_data;
+  logic                                    head_valid;
+  logic                                    head_pop;
+  logic                 [      WORD_W-1:0] head_data;
+  logic                 [             1:0] head_count;
   // Reads are issued only with room counted, so the head never refuses
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                               head_in_ready;
+  logic                                    head_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Header checks
-  // The reserved header field is ignored
+  // The reserved header fields are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  ppk_image_hdr_t                     header_q;
+  ppk_image_hdr_t                          header_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               magic_bad_q;
-  logic                               count_bad_q;
-  logic                               length_bad_q;
-  logic                               fit_bad_q;
-  logic                               overlap_bad_q;
-  logic                               magic_bad;
-  logic                               count_bad;
-  logic                               length_bad;
-  logic                               fit_bad;
-  logic                               overlap_bad;
-  logic            [    REGION_W+1:0] image_total;
-  logic                               start_length_ok;
+  logic                                    magic_bad_q;
+  logic                                    count_bad_q;
+  logic                                    length_bad_q;
+  logic                                    fit_bad_q;
+  logic                                    overlap_bad_q;
+  logic                                    magic_bad;
+  logic                                    count_bad;
+  logic                                    length_bad;
+  logic                                    fit_bad;
+  logic                                    overlap_bad;
+  logic                                    words_bad;
+  logic                                    layout_bad;
+  ppk_index_class_hdr_t [ LEN_CLASSES-1:0] header_class;
+  logic                 [    REGION_W+1:0] image_total;
+  logic                                    start_length_ok;
 
   // Section writers
-  logic            [    OFFSET_W-1:0] table_offset_q;
-  logic            [TABLE_ADDR_W-1:0] table_addr_q;
-  logic            [    OFFSET_W-1:0] approx_end_q;
-  logic                               table_need_beat;
-  logic                               table_write;
-  logic                               store_valid_q;
-  ppk_store_wr_t                      store_q;
-  logic                               store_load;
-  logic                               store_rule_q;
-  logic            [ RULE_ADDR_W-1:0] store_offset_q;
-  logic            [ RULE_ADDR_W-1:0] store_base;
-  logic            [STORE_BLOCK_W-1:0] store_blocks;
-  logic            [            15:0] store_left_q;
-  logic                               drained;
+  logic                 [    OFFSET_W-1:0] table_offset_q;
+  logic                 [TABLE_ADDR_W-1:0] table_addr_q;
+  logic                 [    OFFSET_W-1:0] approx_end_q;
+  logic                                    table_need_beat;
+  logic                                    table_write;
+  logic                                    store_valid_q;
+  ppk_store_wr_t                           store_q;
+  logic                                    store_load;
+  logic                                    store_rule_q;
+  logic                 [ RULE_ADDR_W-1:0] store_offset_q;
+  logic                 [ RULE_ADDR_W-1:0] store_base;
+  logic                 [            15:0] store_left_q;
+  logic                                    drained;
 
-  logic                               done_valid_q;
-  ppk_load_error_e                    done_error_q;
+  logic                                    done_valid_q;
+  ppk_load_error_e                         done_error_q;
 
   assign load_rsm_start_ready = (phase_q == PHASE_IDLE);
   assign load_rsm_busy = (phase_q != PHASE_IDLE);
@@ -232,8 +236,9 @@ module ppk_rsm_load
                                               fit_bad_q || overlap_bad_q)) || read_error_q) begin
       issuing_q <= 1'b0;
     end else if (launch) begin
-      issue_addr_q <= {page_offset_next[8] ? page_next_q : issue_addr_q[AXI_ADDR_W-1:8],
-                       page_offset_next[7:0]};
+      issue_addr_q <= {
+        page_offset_next[8] ? page_next_q : issue_addr_q[AXI_ADDR_W-1:8], page_offset_next[7:0]
+      };
       issue_left_q <= issue_left_q - BEATS_W'(burst_beats);
     end
   end
@@ -332,12 +337,17 @@ module ppk_rsm_load
   always_comb begin
     logic [REGION_W-1:0] lit_end;
     logic [REGION_W-1:0] rule_end;
-    magic_bad = (header_q.magic != IMAGE_MAGIC) || (header_q.version != 32'd1);
+    magic_bad = (header_q.magic != IMAGE_MAGIC) || (header_q.version != 32'(IMAGE_VERSION));
+    words_bad = !((header_q.lit_words < 16'(LINE_WORDS)) ||
+                  ((header_q.lit_words[STORE_BANK_W-1:0] == '0) &&
+                   (header_q.lit_words <= 16'(LIT_STORE_WORDS)))) ||
+                !((header_q.rule_words < 16'(LINE_WORDS)) ||
+                  ((header_q.rule_words[STORE_BANK_W-1:0] == '0) &&
+                   (header_q.rule_words <= 16'(RULE_STORE_WORDS))));
     count_bad = (header_q.literal_count > 16'd8192) ||
                 (header_q.rule_count == '0) || (header_q.rule_count > 16'd4096) ||
-                (header_q.approx_count > 16'(APPROX_LITS)) ||
-                (header_q.index_rows_log2 > 16'd11) || (header_q.rule_words == '0) ||
-                ({1'b0, header_q.lit_words} < (REGION_W'(1) << header_q.index_rows_log2[3:0]));
+                (header_q.approx_count > 16'(APPROX_LITS)) || (header_q.rule_words == '0) ||
+                words_bad || layout_bad;
     image_total = (REGION_W + 2)'(1 + TABLE_FIXED) + (REGION_W + 2)'({header_q.approx_count, 1'b0}) +
                   (REGION_W + 2)'(header_q.lit_words) + (REGION_W + 2)'(header_q.rule_words);
     length_bad = (27'(image_total) != image_beats_q);
@@ -364,6 +374,53 @@ module ppk_rsm_load
                  (REGION_W'(other_rule.base) < rule_end);
       if (rsm_load_slot_used[slot] && (slot_q != SLOT_W'(slot)) && (lit_hit || rule_hit)) begin
         overlap_bad = 1'b1;
+      end
+    end
+  end
+
+  // Check the index layout of every present length class
+  assign header_class = header_q.index_class;
+
+  always_comb begin
+    logic [LEN_CLASSES-1:0][COLUMN_W-1:0] share_end;
+    logic [LEN_CLASSES-1:0]               present;
+    layout_bad = 1'b0;
+    for (int cls = 0; cls < LEN_CLASSES; cls++) begin
+      // The reserved bits of a layout are ignored
+      /* verilator lint_off UNUSEDSIGNAL */
+      ppk_index_class_hdr_t                layout;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic                 [COLUMN_W-1:0] share_width;
+      logic                 [COLUMN_W-1:0] share_mask;
+      logic                 [         3:0] lines_log2;
+      logic                 [  REGION_W:0] last_row_word;
+      layout = header_class[cls];
+      present[cls] = layout.present;
+      share_width = COLUMN_W'(1) << layout.columns_log2;
+      share_mask = share_width - 1'b1;
+      share_end[cls] = COLUMN_W'(layout.first_column) + share_width;
+      lines_log2 = layout.rows_log2 - 4'(layout.columns_log2);
+      last_row_word = (((REGION_W + 1)'(1) << lines_log2) - 1'b1) << STORE_BANK_W;
+      last_row_word = last_row_word + (REGION_W + 1)'(share_end[cls]) - 1'b1;
+      // A zero row count fails the column checks, so it needs no compare of its own
+      if (layout.present &&
+          ((layout.rows_log2 > 4'(INDEX_ROWS_LOG2_MAX)) ||
+           (layout.columns_log2 == '0) || (4'(layout.columns_log2) > layout.rows_log2) ||
+           ((COLUMN_W'(layout.first_column) & share_mask) != '0) ||
+           (share_end[cls] > COLUMN_W'(STORE_BANKS)) ||
+           (last_row_word >= (REGION_W + 1)'(header_q.lit_words)))) begin
+        layout_bad = 1'b1;
+      end
+    end
+
+    // Refuse overlapping shares
+    for (int first = 0; first < LEN_CLASSES; first++) begin
+      for (int second = 0; second < LEN_CLASSES; second++) begin
+        if ((second > first) && present[first] && present[second] &&
+            (COLUMN_W'(header_class[first].first_column) < share_end[second]) &&
+            (COLUMN_W'(header_class[second].first_column) < share_end[first])) begin
+          layout_bad = 1'b1;
+        end
       end
     end
   end
@@ -413,15 +470,13 @@ module ppk_rsm_load
     end
   end
 
-  // Place each word in its region by the image key
+  // Write image word w at region word w
   assign store_base = RULE_ADDR_W'(store_rule_q ? rule_region_q.base : lit_region_q.base);
-  assign store_blocks = STORE_BLOCK_W'((store_rule_q ? rule_region_q.words : lit_region_q.words) >>
-                                       STORE_BANK_W);
 
   always_ff @(posedge clk) begin
     if (store_load) begin
       store_q.store <= ppk_store_e'(store_rule_q ? STORE_RULE : STORE_LIT);
-      store_q.addr  <= store_base + store_place(store_offset_q, store_blocks, header_q.key);
+      store_q.addr  <= store_base + store_offset_q;
       store_q.data  <= head_data;
     end
   end
@@ -515,15 +570,15 @@ module ppk_rsm_load
             phase_q <= PHASE_DRAIN;
           end else if (store_load) begin
             if (store_left_q == 16'd1) begin
-              store_rule_q <= 1'b1;
+              store_rule_q   <= 1'b1;
               store_offset_q <= '0;
-              store_left_q <= header_q.rule_words;
+              store_left_q   <= header_q.rule_words;
               if (store_rule_q) begin
                 phase_q <= PHASE_FINISH;
               end
             end else begin
               store_offset_q <= store_offset_q + 1'b1;
-              store_left_q <= store_left_q - 1'b1;
+              store_left_q   <= store_left_q - 1'b1;
             end
           end
         end
@@ -556,9 +611,16 @@ module ppk_rsm_load
   end
 
   assign load_rsm_done_valid = done_valid_q;
-  assign load_rsm_done_slot = slot_q;
+  assign load_rsm_done_slot  = slot_q;
   assign load_rsm_done_error = done_error_q;
-  assign load_rsm_done_key = header_q.key;
-  assign load_rsm_done_index_rows_log2 = header_q.index_rows_log2[3:0];
+  assign load_rsm_done_key   = header_q.key;
+
+  // Pass the class layouts on in the slot's form
+  for (genvar cls = 0; cls < LEN_CLASSES; cls++) begin : g_class
+    assign load_rsm_done_index_class[cls].present = header_class[cls].present;
+    assign load_rsm_done_index_class[cls].first_column = header_class[cls].first_column;
+    assign load_rsm_done_index_class[cls].columns_log2 = header_class[cls].columns_log2;
+    assign load_rsm_done_index_class[cls].rows_log2 = header_class[cls].rows_log2;
+  end
 
 endmodule

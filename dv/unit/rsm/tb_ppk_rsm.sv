@@ -255,28 +255,62 @@ module tb_ppk_rsm;
     return {8{image[7:0], 8'h5A, 16'(beat)}};
   endfunction
 
-  // Write an image into memory at a beat index
+  function automatic ppk_index_class_hdr_t class_layout(
+      input logic present, input int unsigned rows_log2, input int unsigned columns_log2,
+      input int unsigned first_column);
+    ppk_index_class_hdr_t layout;
+    layout = '0;
+    layout.present = present;
+    layout.rows_log2 = 4'(rows_log2);
+    layout.columns_log2 = 3'(columns_log2);
+    layout.first_column = 6'(first_column);
+    return layout;
+  endfunction
+
+  // Place two-byte rows in columns 0 and 1 and four-to-seven-byte rows in columns 4 to 7, inside
+  // a partial line of 8 words
+  function automatic ppk_index_class_hdr_t [LEN_CLASSES-1:0] small_layout();
+    ppk_index_class_hdr_t [LEN_CLASSES-1:0] layout;
+    layout = '0;
+    layout[LEN_CLASS_2] = class_layout(1'b1, 1, 1, 0);
+    layout[LEN_CLASS_MID] = class_layout(1'b1, 2, 2, 4);
+    return layout;
+  endfunction
+
+  function automatic ppk_image_hdr_t image_header(
+      input logic [31:0] key, input int unsigned approx, input int unsigned lit_words,
+      input int unsigned rule_words, input ppk_index_class_hdr_t [LEN_CLASSES-1:0] layout);
+    ppk_image_hdr_t header;
+    header = '0;
+    header.magic = IMAGE_MAGIC;
+    header.version = 32'(IMAGE_VERSION);
+    header.key = key;
+    header.literal_count = 16'd12;
+    header.rule_count = 16'd5;
+    header.approx_count = 16'(approx);
+    header.lit_words = 16'(lit_words);
+    header.rule_words = 16'(rule_words);
+    header.index_class = layout;
+    return header;
+  endfunction
+
+  // Write a header and the pattern beats that follow it into memory at a beat index
+  task automatic write_image(input int unsigned first, input int unsigned image,
+                             input ppk_image_hdr_t header, input int unsigned beats);
+    memory[first] = header;
+    for (int unsigned beat = 1; beat < beats; beat++) begin
+      memory[first+beat] = pattern(image, beat);
+    end
+  endtask
+
   task automatic build_image(input int unsigned first, input int unsigned image,
                              input logic [31:0] key, input int unsigned approx,
                              input int unsigned lit_words, input int unsigned rule_words,
                              input logic [31:0] magic);
     ppk_image_hdr_t header;
-    int unsigned    beats;
-    header = '0;
+    header = image_header(key, approx, lit_words, rule_words, small_layout());
     header.magic = magic;
-    header.version = 32'd1;
-    header.key = key;
-    header.literal_count = 16'd12;
-    header.rule_count = 16'd5;
-    header.approx_count = 16'(approx);
-    header.index_rows_log2 = 16'd2;
-    header.lit_words = 16'(lit_words);
-    header.rule_words = 16'(rule_words);
-    beats = 1 + 192 + 2 * approx + lit_words + rule_words;
-    memory[first] = header;
-    for (int unsigned beat = 1; beat < beats; beat++) begin
-      memory[first+beat] = pattern(image, beat);
-    end
+    write_image(first, image, header, 1 + 192 + 2 * approx + lit_words + rule_words);
   endtask
 
   function automatic logic [31:0] region(input int unsigned base, input int unsigned words);
@@ -288,21 +322,18 @@ module tb_ppk_rsm;
     return 32'((1 + 192 + 2 * approx + lit_words + rule_words) * WORD_BYTES);
   endfunction
 
-  // Check the store words a load sent, each placed in its region by the key
+  // Check the store words a load sent, image word w at region base plus w
   task automatic check_stores(input int unsigned first_log, input int unsigned image,
                               input int unsigned approx, input int unsigned lit_base,
                               input int unsigned lit_words, input int unsigned rule_base,
-                              input int unsigned rule_words, input logic [31:0] key,
-                              input int unsigned lit_region_words,
-                              input int unsigned rule_region_words);
+                              input int unsigned rule_words);
     int unsigned   bad;
     ppk_store_wr_t entry;
     bad = 0;
     for (int unsigned word = 0; word < lit_words + rule_words; word++) begin
       entry = store_log[(first_log+word)%LOG_DEPTH];
       if (word < lit_words) begin
-        if ((entry.store != STORE_LIT) || (entry.addr != RULE_ADDR_W'(lit_base) + store_place(
-            RULE_ADDR_W'(word), STORE_BLOCK_W'(lit_region_words / STORE_BANKS), key)) ||
+        if ((entry.store != STORE_LIT) || (entry.addr != RULE_ADDR_W'(lit_base + word)) ||
             (entry.data != pattern(
                 image, 193 + 2 * approx + word
             ))) begin
@@ -310,9 +341,7 @@ module tb_ppk_rsm;
         end
       end else begin
         if ((entry.store != STORE_RULE) ||
-            (entry.addr != RULE_ADDR_W'(rule_base) + store_place(
-                RULE_ADDR_W'(word - lit_words), STORE_BLOCK_W'(rule_region_words / STORE_BANKS),
-                key)) ||
+            (entry.addr != RULE_ADDR_W'(rule_base + word - lit_words)) ||
             (entry.data != pattern(
                 image, 193 + 2 * approx + word
             ))) begin
@@ -326,6 +355,41 @@ module tb_ppk_rsm;
                entry.data[31:0]);
     end
     check(bad == 0, $sformatf("store words of image %0d (%0d wrong)", image, bad));
+  endtask
+
+  // Compare a slot's layout with the header it was loaded from
+  function automatic logic layout_matches(input int slot, input logic [31:0] key,
+                                          input int unsigned lit_base, input int unsigned rule_base,
+                                          input ppk_index_class_hdr_t [LEN_CLASSES-1:0] layout);
+    logic                               same;
+    ppk_index_class_t [LEN_CLASSES-1:0] loaded;
+    loaded = rsm_verify_layout[slot].index_class;
+    same = rsm_verify_layout[slot].active && (rsm_verify_layout[slot].key == key) &&
+        (rsm_verify_layout[slot].lit_base == LIT_ADDR_W'(lit_base)) &&
+        (rsm_verify_layout[slot].rule_base == RULE_ADDR_W'(rule_base));
+    for (int cls = 0; cls < LEN_CLASSES; cls++) begin
+      if ((loaded[cls].present != layout[cls].present) ||
+          (loaded[cls].rows_log2 != layout[cls].rows_log2) ||
+          (loaded[cls].columns_log2 != layout[cls].columns_log2) ||
+          (loaded[cls].first_column != layout[cls].first_column)) begin
+        same = 1'b0;
+      end
+    end
+    return same;
+  endfunction
+
+  // Load a header that must fail with BAD_COUNT before any store write
+  task automatic count_case(input ppk_image_hdr_t header, input string what);
+    int unsigned first_log;
+    write_image(800, 3, header, 1 + 192 + 8 + 4);
+    first_log = store_count;
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd800 * WORD_BYTES, image_bytes(0, 8, 4), region(300, 16
+            ), region(100, 8));
+    wait_settled(2);
+    check(
+        (rsm_all_slot_status[2].state == SLOT_FREE) &&
+          (rsm_all_slot_status[2].error == LOAD_BAD_COUNT) && (store_count == first_log),
+        $sformatf("%s refused with BAD_COUNT (error %0d)", what, rsm_all_slot_status[2].error));
   endtask
 
   // Fill a lane bank and compare it with the image
@@ -375,7 +439,9 @@ module tb_ppk_rsm;
   endtask
 
   initial begin
-    int unsigned first_log;
+    int unsigned                            first_log;
+    ppk_image_hdr_t                         header;
+    ppk_index_class_hdr_t [LEN_CLASSES-1:0] layout;
     passed = 0;
     failed = 0;
     req_head = 0;
@@ -426,14 +492,8 @@ module tb_ppk_rsm;
           (rsm_all_slot_status[0].error == LOAD_OK) && (rsm_all_slot_status[0].epoch == 8'd1),
         "slot 0 active with epoch 1");
     check(store_count - first_log == 12, "slot 0 sent 12 store words");
-    check_stores(first_log, 1, 3, 100, 8, 40, 4, 32'hC0FFEE01, 16, 8);
-    check(
-        rsm_verify_layout[0].active && (rsm_verify_layout[0].key == 32'hC0FFEE01) &&
-          (rsm_verify_layout[0].lit_base == 12'd100) && (rsm_verify_layout[0].rule_base == 14'd40) &&
-          (rsm_verify_layout[0].index_rows_log2 == 4'd2) &&
-          (rsm_verify_layout[0].lit_blocks == STORE_BLOCK_W'(16 / STORE_BANKS)) &&
-          (rsm_verify_layout[0].rule_blocks == STORE_BLOCK_W'(8 / STORE_BANKS)),
-        "slot 0 layout");
+    check_stores(first_log, 1, 3, 100, 8, 40, 4);
+    check(layout_matches(0, 32'hC0FFEE01, 100, 40, small_layout()), "slot 0 layout");
     check(outstanding_max > 8, $sformatf("several bursts in flight (%0d beats)", outstanding_max));
     command(0, SLOT_CMD_LOAD, MEM_BASE, image_bytes(3, 8, 4), region(100, 16), region(40, 8));
     check(
@@ -506,12 +566,48 @@ module tb_ppk_rsm;
             ), region(100, 8));
     wait_settled(2);
     check(rsm_all_slot_status[2].error == LOAD_BAD_MAGIC, "bad magic refused");
+    header = image_header(32'h00000003, 0, 8, 4, small_layout());
+    header.version = 32'd1;
+    write_image(800, 3, header, 1 + 192 + 8 + 4);
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd800 * WORD_BYTES, image_bytes(0, 8, 4), region(300, 16
+            ), region(100, 8));
+    wait_settled(2);
+    check(rsm_all_slot_status[2].error == LOAD_BAD_MAGIC, "version 1 image refused with BAD_MAGIC");
+
+    $display("word counts and class layouts");
     build_image(800, 3, 32'h00000003, 0, 2, 4, IMAGE_MAGIC);
     command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd800 * WORD_BYTES, image_bytes(0, 2, 4), region(300, 16
             ), region(100, 8));
     wait_settled(2);
     check(rsm_all_slot_status[2].error == LOAD_BAD_COUNT,
-          "index larger than the literal words refused");
+          "index rows past the literal words refused");
+    count_case(image_header(32'h3, 0, 100, 4, small_layout()),
+               "literal words neither below 64 nor whole lines");
+    count_case(image_header(32'h3, 0, 65 * 64, 4, small_layout()), "65 literal lines");
+    count_case(image_header(32'h3, 0, 8, 100, small_layout()),
+               "rule words neither below 64 nor whole lines");
+    count_case(image_header(32'h3, 0, 8, 257 * 64, small_layout()), "257 rule lines");
+    count_case(image_header(32'h3, 0, 8, 0, small_layout()), "no rule words");
+    layout = small_layout();
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 0, 0, 2);
+    count_case(image_header(32'h3, 0, 8, 4, layout), "a class of one row");
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 1, 0, 2);
+    count_case(image_header(32'h3, 0, 128, 4, layout), "a class in one column");
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 1, 2, 8);
+    count_case(image_header(32'h3, 0, 64, 4, layout), "more columns than rows");
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 2, 2, 10);
+    count_case(image_header(32'h3, 0, 64, 4, layout), "a first column off its alignment");
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 1, 1, 4);
+    count_case(image_header(32'h3, 0, 64, 4, layout), "two overlapping shares");
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 3, 1, 8);
+    count_case(image_header(32'h3, 0, 128, 4, layout), "a last row on the third of two lines");
+    layout = '0;
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 12, 6, 0);
+    count_case(image_header(32'h3, 0, 4096, 4, layout), "a class of 2^12 rows");
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 8, 7, 0);
+    count_case(image_header(32'h3, 0, 4096, 4, layout), "a share past column 63");
+    layout = small_layout();
+    count_case(image_header(32'h3, 0, 7, 4, layout), "a last row on the eighth of seven words");
 
     $display("read error");
     build_image(1200, 4, 32'h00000004, 1, 8, 4, IMAGE_MAGIC);
@@ -553,6 +649,30 @@ module tb_ppk_rsm;
     wait_settled(1);
     check((rsm_all_slot_status[1].state == SLOT_ACTIVE) && (rsm_all_slot_status[1].epoch == 8'd2),
           "second load of slot 1 has epoch 2");
+
+    $display("whole lines at bases off the bank grid");
+    layout = '0;
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 2, 1, 62);
+    layout[LEN_CLASS_LONG].reserved = 2'b11;
+    layout[LEN_CLASS_3] = class_layout(1'b1, 1, 1, 0);
+    layout[LEN_CLASS_MID] = class_layout(1'b0, 15, 7, 63);
+    header = image_header(32'h5EED0006, 0, 128, 64, layout);
+    header.reserved = 16'hFFFF;
+    write_image(2000, 6, header, 1 + 192 + 128 + 64);
+    first_log = store_count;
+    command(6, SLOT_CMD_LOAD, MEM_BASE + 64'd2000 * WORD_BYTES, image_bytes(0, 128, 64), region(
+            1000, 128), region(3001, 64));
+    wait_settled(6);
+    check(
+        (rsm_all_slot_status[6].state == SLOT_ACTIVE) && (rsm_all_slot_status[6].error == LOAD_OK),
+        $sformatf(
+        "two-line image with its last row in the last word loaded (error %0d)",
+        rsm_all_slot_status[6].error
+        ));
+    check(store_count - first_log == 192, "slot 6 sent 192 store words");
+    check_stores(first_log, 6, 0, 1000, 128, 3001, 64);
+    check(layout_matches(6, 32'h5EED0006, 1000, 3001, layout), "slot 6 layout");
+    fill_and_check(1, 6, 1'b0, 6, 0);
 
     repeat (10) @(negedge clk);
     check(rsm_csr_idle, "idle at the end");
