@@ -1051,6 +1051,10 @@ read step is a ``ppk_verify_read``:
      - 6
      - 6
 
+An item holds its place for at least five cycles, from its push to its pop,
+so four places would pass only 0.8 items a cycle, and the steps keep eight
+(six in the fanout).
+
 A port is bound to one bank while it holds reads, and it keeps its lane's
 reads for that bank in a two-deep FIFO (positions p and p + 1), so it keeps
 requesting at a busy bank across two positions. A step never binds two
