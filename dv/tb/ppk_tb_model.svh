@@ -16,10 +16,13 @@
   int                region_lit_count [SLOTS];
   int                region_rule_first [SLOTS];
   int                region_rule_count [SLOTS];
+  int                region_serial;
+  bit                placement_checked [int];
 
   initial begin
     for (int s = 0; s < SLOTS; s++) region_lit_count[s] = 0;
     for (int s = 0; s < SLOTS; s++) region_rule_count[s] = 0;
+    region_serial = 0;
     for (int f = 0; f < REF_FLOWS; f++) begin
       ref_flow_id[f] = -1;
       ref_deferred[f] = 0;
@@ -152,6 +155,31 @@
     u_sb.sb_set_match_limit(limit);
   endtask
 
+  // Check the bank placement of a built image and fail the test on a violation
+  function automatic void tb_check_placement(input ppk_ruleset rs, input string what);
+    string violation;
+    violation = rs.check_placement();
+    placement_checked[rs.index] = 1;
+    if (violation != "")
+      tb_error($sformatf("%s: placement check of the image failed: %s", what, violation));
+    else if (tb_verbose)
+      tb_note($sformatf("%s: placement check passed, key 0x%08h, %0d literal lines, %0d rule lines", what,
+                        rs.key_used(), rs.lit_lines(), rs.rule_lines()));
+  endfunction
+
+  // Build a ruleset and check its image; returns the builder's refusal, or ""
+  function automatic string tb_build(input ppk_ruleset rs, input string what);
+    string message;
+    message = rs.build();
+    if (message != "") begin
+      tb_note($sformatf("%s: image builder refused the ruleset: %s", what, message));
+      placement_checked.delete(rs.index);
+      return message;
+    end
+    tb_check_placement(rs, what);
+    return "";
+  endfunction
+
   // Build if needed, write the image and LOAD it; expected is the SL_ERROR code
   task automatic tb_load_regions(input int slot, input ppk_ruleset rs, input int lit_first,
                                  input int lit_count, input int rule_first, input int rule_count,
@@ -162,12 +190,15 @@
     int beats;
     int epoch_before;
     if (rs.image_size() == 0) begin
-      message = rs.build();
+      message = tb_build(rs, $sformatf("slot %0d", slot));
       if (message != "") begin
         tb_error($sformatf("image builder refused the ruleset for slot %0d: %s", slot, message));
         return;
       end
     end
+
+    // Check every image that reaches the engine, also one built by the test itself
+    if (!placement_checked.exists(rs.index)) tb_check_placement(rs, $sformatf("slot %0d", slot));
     image = IMAGE_AREA + IMAGE_STRIDE * slot + 64'h10_0000 * 8 * ($urandom_range(1, 0));
     beats = rs.image_size() / 32;
     for (int b = 0; b < beats; b++) u_mem.write_word(image + 32 * b, rs.image_beat(b), '1);
@@ -248,6 +279,25 @@
     return start;
   endfunction
 
+  // First free word of a region whose base is not a multiple of 64, so that region word
+  // w and store word w fall in different banks. An image too large for any such base
+  // takes the first fit.
+  function automatic int tb_region_base(input int slot, input bit literal, input int need,
+                                        input int store_words);
+    int start;
+    int residue;
+    start = tb_find_region(slot, literal, need + 63);
+    if (start + need + 63 > store_words) begin
+      start = tb_find_region(slot, literal, need);
+      if (start % 64 == 0)
+        tb_note($sformatf("slot %0d: %s region at word %0d, a multiple of 64, because no other base fits",
+                          slot, literal ? "literal" : "rule", start));
+      return start;
+    end
+    residue = 1 + (7 * slot + 11 * region_serial + (literal ? 0 : 29)) % 63;
+    return start + (residue - start % 64 + 64) % 64;
+  endfunction
+
   // Load into regions of exactly the size the image needs
   task automatic tb_load(input int slot, input ppk_ruleset rs);
     string message;
@@ -256,15 +306,22 @@
     int lit_first;
     int rule_first;
     if (rs.image_size() == 0) begin
-      message = rs.build();
-      if (message != "") tb_error($sformatf("image builder refused the ruleset: %s", message));
+      message = tb_build(rs, $sformatf("slot %0d", slot));
+      if (message != "") begin
+        tb_error($sformatf("image builder refused the ruleset for slot %0d: %s", slot, message));
+        return;
+      end
     end
-    lit_count = (rs.lit_words > 0) ? rs.lit_words : 1;
-    rule_count = (rs.rule_words > 0) ? rs.rule_words : 1;
-    lit_first = tb_find_region(slot, 1, lit_count);
-    rule_first = tb_find_region(slot, 0, rule_count);
+    lit_count = (rs.lit_words() > 0) ? rs.lit_words() : 1;
+    rule_count = (rs.rule_words() > 0) ? rs.rule_words() : 1;
+    lit_first = tb_region_base(slot, 1, lit_count, ppk_pkg::LIT_STORE_WORDS);
+    rule_first = tb_region_base(slot, 0, rule_count, ppk_pkg::RULE_STORE_WORDS);
+    region_serial++;
     if (lit_first + lit_count > ppk_pkg::LIT_STORE_WORDS || rule_first + rule_count > ppk_pkg::RULE_STORE_WORDS)
       tb_error($sformatf("no free store region for slot %0d", slot));
+    if (tb_verbose)
+      tb_note($sformatf("slot %0d: literal words %0d to %0d, rule words %0d to %0d", slot, lit_first,
+                        lit_first + lit_count - 1, rule_first, rule_first + rule_count - 1));
     tb_load_regions(slot, rs, lit_first, lit_count, rule_first, rule_count, LOAD_OK, 1);
   endtask
 

@@ -319,10 +319,10 @@
       rule.add(tb_spread_literal(2 * r + 1, 16));
       big.add(rule);
     end
-    text = big.build();
+    text = tb_build(big, "largest ruleset");
     if (text != "") tb_error($sformatf("builder refused the largest ruleset: %s", text));
     tb_note($sformatf("image %0d bytes, %0d literal words, %0d rule words", big.image_size(),
-                      big.lit_words, big.rule_words));
+                      big.lit_words(), big.rule_words()));
     tb_load_regions(0, big, 0, 4096, 0, 8192, LOAD_OK, 1);
     for (int i = 0; i < 8; i++) begin
       tb_random_payload(400, "abcdefgh");
@@ -334,7 +334,7 @@
 
     tb_note("loads that must be refused");
     little = tb_signature_set(4, 32'hD213_0002);
-    text = little.build();
+    text = tb_build(little, "little ruleset");
     tb_load_regions(1, little, 4000, 64, 8192, 64, LOAD_REGION_OVERLAP, 1);
     tb_load_regions(1, little, 100, 64, 100, 64, LOAD_REGION_OVERLAP, 1);
     tb_load_regions(0, little, 0, 64, 8192, 64, LOAD_BUSY, 1);
@@ -727,15 +727,15 @@
     for (int s = 0; s < 2; s++) begin
       tb_note($sformatf("building set %0d: 4,096 rules of four components", s));
       rs = hitless_set(s);
-      text = rs.build();
+      text = tb_build(rs, $sformatf("set %0d", s));
       if (text != "") tb_error($sformatf("builder refused set %0d: %s", s, text));
-      tb_note($sformatf("set %0d: %0d literal words, %0d rule words", s, rs.lit_words,
-                        rs.rule_words));
-      if (rs.rule_words != 8192)
+      tb_note($sformatf("set %0d: %0d literal words, %0d rule words", s, rs.lit_words(),
+                        rs.rule_words()));
+      if (rs.rule_words() != 8192)
         tb_error($sformatf("set %0d needs %0d rule words, not the 8,192 of its region", s,
-                           rs.rule_words));
+                           rs.rule_words()));
       sets[s] = rs;
-      set_words[s] = rs.lit_words;
+      set_words[s] = rs.lit_words();
     end
     lit_words = set_words[0];
     if (set_words[1] != lit_words || 2 * lit_words > ppk_pkg::LIT_STORE_WORDS)
