@@ -15,7 +15,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             perf_scan perf_floor perf_switch perf_latency hang ctx_no_victim approx_refill \
             restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair \
             malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full \
-            result_error_formed release_order desc_error dr52
+            result_error_formed release_order desc_error dr52 php_ruleset slot_change approx_one_byte
 
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window

@@ -250,6 +250,7 @@ module ppk_tb_top;
   `include "ppk_tb_env.svh"
   `include "ppk_tb_jobs.svh"
   `include "ppk_tb_model.svh"
+  `include "ppk_tb_image.svh"
   `include "ppk_test_regs.svh"
   `include "ppk_test_reset.svh"
   `include "ppk_test_match.svh"
@@ -264,6 +265,7 @@ module ppk_tb_top;
   `include "ppk_test_cover.svh"
   `include "ppk_test_record.svh"
   `include "ppk_test_fetch.svh"
+  `include "ppk_test_verifier.svh"
 
   task automatic tb_finish();
     int total;
@@ -346,6 +348,9 @@ module ppk_tb_top;
   `PPK_TEST(release_order)
   `PPK_TEST(desc_error)
   `PPK_TEST(dr52)
+  `PPK_TEST(php_ruleset)
+  `PPK_TEST(slot_change)
+  `PPK_TEST(approx_one_byte)
 
   initial begin
     int seed_state;
