@@ -15,7 +15,8 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             perf_scan perf_floor perf_switch perf_latency hang ctx_no_victim approx_refill \
             restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair \
             malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full \
-            result_error_formed release_order desc_error dr52 php_ruleset slot_change approx_one_byte
+            result_error_formed release_order desc_error dr52 php_ruleset slot_change approx_one_byte \
+            perf_floor_load
 
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
@@ -44,9 +45,11 @@ DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
 #                   targets in the simulator, but have not run there since the verifier,
 #                   tracker, context load and scan rate changes (perf_switch and perf_latency
 #                   pass in Verilator)
+#   perf_floor_load: a LOAD's forced write takes a bank that four lanes share fully one
+#                   cycle in 16, so a lane can fall to 0.234 bytes per cycle there
 DV_KNOWN_ISSUES := verilator/full/perf_scan verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
-                   icarus/full/perf_latency
+                   icarus/full/perf_latency team/full/perf_floor_load
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
@@ -59,6 +62,11 @@ DV_TB_DEPS := $(DV_TB_FILES) $(wildcard $(DV_ROOT)/dv/tb/*.svh $(DV_ROOT)/dv/tes
 DV_RTL_DEPS := $(wildcard $(DV_ROOT)/rtl/core/*.sv $(DV_ROOT)/rtl/prim/*.sv $(DV_ROOT)/rtl/check/*.sv \
                           $(DV_ROOT)/rtl/*.f)
 DV_INCLUDES := +incdir+$(DV_ROOT)/dv/tb +incdir+$(DV_ROOT)/dv/tests
+
+# Hierarchical name of the literal store's grant bits, [bank][lane], for the grant share
+# of perf_floor; empty leaves the probe out, and the cases that need it fail
+DV_LIT_GRANT ?=
+DV_DEFINES := $(if $(DV_LIT_GRANT),+define+PPK_TB_LIT_GRANT=$(DV_LIT_GRANT))
 
 # Compile the full model with optimization in pieces the C++ compiler can take. Merged
 # conditions and unrolled loops leave a few functions of megabytes each, which split no
@@ -137,13 +145,13 @@ $(DV_BUILD)/%/rtl.f: $(DV_RTL_DEPS) $(DV_MK)
 $(DV_BUILD)/verilator/full/sim: $(DV_BUILD)/verilator/rtl.f $(DV_TB_DEPS)
 	@echo "verilator: building the full testbench"
 	@mkdir -p $(dir $@)
-	@verilator $(DV_VERILATOR_FLAGS) -Mdir $(dir $@)obj -o ../sim -j $(DV_JOBS) -f $< $(DV_INCLUDES) \
+	@verilator $(DV_VERILATOR_FLAGS) $(DV_DEFINES) -Mdir $(dir $@)obj -o ../sim -j $(DV_JOBS) -f $< $(DV_INCLUDES) \
 	  $(DV_TB_FILES) > $(dir $@)build.log 2>&1 || { echo "verilator: build failed, see $(dir $@)build.log"; exit 1; }
 
 $(DV_BUILD)/verilator/reduced/sim: $(DV_BUILD)/verilator/rtl.f $(DV_TB_DEPS)
 	@echo "verilator: building the reduced testbench"
 	@mkdir -p $(dir $@)
-	@verilator $(DV_VERILATOR_FLAGS) +define+PPK_REDUCED -Mdir $(dir $@)obj -o ../sim -j $(DV_JOBS) -f $< \
+	@verilator $(DV_VERILATOR_FLAGS) $(DV_DEFINES) +define+PPK_REDUCED -Mdir $(dir $@)obj -o ../sim -j $(DV_JOBS) -f $< \
 	  $(DV_INCLUDES) $(DV_TB_FILES) > $(dir $@)build.log 2>&1 \
 	  || { echo "verilator: reduced build failed, see $(dir $@)build.log"; exit 1; }
 
@@ -160,13 +168,13 @@ $(DV_BUILD)/verilator/%.result: $(DV_BUILD)/verilator/$$(dir $$*)sim
 $(DV_BUILD)/icarus/full/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_TB_DEPS)
 	@echo "icarus: building the full testbench"
 	@mkdir -p $(dir $@)
-	@iverilog -g2012 -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) $(DV_TB_FILES) \
+	@iverilog -g2012 $(DV_DEFINES:+define+%=-D%) -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) $(DV_TB_FILES) \
 	  > $(dir $@)build.log 2>&1 || { echo "icarus: build failed, see $(dir $@)build.log"; exit 1; }
 
 $(DV_BUILD)/icarus/reduced/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_TB_DEPS)
 	@echo "icarus: building the reduced testbench"
 	@mkdir -p $(dir $@)
-	@iverilog -g2012 -DPPK_REDUCED -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) \
+	@iverilog -g2012 $(DV_DEFINES:+define+%=-D%) -DPPK_REDUCED -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) \
 	  $(DV_TB_FILES) > $(dir $@)build.log 2>&1 || { echo "icarus: reduced build failed, see $(dir $@)build.log"; exit 1; }
 
 # A run is stopped after DV_ICARUS_LIMIT seconds of wall time and fails. Six hours cover
@@ -188,13 +196,13 @@ $(DV_BUILD)/icarus/%.result: $(DV_BUILD)/icarus/$$(dir $$*)sim.vvp
 	else echo FAIL > $@; echo "icarus $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
 
 # The team simulator compiles and runs in one step, from random start state
-$(DV_BUILD)/team/full/files.f: $(DV_BUILD)/team/rtl.f
+$(DV_BUILD)/team/full/files.f: $(DV_BUILD)/team/rtl.f $(DV_MK)
 	@mkdir -p $(dir $@)
-	@{ cat $<; echo $(DV_INCLUDES) $(DV_TB_FILES) | tr ' ' '\n'; } > $@
+	@{ $(if $(DV_DEFINES),echo $(DV_DEFINES);) cat $<; echo $(DV_INCLUDES) $(DV_TB_FILES) | tr ' ' '\n'; } > $@
 
-$(DV_BUILD)/team/reduced/files.f: $(DV_BUILD)/team/rtl.f
+$(DV_BUILD)/team/reduced/files.f: $(DV_BUILD)/team/rtl.f $(DV_MK)
 	@mkdir -p $(dir $@)
-	@{ echo +define+PPK_REDUCED; cat $<; echo $(DV_INCLUDES) $(DV_TB_FILES) | tr ' ' '\n'; } > $@
+	@{ $(if $(DV_DEFINES),echo $(DV_DEFINES);) echo +define+PPK_REDUCED; cat $<; echo $(DV_INCLUDES) $(DV_TB_FILES) | tr ' ' '\n'; } > $@
 
 $(DV_BUILD)/team/%.result: $(DV_BUILD)/team/$$(dir $$*)files.f $(DV_TB_DEPS)
 	@test -n "$(TEAM_SIM)" || { echo "TEAM_SIM is not set"; echo FAIL > $@; exit 1; }

@@ -251,6 +251,7 @@ module ppk_tb_top;
   `include "ppk_tb_jobs.svh"
   `include "ppk_tb_model.svh"
   `include "ppk_tb_image.svh"
+  `include "ppk_tb_probe.svh"
   `include "ppk_test_regs.svh"
   `include "ppk_test_reset.svh"
   `include "ppk_test_match.svh"
@@ -351,6 +352,7 @@ module ppk_tb_top;
   `PPK_TEST(php_ruleset)
   `PPK_TEST(slot_change)
   `PPK_TEST(approx_one_byte)
+  `PPK_TEST(perf_floor_load)
 
   initial begin
     int seed_state;

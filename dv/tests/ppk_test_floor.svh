@@ -2,12 +2,9 @@
 
   localparam int FLOOR_BYTES = 1000;
   localparam int FLOOR_JOBS_PER_LANE = 2;
-  localparam int FLOOR_ROWS_LOG2 = 9;
-  localparam int FLOOR_AIMED_PER_END = 2;
-  localparam int FLOOR_AIMED_LEN = 32;
+  localparam int FLOOR_AIMED_BANK = 40;
 
   real floor_lowest;
-  real floor_aimed_lowest;
 
   // Pattern p alternates two letters, phase 1 being the second. The letters are
   // chosen so that the linear index hash puts no two pattern ends in one row.
@@ -99,24 +96,6 @@
     return value;
   endfunction
 
-  function automatic int floor_row(input ppk_bytes bytes, input bit [31:0] key);
-    return int'(ppk_rule_pkg::index_hash(floor_value(bytes), ppk_rule_pkg::len_class_of(bytes.size()), key))
-           % (1 << FLOOR_ROWS_LOG2);
-  endfunction
-
-  // Bank of a word of a literal region, placed by the image key as the stores place it.
-  // The placement comes from the design package, whose store_place the unit tests check.
-  function automatic int floor_bank(input int first, input int words, input int offset, input bit [31:0] key);
-    logic [ppk_pkg::RULE_ADDR_W-1:0] base;
-    logic [ppk_pkg::RULE_ADDR_W-1:0] place;
-    logic [ppk_pkg::STORE_BLOCK_W-1:0] blocks;
-    base = first;
-    place = offset;
-    blocks = words / ppk_pkg::STORE_BANKS;
-    place = ppk_pkg::store_place(place, blocks, key);
-    return int'(ppk_pkg::store_bank(base + place));
-  endfunction
-
   // Candidate stream: every length class fires at every position
   function automatic ppk_ruleset floor_candidates();
     ppk_ruleset rs;
@@ -133,171 +112,79 @@
     return rs;
   endfunction
 
-  // Index reads: each fired class needs its row and the next, two rows of 4 and 1
+  // Row hash of the specification without the key and class terms, which only XOR a
+  // constant into every row of a class
+  function automatic bit [11:0] floor_row_hash(input bit [31:0] value);
+    return value[11:0] ^ value[23:12] ^ {4'd0, value[31:24]} ^ {value[7:0], 4'd0};
+  endfunction
+
+  // Index reads: each class fires with a target and four decoys tied to its row under every
+  // key, so every lookup reads the target's row and the next. Decoys of 8 bytes keep the
+  // target's bytes 5 to 8 from the end, which makes their row difference independent of
+  // the key.
   function automatic ppk_ruleset floor_index_reads();
     ppk_ruleset rs;
+    ppk_bytes target;
     ppk_bytes decoy;
-    int rows [LANES*6];
-    bit [31:0] key;
     bit [31:0] value;
-    bit clash;
+    int lengths [4];
     int length;
+    int low;
     int found;
     int id;
-    int count;
-    count = LANES * 6;
-
-    // Pick a key under which no two target rows meet or touch
-    key = 32'hF200_0000;
-    do begin
-      key++;
-      clash = 0;
-      for (int t = 0; t < count; t++) rows[t] = floor_row(floor_pattern(t / 6, 2 + (t % 6) / 2, t % 2), key);
-      for (int t = 0; t < count; t++)
-        for (int u = 0; u < count; u++)
-          if (t != u && (rows[t] == rows[u] || (rows[t] + 1) % (1 << FLOOR_ROWS_LOG2) == rows[u])) clash = 1;
-    end while (clash && key < 32'hF200_0400);
-    rs = new(key);
-    rs.index_rows_log2 = FLOOR_ROWS_LOG2;
-
-    // Lead a rule with each target and give its row four decoys
+    int t;
+    rs = new(32'hF200_0001);
+    lengths = '{2, 3, 4, 8};
     id = 0;
-    for (int t = 0; t < count; t++) begin
-      length = 2 + (t % 6) / 2;
-      floor_rule2(rs, id, floor_pattern(t / 6, length, t % 2), floor_byte(8'hF0 + t / 8), 40);
-      id++;
-      found = 0;
-      for (int n = 0; n < 65536 && found < 4; n++) begin
-        value = 0;
-        for (int jj = 0; jj < length; jj++) value[8*jj+:8] = floor_decoy_byte(t, n, jj);
-        if (floor_is_letter(value[7:0]) || floor_is_letter(value[15:8])) continue;
-        if (int'(ppk_rule_pkg::index_hash(value, ppk_rule_pkg::len_class_of(length), key)) % (1 << FLOOR_ROWS_LOG2) == rows[t]) begin
-          decoy = new();
-          for (int jj = length - 1; jj >= 0; jj--) decoy.push(floor_decoy_byte(t, n, jj));
-          floor_rule1(rs, id, decoy);
+    t = 0;
+    for (int lane = 0; lane < LANES; lane++)
+      for (int phase = 0; phase < 2; phase++)
+        for (int c = 0; c < 4; c++) begin
+          length = lengths[c];
+          low = (length < 4) ? length : 4;
+          target = floor_pattern(lane, length, phase);
+          floor_rule2(rs, id, target, floor_byte(8'hF0 + t / 8), 40);
           id++;
-          found++;
+
+          // Decoys differ from the target in its last low bytes only
+          found = 0;
+          for (int n = 0; n < 65536 && found < 4; n++) begin
+            value = 0;
+            for (int jj = 0; jj < low; jj++) value[8*jj+:8] = floor_decoy_byte(t, n, jj);
+            if (value[7:0] < 8'h80 && value[15:8] < 8'h80) continue;
+            if (floor_row_hash(value) != floor_row_hash(floor_value(target))) continue;
+            decoy = new();
+            for (int i = 0; i < length - low; i++) decoy.push(target.get(i));
+            for (int jj = low - 1; jj >= 0; jj--) decoy.push(value[8*jj+:8]);
+            floor_rule1(rs, id, decoy);
+            id++;
+            found++;
+          end
+          if (found < 4) tb_error($sformatf("lane floor, index rows: only %0d decoys for target %0d", found, t));
+          t++;
         end
-      end
-    end
     return rs;
   endfunction
 
-  // Aimed literal word reads: two one-word literals per pattern end share their last
-  // four bytes, each in a word that the key places in bank 0, with pads moving them
-  // there. This is the known weakness of a payload built with the key.
-  function automatic ppk_ruleset floor_aimed();
-    ppk_ruleset rs;
-    ppk_bytes target;
-    ppk_bytes pad;
-    int rows [LANES*2];
-    int starts [LANES*2*FLOOR_AIMED_PER_END];
-    bit [31:0] key;
-    bit clash;
-    bit forbidden;
-    int row_fill [1 << FLOOR_ROWS_LOG2];
+  // Count the targets of the index case whose lookup reads two rows, from the image
+  function automatic int floor_two_row_targets(input ppk_ruleset rs);
+    int lengths [4];
     int count;
-    int blocks;
-    int granule;
-    int word;
-    int need;
-    int take;
-    int id;
-    int pad_serial;
-    count = LANES * 2 * FLOOR_AIMED_PER_END;
-    key = 32'hF300_0000;
-    do begin
-      key++;
-      clash = 0;
-      for (int g = 0; g < LANES * 2; g++) rows[g] = floor_row(floor_pattern(g / 2, 4, g % 2), key);
-      for (int g = 0; g < LANES * 2; g++)
-        for (int h = 0; h < LANES * 2; h++)
-          if (g != h && (rows[g] == rows[h] || (rows[g] + 1) % (1 << FLOOR_ROWS_LOG2) == rows[h]
-                         || (rows[h] + 1) % (1 << FLOOR_ROWS_LOG2) == rows[g]))
-            clash = 1;
-    end while (clash && key < 32'hF300_0400);
-    rs = new(key);
-    rs.index_rows_log2 = FLOOR_ROWS_LOG2;
-    for (int r = 0; r < (1 << FLOOR_ROWS_LOG2); r++) row_fill[r] = 0;
-    for (int g = 0; g < LANES * 2; g++) begin
-      row_fill[rows[g]] = 4;
-      row_fill[(rows[g] + 1) % (1 << FLOOR_ROWS_LOG2)] = 4;
-    end
-
-    // Find the words of bank 0 under the key for a region of whole blocks. The region
-    // size enters the placement, so grow it until the last target fits.
-    blocks = (1 << FLOOR_ROWS_LOG2) / ppk_pkg::STORE_BANKS + 1;
-    forever begin
-      word = 1 << FLOOR_ROWS_LOG2;
-      for (int t = 0; t < count; t++) begin
-        while (word < ppk_pkg::STORE_BANKS * blocks
-               && floor_bank(0, ppk_pkg::STORE_BANKS * blocks, word, key) != 0)
-          word++;
-        starts[t] = word;
-        word += 1;
-      end
-      if (starts[count - 1] < ppk_pkg::STORE_BANKS * blocks) break;
-      blocks++;
-
-      // Return the ruleset without rules when the store is too small, so that the builder refuses it
-      if (blocks > ppk_pkg::LIT_STORE_WORDS / ppk_pkg::STORE_BANKS) begin
-        tb_error("lane floor, aimed word reads: the literal store has too few words in bank 0");
-        return rs;
-      end
-    end
-    tb_note($sformatf("lane floor, aimed word reads: last aimed literal at word %0d of a %0d-word region",
-                      starts[count - 1], ppk_pkg::STORE_BANKS * blocks));
-
-    granule = 4 * (1 << FLOOR_ROWS_LOG2);
-    id = 0;
-    pad_serial = 0;
-    for (int t = 0; t <= count; t++) begin
-      need = (t < count) ? 4 * starts[t] - granule : 4 * ppk_pkg::STORE_BANKS * blocks - granule;
-
-      // Pad with literals of whole granules in rows that stay below four entries.
-      // A pad over 40 bytes must not cross a second word boundary, or the builder
-      // skips granules before it.
-      while (need > 0) begin
-        take = (granule % 4 == 0) ? 8 : 4 - granule % 4;
-        if (take > need) take = need;
-        do begin
-          pad = floor_never(3 + pad_serial % 8, pad_serial / 8, 8 * take);
-          pad_serial++;
-          forbidden = row_fill[floor_row(pad, key)] >= 3;
-        end while (forbidden);
-        row_fill[floor_row(pad, key)]++;
-        floor_rule1(rs, id, pad);
-        id++;
-        need -= take;
-        granule += take;
-      end
-      if (t == count) break;
-
-      // Add the target: marked bytes, then nine bytes of the pattern
-      target = new();
-      target.push(8'hC0 | 8'(t));
-      while (target.size() < FLOOR_AIMED_LEN - 9) target.push(8'hE5);
-      target.append(floor_pattern(t / (2 * FLOOR_AIMED_PER_END), 9, (t / FLOOR_AIMED_PER_END) % 2), 0, 9);
-      floor_rule1(rs, id, target);
-      id++;
-      granule = 4 * starts[t] + FLOOR_AIMED_LEN / 8;
-    end
-    return rs;
-  endfunction
-
-  // Count the aimed literals of an image that start a word in bank 0
-  function automatic int floor_bank_zero_starts(input ppk_ruleset rs, input int lit_first);
-    bit [255:0] beat;
+    int c;
+    int row;
     bit [63:0] entry;
-    int count;
+    bit [63:0] head;
+    bit [63:0] previous;
+    lengths = '{2, 3, 4, 8};
     count = 0;
-    for (int e = 0; e < 4 * (1 << rs.index_rows_log2); e++) begin
-      beat = rs.image_beat(rs.lit_beat() + e / 4);
-      entry = beat[64*(e%4)+:64];
-      if (entry[6:1] == 6'(FLOOR_AIMED_LEN - 1) && entry[33:32] == 2'd0
-          && floor_bank(lit_first, rs.lit_words, int'(entry[45:32]) / 4, rs.key) == 0)
-        count++;
-    end
+    for (int lane = 0; lane < LANES; lane++)
+      for (int phase = 0; phase < 2; phase++)
+        for (int k = 0; k < 4; k++) begin
+          if (!tb_find_entry(rs, floor_pattern(lane, lengths[k], phase), c, row, entry)) continue;
+          head = tb_index_entry(rs, c, row, 0);
+          previous = tb_index_entry(rs, c, (row + (1 << tb_class_rows_log2(rs, c)) - 1) % (1 << tb_class_rows_log2(rs, c)), 0);
+          if (head[0] || previous[0]) count++;
+        end
     return count;
   endfunction
 
@@ -358,25 +245,51 @@
     return rs;
   endfunction
 
-  // Literal store words: a literal of 40 pattern bytes, held in two words, ends at
-  // every position
+  // Literal store words: a literal of 64 pattern bytes and one that differs only in its
+  // first byte share a fingerprint, so both are examined at every position, 16 granules
+  // in four words
   function automatic ppk_ruleset floor_lit_words();
     ppk_ruleset rs;
+    ppk_bytes twin;
     int id;
     rs = new(32'hF800_0001);
     id = 0;
     for (int lane = 0; lane < LANES; lane++)
       for (int phase = 0; phase < 2; phase++) begin
-        floor_rule_kind(rs, id, floor_pattern(lane, 40, phase), LIT_EXACT);
-        id++;
+        floor_rule_kind(rs, id, floor_pattern(lane, 64, phase), LIT_EXACT);
+        twin = floor_pattern(lane, 64, phase);
+        twin.set(0, 8'hE0 + 8'(2 * lane + phase));
+        floor_rule_kind(rs, id + 1, twin, LIT_EXACT);
+        id += 2;
       end
+    return rs;
+  endfunction
+
+  // Aimed word reads: two 32-byte literals per pattern end share their last eight bytes,
+  // and the region base puts the column that holds most of their words on bank 0
+  function automatic ppk_ruleset floor_aimed();
+    ppk_ruleset rs;
+    ppk_bytes target;
+    int id;
+    rs = new(32'hF300_0001);
+    id = 0;
+    for (int lane = 0; lane < LANES; lane++)
+      for (int phase = 0; phase < 2; phase++)
+        for (int k = 0; k < 2; k++) begin
+          target = new();
+          target.push(8'hC0 | 8'(id));
+          while (target.size() < 32 - 9) target.push(8'hE5);
+          target.append(floor_pattern(lane, 9, phase), 0, 9);
+          floor_rule1(rs, id, target);
+          id++;
+        end
     return rs;
   endfunction
 
   // Build a ruleset one past a limit and check that the builder names the limit
   function automatic void floor_refuse(input string limit, input ppk_ruleset rs);
     string message;
-    message = rs.build();
+    message = tb_build(rs, {"lane floor, builder limits, ", limit});
     if (message.len() < limit.len() || message.substr(0, limit.len() - 1) != limit)
       tb_error($sformatf("lane floor, builder limits: %s not refused, builder said \"%s\"", limit, message));
     else
@@ -386,6 +299,7 @@
   // Rulesets one past each per-position limit
   function automatic void floor_limits();
     ppk_ruleset rs;
+    ppk_bytes twin;
     rs = floor_examined();
     floor_rule_kind(rs, 900, floor_pattern(0, 12, 0), LIT_EXACT);
     floor_refuse("literals examined at one position", rs);
@@ -395,9 +309,13 @@
     floor_refuse("verifier items at one position", rs);
 
     rs = new(32'hF900_0001);
-    floor_rule_kind(rs, 0, floor_pattern(0, 40, 0), LIT_EXACT);
-    floor_rule_kind(rs, 1, floor_pattern(0, 4, 0), LIT_EXACT);
-    floor_refuse("literal store words at one position", rs);
+    floor_rule_kind(rs, 0, floor_pattern(0, 64, 0), LIT_EXACT);
+    for (int k = 1; k < 3; k++) begin
+      twin = floor_pattern(0, 64, 0);
+      twin.set(0, 8'hE0 + 8'(k));
+      floor_rule_kind(rs, k, twin, LIT_EXACT);
+    end
+    floor_refuse("literal store words read at one position", rs);
 
     rs = new(32'hF900_0002);
     for (int r = 0; r < 3; r++) begin
@@ -406,7 +324,7 @@
       floor_rule_kind(rs, 20 + r, floor_pattern(0, 3, 0), LIT_EXACT);
       floor_rule_kind(rs, 30 + r, floor_pattern(0, 4, 0), LIT_EXACT);
     end
-    floor_refuse("rule store words at one position", rs);
+    floor_refuse("rule store words read at one position", rs);
   endfunction
 
   // Twelve component events per position, each adding an end to a live entry
@@ -425,60 +343,59 @@
     return rs;
   endfunction
 
-  // Load a case into the slot, run one job per lane at once and check each lane's rate
-  // An aimed case reports its rate beside the floor and is not held to it. With one
-  // payload every lane scans lane 0's pattern.
-  task automatic floor_case(input string name, input int slot, input ppk_ruleset rs, input bit aimed = 0,
-                            input bit one_payload = 0);
-    string message;
+  // Slot, payload and job length of each lane's jobs in a run
+  int       floor_slot [LANES];
+  ppk_bytes floor_payload [LANES];
+  int       floor_job_bytes;
+  int       floor_jobs_per_lane;
+  bit       floor_scanning;
+
+  function automatic void floor_report(input string name, input real value, input string target);
+    $display("PERF %s: %0.3f bytes per cycle (target %s)", name, value, target);
+  endfunction
+
+  // Run the queued jobs of every lane at once and check each lane's rate. Returns the
+  // lowest lane rate, and prints the aimed bank's grant share per lane when one is named.
+  task automatic floor_run(input string name, input int aimed_bank, input bit against_floor,
+                           output real lowest);
     longint unsigned total_bytes;
     longint unsigned total_scan;
     longint unsigned busy;
+    longint unsigned granted;
     ppk_bytes pattern;
     int first_job;
     int job;
-    int bank_zero;
+    int count;
     real rate;
 
-    message = rs.build();
-    if (message != "") begin
-      tb_error($sformatf("lane floor, %s: image builder refused the ruleset: %s", name, message));
-      return;
-    end
-    tb_note($sformatf("lane floor, %s: %0d rules, %0d literal words, %0d rule words, key 0x%08h",
-                      name, rs.num_rules(), rs.lit_words, rs.rule_words, rs.key));
-    tb_load_regions(slot, rs, 0, rs.lit_words, 0, rs.rule_words, LOAD_OK, 1);
-
-    // Check from the image that every aimed literal starts in bank 0
-    if (aimed) begin
-      bank_zero = floor_bank_zero_starts(rs, 0);
-      tb_note($sformatf("lane floor, %s: %0d of %0d aimed literals start in bank 0", name,
-                        bank_zero, 2 * FLOOR_AIMED_PER_END * LANES));
-      if (bank_zero != 2 * FLOOR_AIMED_PER_END * LANES)
-        tb_error($sformatf("lane floor, %s: only %0d aimed literals start in bank 0", name, bank_zero));
-    end
-
-    // Queue two jobs per lane so that every lane scans, each job on its own pattern
+    // Queue every job before the doorbells, so that every lane scans
     tb_hold_doorbell = 1;
     first_job = int'(tb_job_serial % JOBS);
-    for (int j = 0; j < FLOOR_JOBS_PER_LANE * LANES; j++) begin
-      pattern = floor_pattern(one_payload ? 0 : j % LANES, FLOOR_BYTES, 1);
-      tb_payload_len = FLOOR_BYTES;
-      for (int i = 0; i < FLOOR_BYTES; i++) tb_payload[i] = pattern.get(i);
+    count = floor_jobs_per_lane * LANES;
+    for (int j = 0; j < count; j++) begin
+      pattern = floor_payload[j % LANES];
+      tb_payload_len = floor_job_bytes;
+      for (int i = 0; i < floor_job_bytes; i++) tb_payload[i] = pattern.get(i % pattern.size());
       js_segments = 1;
-      tb_submit(j % LANES, 32'(2400 + 8 * slot + j), slot, tb_slot_epoch[slot], 3, 32'd0, 16, job);
+      tb_submit(j % LANES, 32'(2400 + j), floor_slot[j % LANES], tb_slot_epoch[floor_slot[j % LANES]], 3,
+                32'd0, 16, job);
       tb_job_defaults();
     end
     tb_hold_doorbell = 0;
     perf_counters_clear();
+    probe_clear(aimed_bank);
     tb_doorbells();
-    tb_drain(1000000, {"lane floor jobs, ", name});
+    floor_scanning = 1;
+    tb_drain(2000000, {"lane floor jobs, ", name});
+    floor_scanning = 0;
+    probe_stop();
     perf_counters_read({"lane floor, ", name});
 
     // Share the bytes out by scan cycles and divide by the cycles each lane worked
     total_bytes = 0;
     total_scan = 0;
-    for (int j = first_job; j < first_job + FLOOR_JOBS_PER_LANE * LANES; j++) total_bytes += job_scanned[j % JOBS];
+    lowest = 1.0e9;
+    for (int j = first_job; j < first_job + count; j++) total_bytes += job_scanned[j % JOBS];
     for (int lane = 0; lane < LANES; lane++) total_scan += lane_state_cycles(lane, LS_SCAN);
     for (int lane = 0; lane < LANES; lane++) begin
       busy = lane_state_cycles(lane, LS_SCAN) + lane_state_cycles(lane, LS_REPLAY)
@@ -486,45 +403,360 @@
              + lane_state_cycles(lane, LS_TRACKER);
       if (lane_state_cycles(lane, LS_SCAN) == 0 || total_scan == 0) begin
         tb_error($sformatf("lane floor, %s: lane %0d scanned nothing", name, lane));
+        lowest = 0.0;
         continue;
       end
       rate = real'(total_bytes) * real'(lane_state_cycles(lane, LS_SCAN)) / real'(total_scan) / real'(busy);
-      if (aimed) begin
-        if (rate < floor_aimed_lowest) floor_aimed_lowest = rate;
-        perf_report($sformatf("lane floor, %s, lane %0d", name, lane), rate, "bytes per cycle",
-                    "none, payload aimed with the key");
-        continue;
-      end
-      if (rate < floor_lowest) floor_lowest = rate;
-      perf_report($sformatf("lane floor, %s, lane %0d", name, lane), rate, "bytes per cycle", "at least 0.25");
-      if (rate < 0.25)
+      if (rate < lowest) lowest = rate;
+      floor_report($sformatf("lane floor, %s, lane %0d", name, lane), rate, "at least 0.25");
+      if (against_floor && rate < 0.25)
         tb_error($sformatf("lane floor, %s: lane %0d at %0.3f bytes per cycle, below 0.25", name, lane, rate));
     end
+    floor_report($sformatf("lane floor, %s, lowest lane", name), lowest, "at least 0.25");
 
+    // Grant share of the aimed literal store bank
+    if (aimed_bank >= 0) begin
+      if (!PROBE_PRESENT)
+        tb_error($sformatf("lane floor, %s: the grant share of bank %0d cannot be measured, the testbench has no probe of the store's grants",
+                           name, aimed_bank));
+      granted = 0;
+      for (int lane = 0; lane < LANES; lane++) granted += probe_grants[lane];
+      for (int lane = 0; lane < LANES; lane++)
+        $display("PERF lane floor, %s, bank %0d grant share of lane %0d: %0.3f of %0d grants in %0d cycles",
+                 name, aimed_bank, lane, (granted == 0) ? 0.0 : real'(probe_grants[lane]) / real'(granted),
+                 granted, probe_cycles);
+    end
+  endtask
+
+  // Load a case into a slot and run two jobs per lane of 1,000 bytes on it. With one
+  // payload every lane scans lane 0's pattern.
+  task automatic floor_case(input string name, input int slot, input ppk_ruleset rs, input bit one_payload = 0);
+    string message;
+    real lowest;
+    message = tb_build(rs, {"lane floor, ", name});
+    if (message != "") begin
+      tb_error($sformatf("lane floor, %s: image builder refused the ruleset: %s", name, message));
+      return;
+    end
+    tb_load(slot, rs);
+    tb_note($sformatf("lane floor, %s: %0d rules, %0d literal words, %0d rule words, key 0x%08h", name,
+                      rs.num_rules(), rs.lit_words(), rs.rule_words(), rs.key_used()));
+    for (int lane = 0; lane < LANES; lane++) begin
+      floor_slot[lane] = slot;
+      floor_payload[lane] = floor_pattern(one_payload ? 0 : lane, 2, 1);
+    end
+    floor_job_bytes = FLOOR_BYTES;
+    floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
+    floor_run(name, -1, 1, lowest);
+    if (lowest < floor_lowest) floor_lowest = lowest;
     tb_retire(slot);
     tb_wait_slot(slot, SLOT_FREE, 50000, {"lane floor slot free after ", name});
   endtask
 
+  // Aimed word reads: the base puts the column of most aimed words on bank 0
+  task automatic floor_case_aimed(input int slot);
+    ppk_ruleset rs;
+    string message;
+    int column_count [REGION_COLUMNS];
+    int best;
+    int c;
+    int row;
+    bit [63:0] entry;
+    int base;
+    int on_bank;
+    ppk_bytes target;
+    real lowest;
+    rs = floor_aimed();
+    message = tb_build(rs, "lane floor, aimed word reads");
+    if (message != "") begin
+      tb_error($sformatf("lane floor, aimed word reads: image builder refused the ruleset: %s", message));
+      return;
+    end
+    for (int k = 0; k < REGION_COLUMNS; k++) column_count[k] = 0;
+    for (int id = 0; id < 4 * LANES; id++) begin
+      target = new();
+      target.push(8'hC0 | 8'(id));
+      while (target.size() < 32 - 9) target.push(8'hE5);
+      target.append(floor_pattern(id / 4, 9, (id / 2) % 2), 0, 9);
+      if (tb_find_entry(rs, target, c, row, entry)) column_count[tb_entry_word_column(entry)]++;
+      else tb_error($sformatf("lane floor, aimed word reads: literal %0d has no index entry", id));
+    end
+    best = 0;
+    for (int k = 0; k < REGION_COLUMNS; k++) if (column_count[k] > column_count[best]) best = k;
+    on_bank = column_count[best];
+    base = floor_base_on(tb_find_region(slot, 1, rs.lit_words() + 128), best, FLOOR_AIMED_BANK);
+    tb_note($sformatf("lane floor, aimed word reads: %0d of %0d aimed literals start in column %0d, region at word %0d, bank %0d",
+                      on_bank, 4 * LANES, best, base, (base + best) % REGION_COLUMNS));
+    tb_load_regions(slot, rs, base, rs.lit_words(), tb_find_region(slot, 0, rs.rule_words() + 64) + 9,
+                    rs.rule_words(), LOAD_OK, 1);
+    for (int lane = 0; lane < LANES; lane++) begin
+      floor_slot[lane] = slot;
+      floor_payload[lane] = floor_pattern(lane, 2, 1);
+    end
+    floor_job_bytes = FLOOR_BYTES;
+    floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
+    floor_run("aimed word reads", FLOOR_AIMED_BANK, 1, lowest);
+    if (lowest < floor_lowest) floor_lowest = lowest;
+    tb_retire(slot);
+    tb_wait_slot(slot, SLOT_FREE, 50000, "lane floor slot free after aimed word reads");
+  endtask
+
+  // Lowest base at or above a word that puts a region column on a bank
+  function automatic int floor_base_on(input int at_least, input int column, input int bank);
+    int base;
+    base = at_least + (bank - (at_least + column) % REGION_COLUMNS + 2 * REGION_COLUMNS) % REGION_COLUMNS;
+    if (base % REGION_COLUMNS == 0)
+      tb_note($sformatf("lane floor: region base %0d is a multiple of 64, because column %0d must land on bank %0d",
+                        base, column, bank));
+    return base;
+  endfunction
+
+  // One-letter literal of nine bytes with one record, for a lane aimed at a bank
+  function automatic ppk_ruleset floor_letter_set(input byte unsigned letter, input int id);
+    ppk_ruleset rs;
+    ppk_bytes bytes;
+    rs = new(32'hFA00_0001 + 32'(id));
+    bytes = new();
+    for (int i = 0; i < 9; i++) bytes.push(letter);
+    floor_rule_kind(rs, id, bytes, LIT_EXACT);
+    return rs;
+  endfunction
+
+  function automatic ppk_bytes floor_letter_payload(input byte unsigned letter);
+    ppk_bytes bytes;
+    bytes = new();
+    bytes.push(letter);
+    return bytes;
+  endfunction
+
+  // Load four one-letter rulesets into slots first_slot to first_slot+3, each with its
+  // literal's word on literal bank bank and its record on rule bank bank
+  task automatic floor_load_aimed(input int first_slot, input int bank, input string letters, input string name);
+    ppk_ruleset rs;
+    string message;
+    bit [63:0] entry;
+    int c;
+    int row;
+    int lit_base;
+    int rule_base;
+    int lit_next;
+    int rule_next;
+    lit_next = 0;
+    rule_next = 0;
+    for (int s = 0; s < LANES; s++) begin
+      rs = floor_letter_set(letters[s], 700 + s);
+      message = tb_build(rs, {"lane floor, ", name});
+      if (message != "") begin
+        tb_error($sformatf("lane floor, %s: image builder refused slot %0d: %s", name, first_slot + s, message));
+        return;
+      end
+      if (!tb_find_entry(rs, floor_letter_set_bytes(letters[s]), c, row, entry)) begin
+        tb_error($sformatf("lane floor, %s: no index entry for the literal of slot %0d", name, first_slot + s));
+        return;
+      end
+      lit_base = floor_base_on(lit_next, tb_entry_word_column(entry), bank);
+      rule_base = floor_base_on(rule_next, tb_entry_record_column(entry), bank);
+      tb_load_regions(first_slot + s, rs, lit_base, rs.lit_words(), rule_base, rs.rule_words(), LOAD_OK, 1);
+      tb_note($sformatf("lane floor, %s: slot %0d at literal word %0d and rule word %0d, word column %0d, record column %0d",
+                        name, first_slot + s, lit_base, rule_base, tb_entry_word_column(entry),
+                        tb_entry_record_column(entry)));
+      lit_next = lit_base + rs.lit_words() + 1;
+      rule_next = rule_base + rs.rule_words() + 1;
+      floor_slot[s] = first_slot + s;
+      floor_payload[s] = floor_letter_payload(letters[s]);
+    end
+  endtask
+
+  function automatic ppk_bytes floor_letter_set_bytes(input byte unsigned letter);
+    ppk_bytes bytes;
+    bytes = new();
+    for (int i = 0; i < 9; i++) bytes.push(letter);
+    return bytes;
+  endfunction
+
+  task automatic floor_retire(input int first_slot, input int slots, input string name);
+    for (int s = first_slot; s < first_slot + slots; s++) tb_retire(s);
+    for (int s = first_slot; s < first_slot + slots; s++)
+      tb_wait_slot(s, SLOT_FREE, 50000, {"lane floor slot free after ", name});
+  endtask
+
+  // Four lanes on one bank: four payloads, each its worst position repeated for a whole job
+  task automatic floor_case_one_bank();
+    string name;
+    real lowest;
+    name = "four lanes aimed at one bank";
+    floor_load_aimed(0, FLOOR_AIMED_BANK, "qwjv", name);
+    floor_job_bytes = FLOOR_BYTES;
+    floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
+    floor_run(name, FLOOR_AIMED_BANK, 1, lowest);
+    if (lowest < floor_lowest) floor_lowest = lowest;
+    floor_retire(0, LANES, name);
+  endtask
+
+  // The same ruleset in four slots whose literal and rule bases are equal mod 64, one
+  // slot per lane, every lane on one payload
+  task automatic floor_case_four_slots(input string name, input ppk_ruleset rs, input ppk_bytes payload);
+    string message;
+    real lowest;
+    int lit_base;
+    int rule_base;
+    message = tb_build(rs, {"lane floor, ", name});
+    if (message != "") begin
+      tb_error($sformatf("lane floor, %s: image builder refused the ruleset: %s", name, message));
+      return;
+    end
+    for (int s = 0; s < LANES; s++) begin
+      lit_base = 5 + 1024 * s;
+      rule_base = 7 + 4096 * s;
+      tb_load_regions(s, rs, lit_base, rs.lit_words(), rule_base, rs.rule_words(), LOAD_OK, 1);
+      floor_slot[s] = s;
+      floor_payload[s] = payload;
+    end
+    tb_note($sformatf("lane floor, %s: slots 0 to 3 at literal words 5 + 1,024 s and rule words 7 + 4,096 s, %0d literal and %0d rule words",
+                      name, rs.lit_words(), rs.rule_words()));
+    floor_job_bytes = FLOOR_BYTES;
+    floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
+    floor_run(name, -1, 1, lowest);
+    if (lowest < floor_lowest) floor_lowest = lowest;
+    floor_retire(0, LANES, name);
+  endtask
+
+  function automatic ppk_ruleset floor_rotations();
+    ppk_ruleset rs;
+    rs = new(32'hFB00_0001);
+    floor_rule_kind(rs, 0, tb_bytes_of("abc"), LIT_EXACT);
+    floor_rule_kind(rs, 1, tb_bytes_of("bca"), LIT_EXACT);
+    floor_rule_kind(rs, 2, tb_bytes_of("cab"), LIT_EXACT);
+    return rs;
+  endfunction
+
+  function automatic ppk_ruleset floor_all_z();
+    ppk_ruleset rs;
+    string texts [6];
+    rs = new(32'hFC00_0001);
+    texts = '{"z", "zz", "zzz", "zzzz", "zzzzz", "zzzzzzzz"};
+    for (int i = 0; i < 6; i++) floor_rule_kind(rs, i, tb_bytes_of(texts[i]), LIT_EXACT);
+    return rs;
+  endfunction
+
+  // 64-byte jobs alternating between two slots whose columns overlap: slot B's index row
+  // of its literal on slot A's word column, both on the aimed bank
+  task automatic floor_case_alternating();
+    string name;
+    ppk_ruleset sets [2];
+    ppk_ruleset rs;
+    string message;
+    bit [63:0] entry;
+    int c;
+    int row;
+    int lit_base [2];
+    int rule_base;
+    real lowest;
+    name = "64-byte jobs alternating two overlapping slots";
+    for (int s = 0; s < 2; s++) begin
+      rs = floor_letter_set((s == 0) ? "q" : "w", 720 + s);
+      message = tb_build(rs, {"lane floor, ", name});
+      if (message != "") begin
+        tb_error($sformatf("lane floor, %s: image builder refused slot %0d: %s", name, s, message));
+        return;
+      end
+      if (!tb_find_entry(rs, floor_letter_set_bytes((s == 0) ? "q" : "w"), c, row, entry)) begin
+        tb_error($sformatf("lane floor, %s: no index entry for the literal of slot %0d", name, s));
+        return;
+      end
+      lit_base[s] = floor_base_on((s == 0) ? 0 : lit_base[0] + sets[0].lit_words() + 1,
+                                  (s == 0) ? tb_entry_word_column(entry) : tb_index_word(rs, c, row) % REGION_COLUMNS,
+                                  FLOOR_AIMED_BANK);
+      sets[s] = rs;
+      rule_base = 11 + 2048 * s;
+      tb_load_regions(s, rs, lit_base[s], rs.lit_words(), rule_base, rs.rule_words(), LOAD_OK, 1);
+    end
+    tb_note($sformatf("lane floor, %s: slot A at literal word %0d, slot B at %0d, both on bank %0d", name, lit_base[0],
+                      lit_base[1], FLOOR_AIMED_BANK));
+    for (int lane = 0; lane < LANES; lane++) begin
+      floor_slot[lane] = lane % 2;
+      floor_payload[lane] = floor_letter_payload((lane % 2 == 0) ? "q" : "w");
+    end
+    floor_job_bytes = 64;
+    floor_jobs_per_lane = 16;
+    floor_run(name, FLOOR_AIMED_BANK, 1, lowest);
+    if (lowest < floor_lowest) floor_lowest = lowest;
+    floor_report($sformatf("lane floor, %s, loss against 0.25", name), (lowest < 0.25) ? 0.25 - lowest : 0.0, "none");
+    floor_retire(0, 2, name);
+  endtask
+
   // Every lane on payload that drives one limit to its bound
   task automatic test_perf_floor();
-    tb_cycle_limit = 4000000;
+    ppk_ruleset index_set;
+    int two_rows;
+    tb_cycle_limit = 8000000;
     tb_memory_fixed(PERF_LATENCY);
     u_mem.commit_on_b = 0;
-    tb_init(4, 5);
+    tb_init(4, 6);
     floor_lowest = 1.0e9;
-    floor_aimed_lowest = 1.0e9;
     tb_note("lane floor: builder limits");
     floor_limits();
     floor_case("candidate stream", 0, floor_candidates());
-    floor_case("index rows", 1, floor_index_reads());
+    index_set = floor_index_reads();
+    floor_case("index rows", 1, index_set);
+    two_rows = floor_two_row_targets(index_set);
+    tb_note($sformatf("lane floor, index rows: %0d of %0d targets read their row and the next", two_rows, 8 * LANES));
+    if (two_rows != 8 * LANES)
+      tb_error($sformatf("lane floor, index rows: only %0d of %0d targets read two rows", two_rows, 8 * LANES));
     floor_case("literals examined", 2, floor_examined());
     floor_case("verifier items", 3, floor_items());
     floor_case("literal store words", 4, floor_lit_words());
     floor_case("rule store words", 5, floor_rule_words());
     floor_case("component events", 6, floor_events());
-    floor_case("rule store words, one payload on four lanes", 5, floor_rule_words(), 0, 1);
-    perf_report("lane floor, lowest lane", floor_lowest, "bytes per cycle", "at least 0.25");
-    floor_case("aimed word reads", 7, floor_aimed(), 1);
-    perf_report("lane floor, aimed word reads, lowest lane", floor_aimed_lowest, "bytes per cycle",
-                "none, payload aimed with the key");
+    floor_case("rule store words, one payload on four lanes", 5, floor_rule_words(), 1);
+    floor_case_aimed(7);
+    floor_case_one_bank();
+    floor_case_four_slots("abc, bca and cab in four slots", floor_rotations(), tb_bytes_of("abc"));
+    floor_case_four_slots("all-z payload in four slots", floor_all_z(), tb_bytes_of("z"));
+    floor_case_alternating();
+    floor_report("lane floor, lowest lane of every case", floor_lowest, "at least 0.25");
+  endtask
+
+  // Four lanes on one bank while LOADs of another slot write the stores. A forced write
+  // takes the bank one cycle in 16 at most, and the case is held to 0.25 all the same.
+  task automatic test_perf_floor_load();
+    ppk_ruleset filler;
+    string message;
+    string name;
+    real lowest;
+    int loads;
+    tb_cycle_limit = 8000000;
+    tb_memory_fixed(PERF_LATENCY);
+    u_mem.commit_on_b = 0;
+    tb_init(4, 6);
+    name = "four lanes aimed at one bank, loads running";
+    filler = tb_signature_set(512, 32'hFD00_0001);
+    message = tb_build(filler, "lane floor, loaded ruleset");
+    if (message != "") begin
+      tb_error($sformatf("lane floor, loaded ruleset refused: %s", message));
+      return;
+    end
+    floor_load_aimed(0, FLOOR_AIMED_BANK, "qwjv", name);
+    floor_job_bytes = FLOOR_BYTES;
+    floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
+
+    // Reload slot 7 for as long as the lanes scan
+    floor_scanning = 0;
+    loads = 0;
+    fork
+      floor_run(name, FLOOR_AIMED_BANK, 1, lowest);
+      begin
+        wait (floor_scanning);
+        while (floor_scanning) begin
+          tb_load(7, filler);
+          loads++;
+          tb_retire(7);
+          tb_wait_slot(7, SLOT_FREE, 50000, "loaded slot free");
+        end
+      end
+    join
+    tb_note($sformatf("lane floor, %s: %0d loads of %0d literal and %0d rule words during the run", name, loads,
+                      filler.lit_words(), filler.rule_words()));
+    floor_report("lane floor with loads running, lowest lane", lowest, "at least 0.25");
+    floor_retire(0, LANES, name);
   endtask
