@@ -92,6 +92,10 @@
     tb_note($sformatf("slot 1: %0d literal lines, %0d rule lines, key 0x%08h", uris.lit_lines(),
                       uris.rule_lines(), uris.key_used()));
 
+    if (tb_slot_state[0] != SLOT_ACTIVE || tb_slot_state[1] != SLOT_ACTIVE) begin
+      tb_error(".php ruleset: no jobs run, because a slot did not load");
+      return;
+    end
     tb_note($sformatf("%0d jobs on each slot, both slots at once", jobs));
     fork
       php_jobs(0, 1300, jobs, 1, 0);
