@@ -71,6 +71,14 @@ stopped after ``DV_ICARUS_LIMIT`` seconds (six hours) and then fails. A whole
 Icarus pass simulates about 830,000 cycles, which takes 5 to 19 hours of wall
 time with three runs at once.
 
+Every image that the testbench builds goes through the image builder's
+placement check, and a violation fails the test. A refused ruleset fails the
+test with the builder's message in the log, unless the test expects that
+refusal. The testbench places each literal and rule region at a base that is
+not a multiple of 64, so that region word w and store word w sit in
+different banks. An image too large for such a base takes the first free
+word, and the log says so.
+
 The simulator starts the design from a random two-state state drawn from
 ``SEED``. The engine's internal reset can then start asserted, and the fall
 of ``rst_n`` at power-on is no edge for its flops, which keep their start
@@ -118,6 +126,10 @@ Features
    * - Exact literals and case folding
      - verify, lane
      - ``literal``, ``nocase``
+   * - Index length classes, fingerprints, read queues and bank placement
+     - verify
+     - ``php_ruleset``, ``slot_change``, ``approx_one_byte``, ``perf_floor``,
+       ``perf_floor_load``
    * - Literal split across jobs at each lane alignment
      - verify
      - ``split_align``
@@ -217,23 +229,44 @@ read of every counter register at the same delay after the handshake.
        take 2 % or more of that time, or when there is more than one match
        per KiB.
    * - ``perf_floor``
-     - Five cases, each with two jobs of 1,000 bytes per lane queued at
-       once, so that every lane scans, each job on one of four alternating
-       pairs of letters: the candidate stream (every length class fires at
-       every position), verifier index reads (each class reads a full row
-       and the next), literal word reads (eight 64-byte literals are examined
-       at each position, every one starting a word that the image key places
-       in bank 0, so the first word reads of all lanes collide in one bank),
-       fanout reads (12 records at each position, starting at odd records)
-       and component events (12 events at each position, each adding an end
-       to a live bitmap or interval entry). The literal word read case takes
-       the placement of the design package and fails unless the built image
-       starts all 64 of its long literals in bank 0. Each lane's bytes are
-       the bytes scanned shared out by its scan cycles, and its rate is
-       those bytes over its cycles in the scan, replay, end, verifier and
-       tracker states, at least 0.25. A lane that scans nothing fails the
-       case. The test runs in ``make test`` and is a known issue while a
-       lane stays below 0.25. The figures of each case are given with DR-14.
+     - Thirteen cases, each with every job queued before the doorbells so
+       that all four lanes scan at once. Eight cases run two jobs of 1,000
+       bytes per lane on one slot, each lane on its own pair of alternating
+       letters, and each drives one per-position limit to its bound: the
+       candidate stream (every length class fires at every position), index
+       reads (each class fires with a target and four decoys tied to its row
+       under every key, so each lookup reads its row and the next, which the
+       test checks from the image), literals examined (6), verifier items
+       (3), literal words (two 64-byte literals that share a fingerprint, in
+       four words), rule words (6), component events (12), and the rule word
+       case with one payload on all four lanes. The aimed word case places
+       its region so that the column holding most of its 32-byte literals
+       lands on bank 40. The one-bank case loads four rulesets of one 9-byte
+       literal each (``q``, ``w``, ``j`` or ``v`` repeated) into four slots,
+       with bases that put each literal's word and record on bank 40 of
+       their stores, and runs each lane on its own letter, so that every
+       position of every lane reads bank 40. Two cases load one ruleset into
+       four slots whose literal and rule bases are equal mod 64: ``abc``,
+       ``bca`` and ``cab`` with ``abcabc...`` on every lane, and ``z``,
+       ``zz``, ``zzz``, ``zzzz``, ``zzzzz`` and ``zzzzzzzz`` with all-``z``
+       payload. The last case runs sixteen 64-byte jobs per lane that
+       alternate between two slots, with slot B's index row on slot A's
+       word column at bank 40, and prints its loss against 0.25. Each
+       lane's bytes are the bytes scanned shared out by its scan cycles, and
+       its rate is those bytes over its cycles in the scan, replay, end,
+       verifier and tracker states, at least 0.25 in every case. A lane that
+       scans nothing fails the case. The test prints every lane's rate and
+       each case's lowest, and for the cases aimed at bank 40 each lane's
+       share of that bank's grants. The share is read from the literal
+       store's grant bits, which ``DV_LIT_GRANT`` in ``dv/dv.mk`` names;
+       without them those cases fail. Before the cases, a ruleset one past
+       each per-position limit must be refused with the limit's name.
+   * - ``perf_floor_load``
+     - The one-bank case of ``perf_floor`` while slot 7 is loaded again and
+       again with a ruleset of 512 literals, so that both stores take load
+       writes for the whole run. Every lane is held to 0.25. The test is a
+       known issue, because a forced load write takes a bank that four
+       lanes share fully one cycle in 16.
    * - ``perf_switch``
      - ``PERF[11]`` after 160 jobs of 8 flows on four lanes, every job
        leaving tracker entries live, at most 8. ``PERF[11]`` is cleared and
@@ -526,6 +559,44 @@ their tag's write response in the second round, and in each round two next
 jobs read their payload before the held record's address was presented,
 because the engine had taken those records while the channel was closed.
 
+Verifier tests
+--------------
+
+``php_ruleset`` first builds the whole ``.php`` ruleset: 256 paths of 9 to
+40 bytes ending in ``.php`` with distinct last eight bytes, the names
+``.php``, ``x.php``, ``up.php``, ``sh.php``, ``c99.php``, ``r57.php``,
+``wso.php`` and ``cmd.php``, and the URIs ``/admin/index.php``,
+``/wp-admin/index.php`` and ``/phpmyadmin/index.php``. By the count of the
+Ruleset limits the eight names give a bound of 4 examined literals and the
+three URIs share one fingerprint, so a position ending in ``ndex.php``
+counts 7, and the builder must refuse the set with ``literals examined at
+one position: 7 above 6``. The test then loads the 256 paths with the eight
+names into slot 0 and the 256 paths with the three URIs into slot 1, and
+runs 24 jobs of 200 to 1,200 bytes on each slot at once. The payload is
+made of the set's literals back to back, near misses with one byte
+changed, ``.phq``, ``index.ph`` and a little filler, and every job is
+checked against the model.
+
+``slot_change`` builds two rulesets of six 8-byte literals and reads from
+the images the word column of each literal of slot A and the index column of
+each literal of slot B. It places slot A at literal word 5 and slot B so
+that one of its literals' index rows falls on the bank of one of slot A's
+literal words, and fails when the chosen bank is not on slot B's index
+columns. Eight flows run six jobs each, alternating between the slots, so
+that consecutive jobs of a lane change slot. A job begins with the rest of a
+literal whose first 1 to 7 bytes ended the flow's previous job on the other
+slot, continues with its own slot's target back to back, and ends with three
+sparse matches of that target 9 bytes apart, one old word read between two
+others. Every job is checked against the model, which sets STATE_RESET on
+each slot change of a flow.
+
+``approx_one_byte`` runs the approximate literal ``abcd`` and the one-byte
+literal ``x``, three rules each, over 40 jobs of ``abcx`` repeated with
+``abcdx``, ``abxd`` and ``ax`` mixed in, checked against the model, and
+requires the first six jobs to match cleanly. Every approximate literal
+co-matches every one-byte literal, so the test first requires the builder
+to refuse the same pair with 8 records each by the rule store words limit.
+
 Cover points
 ------------
 
@@ -582,6 +653,12 @@ directly instead.
 * A ruleset retired while a flow's context holds its epoch
   (``retire_saved``).
 * An AXI error in mid-job while other lanes scan (``dma_error``).
+* A lane whose word read of one slot and index read of the next slot meet
+  at one bank (``slot_change``). The test places the two slots so from the
+  images, but cannot see that the reads met.
+* A bank read by all four lanes at every position (the cases of
+  ``perf_floor`` aimed at bank 40, which print each lane's grant share).
+* A forced load write on a bank that four lanes share (``perf_floor_load``).
 
 Coverage
 --------
