@@ -595,7 +595,8 @@ literal ``x``, three rules each, over 40 jobs of ``abcx`` repeated with
 ``abcdx``, ``abxd`` and ``ax`` mixed in, checked against the model, and
 requires the first six jobs to match cleanly. Every approximate literal
 co-matches every one-byte literal, so the test first requires the builder
-to refuse the same pair with 8 records each by the rule store words limit.
+to refuse the pair with 7 and 5 records by the rule store words limit. Its
+12 events are within their limit, so only the co-match gives the refusal.
 
 Cover points
 ------------

@@ -699,7 +699,7 @@
     floor_case("candidate stream", 0, floor_candidates());
     index_set = floor_index_reads();
     floor_case("index rows", 1, index_set);
-    two_rows = floor_two_row_targets(index_set);
+    two_rows = (index_set.image_size() > 0) ? floor_two_row_targets(index_set) : 0;
     tb_note($sformatf("lane floor, index rows: %0d of %0d targets read their row and the next", two_rows, 8 * LANES));
     if (two_rows != 8 * LANES)
       tb_error($sformatf("lane floor, index rows: only %0d of %0d targets read two rows", two_rows, 8 * LANES));

@@ -116,16 +116,16 @@
     tb_memory_stress();
     tb_init(2, 5);
 
-    // Every approximate literal co-matches every one-byte literal, so 8 records each at odd
-    // starts take 5 + 5 rule words at one position
-    tb_note("builder: approximate abcd and one-byte x with 8 records each");
+    // Every approximate literal co-matches every one-byte literal. With 7 and 5 records the
+    // pair takes at least 4 + 3 rule words at one position, while its 12 events stay
+    // within their limit, so only the co-match makes the builder refuse it.
+    tb_note("builder: approximate abcd with 7 records and one-byte x with 5");
     wide = new(32'hA4A4_0001);
-    tb_rule1(wide, 0, LIT_EXACT, "q");
-    for (int r = 0; r < 8; r++) tb_rule1(wide, 1 + r, LIT_APPROX, "abcd");
-    for (int r = 0; r < 8; r++) tb_rule1(wide, 20 + r, LIT_EXACT, "x");
-    message = tb_build(wide, "abcd and x, 8 records each");
-    if (message.len() < 39 || message.substr(0, 38) != "rule store words read at one position:")
-      tb_error($sformatf("abcd and x with 8 records each: builder said \"%s\", expected the rule store words limit",
+    for (int r = 0; r < 7; r++) tb_rule1(wide, r, LIT_APPROX, "abcd");
+    for (int r = 0; r < 5; r++) tb_rule1(wide, 20 + r, LIT_EXACT, "x");
+    message = tb_build(wide, "abcd with 7 records and x with 5");
+    if (message.len() < 38 || message.substr(0, 37) != "rule store words read at one position:")
+      tb_error($sformatf("abcd with 7 records and x with 5: builder said \"%s\", expected the rule store words limit",
                          message));
 
     tb_note("abcd approximate and x exact, 3 rules each");
