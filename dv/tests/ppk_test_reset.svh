@@ -142,7 +142,7 @@
     tb_note("reset during a LOAD");
     tb_init(4, 5);
     rs = tb_signature_set(16, 32'h5E70_0100);
-    tb_load_regions(0, rs, 0, 512, 0, 2048, LOAD_OK, 0);
+    tb_load_regions(0, rs, 5, 512, 7, 2048, LOAD_OK, 0);
     wait_cycles($urandom_range(60, 5));
     tb_reset(4, 1);
 

@@ -323,7 +323,7 @@
     if (text != "") tb_error($sformatf("builder refused the largest ruleset: %s", text));
     tb_note($sformatf("image %0d bytes, %0d literal words, %0d rule words", big.image_size(),
                       big.lit_words(), big.rule_words()));
-    tb_load_regions(0, big, 0, 4096, 0, 8192, LOAD_OK, 1);
+    tb_load_regions(0, big, 0, 4096, 5, 8192, LOAD_OK, 1);
     for (int i = 0; i < 8; i++) begin
       tb_random_payload(400, "abcdefgh");
       tb_plant_spread(2 * i * 97, 100);
@@ -347,7 +347,7 @@
     tb_load_bad_image(1, little);
 
     tb_note("the region the largest ruleset left, then traffic");
-    tb_load_regions(1, little, 4000, 64, 8192, 64, LOAD_OK, 1);
+    tb_load_regions(1, little, 4000, 64, 8197, 64, LOAD_OK, 1);
     for (int i = 0; i < 4; i++) begin
       tb_random_payload(200, "abcdefgh");
       tb_plant(tb_signature(i), 50);
