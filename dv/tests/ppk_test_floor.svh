@@ -643,16 +643,17 @@
   // of its literal on slot A's word column, both on the aimed bank
   task automatic floor_case_alternating();
     string name;
-    ppk_ruleset sets [2];
     ppk_ruleset rs;
     string message;
     bit [63:0] entry;
     int c;
     int row;
+    int first_words;
     int lit_base [2];
     int rule_base;
     real lowest;
     name = "64-byte jobs alternating two overlapping slots";
+    first_words = 0;
     for (int s = 0; s < 2; s++) begin
       rs = floor_letter_set((s == 0) ? "q" : "w", 720 + s);
       message = tb_build(rs, {"lane floor, ", name});
@@ -664,10 +665,10 @@
         tb_error($sformatf("lane floor, %s: no index entry for the literal of slot %0d", name, s));
         return;
       end
-      lit_base[s] = floor_base_on((s == 0) ? 0 : lit_base[0] + sets[0].lit_words() + 1,
+      lit_base[s] = floor_base_on((s == 0) ? 0 : lit_base[0] + first_words + 1,
                                   (s == 0) ? tb_entry_word_column(entry) : tb_index_word(rs, c, row) % REGION_COLUMNS,
                                   FLOOR_AIMED_BANK);
-      sets[s] = rs;
+      first_words = rs.lit_words();
       rule_base = 11 + 2048 * s;
       tb_load_regions(s, rs, lit_base[s], rs.lit_words(), rule_base, rs.rule_words(), LOAD_OK, 1);
     end
