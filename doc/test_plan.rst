@@ -263,7 +263,7 @@ read of every counter register at the same delay after the handshake.
        each per-position limit must be refused with the limit's name.
    * - ``perf_floor_load``
      - The one-bank case of ``perf_floor`` while slot 7 is loaded again and
-       again with a ruleset of 512 literals, so that both stores take load
+       again with a ruleset of 512 spread 8-byte literals, so that both stores take load
        writes for the whole run. Every lane is held to 0.25. The test is a
        known issue, because a forced load write takes a bank that four
        lanes share fully one cycle in 16.

@@ -722,6 +722,7 @@
   // takes the bank one cycle in 16 at most, and the case is held to 0.25 all the same.
   task automatic test_perf_floor_load();
     ppk_ruleset filler;
+    ppk_rule rule;
     string message;
     string name;
     real lowest;
@@ -731,7 +732,12 @@
     u_mem.commit_on_b = 0;
     tb_init(4, 6);
     name = "four lanes aimed at one bank, loads running";
-    filler = tb_signature_set(512, 32'hFD00_0001);
+    filler = new(32'hFD00_0001);
+    for (int n = 0; n < 512; n++) begin
+      rule = new(n);
+      rule.add(tb_spread_literal(n, 0));
+      filler.add(rule);
+    end
     message = tb_build(filler, "lane floor, loaded ruleset");
     if (message != "") begin
       tb_error($sformatf("lane floor, loaded ruleset refused: %s", message));
