@@ -263,10 +263,10 @@ read of every counter register at the same delay after the handshake.
        each per-position limit must be refused with the limit's name.
    * - ``perf_floor_load``
      - The one-bank case of ``perf_floor`` while slot 7 is loaded again and
-       again with a ruleset of 512 spread 8-byte literals, so that both stores take load
-       writes for the whole run. Every lane is held to 0.25. The test is a
-       known issue, because a forced load write takes a bank that four
-       lanes share fully one cycle in 16.
+       again with a ruleset of 512 spread 8-byte literals, so that both
+       stores take load writes for the whole run. Every lane is held to
+       0.25. The test is a known issue, because a forced load write takes a
+       bank that four lanes share fully one cycle in 16.
    * - ``perf_switch``
      - ``PERF[11]`` after 160 jobs of 8 flows on four lanes, every job
        leaving tracker entries live, at most 8. ``PERF[11]`` is cleared and
@@ -655,8 +655,8 @@ directly instead.
   (``retire_saved``).
 * An AXI error in mid-job while other lanes scan (``dma_error``).
 * A lane whose word read of one slot and index read of the next slot meet
-  at one bank (``slot_change``). The test places the two slots so from the
-  images, but cannot see that the reads met.
+  at one bank (``slot_change``). The test places the two slots from their
+  images so that such reads share a bank, but it cannot see them meet.
 * A bank read by all four lanes at every position (the cases of
   ``perf_floor`` aimed at bank 40, which print each lane's grant share).
 * A forced load write on a bank that four lanes share (``perf_floor_load``).
