@@ -531,7 +531,8 @@
 
   // Load four one-letter rulesets into slots first_slot to first_slot+3, each with its
   // literal's word on literal bank bank and its record on rule bank bank
-  task automatic floor_load_aimed(input int first_slot, input int bank, input string letters, input string name);
+  task automatic floor_load_aimed(input int first_slot, input int bank, input string letters, input string name,
+                                  output bit loaded);
     ppk_ruleset rs;
     string message;
     bit [63:0] entry;
@@ -543,15 +544,18 @@
     int rule_next;
     lit_next = 0;
     rule_next = 0;
+    loaded = 0;
     for (int s = 0; s < LANES; s++) begin
       rs = floor_letter_set(letters[s], 700 + s);
       message = tb_build(rs, {"lane floor, ", name});
       if (message != "") begin
         tb_error($sformatf("lane floor, %s: image builder refused slot %0d: %s", name, first_slot + s, message));
+        floor_retire(first_slot, s, name);
         return;
       end
       if (!tb_find_entry(rs, floor_letter_set_bytes(letters[s]), c, row, entry)) begin
         tb_error($sformatf("lane floor, %s: no index entry for the literal of slot %0d", name, first_slot + s));
+        floor_retire(first_slot, s, name);
         return;
       end
       lit_base = floor_base_on(lit_next, tb_entry_word_column(entry), bank);
@@ -565,6 +569,7 @@
       floor_slot[s] = first_slot + s;
       floor_payload[s] = floor_letter_payload(letters[s]);
     end
+    loaded = 1;
   endtask
 
   function automatic ppk_bytes floor_letter_set_bytes(input byte unsigned letter);
@@ -583,9 +588,11 @@
   // Four lanes on one bank: four payloads, each its worst position repeated for a whole job
   task automatic floor_case_one_bank();
     string name;
+    bit loaded;
     real lowest;
     name = "four lanes aimed at one bank";
-    floor_load_aimed(0, FLOOR_AIMED_BANK, "qwjv", name);
+    floor_load_aimed(0, FLOOR_AIMED_BANK, "qwjv", name, loaded);
+    if (!loaded) return;
     floor_job_bytes = FLOOR_BYTES;
     floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
     floor_run(name, FLOOR_AIMED_BANK, 1, lowest);
@@ -725,6 +732,7 @@
     ppk_rule rule;
     string message;
     string name;
+    bit loaded;
     real lowest;
     int loads;
     tb_cycle_limit = 8000000;
@@ -743,7 +751,8 @@
       tb_error($sformatf("lane floor, loaded ruleset refused: %s", message));
       return;
     end
-    floor_load_aimed(0, FLOOR_AIMED_BANK, "qwjv", name);
+    floor_load_aimed(0, FLOOR_AIMED_BANK, "qwjv", name, loaded);
+    if (!loaded) return;
     floor_job_bytes = FLOOR_BYTES;
     floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
 
