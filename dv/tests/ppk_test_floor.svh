@@ -666,10 +666,12 @@
       message = tb_build(rs, {"lane floor, ", name});
       if (message != "") begin
         tb_error($sformatf("lane floor, %s: image builder refused slot %0d: %s", name, s, message));
+        floor_retire(0, s, name);
         return;
       end
       if (!tb_find_entry(rs, floor_letter_set_bytes((s == 0) ? "q" : "w"), c, row, entry)) begin
         tb_error($sformatf("lane floor, %s: no index entry for the literal of slot %0d", name, s));
+        floor_retire(0, s, name);
         return;
       end
       lit_base[s] = floor_base_on((s == 0) ? 0 : lit_base[0] + first_words + 1,
