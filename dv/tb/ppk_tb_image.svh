@@ -67,9 +67,14 @@
     return word[8*(position%32)+:8];
   endfunction
 
+  // Where tb_find_entry found the last entry. Icarus takes no output port of a function,
+  // so the result is left here.
+  int        found_class;
+  int        found_row;
+  bit [63:0] found_entry;
+
   // Find the index entry of an exact literal; returns 0 when the image has none
-  function automatic bit tb_find_entry(input ppk_ruleset rs, input ppk_bytes bytes, output int c_found,
-                                       output int row_found, output bit [63:0] entry_found);
+  function automatic bit tb_find_entry(input ppk_ruleset rs, input ppk_bytes bytes);
     bit [63:0] entry;
     int length;
     bit same;
@@ -89,9 +94,9 @@
               if (tb_region_byte(rs, int'(entry[45:32]), j) != bytes.get(j)) same = 0;
           end
           if (same) begin
-            c_found = c;
-            row_found = row;
-            entry_found = entry;
+            found_class = c;
+            found_row = row;
+            found_entry = entry;
             return 1;
           end
         end

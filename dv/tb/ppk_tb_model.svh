@@ -1,6 +1,7 @@
 // Rulesets, reference model and scoreboard hooks
 
   localparam int REF_FLOWS = 65536;
+  localparam int PLACEMENT_RULESETS = 4096;
 
   ppk_scoreboard u_sb ();
 
@@ -17,11 +18,12 @@
   int                region_rule_first [SLOTS];
   int                region_rule_count [SLOTS];
   int                region_serial;
-  bit                placement_checked [int];
+  bit                placement_checked [PLACEMENT_RULESETS];
 
   initial begin
     for (int s = 0; s < SLOTS; s++) region_lit_count[s] = 0;
     for (int s = 0; s < SLOTS; s++) region_rule_count[s] = 0;
+    for (int r = 0; r < PLACEMENT_RULESETS; r++) placement_checked[r] = 0;
     region_serial = 0;
     for (int f = 0; f < REF_FLOWS; f++) begin
       ref_flow_id[f] = -1;
@@ -159,7 +161,7 @@
   function automatic void tb_check_placement(input ppk_ruleset rs, input string what);
     string violation;
     violation = rs.check_placement();
-    placement_checked[rs.index] = 1;
+    if (rs.index < PLACEMENT_RULESETS) placement_checked[rs.index] = 1;
     if (violation != "")
       tb_error($sformatf("%s: placement check of the image failed: %s", what, violation));
     else if (tb_verbose)
@@ -173,7 +175,7 @@
     message = rs.build();
     if (message != "") begin
       tb_note($sformatf("%s: image builder refused the ruleset: %s", what, message));
-      placement_checked.delete(rs.index);
+      if (rs.index < PLACEMENT_RULESETS) placement_checked[rs.index] = 0;
       return message;
     end
     tb_check_placement(rs, what);
@@ -198,7 +200,8 @@
     end
 
     // Check every image that reaches the engine, also one built by the test itself
-    if (!placement_checked.exists(rs.index)) tb_check_placement(rs, $sformatf("slot %0d", slot));
+    if (rs.index >= PLACEMENT_RULESETS || !placement_checked[rs.index])
+      tb_check_placement(rs, $sformatf("slot %0d", slot));
     image = IMAGE_AREA + IMAGE_STRIDE * slot + 64'h10_0000 * 8 * ($urandom_range(1, 0));
     beats = rs.image_size() / 32;
     for (int b = 0; b < beats; b++) u_mem.write_word(image + 32 * b, rs.image_beat(b), '1);

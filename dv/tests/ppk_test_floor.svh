@@ -170,9 +170,6 @@
   function automatic int floor_two_row_targets(input ppk_ruleset rs);
     int lengths [4];
     int count;
-    int c;
-    int row;
-    bit [63:0] entry;
     bit [63:0] head;
     bit [63:0] previous;
     lengths = '{2, 3, 4, 8};
@@ -180,9 +177,11 @@
     for (int lane = 0; lane < LANES; lane++)
       for (int phase = 0; phase < 2; phase++)
         for (int k = 0; k < 4; k++) begin
-          if (!tb_find_entry(rs, floor_pattern(lane, lengths[k], phase), c, row, entry)) continue;
-          head = tb_index_entry(rs, c, row, 0);
-          previous = tb_index_entry(rs, c, (row + (1 << tb_class_rows_log2(rs, c)) - 1) % (1 << tb_class_rows_log2(rs, c)), 0);
+          if (!tb_find_entry(rs, floor_pattern(lane, lengths[k], phase))) continue;
+          head = tb_index_entry(rs, found_class, found_row, 0);
+          previous = tb_index_entry(rs, found_class,
+                                    (found_row + (1 << tb_class_rows_log2(rs, found_class)) - 1)
+                                    % (1 << tb_class_rows_log2(rs, found_class)), 0);
           if (head[0] || previous[0]) count++;
         end
     return count;
@@ -459,9 +458,6 @@
     string message;
     int column_count [REGION_COLUMNS];
     int best;
-    int c;
-    int row;
-    bit [63:0] entry;
     int base;
     int on_bank;
     ppk_bytes target;
@@ -478,7 +474,7 @@
       target.push(8'hC0 | 8'(id));
       while (target.size() < 32 - 9) target.push(8'hE5);
       target.append(floor_pattern(id / 4, 9, (id / 2) % 2), 0, 9);
-      if (tb_find_entry(rs, target, c, row, entry)) column_count[tb_entry_word_column(entry)]++;
+      if (tb_find_entry(rs, target)) column_count[tb_entry_word_column(found_entry)]++;
       else tb_error($sformatf("lane floor, aimed word reads: literal %0d has no index entry", id));
     end
     best = 0;
@@ -535,9 +531,8 @@
                                   output bit loaded);
     ppk_ruleset rs;
     string message;
-    bit [63:0] entry;
-    int c;
-    int row;
+    int word_column;
+    int record_column;
     int lit_base;
     int rule_base;
     int lit_next;
@@ -553,17 +548,18 @@
         floor_retire(first_slot, s, name);
         return;
       end
-      if (!tb_find_entry(rs, floor_letter_set_bytes(letters[s]), c, row, entry)) begin
+      if (!tb_find_entry(rs, floor_letter_set_bytes(letters[s]))) begin
         tb_error($sformatf("lane floor, %s: no index entry for the literal of slot %0d", name, first_slot + s));
         floor_retire(first_slot, s, name);
         return;
       end
-      lit_base = floor_base_on(lit_next, tb_entry_word_column(entry), bank);
-      rule_base = floor_base_on(rule_next, tb_entry_record_column(entry), bank);
+      word_column = tb_entry_word_column(found_entry);
+      record_column = tb_entry_record_column(found_entry);
+      lit_base = floor_base_on(lit_next, word_column, bank);
+      rule_base = floor_base_on(rule_next, record_column, bank);
       tb_load_regions(first_slot + s, rs, lit_base, rs.lit_words(), rule_base, rs.rule_words(), LOAD_OK, 1);
       tb_note($sformatf("lane floor, %s: slot %0d at literal word %0d and rule word %0d, word column %0d, record column %0d",
-                        name, first_slot + s, lit_base, rule_base, tb_entry_word_column(entry),
-                        tb_entry_record_column(entry)));
+                        name, first_slot + s, lit_base, rule_base, word_column, record_column));
       lit_next = lit_base + rs.lit_words() + 1;
       rule_next = rule_base + rs.rule_words() + 1;
       floor_slot[s] = first_slot + s;
@@ -652,9 +648,6 @@
     string name;
     ppk_ruleset rs;
     string message;
-    bit [63:0] entry;
-    int c;
-    int row;
     int first_words;
     int lit_base [2];
     int rule_base;
@@ -669,13 +662,14 @@
         floor_retire(0, s, name);
         return;
       end
-      if (!tb_find_entry(rs, floor_letter_set_bytes((s == 0) ? "q" : "w"), c, row, entry)) begin
+      if (!tb_find_entry(rs, floor_letter_set_bytes((s == 0) ? "q" : "w"))) begin
         tb_error($sformatf("lane floor, %s: no index entry for the literal of slot %0d", name, s));
         floor_retire(0, s, name);
         return;
       end
       lit_base[s] = floor_base_on((s == 0) ? 0 : lit_base[0] + first_words + 1,
-                                  (s == 0) ? tb_entry_word_column(entry) : tb_index_word(rs, c, row) % REGION_COLUMNS,
+                                  (s == 0) ? tb_entry_word_column(found_entry)
+                                           : tb_index_word(rs, found_class, found_row) % REGION_COLUMNS,
                                   FLOOR_AIMED_BANK);
       first_words = rs.lit_words();
       rule_base = 11 + 2048 * s;

@@ -167,23 +167,22 @@
 
   int change_target [2];
 
-  // Pick a word of slot A and an index row of slot B and the bases that put both on one
-  // bank; returns the bank, or -1 when no pair works
-  function automatic int change_bases(input ppk_ruleset set_a, input ppk_ruleset set_b, input int base_a,
-                                     output int base_b);
+  int change_base_b;
+
+  // Pick a word of slot A and an index row of slot B, and the base of slot B in
+  // change_base_b that puts both on one bank; returns the bank, or -1 when no pair works
+  function automatic int change_bases(input ppk_ruleset set_a, input ppk_ruleset set_b, input int base_a);
     int word_column [6];
     int row_column [6];
-    int c;
-    int row;
-    bit [63:0] entry;
     int residue;
+    int base_b;
     for (int n = 0; n < 6; n++) begin
       word_column[n] = -1;
       row_column[n] = -1;
-      if (tb_find_entry(set_a, tb_bytes_of(change_literal(0, n)), c, row, entry))
-        word_column[n] = tb_entry_word_column(entry);
-      if (tb_find_entry(set_b, tb_bytes_of(change_literal(1, n)), c, row, entry))
-        row_column[n] = tb_index_word(set_b, c, row) % REGION_COLUMNS;
+      if (tb_find_entry(set_a, tb_bytes_of(change_literal(0, n))))
+        word_column[n] = tb_entry_word_column(found_entry);
+      if (tb_find_entry(set_b, tb_bytes_of(change_literal(1, n))))
+        row_column[n] = tb_index_word(set_b, found_class, found_row) % REGION_COLUMNS;
       tb_note($sformatf("slot change: %s word column %0d, %s index column %0d", change_literal(0, n),
                         word_column[n], change_literal(1, n), row_column[n]));
     end
@@ -196,6 +195,7 @@
         base_b += (residue - base_b % REGION_COLUMNS + REGION_COLUMNS) % REGION_COLUMNS;
         change_target[0] = i;
         change_target[1] = j;
+        change_base_b = base_b;
         return (base_a + word_column[i]) % REGION_COLUMNS;
       end
     return -1;
@@ -261,7 +261,8 @@
 
     // Place slot B so that the index row of its target shares a bank with slot A's word
     base[0] = 5;
-    bank = change_bases(sets[0], sets[1], base[0], base[1]);
+    bank = change_bases(sets[0], sets[1], base[0]);
+    base[1] = change_base_b;
     if (bank < 0) begin
       tb_error("slot change: no word of slot A and index row of slot B can share a bank");
       return;
