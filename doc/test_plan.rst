@@ -587,7 +587,8 @@ that consecutive jobs of a lane change slot. A job begins with the rest of a
 literal whose first 1 to 7 bytes ended the flow's previous job on the other
 slot, continues with its own slot's target back to back, and ends with three
 sparse matches of that target 9 bytes apart, one old word read between two
-others. Every job is checked against the model, which sets STATE_RESET on
+others. The lanes in the middle of a job therefore keep the shared bank busy
+while another lane changes slot. Every job is checked against the model, which sets STATE_RESET on
 each slot change of a flow.
 
 ``approx_one_byte`` runs the approximate literal ``abcd`` and the one-byte

@@ -207,8 +207,9 @@
   endfunction
 
   // One job of a flow on one slot: the rest of the target begun by the flow's previous job,
-  // its own target back to back, filler with a few of its literals, three sparse matches of
-  // its target 9 bytes apart, and the first bytes of the other slot's target
+  // another literal of the set, the slot's target back to back, three sparse matches of the
+  // target 9 bytes apart, and the first bytes of the other slot's target. Lanes in the
+  // middle of a job keep the shared bank busy while another lane changes slot.
   function automatic void change_payload(input int side, input int length, input int split_in,
                                          input int split_out);
     string own_text;
@@ -222,12 +223,12 @@
       tb_plant(own_text.substr(split_in, own_text.len() - 1), 0);
       position = own_text.len() - split_in;
     end
-    while (position + own_text.len() <= length / 3) begin
+    tb_plant(change_literal(side, $urandom_range(5, 0)), position + 1);
+    position += own_text.len() + 2;
+    while (position + own_text.len() <= length - 45) begin
       tb_plant(own_text, position);
       position += own_text.len();
     end
-    for (int k = 0; k < 2; k++)
-      tb_plant(change_literal(side, $urandom_range(5, 0)), length / 3 + 2 + 10 * k);
     for (int k = 0; k < 3; k++) tb_plant(own_text, length - split_out - 3 - 9 * k - own_text.len());
     if (split_out > 0) tb_plant(next_text.substr(0, split_out - 1), length - split_out);
   endfunction
