@@ -50,11 +50,6 @@
     endcase
   endfunction
 
-  function automatic bit floor_is_letter(input byte unsigned value);
-    for (int i = 0; i < 8; i++) if (value == floor_letter(i / 2, i % 2)) return 1;
-    return 0;
-  endfunction
-
   function automatic ppk_component floor_comp(input ppk_bytes bytes, input int gap_min,
                                               input int gap_max, input ppk_lit_kind_e kind = LIT_EXACT);
     ppk_component comp;
