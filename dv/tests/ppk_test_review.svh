@@ -687,7 +687,7 @@
     ppk_rule rule;
     rs = new(32'hD213_1000 + 32'(set));
     hitless_pick(set, rs.key);
-    rs.index_rows_log2 = 10;
+    rs.set_rows_log2(3, 10);
     for (int r = 0; r < 4096; r++) begin
       rule = new(r);
       for (int k = 0; k < 4; k++) rule.add(hitless_literal(set, (r + k) % 4096, (k == 0) ? 0 : 16));
