@@ -58,10 +58,10 @@ DV_KNOWN_ISSUES := verilator/full/perf_scan verilator/full/perf_floor \
 DV_TB_FILES := $(DV_ROOT)/dv/model/ppk_rule_pkg.sv $(DV_ROOT)/dv/model/ppk_ref_pkg.sv \
                $(DV_ROOT)/dv/model/ppk_scoreboard.sv $(DV_ROOT)/dv/tb/ppk_axi_mem.sv \
                $(DV_ROOT)/dv/tb/ppk_axil_host.sv $(DV_ROOT)/dv/tb/ppk_tb_top.sv
-DV_TB_DEPS := $(DV_TB_FILES) $(wildcard $(DV_ROOT)/dv/tb/*.svh $(DV_ROOT)/dv/tests/*.svh)
+DV_TB_DEPS := $(DV_TB_FILES) $(wildcard $(DV_ROOT)/dv/tb/*.svh $(DV_ROOT)/dv/tests/*.svh $(DV_ROOT)/dv/model/*.svh)
 DV_RTL_DEPS := $(wildcard $(DV_ROOT)/rtl/core/*.sv $(DV_ROOT)/rtl/prim/*.sv $(DV_ROOT)/rtl/check/*.sv \
                           $(DV_ROOT)/rtl/*.f)
-DV_INCLUDES := +incdir+$(DV_ROOT)/dv/tb +incdir+$(DV_ROOT)/dv/tests
+DV_INCLUDES := +incdir+$(DV_ROOT)/dv/tb +incdir+$(DV_ROOT)/dv/tests +incdir+$(DV_ROOT)/dv/model
 
 # Hierarchical name of the literal store's grant bits, [bank][lane], for the grant share
 # of perf_floor; empty leaves the probe out, and the cases that need it fail
