@@ -240,9 +240,15 @@
     end while (data[1:0] == SLOT_LOADING && tb_cycle - start < 400000);
     reg_read(sl_reg(slot, SL_ERROR), error);
     if (expected == LOAD_OK) begin
-      if (data[1:0] != SLOT_ACTIVE || error[3:0] != LOAD_OK)
+      if (data[1:0] != SLOT_ACTIVE || error[3:0] != LOAD_OK) begin
         tb_error($sformatf("LOAD of slot %0d: state %0d error %0d after %0d cycles", slot, data[1:0],
                            error[3:0], tb_cycle - start));
+
+        // Keep the slot's real state, so that a test can tell the load failed
+        tb_slot_state[slot] = data[1:0];
+        tb_slot_epoch[slot] = data[15:8];
+        return;
+      end
       if (data[15:8] != 8'(epoch_before + 1))
         tb_error($sformatf("LOAD of slot %0d: epoch %0d after %0d", slot, data[15:8], epoch_before));
       tb_slot_state[slot] = SLOT_ACTIVE;

@@ -294,8 +294,21 @@
   function automatic void floor_limits();
     ppk_ruleset rs;
     ppk_bytes twin;
-    rs = floor_examined();
-    floor_rule_kind(rs, 900, floor_pattern(0, 12, 0), LIT_EXACT);
+    // Two tied literals of 5 and 6 bytes that never match raise the bound of the 4- to
+    // 7-byte class to 2, while no rule word or event limit is reached, because neither
+    // is a suffix of the other
+    rs = new(32'hF600_0002);
+    floor_rule_kind(rs, 0, floor_pattern(0, 2, 0), LIT_EXACT);
+    floor_rule_kind(rs, 1, floor_pattern(0, 2, 0), LIT_NOCASE);
+    floor_rule_kind(rs, 2, floor_pattern(0, 3, 0), LIT_EXACT);
+    floor_rule_kind(rs, 3, floor_pattern(0, 3, 0), LIT_NOCASE);
+    floor_rule_kind(rs, 4, floor_pattern(0, 8, 0), LIT_NOCASE);
+    for (int k = 1; k <= 2; k++) begin
+      twin = new();
+      for (int i = 0; i < k; i++) twin.push(8'hE0 + 8'(k + i));
+      twin.append(floor_pattern(0, 4, 0), 0, 4);
+      floor_rule_kind(rs, 4 + k, twin, LIT_EXACT);
+    end
     floor_refuse("literals examined at one position", rs);
 
     rs = floor_items();
@@ -422,10 +435,25 @@
     end
   endtask
 
+  // Fail a case whose slots did not all become ACTIVE, and free those that did
+  task automatic floor_loaded(input int first_slot, input int slots, input string name, output bit loaded);
+    loaded = 1;
+    for (int s = first_slot; s < first_slot + slots; s++)
+      if (tb_slot_state[s] != SLOT_ACTIVE) loaded = 0;
+    if (loaded) return;
+    tb_error($sformatf("lane floor, %s: no jobs run, because a slot did not load", name));
+    for (int s = first_slot; s < first_slot + slots; s++)
+      if (tb_slot_state[s] == SLOT_ACTIVE) begin
+        tb_retire(s);
+        tb_wait_slot(s, SLOT_FREE, 50000, {"lane floor slot free after ", name});
+      end
+  endtask
+
   // Load a case into a slot and run two jobs per lane of 1,000 bytes on it. With one
   // payload every lane scans lane 0's pattern.
   task automatic floor_case(input string name, input int slot, input ppk_ruleset rs, input bit one_payload = 0);
     string message;
+    bit loaded;
     real lowest;
     message = tb_build(rs, {"lane floor, ", name});
     if (message != "") begin
@@ -435,6 +463,8 @@
     tb_load(slot, rs);
     tb_note($sformatf("lane floor, %s: %0d rules, %0d literal words, %0d rule words, key 0x%08h", name,
                       rs.num_rules(), rs.lit_words(), rs.rule_words(), rs.key_used()));
+    floor_loaded(slot, 1, name, loaded);
+    if (!loaded) return;
     for (int lane = 0; lane < LANES; lane++) begin
       floor_slot[lane] = slot;
       floor_payload[lane] = floor_pattern(one_payload ? 0 : lane, 2, 1);
@@ -450,6 +480,7 @@
   // Aimed word reads: the base puts the column of most aimed words on bank 0
   task automatic floor_case_aimed(input int slot);
     ppk_ruleset rs;
+    bit loaded;
     string message;
     int column_count [REGION_COLUMNS];
     int best;
@@ -480,6 +511,8 @@
                       on_bank, 4 * LANES, best, base, (base + best) % REGION_COLUMNS));
     tb_load_regions(slot, rs, base, rs.lit_words(), tb_find_region(slot, 0, rs.rule_words() + 64) + 9,
                     rs.rule_words(), LOAD_OK, 1);
+    floor_loaded(slot, 1, "aimed word reads", loaded);
+    if (!loaded) return;
     for (int lane = 0; lane < LANES; lane++) begin
       floor_slot[lane] = slot;
       floor_payload[lane] = floor_pattern(lane, 2, 1);
@@ -560,7 +593,7 @@
       floor_slot[s] = first_slot + s;
       floor_payload[s] = floor_letter_payload(letters[s]);
     end
-    loaded = 1;
+    floor_loaded(first_slot, LANES, name, loaded);
   endtask
 
   function automatic ppk_bytes floor_letter_set_bytes(input byte unsigned letter);
@@ -595,6 +628,7 @@
   // slot per lane, every lane on one payload
   task automatic floor_case_four_slots(input string name, input ppk_ruleset rs, input ppk_bytes payload);
     string message;
+    bit loaded;
     real lowest;
     int lit_base;
     int rule_base;
@@ -612,6 +646,8 @@
     end
     tb_note($sformatf("lane floor, %s: slots 0 to 3 at literal words 5 + 1,024 s and rule words 7 + 4,096 s, %0d literal and %0d rule words",
                       name, rs.lit_words(), rs.rule_words()));
+    floor_loaded(0, LANES, name, loaded);
+    if (!loaded) return;
     floor_job_bytes = FLOOR_BYTES;
     floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
     floor_run(name, -1, 1, lowest);
@@ -644,6 +680,7 @@
     ppk_ruleset rs;
     string message;
     int first_words;
+    bit loaded;
     int lit_base [2];
     int rule_base;
     real lowest;
@@ -672,6 +709,8 @@
     end
     tb_note($sformatf("lane floor, %s: slot A at literal word %0d, slot B at %0d, both on bank %0d", name, lit_base[0],
                       lit_base[1], FLOOR_AIMED_BANK));
+    floor_loaded(0, 2, name, loaded);
+    if (!loaded) return;
     for (int lane = 0; lane < LANES; lane++) begin
       floor_slot[lane] = lane % 2;
       floor_payload[lane] = floor_letter_payload((lane % 2 == 0) ? "q" : "w");

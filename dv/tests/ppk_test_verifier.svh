@@ -279,6 +279,10 @@
     tb_load_regions(0, rs, base[0], rs.lit_words(), 3, rule_words, LOAD_OK, 1);
     rs = sets[1];
     tb_load_regions(1, rs, base[1], rs.lit_words(), 3 + rule_words + 81, rs.rule_words(), LOAD_OK, 1);
+    if (tb_slot_state[0] != SLOT_ACTIVE || tb_slot_state[1] != SLOT_ACTIVE) begin
+      tb_error("slot change: no jobs run, because a slot did not load");
+      return;
+    end
 
     // Each flow alternates between the slots, so consecutive jobs change slot on every lane
     tb_note($sformatf("slot change: %0d flows of %0d jobs alternating between the slots", flows, rounds));
