@@ -133,6 +133,10 @@
     for (int r = 0; r < 3; r++) tb_rule1(rs, r, LIT_APPROX, "abcd");
     for (int r = 0; r < 3; r++) tb_rule1(rs, 10 + r, LIT_EXACT, "x");
     tb_load(0, rs);
+    if (tb_slot_state[0] != SLOT_ACTIVE) begin
+      tb_error("abcx: no jobs run, because the slot did not load");
+      return;
+    end
 
     tb_note($sformatf("%0d jobs of abcx repeated, with insertions and near misses", jobs));
     for (int i = 0; i < jobs; i++) begin
