@@ -237,8 +237,8 @@ read of every counter register at the same delay after the handshake.
        reads (each class fires with a target and four decoys tied to its row
        under every key, so each lookup reads its row and the next, which the
        test checks from the image), literals examined (6), verifier items
-       (3), literal words (two 64-byte literals that share a fingerprint, in
-       four words), rule words (6), component events (12), and the rule word
+       (3), literal words (a 64-byte and a 40-byte literal that share a
+       fingerprint, 13 granules in four words), rule words (6), component events (12), and the rule word
        case with one payload on all four lanes. The aimed word case places
        its region so that the column holding most of its 32-byte literals
        lands on bank 40. The one-bank case loads four rulesets of one 9-byte

@@ -239,9 +239,9 @@
     return rs;
   endfunction
 
-  // Literal store words: a literal of 64 pattern bytes and one that differs only in its
-  // first byte share a fingerprint, so both are examined at every position, 16 granules
-  // in four words
+  // Literal store words: a literal of 64 pattern bytes and one of 40 bytes that differs
+  // in its first byte share a fingerprint, so both are examined at every position. Their
+  // 13 granules take four words wherever in a word the first one starts.
   function automatic ppk_ruleset floor_lit_words();
     ppk_ruleset rs;
     ppk_bytes twin;
@@ -251,7 +251,7 @@
     for (int lane = 0; lane < LANES; lane++)
       for (int phase = 0; phase < 2; phase++) begin
         floor_rule_kind(rs, id, floor_pattern(lane, 64, phase), LIT_EXACT);
-        twin = floor_pattern(lane, 64, phase);
+        twin = floor_pattern(lane, 40, phase);
         twin.set(0, 8'hE0 + 8'(2 * lane + phase));
         floor_rule_kind(rs, id + 1, twin, LIT_EXACT);
         id += 2;
