@@ -241,7 +241,9 @@
 
   // Literal store words: a literal of 64 pattern bytes and one of 40 bytes that differs
   // in its first byte share a fingerprint, so both are examined at every position. Their
-  // 13 granules take four words wherever in a word the first one starts.
+  // 13 granules take four words wherever in a word the first one starts. The second
+  // components are 8 bytes long, because the builder bounds the 4- to 7-byte class by
+  // every entry of a row, which would add a word.
   function automatic ppk_ruleset floor_lit_words();
     ppk_ruleset rs;
     ppk_bytes twin;
@@ -250,10 +252,10 @@
     id = 0;
     for (int lane = 0; lane < LANES; lane++)
       for (int phase = 0; phase < 2; phase++) begin
-        floor_rule_kind(rs, id, floor_pattern(lane, 64, phase), LIT_EXACT);
+        floor_rule2(rs, id, floor_pattern(lane, 64, phase), floor_never(8, id, 8), 40);
         twin = floor_pattern(lane, 40, phase);
         twin.set(0, 8'hE0 + 8'(2 * lane + phase));
-        floor_rule_kind(rs, id + 1, twin, LIT_EXACT);
+        floor_rule2(rs, id + 1, twin, floor_never(8, id + 1, 8), 40);
         id += 2;
       end
     return rs;
