@@ -19,20 +19,23 @@ bind ppk_verify_lane ppk_verify_check u_verify_check (
 );
 
 bind ppk_store_xbar ppk_store_check #(
-    .PORTS (PORTS),
-    .BANKS (BANKS),
-    .ADDR_W(ADDR_W)
+    .LANES     (LANES),
+    .LANE_PORTS(LANE_PORTS),
+    .BANKS     (BANKS),
+    .ADDR_W    (ADDR_W)
 ) u_store_check (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .port_req_valid (port_req_valid),
-    .port_req_addr  (port_req_addr),
-    .port_req_bank  (port_req_bank),
-    .port_req_grant (port_req_grant),
-    .write_valid    (write_valid),
-    .write_ready    (write_ready),
-    .bank_port_grant(bank_port_grant),
-    .bank_write     (bank_write)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_req_valid  (port_req_valid),
+    .port_req_addr   (port_req_addr),
+    .port_req_bank   (port_req_bank),
+    .port_req_grant  (port_req_grant),
+    .port_req_present(port_req_present),
+    .write_valid     (write_valid),
+    .write_ready     (write_ready),
+    .bank_lane_grant (bank_lane_grant),
+    .bank_lane_winner(bank_lane_winner),
+    .bank_write      (bank_write)
 );
 
 bind ppk_approx ppk_approx_check u_approx_check (
