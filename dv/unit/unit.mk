@@ -27,7 +27,10 @@ UNIT_RUNS := \
   lane_verilator:lane:sim-verilator \
   lane_icarus:lane:sim-icarus \
   model_verilator:model:model-test-verilator \
-  model_icarus:model:model-test-icarus
+  model_icarus:model:model-test-icarus \
+  store_verilator:store:store-verilator \
+  store_icarus:store:store-icarus \
+  store_team:store:store-sim
 
 # Known issues of the unit runs, each with its reason
 UNIT_KNOWN_ISSUES :=
