@@ -32,7 +32,7 @@ module ppk_store_check
   localparam int unsigned TURN_WRITE = LANES + 1;
 
   logic [BANKS-1:0][LANES-1:0]               lane_request;
-  logic [BANKS-1:0][LANES-1:0]               lane_presented;
+  logic [BANKS-1:0][LANES-1:0][LANE_PORTS:0] lane_presented;
   logic [BANKS-1:0][LANES-1:0][   ROW_W-1:0] lane_row;
   logic [BANKS-1:0][LANES-1:0][LANE_PORTS:0] lane_popped;
   logic [BANKS-1:0][ROW_W-1:0]               winner_row;
@@ -47,7 +47,7 @@ module ppk_store_check
       winner_row[bank] = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         lane_request[bank][lane] = 1'b0;
-        lane_presented[bank][lane] = 1'b0;
+        lane_presented[bank][lane] = '0;
         lane_row[bank][lane] = '0;
         lane_popped[bank][lane] = '0;
         for (int index = 0; index < LANE_PORTS; index++) begin
@@ -56,7 +56,7 @@ module ppk_store_check
             lane_request[bank][lane] = 1'b1;
           end
           if (port_req_present[port] && port_req_bank[port][bank]) begin
-            lane_presented[bank][lane] = 1'b1;
+            lane_presented[bank][lane] = lane_presented[bank][lane] + 1'b1;
             lane_row[bank][lane] = port_req_addr[port][ADDR_W-1:BANK_W];
           end
           if (port_req_grant[port] && port_req_bank[port][bank]) begin
@@ -204,7 +204,7 @@ module ppk_store_check
 
       // Present one port per requesting lane, and pop exactly that one
       assert property (@(posedge clk) disable iff (!rst_n)
-        lane_presented[bank][lane] == lane_request[bank][lane])
+        lane_presented[bank][lane] == (LANE_PORTS + 1)'(lane_request[bank][lane]))
       else $error("lane request without one presented port");
 
       assert property (@(posedge clk) disable iff (!rst_n)
