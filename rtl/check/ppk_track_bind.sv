@@ -27,7 +27,14 @@ bind ppk_track ppk_track_check u_track_check (
     .place_found             (u_stages.place_found),
     .place_hit_d             (u_stages.place_hit_d),
     .place_newest_d_q        (u_stages.place_newest_d_q),
-    .place_body_d_q          (u_stages.place_body_d_q)
+    .place_body_d_q          (u_stages.place_body_d_q),
+    .applied_advance         (applied_advance),
+    .step_seen_q             (step_seen_q),
+    .step_pos_q              (step_pos_q),
+    .expire_next             (expire_next),
+    .group_end_d_q           (u_stages.group_end_d_q),
+    .expire_horizon          (u_stages.expire_horizon),
+    .expire_reach            (u_stages.expire_reach)
 );
 
 bind ppk_track ppk_handshake_check #(

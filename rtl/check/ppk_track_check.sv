@@ -30,7 +30,14 @@ module ppk_track_check
     input logic               [EVENTS_PER_CYCLE-1:0]                       place_found,
     input logic               [EVENTS_PER_CYCLE-1:0][TRACK_ENTRIES-1:0]    place_hit_d,
     input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           place_newest_d_q,
-    input logic               [EVENTS_PER_CYCLE-1:0][BODY_W-1:0]           place_body_d_q
+    input logic               [EVENTS_PER_CYCLE-1:0][BODY_W-1:0]           place_body_d_q,
+    input ppk_track_advance_t                                              applied_advance,
+    input logic                                                            step_seen_q,
+    input logic               [          POSM_W-1:0]                       step_pos_q,
+    input logic               [          POSM_W-1:0]                       expire_next,
+    input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           group_end_d_q,
+    input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           expire_horizon,
+    input logic               [          POSM_W-1:0]                       expire_reach
 );
 
   logic                                        seen_q;
@@ -46,6 +53,9 @@ module ppk_track_check
   logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key_q;
   logic [        TAG_W-1:0]                    written_tag_q;
   logic                                        stale_copy;
+  logic [       POSM_W-1:0]                    expire_next_q;
+  logic [       POSM_W-1:0]                    expire_age;
+  logic                                        wrong_limit;
 
   // Remember the last match end of the running job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,5 +226,48 @@ module ppk_track_check
 
   assert property (@(posedge clk) disable iff (!rst_n) !stale_copy)
   else $error("update stage works on a stale copy of its entry");
+
+  // The age that stage C adds to the expiry limits is the one that stage D then sees
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expire_next_q <= '0;
+    end else begin
+      expire_next_q <= expire_next;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    expire_next_q == POSM_W'(POSM_W'(track_pos_q) - step_pos_q))
+  else $error("expiry age of stage C out of step with the applied position");
+
+  // Stage D's registered end and expiry limits are those of its own group and cycle
+  always_comb begin
+    ppk_track_slot_t   one;
+    logic [POSM_W-1:0] group_end;
+    logic [POSM_W-1:0] horizon_limit;
+    group_end = '0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_d_q[slot];
+      if (one.valid) begin
+        group_end = group_end | one.end_pos;
+      end
+    end
+    expire_age = applied_advance.valid ? '0 : POSM_W'(POSM_W'(track_pos_q) - step_pos_q);
+    wrong_limit = (applied_advance.valid || step_seen_q) &&
+        (expire_reach != POSM_W'(REACH + SLACK) + expire_age);
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_d_q[slot];
+      if (group_end_d_q[slot] != group_end) begin
+        wrong_limit = 1'b1;
+      end
+      horizon_limit = POSM_W'(one.out_key.horizon) + POSM_W'(SLACK) + expire_age;
+      if ((applied_advance.valid || step_seen_q) && (expire_horizon[slot] != horizon_limit)) begin
+        wrong_limit = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) group_d_q |-> !wrong_limit)
+  else $error("update stage with another group's end or expiry limit");
 
 endmodule

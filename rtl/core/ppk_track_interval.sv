@@ -33,16 +33,16 @@ module ppk_track_interval
   assign oldest = span_in[SPANS-1];
 
   // Merge into the newest run when the hole fits and no failing byte precedes the end
-  assign newest_gap = end_pos - newest.last;
-  assign cap_lead = newest.cap - end_pos;
+  assign newest_gap = pos_diff(end_pos, newest.last);
+  assign cap_lead = pos_diff(newest.cap, end_pos);
   assign cap_later = (cap_lead != '0) && !cap_lead[POSM_W-1];
   assign merge = newest.valid && (!newest.cap_valid || cap_later) &&
       (newest_gap <= POSM_W'(merge_width) + POSM_W'(1));
 
   // Check whether the oldest run can still serve a later start; a cap after the end wraps
   // negative and kills nothing
-  assign oldest_age = end_pos - oldest.last;
-  assign oldest_cap_age = end_pos - oldest.cap;
+  assign oldest_age = pos_diff(end_pos, oldest.last);
+  assign oldest_cap_age = pos_diff(end_pos, oldest.cap);
   assign oldest_live = oldest.valid && (oldest_age <= POSM_W'(horizon)) &&
       !(oldest.cap_valid && !oldest_cap_age[POSM_W-1] && (oldest_cap_age > POSM_W'(REACH)));
 

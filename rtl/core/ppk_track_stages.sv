@@ -22,7 +22,7 @@ module ppk_track_stages
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [CLASSES-1:0][HIST_W-1:0]                 hist,
     input  logic                                                         expire_valid,
-    input  logic               [POSM_W-1:0]                              expire_age,
+    input  logic               [POSM_W-1:0]                              expire_next,
 
     // Entries and free candidates
     input  ppk_track_entry_t   [TRACK_ENTRIES-1:0]                       entries,
@@ -127,8 +127,18 @@ module ppk_track_stages
   logic               [       EVENTS-1:0][       POSM_W-1:0]             place_newest_d_q;
   logic               [       EVENTS-1:0][       BODY_W-1:0]             place_body_d_q;
   logic               [       EVENTS-1:0]                                write_d;
+  logic               [       POSM_W-1:0]                                group_end_c;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             horizon_c;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             horizon_aged_c;
+  logic               [       POSM_W-1:0]                                reach_aged_c;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             group_end_d_q;
+  logic               [       POSM_W-1:0]                                group_age_end_d_q;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             horizon_d_q;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             horizon_aged_d_q;
+  logic               [       POSM_W-1:0]                                reach_aged_d_q;
+  logic               [       EVENTS-1:0][       POSM_W-1:0]             expire_horizon;
+  logic               [       POSM_W-1:0]                                expire_reach;
   logic               [        AGE_W-1:0]                                group_age_d;
-  logic               [       POSM_W-1:0]                                group_end_d;
   logic               [       EVENTS-1:0]                                slot_retrigger;
   logic               [       EVENTS-1:0]                                slot_overflow;
 
@@ -567,6 +577,36 @@ module ppk_track_stages
     end
   end
 
+  // Take the group's end, which all its events share, one copy for each update
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    group_end_c = '0;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_c_q[slot];
+      if (one.valid) begin
+        group_end_c = group_end_c | one.end_pos;
+      end
+    end
+  end
+
+  // Add the expiry limits for stage D, with and without the age since the last advance, which
+  // the advance of that cycle resets
+  always_comb begin
+    // Whole-record copy, so only the horizon is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_c_q[slot];
+      horizon_c[slot] = POSM_W'(one.out_key.horizon) + POSM_W'(SLACK);
+      horizon_aged_c[slot] = horizon_c[slot] + expire_next;
+    end
+    reach_aged_c = POSM_W'(REACH + SLACK) + expire_next;
+  end
+
   always_ff @(posedge clk) begin
     if (group_c_q) begin
       slot_d_q <= slot_c_q;
@@ -577,6 +617,11 @@ module ppk_track_stages
       place_body_d_q <= place_body_c;
       cap_valid_d_q <= cap_valid_c;
       cap_d_q <= cap_c;
+      group_end_d_q <= {EVENTS{group_end_c}};
+      group_age_end_d_q <= group_end_c;
+      horizon_d_q <= horizon_c;
+      horizon_aged_d_q <= horizon_aged_c;
+      reach_aged_d_q <= reach_aged_c;
     end
   end
 
@@ -602,23 +647,20 @@ module ppk_track_stages
     end
   end
 
-  // Take the group's end, which all its events share, and its age
+  // Take the age of the group's end
   always_comb begin
-    // Whole-record copy, so only some fields are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    ppk_track_slot_t one;
-    /* verilator lint_on UNUSEDSIGNAL */
-    group_end_d = '0;
-    for (int slot = 0; slot < EVENTS; slot++) begin
-      one = slot_d_q[slot];
-      if (one.valid) begin
-        group_end_d = group_end_d | one.end_pos;
-      end
-    end
-    group_age_d = AGE_W'(POSM_W'(track_pos) - group_end_d);
+    group_age_d = AGE_W'(POSM_W'(track_pos) - group_age_end_d_q);
     for (int slot = 0; slot < EVENTS; slot++) begin
       end_age[slot] = group_age_d;
     end
+  end
+
+  // Choose the expiry limits by this cycle's advance
+  always_comb begin
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      expire_horizon[slot] = applied_advance.valid ? horizon_d_q[slot] : horizon_aged_d_q[slot];
+    end
+    expire_reach = applied_advance.valid ? POSM_W'(REACH + SLACK) : reach_aged_d_q;
   end
 
   // Add this cycle's advance to the first failing byte after each end
@@ -703,12 +745,13 @@ module ppk_track_stages
         .alloc           (want_alloc[slot]),
         .stored_newest   (place_newest_d_q[slot]),
         .stored_body     (place_body_d_q[slot]),
-        .insert_end      (group_end_d),
+        .insert_end      (group_end_d_q[slot]),
         .insert_cap_valid(cap_valid[slot]),
         .insert_cap      (cap[slot]),
         .cur_pos         (POSM_W'(track_pos)),
         .expire_valid    (expire_valid),
-        .expire_age      (expire_age),
+        .expire_horizon  (expire_horizon[slot]),
+        .expire_reach    (expire_reach),
         .fail_valid      (fail_valid),
         .fail_pos        (fail_pos),
         .newest          (write_newest[slot]),

@@ -16,7 +16,8 @@ module ppk_track_update
     input  logic           [  POSM_W-1:0] insert_cap,
     input  logic           [  POSM_W-1:0] cur_pos,
     input  logic                          expire_valid,
-    input  logic           [  POSM_W-1:0] expire_age,
+    input  logic           [  POSM_W-1:0] expire_horizon,
+    input  logic           [  POSM_W-1:0] expire_reach,
     input  logic                          fail_valid,
     input  logic           [  POSM_W-1:0] fail_pos,
     output logic           [  POSM_W-1:0] newest,
@@ -42,7 +43,8 @@ module ppk_track_update
 
   // Drop the runs that no event in flight can use, from a copy whose open runs are capped up
   // to this position. Expiry is judged from the position of the last advance, as the entries
-  // did at each advance, so that the counter and overflow tests below see the same runs.
+  // did at each advance, so that the counter and overflow tests below see the same runs. The
+  // limits come with the age since that advance already added, from stage C.
   always_comb begin
     ppk_track_span_t run;
     run = '0;
@@ -50,9 +52,8 @@ module ppk_track_update
     if (expire_valid) begin
       for (int index = 0; index < SPANS; index++) begin
         run = span_base[index];
-        if ((pos_diff(cur_pos, run.last) > POSM_W'(key.horizon) + POSM_W'(SLACK) + expire_age) ||
-            (run.cap_valid &&
-             (pos_diff(cur_pos, run.cap) > POSM_W'(REACH + SLACK) + expire_age))) begin
+        if ((pos_diff(cur_pos, run.last) > expire_horizon) ||
+            (run.cap_valid && (pos_diff(cur_pos, run.cap) > expire_reach))) begin
           run.valid = 1'b0;
         end
         span_base[index] = run;
@@ -75,8 +76,8 @@ module ppk_track_update
   // Keep the counter's end while it is live. The insert trails the processed position, so
   // the cap can lie after the new end, where it wraps negative and must not count.
   assign counter_run = span_base[0];
-  assign counter_age = insert_end - counter_run.last;
-  assign counter_cap_age = insert_end - counter_run.cap;
+  assign counter_age = pos_diff(insert_end, counter_run.last);
+  assign counter_cap_age = pos_diff(insert_end, counter_run.cap);
   assign counter_live = counter_run.valid && (counter_age <= POSM_W'(key.horizon)) &&
       !(counter_run.cap_valid && !counter_cap_age[POSM_W-1] &&
         (counter_cap_age > POSM_W'(REACH)));
@@ -91,7 +92,7 @@ module ppk_track_update
   end
 
   // Move the bitmap to the new end and set its bit 0
-  assign bitmap_shift = insert_end - stored_newest;
+  assign bitmap_shift = pos_diff(insert_end, stored_newest);
   assign bitmap_live = (bitmap_shift >= POSM_W'(BITMAP_W)) ? BITMAP_W'(1) :
       ((BITMAP_W'(stored_body[BITMAP_W-1:0]) << bitmap_shift) | BITMAP_W'(1));
 
