@@ -34,7 +34,11 @@ bind ppk_track ppk_track_check u_track_check (
     .expire_next             (expire_next),
     .group_end_d_q           (u_stages.group_end_d_q),
     .expire_horizon          (u_stages.expire_horizon),
-    .expire_reach            (u_stages.expire_reach)
+    .expire_reach            (u_stages.expire_reach),
+    .group_c_q               (group_c),
+    .slot_c_q                (u_stages.slot_c_q),
+    .out_class_c_q           (u_stages.out_class_c_q),
+    .cap_pos_q               (u_stages.cap_pos_q)
 );
 
 bind ppk_track ppk_handshake_check #(

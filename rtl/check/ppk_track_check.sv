@@ -37,7 +37,11 @@ module ppk_track_check
     input logic               [          POSM_W-1:0]                       expire_next,
     input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           group_end_d_q,
     input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           expire_horizon,
-    input logic               [          POSM_W-1:0]                       expire_reach
+    input logic               [          POSM_W-1:0]                       expire_reach,
+    input logic                                                            group_c_q,
+    input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                       slot_c_q,
+    input logic               [EVENTS_PER_CYCLE-1:0][CLASSES-1:0]          out_class_c_q,
+    input logic               [          POSM_W-1:0]                       cap_pos_q
 );
 
   logic                                        seen_q;
@@ -56,6 +60,7 @@ module ppk_track_check
   logic [       POSM_W-1:0]                    expire_next_q;
   logic [       POSM_W-1:0]                    expire_age;
   logic                                        wrong_limit;
+  logic                                        wrong_class;
 
   // Remember the last match end of the running job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,5 +274,23 @@ module ppk_track_check
 
   assert property (@(posedge clk) disable iff (!rst_n) group_d_q |-> !wrong_limit)
   else $error("update stage with another group's end or expiry limit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cap_pos_q == POSM_W'(track_pos_q))
+  else $error("stage C position copy out of step with the applied position");
+
+  // Stage C selects the history of its link-out class by the one-hot decoded in stage B
+  always_comb begin
+    ppk_track_slot_t one;
+    wrong_class = 1'b0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_c_q[slot];
+      if (out_class_c_q[slot] != (CLASSES'(1) << one.out_key.class_id)) begin
+        wrong_class = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) group_c_q |-> !wrong_class)
+  else $error("stage C class select out of step with its group");
 
 endmodule

@@ -207,6 +207,7 @@ module ppk_track
       .group_mask      (group_mask),
       .cur_tag         (cur_tag_q),
       .track_pos       (track_pos),
+      .next_pos        (cur_base_q),
       .applied_advance (applied_advance),
       .hist            (hist),
       .expire_valid    (expire_valid),

@@ -15,9 +15,11 @@ module ppk_track_stages
     input  ppk_event_t         [EVENTS_PER_CYCLE-1:0]                    head_event,
     input  logic               [EVENTS_PER_CYCLE-1:0]                    group_mask,
     input  logic               [TAG_W-1:0]                               cur_tag,
-    // Positions are compared modulo 2^14, and the advance's delta is the entries' business
+    // Positions are compared modulo 2^14, and the advance's delta is the entries' business. The
+    // next position is the scheduler's, which the next cycle applies.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic               [POS_W-1:0]                               track_pos,
+    input  logic               [POS_W-1:0]                               next_pos,
     input  ppk_track_advance_t                                           applied_advance,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [CLASSES-1:0][HIST_W-1:0]                 hist,
@@ -86,6 +88,9 @@ module ppk_track_stages
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] near_age_c_q;
   logic               [       EVENTS-1:0][       STARTS-1:0][POSM_W-1:0] far_age_c_q;
   logic               [       EVENTS-1:0][     CAP_AGES-1:0]             hist_in_c_q;
+  logic               [       EVENTS-1:0][      CLASSES-1:0]             out_class_b;
+  logic               [       EVENTS-1:0][      CLASSES-1:0]             out_class_c_q;
+  logic               [       POSM_W-1:0]                                cap_pos_q;
   logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c_q;
   logic               [       EVENTS-1:0][TRACK_ENTRIES-1:0]             place_hit_c;
   logic               [       EVENTS-1:0][     FORWARDS-1:0]             forward_valid;
@@ -152,6 +157,31 @@ module ppk_track_stages
     for (int other = 0; other < EVENTS; other++) begin
       if (made[other] && (made_key[other] == key)) begin
         result = made_row[other];
+      end
+    end
+    return result;
+  endfunction
+
+  // Select a class's history or position by a one-hot
+  function automatic logic [HIST_W-1:0] pick_row(input logic [CLASSES-1:0][HIST_W-1:0] rows,
+                                                 input logic [CLASSES-1:0] pick);
+    logic [HIST_W-1:0] result;
+    result = '0;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      if (pick[class_index]) begin
+        result = result | rows[class_index];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [POSM_W-1:0] pick_pos(input logic [CLASSES-1:0][POSM_W-1:0] rows,
+                                                 input logic [CLASSES-1:0] pick);
+    logic [POSM_W-1:0] result;
+    result = '0;
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      if (pick[class_index]) begin
+        result = result | rows[class_index];
       end
     end
     return result;
@@ -387,6 +417,18 @@ module ppk_track_stages
     end
   end
 
+  // Decode the link-out class for stage C, whose cap search starts at the history select
+  always_comb begin
+    // Whole-record copy, so only the class is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_b_q[slot];
+      out_class_b[slot] = CLASSES'(1) << one.out_key.class_id;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_c_q <= 1'b0;
@@ -406,9 +448,20 @@ module ppk_track_stages
       near_age_c_q <= near_age_b;
       far_age_c_q <= far_age_b;
       hist_in_c_q <= hist_in_b;
+      out_class_c_q <= out_class_b;
       place_hit_c_q <= place_hit_b;
       place_newest_c_q <= place_newest_b;
       place_body_c_q <= place_body_b;
+    end
+  end
+
+  // Keep a copy of the applied position for the cap searches of stage C, away from the
+  // position's own load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_pos_q <= '0;
+    end else begin
+      cap_pos_q <= POSM_W'(next_pos);
     end
   end
 
@@ -498,29 +551,26 @@ module ppk_track_stages
     ppk_track_key_t                       key;
     /* verilator lint_on UNUSEDSIGNAL */
     logic            [       EVENTS-1:0]  match_row;
-    logic            [      CLASSES-1:0]  fail_any;
-    logic            [      CLASSES-1:0][POSM_W-1:0] fail_first;
-    logic            [      CLASS_W-1:0]  class_id;
+    logic            [      CLASSES-1:0]  class_pick;
     logic                                 fail_valid;
     logic            [       POSM_W-1:0]  fail_pos;
     ppk_track_span_t [        SPANS-1:0]  span;
     ppk_track_span_t                      run;
-    fail_any = applied_advance.fail_any;
-    fail_first = applied_advance.fail_first;
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_c_q[slot];
       key = one.out_key;
-      class_id = key.class_id;
-      row = hist[class_id];
+      class_pick = out_class_c_q[slot];
+      row = pick_row(hist, class_pick);
       match_row = same_key_c[slot];
-      fail_valid = applied_advance.valid && key.class_en && fail_any[class_id];
-      fail_pos = fail_first[class_id];
+      fail_valid = applied_advance.valid && key.class_en &&
+          ((applied_advance.fail_any & class_pick) != '0);
+      fail_pos = pick_pos(applied_advance.fail_first, class_pick);
       place_newest_c[slot] = place_newest_c_q[slot];
       place_body_c[slot] = place_body_c_q[slot];
       span = '0;
       run = '0;
       if (key.form != FORM_BITMAP) begin
-        span = lazy_caps(place_body_c_q[slot], key.class_en, row[CAP_AGES-1:0], POSM_W'(track_pos),
+        span = lazy_caps(place_body_c_q[slot], key.class_en, row[CAP_AGES-1:0], cap_pos_q,
                          place_newest_c_q[slot]);
         for (int index = 0; index < SPANS; index++) begin
           run = span[index];
@@ -551,28 +601,25 @@ module ppk_track_stages
     ppk_track_key_t key;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [AGE_W-1:0] age_c;
-    logic [CLASSES-1:0] fail_any;
-    logic [CLASSES-1:0][POSM_W-1:0] fail_first;
-    logic [CLASS_W-1:0] class_id;
-    fail_any = applied_advance.fail_any;
-    fail_first = applied_advance.fail_first;
+    logic [CLASSES-1:0] class_pick;
     for (int slot = 0; slot < EVENTS; slot++) begin
       one = slot_c_q[slot];
       key = one.out_key;
-      class_id = key.class_id;
-      row = hist[class_id];
-      age_c = AGE_W'(pos_diff(POSM_W'(track_pos), one.end_pos));
+      class_pick = out_class_c_q[slot];
+      row = pick_row(hist, class_pick);
+      age_c = AGE_W'(pos_diff(cap_pos_q, one.end_pos));
       cap_valid_c[slot] = 1'b0;
       cap_c[slot] = '0;
       for (int age = 0; age < (1 << AGE_W); age++) begin
         if ((AGE_W'(age) < age_c) && key.class_en && row[age]) begin
           cap_valid_c[slot] = 1'b1;
-          cap_c[slot] = POSM_W'(track_pos) - POSM_W'(age);
+          cap_c[slot] = cap_pos_q - POSM_W'(age);
         end
       end
-      if (!cap_valid_c[slot] && applied_advance.valid && key.class_en && fail_any[class_id]) begin
+      if (!cap_valid_c[slot] && applied_advance.valid && key.class_en &&
+          ((applied_advance.fail_any & class_pick) != '0)) begin
         cap_valid_c[slot] = 1'b1;
-        cap_c[slot] = fail_first[class_id];
+        cap_c[slot] = pick_pos(applied_advance.fail_first, class_pick);
       end
     end
   end
