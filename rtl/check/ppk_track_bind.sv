@@ -38,6 +38,7 @@ bind ppk_track ppk_track_check u_track_check (
     .group_c_q               (group_c),
     .slot_c_q                (u_stages.slot_c_q),
     .out_class_c_q           (u_stages.out_class_c_q),
+    .save_scan_q             (u_save.scan_q),
     .cap_pos_q               (u_stages.cap_pos_q)
 );
 

@@ -3,7 +3,9 @@
 module ppk_track_check
   import ppk_pkg::*;
   import ppk_track_pkg::*;
-(
+#(
+    parameter int unsigned SAVE_SCAN_STEPS = 4
+) (
     input logic                                                            clk,
     input logic                                                            rst_n,
     input logic                                                            track_result_match_valid,
@@ -41,6 +43,7 @@ module ppk_track_check
     input logic                                                            group_c_q,
     input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                       slot_c_q,
     input logic               [EVENTS_PER_CYCLE-1:0][CLASSES-1:0]          out_class_c_q,
+    input logic               [ SAVE_SCAN_STEPS:0]                       save_scan_q,
     input logic               [          POSM_W-1:0]                       cap_pos_q
 );
 
@@ -292,5 +295,9 @@ module ppk_track_check
 
   assert property (@(posedge clk) disable iff (!rst_n) group_c_q |-> !wrong_class)
   else $error("stage C class select out of step with its group");
+
+  // The save's scan step is one-hot, since its slices are taken by an AND-OR
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(save_scan_q))
+  else $error("save scan in two slices at once");
 
 endmodule

@@ -209,13 +209,14 @@ module ppk_track_save
     for (int slot = 0; slot < SCAN_WIDTH; slot++) begin
       entry = '0;
       slice_owned[slot] = 1'b0;
+      // Take the slice by the one-hot step, as an AND-OR and not a priority chain
       for (int step = 0; step < SCAN_STEPS; step++) begin
         if ((step * SCAN_WIDTH + slot < TRACK_ENTRIES) && scan_q[step]) begin
-          entry = entries[step*SCAN_WIDTH+slot];
-          slice_owned[slot] = owned_q[step*SCAN_WIDTH+slot];
+          entry = entry | entries[step*SCAN_WIDTH+slot];
+          slice_owned[slot] = slice_owned[slot] | owned_q[step*SCAN_WIDTH+slot];
         end
       end
-      newest_age = saved_pos - entry.newest;
+      newest_age = pos_diff(saved_pos, entry.newest);
       past_horizon = (newest_age >= POSM_W'(entry.key.horizon));
       past_class = (entry.key.form != FORM_BITMAP) && entry.key.class_en &&
           old_found[entry.key.class_id] &&
