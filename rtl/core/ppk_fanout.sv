@@ -106,6 +106,7 @@ module ppk_fanout
   logic       [WINDOW_LITERALS-1:0][      SUM_W-1:0] earlier;
   logic       [WINDOW_LITERALS-1:0][      SUM_W-1:0] reach;
   literal_t   [WINDOW_LITERALS-1:0]                  updated;
+  logic       [WINDOW_LITERALS-1:0][WINDOW_LITERALS-1:0] same_end;
   ppk_event_t [EVENTS_PER_CYCLE-1:0]        beat_event;
   logic       [EVENTS_PER_CYCLE-1:0]        beat_event_valid;
   logic       [  RETIRE_W-1:0]              beat_retire;
@@ -251,6 +252,25 @@ module ppk_fanout
     end
   end
 
+  // Compare the tag and position of every two literals of the window, beside the search for
+  // the first, so that the group is an AND-OR of the first one-hot and these compares
+  always_comb begin
+    // Whole-record copies, so only the tag and position are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    literal_t                   value;
+    literal_t                   other;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [WINDOW_LITERALS-1:0] end_row;
+    for (int index = 0; index < WINDOW_LITERALS; index++) begin
+      value = window[index];
+      for (int source = 0; source < WINDOW_LITERALS; source++) begin
+        other = window[source];
+        end_row[source] = (value.head.tag == other.head.tag) && (value.head.pos == other.head.pos);
+      end
+      same_end[index] = end_row;
+    end
+  end
+
   // Take the next four records of the oldest end position in the window
   // A beat never mixes positions, because the tracker takes one position a cycle.
   always_comb begin
@@ -259,6 +279,8 @@ module ppk_fanout
     head_t                  first;
     /* verilator lint_on UNUSEDSIGNAL */
     logic                   found;
+    logic [WINDOW_LITERALS-1:0] first_pick;
+    logic [WINDOW_LITERALS-1:0] end_row;
     logic [SUM_W-1:0]       left;
     logic [SUM_W-1:0]       total;
     logic [SUM_W-1:0]       start;
@@ -270,11 +292,13 @@ module ppk_fanout
     logic [FANOUT_MAX-1:0][REC_BITS-1:0] recs;
     first = '0;
     found = 1'b0;
+    first_pick = '0;
     for (int index = 0; index < WINDOW_LITERALS; index++) begin
       value = window[index];
       if (value.present && !found) begin
         first = value.head;
         found = 1'b1;
+        first_pick[index] = 1'b1;
       end
     end
     beat_any = found;
@@ -282,7 +306,8 @@ module ppk_fanout
     beat_retire = '0;
     for (int index = 0; index < WINDOW_LITERALS; index++) begin
       value = window[index];
-      member = value.present && (value.head.tag == first.tag) && (value.head.pos == first.pos);
+      end_row = same_end[index];
+      member = value.present && ((end_row & first_pick) != '0);
       left = member ? SUM_W'(value.cnt - value.sent) : '0;
       start = total;
       total = total + left;
