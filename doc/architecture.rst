@@ -1040,15 +1040,17 @@ the oldest, or its last hit and the first of the next candidate. The event
 stage keeps two literal pairs in registers and reads the fanout step's head
 as a third, so while an end position has four records left it sees at least
 four of them, and it registers the next four records of the position's
-literals as one tracker group. A group never mixes end positions, because the
-tracker takes one position per cycle. A literal whose records are all sent
-retires, and the candidate's last literal frees its place in the 32-entry
-flight queue, which holds the position of every item in flight. The lane
-watermark is passed on to the tracker once every item taken before it has
-left, that is from the flight queue's oldest position. While no item is in
-flight the lane watermark is passed through in the cycle it arrives, and
-otherwise from a register. While a candidate is in the intake or history
-stage its position is sent as the hold.
+literals as one tracker group. The tag and end position of every two literals
+it sees are compared beside the search for the oldest, so the group's members
+are an AND-OR of those compares and the oldest one's one-hot. A group never
+mixes end positions, because the tracker takes one position per cycle. A
+literal whose records are all sent retires, and the candidate's last literal
+frees its place in the 32-entry flight queue, which holds the position of
+every item in flight. The lane watermark is passed on to the tracker once
+every item taken before it has left, that is from the flight queue's oldest
+position. While no item is in flight the lane watermark is passed through in
+the cycle it arrives, and otherwise from a register. While a candidate is in
+the intake or history stage its position is sent as the hold.
 
 The status port ``verify_csr_confirm`` carries one confirmation a cycle,
 so the lane keeps the second of a pair in a 32-bit count and pulses it in a
@@ -1222,7 +1224,8 @@ new group can enter every cycle:
    * - B, read
      - read the link-in and link-out entries as stored and register them,
        with the applied position and the link-in class history of this
-       cycle; form the start, nearest and farthest end ages of each start
+       cycle; form the start, nearest and farthest end ages of each start;
+       decode the link-out class of each event as a one-hot
    * - C, test
      - ``ppk_track_link`` places the link-in entry's bitmap at the position
        of stage B and tests its ends, and the ends still on their way into
@@ -1230,7 +1233,8 @@ new group can enter every cycle:
        stage B, which also blocks the open runs (see below); cap the
        link-out entry's open runs up to this cycle's advance, and find the
        first failing byte of the link-out class after the group's end up to
-       the same point
+       the same point; register the group's end and the expiry limits for
+       stage D
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component updates its own entry in ``ppk_track_update`` (one per
@@ -1239,6 +1243,18 @@ new group can enter every cycle:
        entry goes to a restore and the four lowest of the rest to
        allocations, both found in log steps); only this cycle's advance is
        added to the caps of stage C, so no history is searched here
+
+Stage C selects the link-out class history and the advance's failing bytes
+by the one-hot of stage B, so its cap searches do not start behind a class
+decoder, and it counts their ages from its own copy of the applied
+position, which is loaded from the scheduler's position every cycle. For
+stage D, stage C registers the group's end, one copy for each update, and
+two pairs of expiry limits: the horizon plus 8 positions for each event and
+71 positions for the caps, each with and without the age since the job's
+last advance. The age is the one that stage D will see, because the applied
+position of the next cycle is the scheduler's position of this one. Stage D
+takes the limits without the age when its own cycle applies an advance, so
+it has no adder ahead of the expiry compares.
 
 The test in stage C sees the entry as it was in stage B, so it misses the
 ends that the groups one and two cycles ahead are still writing. Those ends
@@ -1277,7 +1293,8 @@ as one run for the counter form, a 72-bit bitmap or four runs for the
 interval form. A run holds its first and last end and the first failing
 byte of the link class after its last end (the cap). Positions are kept
 modulo 2^14. The ages and caps that the cap searches and the expiry tests
-count from the applied position are subtracted with log-depth carries
+count from the applied position, and the distances from a new end that the
+update and the merge test, are subtracted with log-depth carries
 (``pos_diff`` of ``ppk_track_pkg``), because synthesis maps a plain
 subtraction as a ripple carry. Apart from the lookup compares of stage A,
 the only logic of an entry is its write select and its free test. Every update is done by the
@@ -1355,7 +1372,9 @@ bits [175:0], the newest end in [189:176] and the link-out key in
 
 In the four cycles after the request the save tests a quarter of the table
 a cycle and counts the job's entries that the flow's next job can still
-use. It leaves out an entry whose newest end lies its horizon or more
+use. A one-hot step register selects the quarter, and the ages from the
+job's last position are subtracted with log-depth carries. The save leaves
+out an entry whose newest end lies its horizon or more
 before the job's last position, and a counter or interval entry whose first
 failing byte of the link class after the newest end lies 63 or more
 positions before it, because a start in the next job lies at most 63
@@ -1727,6 +1746,20 @@ and its worst path now runs from the head register of the event FIFO into
   by 17 ps into ``place_body_d_q``, and the update of stage D by 2 ps into
   the table, both from the applied position.
 
+Stage C has since taken over the group's end, the expiry limits and the
+class select of the updates (see Tracker), and the save's scan takes its
+quarter by the one-hot step. The reduced half of ``make synth-track`` then
+gives a worst slack of +258 ps, from the scheduler's head register
+``event_head_q`` into ``cur_next_q``. Its 20 worst register-to-register
+paths all start at that register, so every path of the stages, the table and
+the save has +268 ps or more. On the RTL before these changes the same run
+gave +49 ps, from the save's ``scan_q`` into ``count_q``, followed by the
+write of stage D into ``place_body_c_q`` (+57 ps) and into the table (+76
+ps). The run has 220,975 cells and 32,805 flops, against 222,457 and
+32,680 before. The scheduler's RTL did not change, and its path had +61 ps
+in the run before, so its figure shows the spread between runs rather than
+a gain. The full tables have not been synthesized since.
+
 Worst paths
 ~~~~~~~~~~~
 
@@ -1862,6 +1895,16 @@ The verifier's fanout and word step moved by 70 and 220 ps without a
 change to their own logic, so one run is not precise to better than tens of
 ps. The verifier's word step and the tracker's table
 and stages are where the next stages are needed.
+
+The tracker's stages, table and save and the fanout's event beat have been
+retimed since the second run (see Tracker alone and Verifier and stores),
+and the reduced build has not been synthesized since. ``ppk_fanout``
+synthesized alone with the reduced build's defines (the command of
+``make synth-reduced`` with ``SYNTH_TOP=ppk_fanout``) gives +27 ps from
+``pair_valid_q`` into ``beat_event_q`` as its worst register-to-register
+path before the window's end compares, and +145 ps after them, from
+``u_read/head_q`` into ``beat_event_q``. The fanout has 126,607 cells
+before and 129,767 after, with 28,526 flops in both.
 
 Front units
 ~~~~~~~~~~~
