@@ -1758,7 +1758,10 @@ write of stage D into ``place_body_c_q`` (+57 ps) and into the table (+76
 ps). The run has 220,975 cells and 32,805 flops, against 222,457 and
 32,680 before. The scheduler's RTL did not change, and its path had +61 ps
 in the run before, so its figure shows the spread between runs rather than
-a gain. The full tables have not been synthesized since.
+a gain. The full half, not run on the RTL just before these changes, gives
++27 ps, from the ``lane_track_ctx`` port into ``body_q``, +29 ps between
+registers, from the class FIFO's read pointer into ``cur_next_q``, and
++238 ps for ``u_stages``, with 490,626 cells and 58,713 flops.
 
 Worst paths
 ~~~~~~~~~~~
