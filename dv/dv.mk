@@ -60,12 +60,13 @@ DV_RTL_DEPS := $(wildcard $(DV_ROOT)/rtl/core/*.sv $(DV_ROOT)/rtl/prim/*.sv $(DV
                           $(DV_ROOT)/rtl/*.f)
 DV_INCLUDES := +incdir+$(DV_ROOT)/dv/tb +incdir+$(DV_ROOT)/dv/tests
 
-# Compile the full model with optimization in pieces the C++ compiler can take. Merged
+# Compile the model without C++ optimization, in pieces the compiler can take. Merged
 # conditions and unrolled loops leave a few functions of megabytes each, which split no
-# further and take the optimizer far longer than the rest of the model. With -j Verilator
-# also joins the files into one per build job unless output groups are turned off.
+# further and took the optimizer at -O1 over half an hour, while every run takes seconds.
+# With -j Verilator also joins the files into one per build job unless output groups are
+# turned off.
 DV_VERILATOR_SPEED := -fno-merge-cond --unroll-count 4 --output-split 20000 --output-split-cfuncs 3000 --output-groups 0 \
-                      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Every Verilator run also writes line, branch and cover point data, so that the coverage
 # step reuses the model and the runs of the tests

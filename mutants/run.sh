@@ -74,10 +74,10 @@ run_one() {
 
   started=$SECONDS
   set +e
-  # Compile the models with little optimization, since every mutant is built once and runs for
+  # Compile the models without optimization, since every mutant is built once and runs for
   # seconds, and the optimized C++ build takes several times longer
   (cd "$dir" && env -u MFLAGS -u MAKELEVEL -u ROOT BUILD="$dir/build" \
-    MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     timeout "$timeout" bash -c "$test") > "$dir/log.txt" 2>&1
   rc=$?
   set -e

@@ -52,7 +52,7 @@ $(UNIT_BUILD)/%.result:
 	case $* in *_verilator) coverage='$(UNIT_COVERAGE)';; *) coverage=;; esac; \
 	if cd $(UNIT_BUILD)/$* && rm -f coverage.dat && $(MAKE) --no-print-directory -f $$fragment $$target \
 	     BUILD=$(UNIT_BUILD)/$* MODEL_BUILD=$(UNIT_BUILD)/$* SEED=$(SEED) DISPATCH_SEED=$(SEED) \
-	     VERILATOR_COVERAGE="$$coverage" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 > run.log 2>&1 \
+	     VERILATOR_COVERAGE="$$coverage" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 > run.log 2>&1 \
 	   && ! grep -qE '^(ERROR|FAIL)|%Error' run.log \
 	   && ! grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | grep -qv ' 0 failed' \
 	   && grep -qE '^([0-9]+ passed, 0 failed|PASS)[[:space:]]*$$' run.log; then \

@@ -10,7 +10,7 @@ TB := $(ROOT)/dv/unit/approx/tb_approx.sv
 
 .PHONY: approx-verilator approx-icarus approx-sim
 approx-verilator:
-	verilator --binary $(VERILATOR_COVERAGE) --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_approx \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style --top-module tb_approx \
 	  --x-initial unique --x-assign unique $(RTL) $(CHECK) $(TB) -Mdir approx_obj -o tb
 	./approx_obj/tb +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 

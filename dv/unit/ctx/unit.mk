@@ -48,7 +48,7 @@ ctx: ctx-verilator ctx-icarus
 ctx-verilator:
 	@mkdir -p $(BUILD)/ctx_verilator
 	@echo "ctx: building in Verilator"
-	verilator --binary $(VERILATOR_COVERAGE) --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_ppk_ctx_mgr -Mdir $(BUILD)/ctx_verilator -o tb_ppk_ctx_mgr \
 	  $(CTX_RTL) $(CTX_CHECK) $(CTX_TB) > $(BUILD)/ctx_verilator/build.txt 2>&1 || \
 	  (cat $(BUILD)/ctx_verilator/build.txt; exit 1)

@@ -31,7 +31,7 @@ dispatch-unit: dispatch-unit-verilator dispatch-unit-icarus
 
 # Verilator with the bound checkers and assertions on
 dispatch-unit-verilator:
-	verilator --binary $(VERILATOR_COVERAGE) --assert --timescale 1ns/1ps -Wno-SYNCASYNCNET \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 --timescale 1ns/1ps -Wno-SYNCASYNCNET \
 		--top-module tb_ppk_dispatch -Mdir dispatch_verilator -o tb_ppk_dispatch \
 		$(DISPATCH_RTL) $(DISPATCH_CHECKS) $(DISPATCH_TB)
 	./dispatch_verilator/tb_ppk_dispatch +verilator+seed+$(DISPATCH_SEED)

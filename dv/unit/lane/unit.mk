@@ -50,7 +50,7 @@ lint:
 
 obj_lane/Vtb_lane: $(RTL) $(CHECK) $(TB)
 	@echo "build: Verilator with assertions"
-	verilator --binary $(VERILATOR_COVERAGE) --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 --timing -Wno-fatal -Wno-lint -Wno-style -O2 \
 	  --top-module tb_lane -Mdir obj_lane $(RTL) $(CHECK) $(TB) >verilator_build.log 2>&1 \
 	  || (tail -30 verilator_build.log; exit 1)
 

@@ -37,7 +37,7 @@ all: verilator icarus
 verilator:
 	@mkdir -p $(BUILD)/verilator
 	@echo "rsm unit: Verilator build"
-	verilator --binary $(VERILATOR_COVERAGE) --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 --timing -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_ppk_rsm -Mdir $(BUILD)/verilator -o tb_ppk_rsm \
 	  $(RTL) $(CHECK) $(TB) > $(BUILD)/verilator/build.log 2>&1 || \
 	  (tail -40 $(BUILD)/verilator/build.log; exit 1)

@@ -38,7 +38,7 @@ lint:
 	  --top-module ppk_track
 
 $(BUILD)/obj_dir/Vtb_ppk_track: $(RTL) $(CHECK) $(TB)
-	verilator --binary $(VERILATOR_COVERAGE) --assert --timing $(DEFS) -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 --timing $(DEFS) -Wno-fatal -Wno-lint -Wno-style \
 	  --Mdir $(BUILD)/obj_dir --top-module tb_ppk_track $(RTL) $(CHECK) $(TB)
 
 verilator: $(BUILD)/obj_dir/Vtb_ppk_track

@@ -18,7 +18,7 @@ ICARUS_LIMIT ?= 1200
 
 .PHONY: verify-verilator verify-icarus verify-sim
 verify-verilator:
-	verilator --binary $(VERILATOR_COVERAGE) --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_verify \
+	verilator --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style --top-module tb_verify \
 	  $(RTL) $(CHECK) $(TB) -Mdir verify_obj -o tb
 	./verify_obj/tb +seed=$(SEED)
 
