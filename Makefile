@@ -39,13 +39,19 @@ elab:
 	$(ELAB) --top ppk_top -f $(RTL_F)
 	$(ELAB) --top ppk_top -D PPK_REDUCED -f $(RTL_F)
 
-# Unit and top-level tests, one closing count for both. The top-level models go first,
-# because the full Verilator build is the longest job. Their file lists are made in a run of
-# their own, or make starts every unit run while it waits for them.
+# Unit and top-level tests, one closing count for both. Make starts the runs in the order of
+# TEST_ORDER, longest first, so that the short runs in the simulator fill the cores at the end.
+# The file lists are made in a run of their own, or make starts every unit run while it waits
+# for them.
+TEST_ORDER = $(DV_RESULTS_VERILATOR) $(DV_RESULTS_ICARUS) $(UNIT_RESULTS) $(DV_RESULTS_TEAM)
+
+# Start no job server of its own when make runs with -j already, as in CI beside the lint
+TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 test:
 	@rm -f $(DV_RESULTS) $(UNIT_RESULTS)
 	@$(MAKE) --no-print-directory $(foreach sim,verilator icarus team,$(DV_BUILD)/$(sim)/rtl.f)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) dv-results unit
+	@$(MAKE) --no-print-directory -k $(TEST_JOBS) $(TEST_ORDER)
 	@$(MAKE) --no-print-directory test-summary
 
 # Count the results of the last make test again, without running anything
@@ -60,8 +66,10 @@ test-all:
 # Proofs at small sizes, side by side; a proof that is not decided fails
 FORMAL_PROOFS := refcount interval dispatch
 
+FORMAL_JOBS ?= $(shell echo $$(( $(JOBS) < 3 ? $(JOBS) : 3 )))
+
 formal:
-	@$(MAKE) --no-print-directory -k -j3 $(FORMAL_PROOFS:%=formal-%)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=formal-%)
 
 formal-refcount:
 	@mkdir -p $(BUILD)/formal

@@ -20,10 +20,11 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
 
-# Smoke subsets of Verilator and Icarus in make test; make test-all runs all of DV_TESTS
+# Smoke subsets of Verilator and Icarus in make test, the longest Icarus run first; make
+# test-all runs all of DV_TESTS
 DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
 DV_TESTS_VERILATOR_REDUCED := reg_reset approx_abcd
-DV_TESTS_ICARUS := reg_reset reset_first_cycle malformed approx_abcd
+DV_TESTS_ICARUS := approx_abcd reg_reset malformed reset_first_cycle
 DV_TESTS_ICARUS_REDUCED := reg_reset
 
 # Tests of DV_TESTS that one simulator cannot run, left out of make test-all with the

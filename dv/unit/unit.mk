@@ -3,31 +3,31 @@
 UNIT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 UNIT_BUILD ?= $(BUILD)/test/unit
 
-# Name, fragment and target of every unit run
+# Name, fragment and target of every unit run, longest first
 UNIT_RUNS := \
+  ctx_icarus:ctx:ctx-icarus \
+  track_icarus:track:icarus \
+  verify_verilator:verify:verify-verilator \
+  verify_icarus:verify:verify-icarus \
+  lane_icarus:lane:sim-icarus \
+  track_verilator:track:verilator \
+  approx_icarus:approx:approx-icarus \
+  lane_verilator:lane:sim-verilator \
+  approx_verilator:approx:approx-verilator \
+  model_verilator:model:model-test-verilator \
   dispatch_verilator:dispatch:dispatch-unit-verilator \
-  dispatch_icarus:dispatch:dispatch-unit-icarus \
+  ctx_verilator:ctx:ctx-verilator \
   rsm_verilator:rsm:verilator \
+  model_icarus:model:model-test-icarus \
+  dispatch_icarus:dispatch:dispatch-unit-icarus \
   rsm_icarus:rsm:icarus \
   ram_icarus:ram:icarus \
   ram_macros_icarus:ram:icarus-macros \
-  ctx_verilator:ctx:ctx-verilator \
-  ctx_icarus:ctx:ctx-icarus \
-  verify_verilator:verify:verify-verilator \
-  verify_icarus:verify:verify-icarus \
-  approx_verilator:approx:approx-verilator \
-  approx_icarus:approx:approx-icarus \
-  approx_team:approx:approx-sim \
+  track_team:track:team \
   verify_team:verify:verify-sim \
   lane_team:lane:sim-team \
-  model_team:model:model-test-sim \
-  track_verilator:track:verilator \
-  track_icarus:track:icarus \
-  track_team:track:team \
-  lane_verilator:lane:sim-verilator \
-  lane_icarus:lane:sim-icarus \
-  model_verilator:model:model-test-verilator \
-  model_icarus:model:model-test-icarus
+  approx_team:approx:approx-sim \
+  model_team:model:model-test-sim
 
 # Known issues of the unit runs, each with its reason
 UNIT_KNOWN_ISSUES :=
@@ -41,8 +41,10 @@ unit: $(UNIT_RESULTS)
 
 # Run one fragment target and keep its verdict. A run passes only with its closing count or
 # PASS line in the log, because some fragments pipe the simulator into tee and so lose its
-# exit status when it dies early. Verilator's C++ is compiled at -O1, as for the full
-# model, because a unit build takes minutes at the default optimization and its run seconds.
+# exit status when it dies early. Verilator's C++ is compiled at -O0, as for the full
+# model, because a unit build took up to 17 minutes at -O1 and its run takes seconds. The
+# fragments also keep loops of more than four passes rolled, which left the verifier's model
+# a third smaller.
 $(UNIT_BUILD)/%.result:
 	@mkdir -p $(UNIT_BUILD)/$*
 	@run="$(filter $*:%,$(UNIT_RUNS))"; unit=$$(echo $$run | cut -d: -f2); target=$$(echo $$run | cut -d: -f3); \
