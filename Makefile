@@ -39,11 +39,15 @@ elab:
 	$(ELAB) --top ppk_top -f $(RTL_F)
 	$(ELAB) --top ppk_top -D PPK_REDUCED -f $(RTL_F)
 
-# Unit and top-level tests, one closing count for both. Make starts the runs in the order of
+# Unit and top-level tests, one closing count for both. Make starts the jobs in the order of
 # TEST_ORDER, longest first, so that the short runs in the simulator fill the cores at the end.
-# The file lists are made in a run of their own, or make starts every unit run while it waits
-# for them.
-TEST_ORDER = $(DV_RESULTS_VERILATOR) $(DV_RESULTS_ICARUS) $(UNIT_RESULTS) $(DV_RESULTS_TEAM)
+# The models are built first, and their runs are listed after the unit runs, because make
+# passes over a run whose model is still building and comes back to it only after it has
+# started every later run. The file lists are made in a run of their own, or make starts
+# every unit run while it waits for them.
+TEST_MODELS = $(DV_BUILD)/verilator/full/sim $(DV_BUILD)/verilator/reduced/sim \
+              $(DV_BUILD)/icarus/full/sim.vvp $(DV_BUILD)/icarus/reduced/sim.vvp
+TEST_ORDER = $(TEST_MODELS) $(UNIT_RESULTS) $(DV_RESULTS_ICARUS) $(DV_RESULTS_VERILATOR) $(DV_RESULTS_TEAM)
 
 # Start no job server of its own when make runs with -j already, as in CI beside the lint
 TEST_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
