@@ -66,11 +66,19 @@ if {[info exists ::env(SYNTH_KEEP_SIZE)]} {
 link_design $top
 read_sdc syn/constraints.sdc
 
+# Build against a shorter period than the constraints' when SYNTH_PERIOD is set, because
+# gatesyn trades any time its own layout estimate leaves for area, and that estimate ran
+# about 210 ps ahead of the timing report below. Reports still time against the constraints.
+set build_options [list]
+if {[info exists ::env(SYNTH_PERIOD)] && $::env(SYNTH_PERIOD) ne ""} {
+  lappend build_options -period $::env(SYNTH_PERIOD)
+}
+
 # Keep the inner stages when an equivalence check follows
 if {[info exists ::env(SYNTH_STAGES)]} {
-  synthesize -stages $::env(SYNTH_STAGES)
+  synthesize -stages $::env(SYNTH_STAGES) {*}$build_options
 } else {
-  synthesize
+  synthesize {*}$build_options
 }
 file mkdir $out_dir
 write_netlist $out_dir/$top.v

@@ -13,12 +13,14 @@ ELAB_MODELS = $(abspath $(wildcard syn/models/*.v))
 
 SYNTH = gatesyn
 SYNTH_JOBS ?= 2
-SYNTH_RUN = SYNTH_THREADS=$(SYNTH_JOBS) SYNTH_KEEP_SIZE=20000 nice -n 10 gatesyn tools/synth.tcl
+# gatesyn builds against 2,450 ps, while every report times against the constraints' 2,780 ps
+SYNTH_PERIOD ?= 2450
+SYNTH_RUN = SYNTH_THREADS=$(SYNTH_JOBS) SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_KEEP_SIZE=20000 nice -n 10 gatesyn tools/synth.tcl
 PNR_EXE = /usr/local/bin/laypnr
 EQUIV = eqcheck
 
 PNR_JOBS ?= 4
-PNR_SYNTH = SYNTH_THREADS=$(SYNTH_JOBS) SYNTH_STAGES=$(PNR_BUILD)/synth/stages nice -n 10 gatesyn tools/synth.tcl
+PNR_SYNTH = SYNTH_THREADS=$(SYNTH_JOBS) SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_STAGES=$(PNR_BUILD)/synth/stages nice -n 10 gatesyn tools/synth.tcl
 PNR_LAYOUT = PNR_EXE=$(PNR_EXE) PNR_CORES=$(PNR_JOBS) nice -n 10 tools/pnr.sh layout
 PNR_EQUIV = EQUIV_BLACKBOX="$(ELAB_BLACKBOX)" EQUIV_MODELS="$(ELAB_MODELS)" nice -n 10 tools/pnr.sh equiv
 
