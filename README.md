@@ -90,13 +90,24 @@ deliberate test bugs of `mutants/planted.tsv`, each of which its test must
 catch). It goes on after a failed step, prints each step's wall and processor
 time, ends with the test command's count again, and fails if any step
 failed. A mutant that times out or does not build fails `make mutants`.
-On this machine's 8 cores, with nothing else running, the last `.ci/run` took
-3,776 s: `make lint elab test` 2,487 s (16,342 s of processor time, most of
-it in the C++ builds of the Verilator testbenches), coverage 8 s, the proofs
-320 s, the mutants 944 s (M21's Verilator build of the verifier unit test
-alone 943 s) and the deliberate test bugs 17 s. That is above the aim of half
-an hour, and CI does not yet fit a machine of 2 cores (see the known
-issues).
+In CI the lint and the elaboration run beside `make test`, in one job server
+of `nproc` jobs that also holds the C++ builds of the Verilator models, and
+`make test` starts its longest jobs first. The Verilator models are compiled
+at -O0, because at -O1 their C++ builds took most of the run while each test
+runs for seconds. The proofs and the mutants also run at most `nproc` jobs at
+once.
+
+On 2 cores (`taskset -c 6,7 .ci/run` on a clean clone of commit 87860e0, with
+an empty HOME, while other work loaded the other six cores), `.ci/run` took
+7,059 s and passed. `make -k -j2 lint elab test` took 5,588 s (9,975 s of
+processor time, 93 passed, 0 failed), coverage 8 s, the proofs 399 s (500 s),
+the mutants 1,006 s (1,669 s) and the deliberate test bugs 58 s (73 s). That
+is above the aim of 90 minutes (see the known issues). The 8-core run has not
+been repeated since these changes. From the 2-core processor times of 12,223 s
+it should take about 33 minutes, against the aim of half an hour. The order
+of `make test` was changed after the measured commit, so that the models are
+built first and their runs are listed after the unit runs, and that change
+has not been measured.
 
 Outside CI, `make test-all` runs every top-level test in Verilator and in
 Icarus, `make mutants-equiv` proves the mutants that no test can kill
@@ -165,5 +176,5 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | The lane floor holds for keyed placement except for about 0.8% of read sets | With 64 banks about 0.8% of the read sets at the limits put five or more reads in one bank, and a repeating payload keeps such a set for a whole job. An aimed payload gives 0.13 bytes per cycle (DR-14, DR-55) |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Most top-level tests have not run in Verilator or Icarus on this release's RTL, and `make coverage COV_TOP=all` has not been rerun | Verilator runs the full design at a few hundred cycles a second and Icarus at a few, and `make test-all` was not run for this release. The smoke subsets of `make test` and every unit test run in both. `perf_scan` and `perf_floor` in Verilator and the four perf tests in Icarus are listed as known issues (`dv/dv.mk`) |
-| CI does not fit a machine of 2 cores | On 2 cores, with other work loading the machine, `make test` alone was still running after 113 minutes of `.ci/run`: the unit runs took about 42 minutes, the reduced Verilator testbench's build 2,131 s, and the full one was still compiling after 65 minutes. The C++ builds of the Verilator testbenches take nearly all of that time, while their runs take seconds. The later steps were not reached, so no whole 2-core figure exists |
+| CI takes 118 minutes on 2 cores, above the aim of 90 (`.ci/run` on commit 87860e0) | `make test` alone took 5,588 s of the 7,059 s. Its 63 top-level tests in the simulator take about 95 s of processor time each (one test, `make top-team DV_TESTS=literal`, measured on one and on six cores), which is about 6,000 s of the step's 9,975 s. The two Verilator testbenches took 1,753 s (full) and 1,082 s (reduced) to build at -O0. Most of their C++ comes from the testbench. `tb_init`, which the tests call in 56 places, starts the completion collector's fork, and Verilator inlines that fork with everything it calls at each call, so 62 copies make 119 MB of the reduced model's 201 MB of C++. The mutants M06, M07 and M08 took 330 to 422 s each against `literal`. Every check is kept, so 2 cores cannot finish within 90 minutes without fewer runs in the simulator or a smaller testbench model |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
