@@ -1896,18 +1896,48 @@ misses in either run, with the lanes taken together.
 
 The verifier's fanout and word step moved by 70 and 220 ps without a
 change to their own logic, so one run is not precise to better than tens of
-ps. The verifier's word step and the tracker's table
-and stages are where the next stages are needed.
+ps.
 
-The tracker's stages, table and save and the fanout's event beat have been
-retimed since the second run (see Tracker alone and Verifier and stores),
-and the reduced build has not been synthesized since. ``ppk_fanout``
-synthesized alone with the reduced build's defines (the command of
-``make synth-reduced`` with ``SYNTH_TOP=ppk_fanout``) gives +27 ps from
-``pair_valid_q`` into ``beat_event_q`` as its worst register-to-register
-path before the window's end compares, and +145 ps after them, from
-``u_read/head_q`` into ``beat_event_q``. The fanout has 126,607 cells
-before and 129,767 after, with 28,526 flops in both.
+Reduced build against a shorter synthesis period
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the tracker's stages, table and save and the fanout's event beat were
+retimed (see Tracker alone), ``make synth-reduced`` built against the
+constraints' 2,780 ps reported a worst slack of −204.6 ps, at 1,139,830
+cells. The synthesis had met its own layout estimate with 9 ps to spare and
+given the rest of the period to area, so paths that had met before (the
+lane's candidate watermark from the approximate matcher's queue count, the
+verifier's compare, the ring fetch's request) came out short in the timing
+report. The synthesis now builds the netlist against a period of 2,450 ps,
+and the reports still time it against the 2,780 ps of the constraints (see
+``tools/README.rst``). The run of ``make synth-reduced`` at commit bd670f0
+then met the clock everywhere:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Built against 2,780 ps
+     - Built against 2,450 ps
+   * - Worst setup slack at 2,780 ps
+     - −204.6 ps
+     - +183.9 ps
+   * - Total negative slack
+     - −32,024.5 ps
+     - 0
+   * - Cells (registers)
+     - 1,139,830 (212,794)
+     - 1,144,171 (212,794)
+   * - Area
+     - 500,488
+     - 500,931
+   * - Tightest units
+     - lane candidate stream −204.6, verifier lane −160.9, verifier word step −135.8, ring fetch −108.1, tracker −101.8, result writer −79.3
+     - tracker scheduler +183.9, result writer +211.5, dispatcher +246.7, verifier lane +252.4, tracker +261.4
+
+The shorter period cost 0.1% of the area. With four threads on a machine
+shared with other work, each run took 19 minutes. The full build has not
+been synthesized against the shorter period.
 
 Front units
 ~~~~~~~~~~~

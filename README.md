@@ -155,12 +155,12 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
-| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | 493,891 cells, 58,414 flops, worst slack −123 ps with 128 entries (a restore path from the context port, which carries the constraints' input delay only when the tracker is synthesized alone); 215,235 cells, −169 ps with 32 entries (the save's scan), after stage B's raw reads and stage C's caps, and before the scheduler's per-event byte selection, which was not timed alone since. Before both, −248 ps and −188 ps | `make synth-track` |
+| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +258 ps with 32 entries (220,975 cells) and +27 ps with 128 entries (490,626 cells, a restore path from the context port, which carries the constraints' input delay only when the tracker is synthesized alone), after stage C took over stage D's limits, built against the constraints' period before the shorter synthesis period below | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, first because the run ran out of the machine's memory beside other work and then for lack of a time with the machine idle | `make synth` |
-| Reduced build at the slow corner, 2,780 ps | no negative slack | 1,145,006 cells, worst slack −73 ps (the tracker's stage D forward into stage C), with six units missing by 10 to 73 ps in the tracker and verifier; −254 ps before the last retiming round and −360 ps before the one ahead of it | `make synth-reduced` |
+| Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +183.9 ps (the tracker scheduler), total negative slack 0, 1,144,171 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`). Built against 2,780 ps itself the same RTL gave −204.6 ps, because the synthesis gives the time its own estimate leaves over to area | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
-| Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on the RTL before this release's other changes; no routing. Not started again, because the reduced build's synthesis still has negative slack | `make pnr` |
-| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (54 s) and no output is unknown in the 32 cycles after reset (a payload output while its valid is high), on the netlist of `make synth-reduced` of the current RTL | `make netlist-test`, `make netlist-reset` |
+| Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on an earlier RTL; no routing. Not run on this release's RTL (see the known issues) | `make pnr` |
+| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (107 s on a loaded machine) and no output is unknown in the 32 cycles after reset, on the netlist of `make synth-reduced` of this release's RTL built against 2,450 ps | `make netlist-test`, `make netlist-reset` |
 
 Per-unit cells, flops, slack and the worst paths are in the implementation
 section of [doc/architecture.rst](doc/architecture.rst).
@@ -169,9 +169,8 @@ section of [doc/architecture.rst](doc/architecture.rst).
 
 | Issue | Reason |
 |---|---|
-| The clock of 2,780 ps is missed: the reduced build by 73 ps (`make synth-reduced`), the tracker alone by 123 ps with 128 entries and 169 ps with 32 before the scheduler's last change (`make synth-track`) | After the fourth and fifth rounds of retiming (ring fetch buffer writes, tracker stages B to D, the DMA's read cut, the verifier's confirmations, the dispatcher's reserved tail and the tracker scheduler) six units still miss: the tracker's stage D forward into stage C (−73 ps) and table update from the scheduler's position (−61 ps), the verifier's word step pointer (−39 ps) and index bank placement (−35 ps), and the save's scan count and the fanout's event beat (−10 ps each) |
-| The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last round the machine was not free for it. The verifier's four lanes, the DMA and the candidate stream have been timed in the reduced build only |
-| `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis already at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. It was not started again, because the reduced build's synthesis still misses by 73 ps. There is no routing, router DRC count or equivalence check |
+| The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+183.9 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
+| `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | The per-position ruleset limits refuse some ordinary rulesets | Literals such as `index.php`, `admin.php` and `login.php` share their folded last three bytes and need three literal store words at one position, one above the limit. The 64-bit index entry cannot tell them apart before the literal is read (design review DR-53). A change of the verifier's index, read queues and bank placement that removes this and the next issue has been planned and reviewed twice (DR-71 to DR-85) and is not built |
 | The lane floor holds for keyed placement except for about 0.8% of read sets | With 64 banks about 0.8% of the read sets at the limits put five or more reads in one bank, and a repeating payload keeps such a set for a whole job. An aimed payload gives 0.13 bytes per cycle (DR-14, DR-55) |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
