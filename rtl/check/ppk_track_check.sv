@@ -3,7 +3,9 @@
 module ppk_track_check
   import ppk_pkg::*;
   import ppk_track_pkg::*;
-(
+#(
+    parameter int unsigned SAVE_SCAN_STEPS = 4
+) (
     input logic                                                            clk,
     input logic                                                            rst_n,
     input logic                                                            track_result_match_valid,
@@ -30,7 +32,19 @@ module ppk_track_check
     input logic               [EVENTS_PER_CYCLE-1:0]                       place_found,
     input logic               [EVENTS_PER_CYCLE-1:0][TRACK_ENTRIES-1:0]    place_hit_d,
     input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           place_newest_d_q,
-    input logic               [EVENTS_PER_CYCLE-1:0][BODY_W-1:0]           place_body_d_q
+    input logic               [EVENTS_PER_CYCLE-1:0][BODY_W-1:0]           place_body_d_q,
+    input ppk_track_advance_t                                              applied_advance,
+    input logic                                                            step_seen_q,
+    input logic               [          POSM_W-1:0]                       step_pos_q,
+    input logic               [          POSM_W-1:0]                       expire_next,
+    input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           group_end_d_q,
+    input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           expire_horizon,
+    input logic               [          POSM_W-1:0]                       expire_reach,
+    input logic                                                            group_c_q,
+    input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                       slot_c_q,
+    input logic               [EVENTS_PER_CYCLE-1:0][CLASSES-1:0]          out_class_c_q,
+    input logic               [ SAVE_SCAN_STEPS:0]                       save_scan_q,
+    input logic               [          POSM_W-1:0]                       cap_pos_q
 );
 
   logic                                        seen_q;
@@ -46,6 +60,10 @@ module ppk_track_check
   logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key_q;
   logic [        TAG_W-1:0]                    written_tag_q;
   logic                                        stale_copy;
+  logic [       POSM_W-1:0]                    expire_next_q;
+  logic [       POSM_W-1:0]                    expire_age;
+  logic                                        wrong_limit;
+  logic                                        wrong_class;
 
   // Remember the last match end of the running job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,5 +234,70 @@ module ppk_track_check
 
   assert property (@(posedge clk) disable iff (!rst_n) !stale_copy)
   else $error("update stage works on a stale copy of its entry");
+
+  // The age that stage C adds to the expiry limits is the one that stage D then sees
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expire_next_q <= '0;
+    end else begin
+      expire_next_q <= expire_next;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    expire_next_q == POSM_W'(POSM_W'(track_pos_q) - step_pos_q))
+  else $error("expiry age of stage C out of step with the applied position");
+
+  // Stage D's registered end and expiry limits are those of its own group and cycle
+  always_comb begin
+    ppk_track_slot_t   one;
+    logic [POSM_W-1:0] group_end;
+    logic [POSM_W-1:0] horizon_limit;
+    group_end = '0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_d_q[slot];
+      if (one.valid) begin
+        group_end = group_end | one.end_pos;
+      end
+    end
+    expire_age = applied_advance.valid ? '0 : POSM_W'(POSM_W'(track_pos_q) - step_pos_q);
+    wrong_limit = (applied_advance.valid || step_seen_q) &&
+        (expire_reach != POSM_W'(REACH + SLACK) + expire_age);
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_d_q[slot];
+      if (group_end_d_q[slot] != group_end) begin
+        wrong_limit = 1'b1;
+      end
+      horizon_limit = POSM_W'(one.out_key.horizon) + POSM_W'(SLACK) + expire_age;
+      if ((applied_advance.valid || step_seen_q) && (expire_horizon[slot] != horizon_limit)) begin
+        wrong_limit = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) group_d_q |-> !wrong_limit)
+  else $error("update stage with another group's end or expiry limit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cap_pos_q == POSM_W'(track_pos_q))
+  else $error("stage C position copy out of step with the applied position");
+
+  // Stage C selects the history of its link-out class by the one-hot decoded in stage B
+  always_comb begin
+    ppk_track_slot_t one;
+    wrong_class = 1'b0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_c_q[slot];
+      if (out_class_c_q[slot] != (CLASSES'(1) << one.out_key.class_id)) begin
+        wrong_class = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) group_c_q |-> !wrong_class)
+  else $error("stage C class select out of step with its group");
+
+  // The save's scan step is one-hot, since its slices are taken by an AND-OR
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(save_scan_q))
+  else $error("save scan in two slices at once");
 
 endmodule
