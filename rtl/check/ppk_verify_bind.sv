@@ -71,13 +71,28 @@ bind ppk_verify_read ppk_handshake_check #(
 );
 
 bind ppk_verify_read ppk_verify_read_check #(
-    .ENTRIES(ENTRIES)
-) u_pointer_check (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .push (push),
-    .pop  (pop),
-    .head (head_q),
-    .tail (tail_q),
-    .count(count_q)
+    .ENTRIES(ENTRIES),
+    .PORTS  (PORTS),
+    .REQS   (REQS),
+    .META_W (META_W)
+) u_read_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push        (push),
+    .pop         (pop),
+    .head        (head_q),
+    .tail        (tail_q),
+    .count       (count_q),
+    .in_meta     (in_meta),
+    .in_req_valid(in_req_valid),
+    .in_req_bank (in_req_bank),
+    .out_meta    (out_meta),
+    .port_busy   (port_busy),
+    .port_bank   (port_bank_q),
+    .read_ptr    (read_ptr_q),
+    .write_ptr   (write_ptr_q),
+    .port_grant  (port_req_grant),
+    .return_valid(tag_second_valid_q),
+    .return_entry(return_entry),
+    .return_req  (return_req)
 );

@@ -1,4 +1,4 @@
-// In-order store read step
+// Store read step with ports bound to banks
 
 module ppk_verify_read
   import ppk_pkg::*;
@@ -12,8 +12,8 @@ module ppk_verify_read
     input logic clk,
     input logic rst_n,
 
-    // Items with up to REQS word reads, read r on port r mod PORTS, each with its
-    // one-hot bank, folded by the caller in the stage before
+    // Items with up to REQS word reads, each with its one-hot bank, formed by the caller
+    // in the stage before
     input  logic                               in_valid,
     output logic                               in_ready,
     input  logic [META_W-1:0]                  in_meta,
@@ -40,40 +40,89 @@ module ppk_verify_read
   localparam int unsigned PTR_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned REQ_W = (REQS > 1) ? $clog2(REQS) : 1;
-  localparam int unsigned SHARE = (REQS + PORTS - 1) / PORTS;
-  localparam int unsigned SHARE_SLOTS = 1 << $clog2(SHARE);
-  localparam int unsigned QUEUE_DEPTH = 1 << $clog2(ENTRIES * SHARE_SLOTS);
-  localparam int unsigned QUEUE_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned QUEUE_PTR_W = QUEUE_W + 1;
+  localparam int unsigned BANK_W = STORE_BANK_W;
+  localparam int unsigned PORT_DEPTH = 2;
+  localparam int unsigned FIFO_PTR_W = 2;
+  localparam int unsigned RANK_W = $clog2(REQS + PORTS + 1);
 
   typedef struct packed {
-    logic [PTR_W-1:0]       entry;
-    logic [REQ_W-1:0]       req;
-    logic [STORE_BANKS-1:0] bank;
-    logic [ADDR_W-1:0]      addr;
+    logic [PTR_W-1:0]  entry;
+    logic [REQ_W-1:0]  req;
+    logic [ADDR_W-1:0] addr;
   } read_t;
 
-  // Items in order with their words
-  logic  [ META_W-1:0]             meta_q            [ENTRIES];
-  logic  [   REQS-1:0][WORD_W-1:0] data_q            [ENTRIES];
-  logic  [ENTRIES-1:0][  REQS-1:0] outstanding_q;
-  logic  [ENTRIES-1:0]             head_q;
-  logic  [ENTRIES-1:0]             tail_q;
-  logic  [  PTR_W-1:0]             tail_index;
-  logic  [COUNT_W-1:0]             count_q;
-  logic                            push;
-  logic                            pop;
+  typedef struct packed {
+    read_t             read;
+    logic [BANK_W-1:0] bank;
+  } bound_read_t;
+
+  // Items in order with their reads and words
+  logic        [ META_W-1:0]                         meta_q            [ENTRIES];
+  logic        [   REQS-1:0][WORD_W-1:0]             data_q            [ENTRIES];
+  logic        [   REQS-1:0][ADDR_W-1:0]             addr_q            [ENTRIES];
+  logic        [   REQS-1:0][BANK_W-1:0]             bank_q            [ENTRIES];
+  logic        [ENTRIES-1:0][  REQS-1:0]             outstanding_q;
+  logic        [ENTRIES-1:0][  REQS-1:0]             unplaced_q;
+  logic        [ENTRIES-1:0]                         queued_q;
+  logic        [ENTRIES-1:0]                         head_q;
+  logic        [ENTRIES-1:0]                         tail_q;
+  logic        [ENTRIES-1:0]                         place_q;
+  logic        [COUNT_W-1:0]                         count_q;
+  logic        [   REQS-1:0][BANK_W-1:0]             in_bank_index;
+  logic                                              push;
+  logic                                              pop;
+
+  // Oldest item with unplaced reads
+  logic                                              place_valid;
+  logic        [  PTR_W-1:0]                         place_index;
+  logic        [   REQS-1:0]                         place_unplaced;
+  bound_read_t [   REQS-1:0]                         place_read;
+  logic        [   REQS-1:0][BANK_W-1:0]             place_bank;
+  logic        [   REQS-1:0]                         place_done_read;
+  logic                                              place_done;
+
+  // Placement decided from flops
+  logic        [REQS*PORTS-1:0]                      read_join;
+  logic        [   REQS-1:0]                         read_candidate;
+  logic        [   REQS-1:0]                         read_early;
+  logic        [REQS*PORTS-1:0]                      read_late_slot;
+  logic        [  PORTS-1:0]                         port_join;
+  read_t       [  PORTS-1:0]                         port_join_read;
+  logic        [  PORTS-1:0]                         port_early;
+  bound_read_t [  PORTS-1:0]                         port_early_read;
+  logic        [  PORTS-1:0]                         port_late_ready;
+  logic        [  PORTS-1:0]                         late_slot_valid;
+  bound_read_t [  PORTS-1:0]                         late_slot_read;
+  logic        [  PORTS-1:0][STORE_BANKS-1:0]        late_slot_onehot;
+
+  // Placement that follows this cycle's grants
+  logic        [  PORTS-1:0]                         port_late_free;
+  logic        [  PORTS-1:0]                         port_late;
+  bound_read_t [  PORTS-1:0]                         port_late_read;
+  logic        [  PORTS-1:0][STORE_BANKS-1:0]        port_late_onehot;
+  logic        [  PORTS-1:0]                         late_more;
+  logic        [ RANK_W-1:0]                         late_count;
+  logic                                              place_ready;
+
+  // Ports, each bound to one bank while it holds reads
+  logic        [  PORTS-1:0][FIFO_PTR_W-1:0]         read_ptr_q;
+  logic        [  PORTS-1:0][FIFO_PTR_W-1:0]         write_ptr_q;
+  logic        [  PORTS-1:0][BANK_W-1:0]             port_bank_q;
+  logic        [  PORTS-1:0][STORE_BANKS-1:0]        port_bank_onehot_q;
+  logic        [  PORTS-1:0]                         port_busy;
+  logic        [  PORTS-1:0]                         port_full;
+  logic        [  PORTS-1:0]                         port_pop;
+  logic        [  PORTS-1:0]                         port_push;
+  read_t       [  PORTS-1:0]                         port_head;
 
   // Returns in flight
-  logic  [  PORTS-1:0]             queue_pop;
-  read_t [  PORTS-1:0]             queue_head;
-  logic  [  PORTS-1:0]             tag_first_valid_q;
-  read_t [  PORTS-1:0]             tag_first_q;
-  logic  [  PORTS-1:0]             tag_second_valid_q;
-  read_t [  PORTS-1:0]             tag_second_q;
-  logic  [ENTRIES*REQS-1:0]        returned;
-  logic  [ENTRIES*REQS*PORTS-1:0]  returned_port;
+  logic        [  PORTS-1:0]                         tag_first_valid_q;
+  read_t       [  PORTS-1:0]                         tag_first_q;
+  logic        [  PORTS-1:0]                         tag_second_valid_q;
+  read_t       [  PORTS-1:0]                         tag_second_q;
+  logic        [  PORTS-1:0][PTR_W-1:0]              return_entry;
+  logic        [  PORTS-1:0][REQ_W-1:0]              return_req;
+  logic        [ENTRIES*REQS-1:0]                    returned;
 
   // Step a one-hot pointer, from the last entry back to the first, so that no pointer value
   // names a place past the end of a table whose size is not a power of two
@@ -81,13 +130,20 @@ module ppk_verify_read
     return (ptr << 1) | (ptr >> (ENTRIES - 1));
   endfunction
 
-  // Number the tail entry for the read tags
+  // Number each read's bank as the item enters, each index bit an OR of the banks that have it
   always_comb begin
-    tail_index = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (tail_q[entry]) begin
-        tail_index = tail_index | PTR_W'(entry);
+    logic [STORE_BANKS-1:0] onehot;
+    logic [STORE_BANKS-1:0] with_bit;
+    logic [BANK_W-1:0] index;
+    for (int req = 0; req < REQS; req++) begin
+      onehot = in_req_bank[req];
+      for (int bit_index = 0; bit_index < BANK_W; bit_index++) begin
+        for (int bank = 0; bank < STORE_BANKS; bank++) begin
+          with_bit[bank] = ((bank >> bit_index) & 1) != 0;
+        end
+        index[bit_index] = (onehot & with_bit) != '0;
       end
+      in_bank_index[req] = index;
     end
   end
 
@@ -112,71 +168,229 @@ module ppk_verify_read
   assign pop = out_valid && out_ready;
   assign idle = (count_q == '0);
 
-  // One read queue per port, read r of an item on port r mod PORTS
+  // Select the oldest item with unplaced reads
+  always_comb begin
+    logic [REQS-1:0][ADDR_W-1:0] addr;
+    logic [REQS-1:0][BANK_W-1:0] bank;
+    bound_read_t value;
+    place_valid = (place_q & queued_q) != '0;
+    place_index = '0;
+    place_unplaced = '0;
+    addr = '0;
+    bank = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (place_q[entry]) begin
+        place_index = place_index | PTR_W'(entry);
+        place_unplaced = place_unplaced | unplaced_q[entry];
+        addr = addr | addr_q[entry];
+        bank = bank | bank_q[entry];
+      end
+    end
+    if (!place_valid) begin
+      place_unplaced = '0;
+    end
+    for (int req = 0; req < REQS; req++) begin
+      value.read.entry = place_index;
+      value.read.req = REQ_W'(req);
+      value.read.addr = addr[req];
+      value.bank = bank[req];
+      place_read[req] = value;
+    end
+    place_bank = bank;
+  end
+
+  // Present each port's oldest read
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    read_t                      queue_q     [QUEUE_DEPTH];
-    logic  [  QUEUE_PTR_W-1:0] read_ptr_q;
-    logic  [  QUEUE_PTR_W-1:0] write_ptr_q;
-    logic  [        SHARE-1:0] share_valid;
-    read_t                      share_read  [      SHARE];
-    logic  [QUEUE_COUNT_W-1:0] share_count;
+    read_t                  fifo_q    [PORT_DEPTH];
+    read_t                  head;
+    logic  [FIFO_PTR_W-1:0] read_ptr;
+    logic  [FIFO_PTR_W-1:0] write_ptr;
 
-    // Pack the item's reads of this port in order
-    // Count in a local, so the block is not sensitive to its own output
-    always_comb begin
-      read_t                    value;
-      logic [QUEUE_COUNT_W-1:0] count;
-      count = '0;
-      share_valid = '0;
-      for (int slot = 0; slot < SHARE; slot++) begin
-        share_read[slot] = '0;
-      end
-      for (int req = port; req < REQS; req += PORTS) begin
-        value.entry = tail_index;
-        value.req = REQ_W'(req);
-        value.addr = in_req_addr[req];
-        value.bank = in_req_bank[req];
-        for (int slot = 0; slot < SHARE; slot++) begin
-          if (in_req_valid[req] && (count == QUEUE_COUNT_W'(slot))) begin
-            share_valid[slot] = 1'b1;
-            share_read[slot] = value;
-          end
-        end
-        count = count + QUEUE_COUNT_W'(in_req_valid[req]);
-      end
-      share_count = count;
-    end
+    assign read_ptr = read_ptr_q[port];
+    assign write_ptr = write_ptr_q[port];
+    assign port_busy[port] = (read_ptr != write_ptr);
+    assign port_full[port] = (read_ptr == (write_ptr ^ FIFO_PTR_W'(PORT_DEPTH)));
+    assign head = fifo_q[read_ptr[0]];
+    assign port_head[port] = head;
+    assign port_req_valid[port] = port_busy[port];
+    assign port_req_addr[port] = head.addr;
+    assign port_req_bank[port] = port_bank_onehot_q[port];
+    assign port_pop[port] = port_busy[port] && port_req_grant[port];
+    assign port_push[port] = port_join[port] || port_early[port] || port_late[port];
 
-    // Present the head; a grant pops it
-    // Pointers carry a wrap bit, so the grant, which arrives late through the crossbar,
-    // only steps the read pointer and needs no count.
-    assign queue_head[port] = queue_q[read_ptr_q[QUEUE_W-1:0]];
-    assign port_req_valid[port] = (read_ptr_q != write_ptr_q);
-    assign port_req_addr[port] = queue_head[port].addr;
-    assign port_req_bank[port] = queue_head[port].bank;
-    assign queue_pop[port] = port_req_valid[port] && port_req_grant[port];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_ptr_q  <= '0;
-        write_ptr_q <= '0;
-      end else begin
-        if (queue_pop[port]) begin
-          read_ptr_q <= read_ptr_q + 1'b1;
-        end
-        if (push) begin
-          write_ptr_q <= write_ptr_q + QUEUE_PTR_W'(share_count);
-        end
-      end
-    end
-
+    // Write a joining read, the first read of a new bank, or the candidate lined up for a
+    // port whose last read may be granted
+    // The last write goes to the free place whether or not the grant comes, so that the grant
+    // steers only the data and the write pointer.
     always_ff @(posedge clk) begin
-      for (int slot = 0; slot < SHARE; slot++) begin
-        if (push && share_valid[slot]) begin
-          queue_q[write_ptr_q[QUEUE_W-1:0]+QUEUE_W'(slot)] <= share_read[slot];
+      if (port_join[port]) begin
+        fifo_q[write_ptr[0]] <= port_join_read[port];
+      end else if (port_early[port]) begin
+        fifo_q[write_ptr[0]] <= port_early_read[port].read;
+      end else if (port_late_ready[port]) begin
+        fifo_q[write_ptr[0]] <= port_late_read[port].read;
+      end
+    end
+
+    // Take the bank of the new read
+    // A port freed with no candidate left loads a bank it never presents, since it is empty.
+    always_ff @(posedge clk) begin
+      if (port_early[port]) begin
+        port_bank_q[port] <= port_early_read[port].bank;
+        port_bank_onehot_q[port] <= STORE_BANKS'(1) << port_early_read[port].bank;
+      end else if (port_late_free[port]) begin
+        port_bank_q[port] <= port_late_read[port].bank;
+        port_bank_onehot_q[port] <= port_late_onehot[port];
+      end
+    end
+  end
+
+  // Step the FIFO pointers, each with a wrap bit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr_q  <= '0;
+      write_ptr_q <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (port_pop[port]) begin
+          read_ptr_q[port] <= read_ptr_q[port] + 1'b1;
+        end
+        if (port_push[port]) begin
+          write_ptr_q[port] <= write_ptr_q[port] + 1'b1;
         end
       end
     end
+  end
+
+  // Join reads to the ports bound to their banks, and rank the reads of unbound banks
+  // A second unplaced read of one bank waits, so that one cycle never places two reads at
+  // one port and no two candidates name one bank.
+  always_comb begin
+    logic [REQS-1:0] behind;
+    logic [REQS*PORTS-1:0] hit;
+    logic [REQS-1:0][RANK_W-1:0] rank;
+    logic [PORTS-1:0][RANK_W-1:0] early_rank;
+    logic [RANK_W-1:0] count;
+    logic [RANK_W-1:0] early_count;
+    bound_read_t value;
+    for (int req = 0; req < REQS; req++) begin
+      behind[req] = 1'b0;
+      for (int other = 0; other < REQS; other++) begin
+        if ((other < req) && place_unplaced[other] && (place_bank[other] == place_bank[req])) begin
+          behind[req] = 1'b1;
+        end
+      end
+      for (int port = 0; port < PORTS; port++) begin
+        hit[req*PORTS+port] = place_unplaced[req] && port_busy[port] &&
+                              (port_bank_q[port] == place_bank[req]);
+        read_join[req*PORTS+port] = hit[req*PORTS+port] && !port_full[port] && !behind[req];
+      end
+      read_candidate[req] = place_unplaced[req] && !behind[req] && (hit[req*PORTS+:PORTS] == '0);
+    end
+
+    port_join = '0;
+    port_join_read = '0;
+    for (int req = 0; req < REQS; req++) begin
+      value = place_read[req];
+      for (int port = 0; port < PORTS; port++) begin
+        if (read_join[req*PORTS+port]) begin
+          port_join[port] = 1'b1;
+          port_join_read[port] = port_join_read[port] | value.read;
+        end
+      end
+    end
+
+    count = '0;
+    for (int req = 0; req < REQS; req++) begin
+      rank[req] = count;
+      count = count + RANK_W'(read_candidate[req]);
+    end
+
+    early_count = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      early_rank[port] = early_count;
+      early_count = early_count + RANK_W'(!port_busy[port]);
+    end
+
+    // Hand the candidates to the empty ports in rank order
+    port_early = '0;
+    port_early_read = '0;
+    read_early = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int req = 0; req < REQS; req++) begin
+        if (!port_busy[port] && read_candidate[req] && (rank[req] == early_rank[port])) begin
+          port_early[port] = 1'b1;
+          port_early_read[port] = port_early_read[port] | place_read[req];
+          read_early[req] = 1'b1;
+        end
+      end
+    end
+
+    // Line up the rest for the ports whose last read may be granted
+    late_slot_valid = '0;
+    late_slot_read = '0;
+    late_slot_onehot = '0;
+    read_late_slot = '0;
+    for (int slot = 0; slot < PORTS; slot++) begin
+      for (int req = 0; req < REQS; req++) begin
+        if (read_candidate[req] && (rank[req] == early_count + RANK_W'(slot))) begin
+          late_slot_valid[slot] = 1'b1;
+          late_slot_read[slot] = late_slot_read[slot] | place_read[req];
+          late_slot_onehot[slot] = late_slot_onehot[slot] | (STORE_BANKS'(1) << place_bank[req]);
+          read_late_slot[req*PORTS+slot] = 1'b1;
+        end
+      end
+    end
+
+    for (int port = 0; port < PORTS; port++) begin
+      port_late_ready[port] = port_busy[port] && !port_full[port] && !port_join[port];
+    end
+
+    // Find whether the item is placed once the lined-up candidates are all taken
+    late_count = (count > early_count) ? count - early_count : '0;
+    place_ready = place_valid;
+    for (int req = 0; req < REQS; req++) begin
+      if (place_unplaced[req] && (read_join[req*PORTS+:PORTS] == '0) && !read_candidate[req]) begin
+        place_ready = 1'b0;
+      end
+    end
+  end
+
+  // Rebind the ports whose last read is granted now, so that they request in the next cycle
+  // This is the one grant-dependent part of the placement: a prefix count of the freed ports
+  // and a select of the lined-up candidate.
+  always_comb begin
+    logic [RANK_W-1:0] freed;
+    logic [RANK_W-1:0] freed_all;
+    logic [ PORTS-1:0] lower;
+    port_late = '0;
+    port_late_read = '0;
+    port_late_onehot = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      port_late_free[port] = port_late_ready[port] && port_req_grant[port];
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      for (int other = 0; other < PORTS; other++) begin
+        lower[other] = (other < port);
+      end
+      freed = RANK_W'($countones(port_late_free & lower));
+      for (int slot = 0; slot < PORTS; slot++) begin
+        if (freed == RANK_W'(slot)) begin
+          port_late[port] = port_late_free[port] && late_slot_valid[slot];
+          port_late_read[port] = late_slot_read[slot];
+          port_late_onehot[port] = late_slot_onehot[slot];
+        end
+      end
+    end
+    freed_all = RANK_W'($countones(port_late_free));
+    for (int slot = 0; slot < PORTS; slot++) begin
+      late_more[slot] = (freed_all > RANK_W'(slot));
+    end
+    for (int req = 0; req < REQS; req++) begin
+      place_done_read[req] = (read_join[req*PORTS+:PORTS] != '0) || read_early[req] ||
+                             ((read_late_slot[req*PORTS+:PORTS] & late_more) != '0);
+    end
+    place_done = place_ready && (freed_all >= late_count);
   end
 
   // Follow each grant to its return cycle
@@ -185,43 +399,54 @@ module ppk_verify_read
       tag_first_valid_q  <= '0;
       tag_second_valid_q <= '0;
     end else begin
-      tag_first_valid_q  <= queue_pop;
+      tag_first_valid_q  <= port_pop;
       tag_second_valid_q <= tag_first_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_first_q  <= queue_head;
+    tag_first_q  <= port_head;
     tag_second_q <= tag_first_q;
   end
 
   // Decode each return to its entry and read, bit (entry, read) of the item table
   always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      for (int req = 0; req < REQS; req++) begin
-        for (int port = 0; port < PORTS; port++) begin
-          returned_port[(entry*REQS+req)*PORTS+port] =
-              tag_second_valid_q[port] && (tag_second_q[port].entry == PTR_W'(entry)) &&
-              (tag_second_q[port].req == REQ_W'(req));
-        end
-        returned[entry*REQS+req] = (returned_port[(entry*REQS+req)*PORTS+:PORTS] != '0);
+    for (int port = 0; port < PORTS; port++) begin
+      return_entry[port] = tag_second_q[port].entry;
+      return_req[port] = tag_second_q[port].req;
+    end
+    returned = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (tag_second_valid_q[port]) begin
+        returned = returned | ((ENTRIES * REQS)'(1) << (int'(return_entry[port]) * REQS + int'(return_req[port])));
       end
     end
   end
 
-  // Track items and the reads each still waits for
+  // Track items, the reads each has still to place and the reads it still waits for
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q <= ENTRIES'(1);
       tail_q <= ENTRIES'(1);
+      place_q <= ENTRIES'(1);
       count_q <= '0;
+      queued_q <= '0;
+      unplaced_q <= '0;
       outstanding_q <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (push && tail_q[entry]) begin
           outstanding_q[entry] <= in_req_valid;
+          unplaced_q[entry] <= in_req_valid;
+          queued_q[entry] <= 1'b1;
         end else begin
           outstanding_q[entry] <= outstanding_q[entry] & ~returned[entry*REQS+:REQS];
+          if (place_q[entry] && place_valid) begin
+            unplaced_q[entry] <= unplaced_q[entry] & ~place_done_read;
+          end
+          if (place_q[entry] && place_done) begin
+            queued_q[entry] <= 1'b0;
+          end
         end
       end
       if (push) begin
@@ -230,26 +455,27 @@ module ppk_verify_read
       if (pop) begin
         head_q <= next_ptr(head_q);
       end
+      if (place_done) begin
+        place_q <= next_ptr(place_q);
+      end
       if (push != pop) begin
         count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
       end
     end
   end
 
-  // Store item fields and returned words
+  // Store item fields, read addresses and returned words
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (push && tail_q[entry]) begin
         meta_q[entry] <= in_meta;
+        addr_q[entry] <= in_req_addr;
+        bank_q[entry] <= in_bank_index;
       end
     end
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      for (int req = 0; req < REQS; req++) begin
-        for (int port = 0; port < PORTS; port++) begin
-          if (returned_port[(entry*REQS+req)*PORTS+port]) begin
-            data_q[entry][req] <= port_resp_data[port];
-          end
-        end
+    for (int port = 0; port < PORTS; port++) begin
+      if (tag_second_valid_q[port]) begin
+        data_q[return_entry[port]][return_req[port]] <= port_resp_data[port];
       end
     end
   end
