@@ -27,7 +27,10 @@ UNIT_RUNS := \
   lane_verilator:lane:sim-verilator \
   lane_icarus:lane:sim-icarus \
   model_verilator:model:model-test-verilator \
-  model_icarus:model:model-test-icarus
+  model_icarus:model:model-test-icarus \
+  verify_read_verilator:verify_read:verify-read-verilator \
+  verify_read_icarus:verify_read:verify-read-icarus \
+  verify_read_team:verify_read:verify-read-team
 
 # Known issues of the unit runs, each with its reason
 UNIT_KNOWN_ISSUES :=
