@@ -4,6 +4,7 @@ ROOT ?= $(abspath $(UNIT_DIR)/../../..)
 SEED ?= 1
 VERILATOR_COVERAGE ?=
 TEAM_SIM ?= $(ROOT)/tools/team_sim.sh
+include $(ROOT)/tools/tools.mk
 RTL := $(ROOT)/rtl/core/ppk_pkg.sv $(ROOT)/rtl/core/ppk_verify_read.sv
 CHECK := $(addprefix $(ROOT)/rtl/check/,ppk_handshake_check.sv ppk_verify_check.sv \
          ppk_verify_read_check.sv ppk_store_check.sv ppk_approx_check.sv ppk_verify_bind.sv)
@@ -18,7 +19,7 @@ PAST_LIMITS := $(UNIT_DIR)/past_limits.sv
 VERILATOR_FLAGS := --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 -Wno-fatal -Wno-lint \
                    -Wno-style --x-initial unique --x-assign unique --top-module tb_verify_read
 
-.PHONY: verify-read-verilator verify-read-icarus verify-read-team
+.PHONY: verify-read-verilator verify-read-icarus verify-read-team verify-read-synth
 verify-read-verilator:
 	@echo "read step unit: Verilator build within the limits"
 	verilator $(VERILATOR_FLAGS) $(RTL) $(CHECK) $(TB) -Mdir read_obj -o tb > verilator_build.log 2>&1 || \
@@ -50,3 +51,11 @@ verify-read-team:
 	printf '%s\n' $(PAST_LIMITS) $(RTL) $(CHECK) > verify_read_past.f
 	$(TEAM_SIM) tb_verify_read $(SEED) -f verify_read_past.f $(TB) +seed=$(SEED)
 
+# Time the word step alone, through a wrapper with its sizes, since synthesis takes no parameters
+SYNTH_DIR ?= $(CURDIR)/synth
+verify-read-synth:
+	@mkdir -p $(SYNTH_DIR)
+	@echo "read step synthesis: word step, log in $(SYNTH_DIR)/synth.log"
+	cd $(ROOT) && SYNTH_TOP=ppk_verify_read_word $(SYNTH_RUN) $(UNIT_DIR)/synth.f $(SYNTH_DIR) \
+	  > $(SYNTH_DIR)/synth.log 2>&1
+	@grep -E "^(wns|tns|worst slack)" $(SYNTH_DIR)/synth.log

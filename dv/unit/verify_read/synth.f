@@ -1,0 +1,4 @@
+// Word read step alone, paths from the repository root
+rtl/core/ppk_pkg.sv
+rtl/core/ppk_verify_read.sv
+dv/unit/verify_read/ppk_verify_read_word.sv
