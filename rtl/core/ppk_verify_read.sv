@@ -78,6 +78,7 @@ module ppk_verify_read
   logic        [   REQS-1:0]                         place_unplaced;
   bound_read_t [   REQS-1:0]                         place_read;
   logic        [   REQS-1:0][BANK_W-1:0]             place_bank;
+  logic        [   REQS-1:0][STORE_BANKS-1:0]        place_onehot;
   logic        [   REQS-1:0]                         place_done_read;
   logic                                              place_done;
 
@@ -90,6 +91,7 @@ module ppk_verify_read
   read_t       [  PORTS-1:0]                         port_join_read;
   logic        [  PORTS-1:0]                         port_early;
   bound_read_t [  PORTS-1:0]                         port_early_read;
+  logic        [  PORTS-1:0][STORE_BANKS-1:0]        port_early_onehot;
   logic        [  PORTS-1:0]                         port_late_ready;
   logic        [  PORTS-1:0]                         late_slot_valid;
   bound_read_t [  PORTS-1:0]                         late_slot_read;
@@ -195,6 +197,7 @@ module ppk_verify_read
       value.read.addr = addr[req];
       value.bank = bank[req];
       place_read[req] = value;
+      place_onehot[req] = STORE_BANKS'(1) << bank[req];
     end
     place_bank = bank;
   end
@@ -237,7 +240,7 @@ module ppk_verify_read
     always_ff @(posedge clk) begin
       if (port_early[port]) begin
         port_bank_q[port] <= port_early_read[port].bank;
-        port_bank_onehot_q[port] <= STORE_BANKS'(1) << port_early_read[port].bank;
+        port_bank_onehot_q[port] <= port_early_onehot[port];
       end else if (port_late_free[port]) begin
         port_bank_q[port] <= port_late_read[port].bank;
         port_bank_onehot_q[port] <= port_late_onehot[port];
@@ -272,6 +275,8 @@ module ppk_verify_read
     logic [PORTS-1:0][RANK_W-1:0] early_rank;
     logic [RANK_W-1:0] count;
     logic [RANK_W-1:0] early_count;
+    logic [REQS-1:0] below_req;
+    logic [PORTS-1:0] below_port;
     bound_read_t value;
     for (int req = 0; req < REQS; req++) begin
       behind[req] = 1'b0;
@@ -300,27 +305,34 @@ module ppk_verify_read
       end
     end
 
-    count = '0;
+    // Count ranks with one tree per place, since a running sum would chain its adders
     for (int req = 0; req < REQS; req++) begin
-      rank[req] = count;
-      count = count + RANK_W'(read_candidate[req]);
+      for (int other = 0; other < REQS; other++) begin
+        below_req[other] = (other < req);
+      end
+      rank[req] = RANK_W'($countones(read_candidate & below_req));
     end
+    count = RANK_W'($countones(read_candidate));
 
-    early_count = '0;
     for (int port = 0; port < PORTS; port++) begin
-      early_rank[port] = early_count;
-      early_count = early_count + RANK_W'(!port_busy[port]);
+      for (int other = 0; other < PORTS; other++) begin
+        below_port[other] = (other < port);
+      end
+      early_rank[port] = RANK_W'($countones(~port_busy & below_port));
     end
+    early_count = RANK_W'($countones(~port_busy));
 
     // Hand the candidates to the empty ports in rank order
     port_early = '0;
     port_early_read = '0;
+    port_early_onehot = '0;
     read_early = '0;
     for (int port = 0; port < PORTS; port++) begin
       for (int req = 0; req < REQS; req++) begin
         if (!port_busy[port] && read_candidate[req] && (rank[req] == early_rank[port])) begin
           port_early[port] = 1'b1;
           port_early_read[port] = port_early_read[port] | place_read[req];
+          port_early_onehot[port] = port_early_onehot[port] | place_onehot[req];
           read_early[req] = 1'b1;
         end
       end
@@ -336,7 +348,7 @@ module ppk_verify_read
         if (read_candidate[req] && (rank[req] == early_count + RANK_W'(slot))) begin
           late_slot_valid[slot] = 1'b1;
           late_slot_read[slot] = late_slot_read[slot] | place_read[req];
-          late_slot_onehot[slot] = late_slot_onehot[slot] | (STORE_BANKS'(1) << place_bank[req]);
+          late_slot_onehot[slot] = late_slot_onehot[slot] | place_onehot[req];
           read_late_slot[req*PORTS+slot] = 1'b1;
         end
       end
