@@ -51,11 +51,15 @@ verify-read-team:
 	printf '%s\n' $(PAST_LIMITS) $(RTL) $(CHECK) > verify_read_past.f
 	$(TEAM_SIM) tb_verify_read $(SEED) -f verify_read_past.f $(TB) +seed=$(SEED)
 
-# Time the word step alone, through a wrapper with its sizes, since synthesis takes no parameters
+# Time the word and index steps alone, each through a wrapper with its sizes, since synthesis
+# takes no parameters
 SYNTH_DIR ?= $(CURDIR)/synth
+SYNTH_STEPS := word index
 verify-read-synth:
-	@mkdir -p $(SYNTH_DIR)
-	@echo "read step synthesis: word step, log in $(SYNTH_DIR)/synth.log"
-	cd $(ROOT) && SYNTH_TOP=ppk_verify_read_word $(SYNTH_RUN) $(UNIT_DIR)/synth.f $(SYNTH_DIR) \
-	  > $(SYNTH_DIR)/synth.log 2>&1
-	@grep -E "^(wns|tns|worst slack)" $(SYNTH_DIR)/synth.log
+	@for step in $(SYNTH_STEPS); do \
+	  mkdir -p $(SYNTH_DIR)/$$step; \
+	  echo "read step synthesis: $$step step, log in $(SYNTH_DIR)/$$step/synth.log"; \
+	  (cd $(ROOT) && SYNTH_TOP=ppk_verify_read_$$step $(SYNTH_RUN) $(UNIT_DIR)/synth.f $(SYNTH_DIR)/$$step \
+	    > $(SYNTH_DIR)/$$step/synth.log 2>&1) || exit 1; \
+	  grep -E "^(wns|tns|worst slack)" $(SYNTH_DIR)/$$step/synth.log; \
+	done
