@@ -126,6 +126,23 @@ module ppk_verify_read
   logic        [  PORTS-1:0][REQ_W-1:0]              return_req;
   logic        [ENTRIES*REQS-1:0]                    returned;
 
+  // Count the set places of up to 16 reads or ports in a tree of adders
+  function automatic logic [RANK_W-1:0] count_ones(input logic [15:0] value);
+    logic [7:0][1:0] pairs;
+    logic [3:0][2:0] quads;
+    logic [1:0][3:0] octets;
+    for (int index = 0; index < 8; index++) begin
+      pairs[index] = 2'(value[2*index]) + 2'(value[2*index+1]);
+    end
+    for (int index = 0; index < 4; index++) begin
+      quads[index] = 3'(pairs[2*index]) + 3'(pairs[2*index+1]);
+    end
+    for (int index = 0; index < 2; index++) begin
+      octets[index] = 4'(quads[2*index]) + 4'(quads[2*index+1]);
+    end
+    return RANK_W'(octets[0]) + RANK_W'(octets[1]);
+  endfunction
+
   // Step a one-hot pointer, from the last entry back to the first, so that no pointer value
   // names a place past the end of a table whose size is not a power of two
   function automatic logic [ENTRIES-1:0] next_ptr(input logic [ENTRIES-1:0] ptr);
@@ -277,6 +294,7 @@ module ppk_verify_read
     logic [RANK_W-1:0] early_count;
     logic [REQS-1:0] below_req;
     logic [PORTS-1:0] below_port;
+    logic [PORTS-1:0] port_free;
     bound_read_t value;
     for (int req = 0; req < REQS; req++) begin
       behind[req] = 1'b0;
@@ -310,17 +328,18 @@ module ppk_verify_read
       for (int other = 0; other < REQS; other++) begin
         below_req[other] = (other < req);
       end
-      rank[req] = RANK_W'($countones(read_candidate & below_req));
+      rank[req] = count_ones(16'(read_candidate & below_req));
     end
-    count = RANK_W'($countones(read_candidate));
+    count = count_ones(16'(read_candidate));
 
+    port_free = ~port_busy;
     for (int port = 0; port < PORTS; port++) begin
       for (int other = 0; other < PORTS; other++) begin
         below_port[other] = (other < port);
       end
-      early_rank[port] = RANK_W'($countones(~port_busy & below_port));
+      early_rank[port] = count_ones(16'(port_free & below_port));
     end
-    early_count = RANK_W'($countones(~port_busy));
+    early_count = count_ones(16'(port_free));
 
     // Hand the candidates to the empty ports in rank order
     port_early = '0;
@@ -385,7 +404,7 @@ module ppk_verify_read
       for (int other = 0; other < PORTS; other++) begin
         lower[other] = (other < port);
       end
-      freed = RANK_W'($countones(port_late_free & lower));
+      freed = count_ones(16'(port_late_free & lower));
       for (int slot = 0; slot < PORTS; slot++) begin
         if (freed == RANK_W'(slot)) begin
           port_late[port] = port_late_free[port] && late_slot_valid[slot];
@@ -394,7 +413,7 @@ module ppk_verify_read
         end
       end
     end
-    freed_all = RANK_W'($countones(port_late_free));
+    freed_all = count_ones(16'(port_late_free));
     for (int slot = 0; slot < PORTS; slot++) begin
       late_more[slot] = (freed_all > RANK_W'(slot));
     end
