@@ -79,6 +79,7 @@ module tb_verify_read_bench
   logic                                              running;
   int unsigned                                       random_state;
   int unsigned                                       ready_state;
+  logic                                              short_run;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     ppk_verify_read #(
@@ -475,7 +476,7 @@ module tb_verify_read_bench
     string title;
     int unsigned count;
     title = title_of(which);
-    count = count_of(which);
+    count = count_of(which) / (short_run ? 2 : 1);
     ready_percent = ((which == CASE_RANDOM) || (which == CASE_RESET)) ? 60 : 100;
     build((which == CASE_RESET) ? CASE_RANDOM : which, count);
     clean = 1'b1;
@@ -565,6 +566,8 @@ module tb_verify_read_bench
     cases[case_count++] = CASE_RANDOM;
     cases[case_count++] = CASE_RESET;
 `endif
+    // Halve every case for the slowest simulator
+    short_run = $test$plusargs("short");
     wait (start);
     random_state = seed * 32'h2545_F491 + 32'd1;
     ready_state = seed * 32'h9E37_79B9 + 32'd7;

@@ -30,19 +30,20 @@ verify-read-verilator:
 	  > verilator_past_build.log 2>&1 || (tail -40 verilator_past_build.log; exit 1)
 	./past_obj/tb +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# Icarus has no concurrent assertions, so the checkers stay out. A hung run is stopped.
+# Icarus has no concurrent assertions, so the checkers stay out. It runs every case with half
+# the items, because the full run takes about ten minutes there, and a hung run is stopped.
 ICARUS_LIMIT ?= 1200
 
 verify-read-icarus:
 	@echo "read step unit: Icarus build within the limits"
 	iverilog -g2012 -s tb_verify_read -o read.vvp $(RTL) $(TB) > icarus_build.log 2>&1 || \
 	  (grep -v sorry icarus_build.log; exit 1)
-	timeout $(ICARUS_LIMIT) vvp -n read.vvp +seed=$(SEED) || \
+	timeout $(ICARUS_LIMIT) vvp -n read.vvp +seed=$(SEED) +short || \
 	  { status=$$?; [ $$status -ne 124 ] || echo "FAIL: Icarus run stopped after $(ICARUS_LIMIT) s"; exit $$status; }
 	@echo "read step unit: Icarus build past the limits"
 	iverilog -g2012 -s tb_verify_read -o past.vvp $(PAST_LIMITS) $(RTL) $(TB) > icarus_past_build.log 2>&1 || \
 	  (grep -v sorry icarus_past_build.log; exit 1)
-	timeout $(ICARUS_LIMIT) vvp -n past.vvp +seed=$(SEED) || \
+	timeout $(ICARUS_LIMIT) vvp -n past.vvp +seed=$(SEED) +short || \
 	  { status=$$?; [ $$status -ne 124 ] || echo "FAIL: Icarus run stopped after $(ICARUS_LIMIT) s"; exit $$status; }
 
 verify-read-team:
