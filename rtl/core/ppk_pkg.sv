@@ -751,6 +751,101 @@ package ppk_pkg;
     logic [SLOT_W-1:0] slot;
   } ppk_fill_req_t;
 
+  // Internal: verifier lane sizes
+  localparam int unsigned VERIFY_WINDOWS = 8;
+  localparam int unsigned VERIFY_WINDOW_W = $clog2(VERIFY_WINDOWS);
+  localparam int unsigned INDEX_REQS = 2 * LEN_CLASSES;
+  localparam int unsigned INDEX_HITS = INDEX_REQS * INDEX_ENTRIES_PER_ROW;
+  localparam int unsigned INDEX_HIT_W = $clog2(INDEX_HITS + 1);
+  localparam int unsigned FP_COUNT = FP_BYTES - 3;
+  localparam int unsigned ITEM_LITERALS = 6;
+  localparam int unsigned ITEM_WORDS = 4;
+  localparam int unsigned ITEM_WORD_W = $clog2(ITEM_WORDS);
+  localparam int unsigned LITERAL_WORDS = 3;
+  localparam int unsigned FANOUT_WORDS = 6;
+
+  // Internal: index layout of one length class, in the form the hash stage uses
+  typedef struct packed {
+    logic present;
+    logic [INDEX_ROWS_LOG2_MAX-1:0] row_mask;
+    logic [STORE_BANK_W-1:0] column_mask;
+    logic [STORE_BANK_W-1:0] line_shift;
+    logic [LIT_ADDR_W-1:0] column_base;
+  } ppk_verify_class_t;
+
+  // Internal: verifier item fields kept from the hash stage to the compare
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [POS_W-1:0] pos;
+    logic prefilter;
+    logic [VERIFY_WINDOW_W-1:0] window;
+    logic [LIT_ADDR_W-1:0] lit_base;
+    logic [RULE_ADDR_W-1:0] rule_base;
+  } ppk_verify_head_t;
+
+  // Internal: a candidate on its way through the index read
+  typedef struct packed {
+    ppk_verify_head_t head;
+    logic [REC_W-1:0] fanout_rec;
+    logic [FANOUT_CNT_W-1:0] fanout_cnt;
+    logic [LIT_LEN_W-1:0] lit_len;
+    logic [2:0] len_mask;
+    logic [LEN_CLASSES-1:0] fired;
+    logic [2:0][7:0] raw;
+    logic [2:0][7:0] folded;
+    logic [FP_COUNT-1:0][FP_W-1:0] fp;
+  } ppk_verify_lookup_t;
+
+  // Internal: a literal of an item, with its words as region words
+  typedef struct packed {
+    logic direct;
+    logic lookup;
+    logic last;
+    logic nocase;
+    logic long_literal;
+    logic [1:0] offset;
+    logic [LIT_ADDR_W-1:0] word;
+    logic [1:0] span;
+    logic [LIT_LEN_W-1:0] lit_len;
+    logic [2:0] len_mask;
+    logic [REC_W-1:0] rec;
+    logic [FANOUT_CNT_W-1:0] cnt;
+  } ppk_verify_hit_t;
+
+  typedef struct packed {
+    ppk_verify_head_t head;
+    logic [ITEM_LITERALS-1:0] present;
+    ppk_verify_hit_t [ITEM_LITERALS-1:0] hit;
+  } ppk_verify_hits_t;
+
+  // Internal: a literal of an item, with its words as places of the item's word reads
+  typedef struct packed {
+    logic direct;
+    logic lookup;
+    logic last;
+    logic nocase;
+    logic long_literal;
+    logic [1:0] offset;
+    logic [LITERAL_WORDS-1:0][ITEM_WORD_W-1:0] word_place;
+    logic [LIT_LEN_W-1:0] lit_len;
+    logic [2:0] len_mask;
+    logic [REC_W-1:0] rec;
+    logic [FANOUT_CNT_W-1:0] cnt;
+  } ppk_verify_lit_t;
+
+  typedef struct packed {
+    ppk_verify_head_t head;
+    logic [ITEM_LITERALS-1:0] present;
+    ppk_verify_lit_t [ITEM_LITERALS-1:0] literal;
+  } ppk_verify_item_t;
+
+  // Internal: one literal at the compare, with its bytes lined up with the history window
+  typedef struct packed {
+    ppk_verify_head_t head;
+    ppk_verify_lit_t literal;
+    logic [TAIL_BYTES*8-1:0] bytes;
+  } ppk_verify_pick_t;
+
   // Index hash, shared by the verifier and the image builder
   function automatic logic [11:0] index_hash(input logic [31:0] value, input logic [1:0] len_class,
                                             input logic [31:0] key);
@@ -760,9 +855,11 @@ package ppk_pkg;
   endfunction
 
   // Store bank of a word address
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [STORE_BANK_W-1:0] store_bank(input logic [RULE_ADDR_W-1:0] addr);
     return addr[STORE_BANK_W-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Four-bit substitution of the byte mix
   function automatic logic [3:0] store_bank_sbox(input logic [3:0] value);
@@ -817,6 +914,8 @@ package ppk_pkg;
   endfunction
 
   // Fingerprint of the last count folded bytes (4 to 8) from their accumulated terms
+  // Only the low three key bytes enter the fingerprint
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FP_W-1:0] index_fp_finish(input logic [FP_W-1:0] terms,
                                                       input logic [3:0] count,
                                                       input logic [31:0] key);
@@ -832,6 +931,7 @@ package ppk_pkg;
     return substituted ^ {substituted[FP_W-8:0], substituted[FP_W-1-:7]}
         ^ {substituted[FP_W-14:0], substituted[FP_W-1-:13]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hash value of the long class: the last four folded bytes, keyed in its upper bytes by the
   // mixed bytes four to seven back
