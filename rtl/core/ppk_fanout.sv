@@ -3,7 +3,7 @@
 module ppk_fanout
   import ppk_pkg::*;
 #(
-    parameter int unsigned FANOUT_PORTS = 3,
+    parameter int unsigned FANOUT_PORTS = 6,
     parameter int unsigned PAIR = 2,
     localparam int unsigned RETIRE_W = $clog2(3 * PAIR + 1)
 ) (
@@ -17,8 +17,6 @@ module ppk_fanout
     input  logic [PAIR-1:0][             TAG_W-1:0] in_tag,
     input  logic [PAIR-1:0][             POS_W-1:0] in_pos,
     input  logic [PAIR-1:0][       RULE_ADDR_W-1:0] in_rule_base,
-    input  logic [PAIR-1:0][     STORE_BLOCK_W-1:0] in_rule_blocks,
-    input  logic [PAIR-1:0][                  31:0] in_key,
     input  logic [PAIR-1:0][             REC_W-1:0] in_rec,
     input  logic [PAIR-1:0][      FANOUT_CNT_W-1:0] in_cnt,
     input  logic [PAIR-1:0][         LIT_LEN_W-1:0] in_lit_len,
@@ -47,7 +45,7 @@ module ppk_fanout
   localparam int unsigned RECS_PER_WORD = 2;
   localparam int unsigned REC_BITS = WORD_W / RECS_PER_WORD;
   localparam int unsigned WORDS = FANOUT_MAX / RECS_PER_WORD + 1;
-  localparam int unsigned REQS = PAIR * WORDS;
+  localparam int unsigned REQS = FANOUT_WORDS;
   localparam int unsigned WINDOW_LITERALS = 3 * PAIR;
   localparam int unsigned SUM_W = $clog2(WINDOW_LITERALS * FANOUT_MAX + 1);
   localparam int unsigned REC_INDEX_W = $clog2(FANOUT_MAX);
@@ -76,6 +74,9 @@ module ppk_fanout
   } literal_t;
 
   // Placed reads of both literals
+  logic       [  PAIR-1:0][     WORDS-1:0]                  word_valid;
+  logic       [  PAIR-1:0][     WORDS-1:0][RULE_ADDR_W-1:0] word_addr;
+  logic       [  PAIR-1:0][     WORDS-1:0][STORE_BANKS-1:0] word_bank;
   item_t      [  PAIR-1:0]                  place_meta;
   logic       [  REQS-1:0]                  place_req_valid;
   logic       [  REQS-1:0][RULE_ADDR_W-1:0] place_req_addr;
@@ -122,7 +123,9 @@ module ppk_fanout
 
   // Place the words holding records rec to rec + cnt - 1 of each literal
   // Each literal's fields are copied to locals first, because Icarus takes no
-  // variable index into a packed port or into a member of an array element.
+  // variable index into a packed port or into a member of an array element. The first
+  // literal's words take reads 0 up and the second's reads 5 down, which the compare keeps
+  // within six, so that every word has a fixed read.
   always_comb begin
     logic [FANOUT_CNT_W-1:0] cnt_used;
     logic [RULE_ADDR_W-1:0] first_word;
@@ -138,15 +141,14 @@ module ppk_fanout
       if (in_present[slot] && in_has_records[slot]) begin
         cnt_used = (cnt > FANOUT_CNT_W'(FANOUT_MAX)) ? FANOUT_CNT_W'(FANOUT_MAX) : cnt;
       end
-      first_word = RULE_ADDR_W'(rec >> 1);
+      first_word = in_rule_base[slot] + RULE_ADDR_W'(rec >> 1);
       span = (FANOUT_CNT_W + 1)'(rec[0]) + (FANOUT_CNT_W + 1)'(cnt_used);
       for (int word = 0; word < WORDS; word++) begin
-        addr = in_rule_base[slot] + store_place(first_word + RULE_ADDR_W'(word), in_rule_blocks[slot],
-                                                in_key[slot]);
-        place_req_valid[slot*WORDS+word] = (cnt_used != '0) &&
-                                           ((FANOUT_CNT_W + 1)'(RECS_PER_WORD * word) < span);
-        place_req_addr[slot*WORDS+word] = addr;
-        place_req_bank[slot*WORDS+word] = STORE_BANKS'(1) << store_bank(addr);
+        addr = first_word + RULE_ADDR_W'(word);
+        word_valid[slot][word] = (cnt_used != '0) &&
+                                 ((FANOUT_CNT_W + 1)'(RECS_PER_WORD * word) < span);
+        word_addr[slot][word] = addr;
+        word_bank[slot][word] = STORE_BANKS'(1) << store_bank(addr);
       end
       item.present = in_present[slot];
       item.head.tag = in_tag[slot];
@@ -157,6 +159,21 @@ module ppk_fanout
       item.odd = rec[0];
       item.cnt = cnt_used;
       place_meta[slot] = item;
+    end
+    place_req_valid = '0;
+    place_req_addr = '0;
+    place_req_bank = '0;
+    for (int word = 0; word < WORDS; word++) begin
+      if (word_valid[0][word]) begin
+        place_req_valid[word] = 1'b1;
+        place_req_addr[word] = word_addr[0][word];
+        place_req_bank[word] = word_bank[0][word];
+      end
+      if (word_valid[1][word]) begin
+        place_req_valid[REQS-1-word] = 1'b1;
+        place_req_addr[REQS-1-word] = word_addr[1][word];
+        place_req_bank[REQS-1-word] = word_bank[1][word];
+      end
     end
   end
 
@@ -185,7 +202,7 @@ module ppk_fanout
       .REQS   (REQS),
       .META_W ($bits(item_t) * PAIR),
       .ADDR_W (RULE_ADDR_W),
-      .ENTRIES(6)
+      .ENTRIES(FANOUT_WORDS)
   ) u_read (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -216,7 +233,7 @@ module ppk_fanout
     logic     [FANOUT_MAX-1:0][REC_BITS-1:0] recs;
     for (int slot = 0; slot < PAIR; slot++) begin
       for (int word = 0; word < WORDS; word++) begin
-        word_value = read_out_data[slot*WORDS+word];
+        word_value = (slot == 0) ? read_out_data[word] : read_out_data[REQS-1-word];
         words[2*word] = word_value[REC_BITS-1:0];
         words[2*word+1] = word_value[WORD_W-1:REC_BITS];
       end
