@@ -59,5 +59,9 @@ rtl/core/ppk_track_save.sv
 rtl/core/ppk_track_sched.sv
 rtl/core/ppk_track_stages.sv
 rtl/core/ppk_verify.sv
+rtl/core/ppk_verify_gather.sv
+rtl/core/ppk_verify_hash.sv
 rtl/core/ppk_verify_lane.sv
+rtl/core/ppk_verify_pair.sv
 rtl/core/ppk_verify_read.sv
+rtl/core/ppk_verify_walk.sv

@@ -39,10 +39,10 @@ module ppk_verify
     output logic                  verify_csr_idle
 );
 
-  localparam int unsigned INDEX_PORTS = 3;
-  localparam int unsigned WORD_PORTS = 2;
-  localparam int unsigned LANE_LIT_PORTS = INDEX_PORTS + WORD_PORTS;
-  localparam int unsigned LANE_RULE_PORTS = 3;
+  localparam int unsigned INDEX_PORTS = INDEX_REQS;
+  localparam int unsigned WORD_PORTS = ITEM_WORDS;
+  localparam int unsigned LANE_LIT_PORTS = WORD_PORTS + INDEX_PORTS;
+  localparam int unsigned LANE_RULE_PORTS = FANOUT_WORDS;
   localparam int unsigned LIT_PORTS = LANES * LANE_LIT_PORTS;
   localparam int unsigned RULE_PORTS = LANES * LANE_RULE_PORTS;
 

@@ -3,10 +3,10 @@
 module ppk_verify_lane
   import ppk_pkg::*;
 #(
-    parameter int unsigned INDEX_PORTS = 3,
-    parameter int unsigned WORD_PORTS = 2,
-    parameter int unsigned FANOUT_PORTS = 3,
-    localparam int unsigned LIT_PORTS = INDEX_PORTS + WORD_PORTS
+    parameter int unsigned INDEX_PORTS = INDEX_REQS,
+    parameter int unsigned WORD_PORTS = ITEM_WORDS,
+    parameter int unsigned FANOUT_PORTS = FANOUT_WORDS,
+    localparam int unsigned LIT_PORTS = WORD_PORTS + INDEX_PORTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,12 +28,12 @@ module ppk_verify_lane
     output logic                    verify_lane_hold_valid,
     output logic [       POS_W-1:0] verify_lane_hold_pos,
 
-    // Literal store ports, index rows first
-    output logic [LIT_PORTS-1:0]                 lit_req_valid,
-    output logic [LIT_PORTS-1:0][LIT_ADDR_W-1:0] lit_req_addr,
+    // Literal store ports, word reads first
+    output logic [LIT_PORTS-1:0]                  lit_req_valid,
+    output logic [LIT_PORTS-1:0][ LIT_ADDR_W-1:0] lit_req_addr,
     output logic [LIT_PORTS-1:0][STORE_BANKS-1:0] lit_req_bank,
-    input  logic [LIT_PORTS-1:0]                 lit_req_grant,
-    input  logic [LIT_PORTS-1:0][    WORD_W-1:0] lit_resp_data,
+    input  logic [LIT_PORTS-1:0]                  lit_req_grant,
+    input  logic [LIT_PORTS-1:0][     WORD_W-1:0] lit_resp_data,
 
     // Rule store ports
     output logic [FANOUT_PORTS-1:0]                  rule_req_valid,
@@ -56,221 +56,157 @@ module ppk_verify_lane
     output logic       verify_lane_idle
 );
 
-  localparam int unsigned WINDOWS = 8;
-  localparam int unsigned WIN_W = $clog2(WINDOWS);
+  localparam int unsigned WINDOWS = VERIFY_WINDOWS;
+  localparam int unsigned WIN_W = VERIFY_WINDOW_W;
   localparam int unsigned WIN_COUNT_W = $clog2(WINDOWS + 1);
-  localparam int unsigned CLASSES_LEN = 3;
-  localparam int unsigned ROW_ENTRIES = INDEX_ENTRIES_PER_ROW;
-  localparam int unsigned HITS = CLASSES_LEN * 2 * ROW_ENTRIES;
-  localparam int unsigned WORDS = 3;
   localparam int unsigned PAIR = 2;
   localparam int unsigned FLIGHT = 32;
   localparam int unsigned FLIGHT_W = $clog2(FLIGHT);
   localparam int unsigned FLIGHT_COUNT_W = $clog2(FLIGHT + 1);
   localparam int unsigned RETIRE_W = $clog2(3 * PAIR + 1);
-  localparam int unsigned ROW_W = $clog2(MAX_INDEX_ROWS);
+  localparam int unsigned ROW_W = INDEX_ROWS_LOG2_MAX;
 
   typedef struct packed {
     logic [31:0]            key;
     logic [LIT_ADDR_W-1:0]  lit_base;
-    logic [3:0]             index_rows_log2;
     logic [RULE_ADDR_W-1:0] rule_base;
-    logic [STORE_BLOCK_W-1:0] lit_blocks;
+    ppk_index_class_t [LEN_CLASSES-1:0] index_class;
   } layout_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0]        tag;
-    logic [SLOT_W-1:0]       slot;
-    logic [POS_W-1:0]        pos;
-    logic                    prefilter;
-    logic [REC_W-1:0]        fanout_rec;
-    logic [FANOUT_CNT_W-1:0] fanout_cnt;
-    logic [LIT_LEN_W-1:0]    lit_len;
-    logic [2:0]              len_mask;
-    logic [CLASSES_LEN-1:0]  fired;
-    logic [CLASSES_LEN-1:0]  second;
-    logic [WIN_W-1:0]        window;
-    logic [LIT_ADDR_W-1:0]   lit_base;
-    logic [RULE_ADDR_W-1:0]  rule_base;
-    logic [31:0]             raw_tail;
-    logic [31:0]             fold_tail;
-  } lookup_t;
-
-  typedef struct packed {
-    logic [TAG_W-1:0]        tag;
-    logic [SLOT_W-1:0]       slot;
-    logic [POS_W-1:0]        pos;
-    logic                    direct;
-    logic                    lookup;
-    logic                    last;
-    logic                    window_free;
-    logic [WIN_W-1:0]        window;
-    logic [RULE_ADDR_W-1:0]  rule_base;
-    logic [REC_W-1:0]        rec;
-    logic [FANOUT_CNT_W-1:0] cnt;
-    logic [LIT_LEN_W-1:0]    lit_len;
-    logic [2:0]              len_mask;
-    logic                    nocase;
-    logic                    long_literal;
-    logic [1:0]              offset;
-  } hit_t;
-
-  typedef struct packed {
-    lookup_t                           meta;
-    logic                              solo;
-    logic [HITS-1:0]                   hits;
-    ppk_index_entry_t [HITS-1:0]       entries;
-    logic [31:0]                       key;
-    logic [STORE_BLOCK_W-1:0]          lit_blocks;
-  } walk_t;
-
-  typedef struct packed {
-    logic [PAIR-1:0] present;
-    hit_t [PAIR-1:0] literal;
-  } pair_t;
+    logic [31:0]            key;
+    logic [LIT_ADDR_W-1:0]  lit_base;
+    logic [RULE_ADDR_W-1:0] rule_base;
+    ppk_verify_class_t [LEN_CLASSES-1:0] index_class;
+  } hash_layout_t;
 
   // Intake stages
-  logic                                                 accept;
-  logic                                                 s1_valid_q;
-  ppk_cand_t                                            s1_cand_q;
-  layout_t                                              s1_layout_q;
-  logic             [        WIN_W-1:0]                 s1_window_q;
-  logic                                                 s1_move;
-  logic                                                 s1_free;
-  logic                                                 s2_valid_q;
-  ppk_cand_t                                            s2_cand_q;
-  layout_t                                              s2_layout_q;
-  logic             [        WIN_W-1:0]                 s2_window_q;
-  logic                                                 s2_arrive_q;
-  logic             [             31:0]                 s2_raw_q;
-  logic             [             31:0]                 s2_fold_q;
-  logic             [             31:0]                 s2_raw;
-  logic             [             31:0]                 s2_fold;
-  logic                                                 s2_move;
-  logic                                                 s2_free;
-  logic                                                 s3_valid_q;
-  ppk_cand_t                                            s3_cand_q;
-  layout_t                                              s3_layout_q;
-  logic             [        WIN_W-1:0]                 s3_window_q;
-  logic             [             31:0]                 s3_raw_q;
-  logic             [             31:0]                 s3_fold_q;
-  logic                                                 s3_move;
-  logic                                                 s3_free;
+  logic                                               accept;
+  logic                                               s1_valid_q;
+  ppk_cand_t                                          s1_cand_q;
+  layout_t                                            s1_layout_q;
+  logic               [      WIN_W-1:0]               s1_window_q;
+  logic                                               s1_move;
+  logic                                               s1_free;
+  hash_layout_t                                       s1_hash_layout;
+  logic                                               s2_valid_q;
+  ppk_cand_t                                          s2_cand_q;
+  hash_layout_t                                       s2_layout_q;
+  logic               [      WIN_W-1:0]               s2_window_q;
+  logic                                               s2_arrive_q;
+  logic               [            2:0][         7:0] s2_raw_q;
+  logic               [   FP_BYTES-1:0][         7:0] s2_fold_q;
+  logic               [            2:0][         7:0] s2_raw;
+  logic               [   FP_BYTES-1:0][         7:0] s2_fold;
+  logic                                               s2_move;
+  logic                                               s2_free;
+  logic                                               s3_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The slot was spent on the layout at intake
+  ppk_cand_t                                          s3_cand_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hash_layout_t                                       s3_layout_q;
+  logic               [      WIN_W-1:0]               s3_window_q;
+  logic               [            2:0][         7:0] s3_raw_q;
+  logic               [   FP_BYTES-1:0][         7:0] s3_fold_q;
+  logic                                               s3_move;
+  logic                                               s3_free;
 
   // History windows of candidates in flight
-  logic             [ TAIL_BYTES*8-1:0]                 window_raw_q       [WINDOWS];
-  logic             [ TAIL_BYTES*8-1:0]                 window_fold_q      [WINDOWS];
-  logic             [    LIT_LEN_W-1:0]                 window_len_q       [WINDOWS];
-  logic             [        WIN_W-1:0]                 window_head_q;
-  logic             [        WIN_W-1:0]                 window_tail_q;
-  logic             [  WIN_COUNT_W-1:0]                 window_count_q;
-  logic                                                 window_alloc;
-  logic             [        WIN_W-1:0]                 window_release;
+  logic               [TAIL_BYTES*8-1:0]              window_raw_q       [WINDOWS];
+  logic               [TAIL_BYTES*8-1:0]              window_fold_q      [WINDOWS];
+  logic               [   LIT_LEN_W-1:0]              window_len_q       [WINDOWS];
+  logic               [      WIN_W-1:0]               window_head_q;
+  logic               [      WIN_W-1:0]               window_tail_q;
+  logic               [WIN_COUNT_W-1:0]               window_count_q;
+  logic                                               window_alloc;
+  logic               [      WIN_W-1:0]               window_release;
 
   // Index row requests, hashed and placed
-  logic             [2*CLASSES_LEN-1:0]                  index_req_valid;
-  logic             [2*CLASSES_LEN-1:0][ LIT_ADDR_W-1:0] index_req_addr;
-  logic             [2*CLASSES_LEN-1:0][STORE_BANKS-1:0] index_req_bank;
-  lookup_t                                               index_req_meta;
-  logic                                                  s4_valid_q;
-  logic                                                  s4_free;
-  lookup_t                                               s4_meta_q;
-  logic             [2*CLASSES_LEN-1:0]                  s4_req_valid_q;
-  logic             [2*CLASSES_LEN-1:0][ LIT_ADDR_W-1:0] s4_req_addr_q;
-  logic             [2*CLASSES_LEN-1:0][STORE_BANKS-1:0] s4_req_bank_q;
+  logic               [LEN_CLASSES-1:0]               hash_fired;
+  logic               [ INDEX_REQS-1:0]               hash_req_valid;
+  logic               [ INDEX_REQS-1:0][LIT_ADDR_W-1:0] hash_req_addr;
+  logic               [ INDEX_REQS-1:0][STORE_BANKS-1:0] hash_req_bank;
+  logic               [   FP_COUNT-1:0][      FP_W-1:0] hash_fp;
+  ppk_verify_lookup_t                                 hash_meta;
+  logic                                               s4_valid_q;
+  logic                                               s4_free;
+  ppk_verify_lookup_t                                 s4_meta_q;
+  logic               [ INDEX_REQS-1:0]               s4_req_valid_q;
+  logic               [ INDEX_REQS-1:0][LIT_ADDR_W-1:0] s4_req_addr_q;
+  logic               [ INDEX_REQS-1:0][STORE_BANKS-1:0] s4_req_bank_q;
 
   // Index read step
-  logic                                                  index_in_ready;
-  logic                                                  index_out_valid;
-  logic                                                  index_out_ready;
-  lookup_t                                               index_out_meta;
-  logic             [2*CLASSES_LEN-1:0][     WORD_W-1:0] index_out_data;
-  logic                                                  index_idle;
+  logic                                               index_in_ready;
+  logic                                               index_out_valid;
+  logic                                               index_out_ready;
+  ppk_verify_lookup_t                                 index_out_meta;
+  logic               [ INDEX_REQS-1:0][    WORD_W-1:0] index_out_data;
+  logic                                               index_idle;
 
-  // Hit walker, the two oldest candidates
-  ppk_index_entry_t [         HITS-1:0]                  walk_entries;
-  logic             [         HITS-1:0]                  walk_hits;
-  walk_t                                                 walk_incoming;
-  logic             [              1:0]                  walk_valid_q;
-  walk_t            [              1:0]                  walk_q;
-  logic             [              1:0]                  walk_next_valid;
-  walk_t            [              1:0]                  walk_next;
-  logic             [         HITS-1:0]                  first_pick;
-  logic             [         HITS-1:0]                  second_pick;
-  logic             [         HITS-1:0]                  next_pick;
-  logic                                                  first_one;
-  logic                                                  first_more;
-  logic                                                  next_one;
-  logic                                                  walk_advance;
+  // Walk and word gather
+  logic                                               walk_valid;
+  logic                                               walk_ready;
+  ppk_verify_hits_t                                   walk_item;
+  logic                                               fetch_valid;
+  logic                                               fetch_ready;
+  ppk_verify_item_t                                   fetch_item;
+  logic               [ ITEM_WORDS-1:0]               fetch_req_valid;
+  logic               [ ITEM_WORDS-1:0][LIT_ADDR_W-1:0] fetch_req_addr;
+  logic               [ ITEM_WORDS-1:0][STORE_BANKS-1:0] fetch_req_bank;
 
-  // Literal word read step, two literals an item
-  pair_t                                                 word_req_meta;
-  logic             [   PAIR*WORDS-1:0]                  word_req_valid;
-  logic             [   PAIR*WORDS-1:0][ LIT_ADDR_W-1:0] word_req_addr;
-  logic             [   PAIR*WORDS-1:0][STORE_BANKS-1:0] word_req_bank;
-  logic                                                  pair_valid_q;
-  logic                                                  pair_free;
-  pair_t                                                 pair_meta_q;
-  logic             [   PAIR*WORDS-1:0]                  pair_req_valid_q;
-  logic             [   PAIR*WORDS-1:0][ LIT_ADDR_W-1:0] pair_req_addr_q;
-  logic             [   PAIR*WORDS-1:0][STORE_BANKS-1:0] pair_req_bank_q;
-  logic                                                  word_in_ready;
-  logic                                                  word_out_valid;
-  logic                                                  word_out_ready;
-  pair_t                                                 word_out_meta;
-  logic             [   PAIR*WORDS-1:0][     WORD_W-1:0] word_out_data;
-  logic                                                  word_idle;
+  // Literal word read step
+  logic                                               word_out_valid;
+  logic                                               word_out_ready;
+  ppk_verify_item_t                                   word_out_item;
+  logic               [ ITEM_WORDS-1:0][    WORD_W-1:0] word_out_data;
+  logic                                               word_idle;
 
-  // Literal compare
-  logic                                                  compare_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The granule offset was spent on the alignment
-  pair_t                                                 compare_pair_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic             [         PAIR-1:0][TAIL_BYTES*8-1:0] compare_bytes_q;
-  logic             [         PAIR-1:0][           31:0] compare_key_q;
-  logic             [         PAIR-1:0][STORE_BLOCK_W-1:0] compare_rule_blocks_q;
-  logic             [         PAIR-1:0][TAIL_BYTES*8-1:0] aligned;
-  logic             [         PAIR-1:0][           31:0] layout_key;
-  logic             [         PAIR-1:0][STORE_BLOCK_W-1:0] layout_rule_blocks;
-  logic             [         PAIR-1:0]                  confirmed;
-  logic             [         PAIR-1:0]                  has_records;
-  logic             [         PAIR-1:0]                  forward;
-  logic             [         PAIR-1:0]                  release_window;
-  logic                                                  compare_done;
-  logic                                                  compare_load;
+  // Literal pairs and compare
+  logic                                               pair_valid;
+  logic               [       PAIR-1:0]               pair_present;
+  ppk_verify_pick_t   [       PAIR-1:0]               pair_pick;
+  logic                                               compare_valid_q;
+  logic               [       PAIR-1:0]               compare_present_q;
+  ppk_verify_pick_t   [       PAIR-1:0]               compare_pick_q;
+  logic               [       PAIR-1:0]               confirmed;
+  logic               [       PAIR-1:0]               has_records;
+  logic               [       PAIR-1:0]               forward;
+  logic               [       PAIR-1:0]               release_window;
+  logic                                               compare_done;
+  logic                                               compare_load;
 
   // Fanout
-  logic                                                  fanout_in_ready;
-  logic             [     RETIRE_W-1:0]                  fanout_retire;
-  logic                                                  fanout_idle;
-  logic             [         PAIR-1:0][      TAG_W-1:0] fanout_tag;
-  logic             [         PAIR-1:0][      POS_W-1:0] fanout_pos;
-  logic             [         PAIR-1:0][RULE_ADDR_W-1:0] fanout_rule_base;
-  logic             [         PAIR-1:0][      REC_W-1:0] fanout_rec;
-  logic             [         PAIR-1:0][FANOUT_CNT_W-1:0] fanout_cnt;
-  logic             [         PAIR-1:0][  LIT_LEN_W-1:0] fanout_lit_len;
-  logic             [         PAIR-1:0][            2:0] fanout_len_mask;
-  logic             [         PAIR-1:0]                  fanout_last;
+  logic                                               fanout_in_ready;
+  logic               [   RETIRE_W-1:0]               fanout_retire;
+  logic                                               fanout_idle;
+  logic               [       PAIR-1:0][     TAG_W-1:0] fanout_tag;
+  logic               [       PAIR-1:0][     POS_W-1:0] fanout_pos;
+  logic               [       PAIR-1:0][RULE_ADDR_W-1:0] fanout_rule_base;
+  logic               [       PAIR-1:0][     REC_W-1:0] fanout_rec;
+  logic               [       PAIR-1:0][FANOUT_CNT_W-1:0] fanout_cnt;
+  logic               [       PAIR-1:0][ LIT_LEN_W-1:0] fanout_lit_len;
+  logic               [       PAIR-1:0][           2:0] fanout_len_mask;
+  logic               [       PAIR-1:0]               fanout_last;
 
   // Progress
-  ppk_watermark_t                                        flight_q           [FLIGHT];
-  logic             [     FLIGHT_W-1:0]                  flight_head_q;
-  logic             [     FLIGHT_W-1:0]                  flight_tail_q;
-  logic             [FLIGHT_COUNT_W-1:0]                 flight_count_q;
-  logic                                                  flight_ready;
-  logic                                                  flight_valid;
-  ppk_watermark_t                                        flight_oldest;
-  ppk_watermark_t                                        watermark_q;
+  ppk_watermark_t                                     flight_q           [FLIGHT];
+  logic               [   FLIGHT_W-1:0]               flight_head_q;
+  logic               [   FLIGHT_W-1:0]               flight_tail_q;
+  logic               [FLIGHT_COUNT_W-1:0]            flight_count_q;
+  logic                                               flight_ready;
+  logic                                               flight_valid;
+  ppk_watermark_t                                     flight_oldest;
+  ppk_watermark_t                                     watermark_q;
 
   // Confirmations waiting for the one-bit status port
-  logic             [         PAIR-1:0]                  confirm_new_q;
-  logic             [             31:0]                  confirm_pending_q;
+  logic               [       PAIR-1:0]               confirm_new_q;
+  logic               [           31:0]               confirm_pending_q;
 
   // Lane state
-  logic                                                  event_refused;
-  logic                                                  event_taken;
-  logic                                                  event_refused_q;
+  logic                                               event_refused;
+  logic                                               event_taken;
+  logic                                               event_refused_q;
 
   // Take an item when intake and windows have room
   assign s3_move = s3_valid_q && s4_free;
@@ -290,8 +226,37 @@ module ppk_verify_lane
   assign verify_lane_hold_valid = s1_valid_q || s2_valid_q;
   assign verify_lane_hold_pos = s2_valid_q ? s2_cand_q.pos : s1_cand_q.pos;
 
-  assign s2_raw = s2_arrive_q ? lane_verify_hist_data[TAIL_BYTES*8-1-:32] : s2_raw_q;
-  assign s2_fold = s2_arrive_q ? lane_verify_hist_folded[TAIL_BYTES*8-1-:32] : s2_fold_q;
+  // Take the last eight folded and three raw bytes, the byte at the position first
+  always_comb begin
+    for (int back = 0; back < FP_BYTES; back++) begin
+      s2_fold[back] = s2_arrive_q ? lane_verify_hist_folded[8*(TAIL_BYTES-1-back)+:8] :
+                                    s2_fold_q[back];
+    end
+    for (int back = 0; back < 3; back++) begin
+      s2_raw[back] = s2_arrive_q ? lane_verify_hist_data[8*(TAIL_BYTES-1-back)+:8] :
+                                   s2_raw_q[back];
+    end
+  end
+
+  // Turn each class layout into masks, a one-hot line shift and the base of its first column
+  always_comb begin
+    ppk_index_class_t class_layout;
+    s1_hash_layout.key = s1_layout_q.key;
+    s1_hash_layout.lit_base = s1_layout_q.lit_base;
+    s1_hash_layout.rule_base = s1_layout_q.rule_base;
+    for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
+      class_layout = s1_layout_q.index_class[length_class];
+      s1_hash_layout.index_class[length_class].present = class_layout.present;
+      s1_hash_layout.index_class[length_class].row_mask =
+          ~(ROW_W'({ROW_W{1'b1}}) << class_layout.rows_log2);
+      s1_hash_layout.index_class[length_class].column_mask =
+          ~(STORE_BANK_W'({STORE_BANK_W{1'b1}}) << class_layout.columns_log2);
+      s1_hash_layout.index_class[length_class].line_shift =
+          STORE_BANK_W'((7'(1) << class_layout.columns_log2) >> 1);
+      s1_hash_layout.index_class[length_class].column_base =
+          s1_layout_q.lit_base + LIT_ADDR_W'(class_layout.first_column);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,14 +284,13 @@ module ppk_verify_lane
       s1_window_q <= window_tail_q;
       s1_layout_q.key <= rsm_verify_layout[lane_verify_cand.slot].key;
       s1_layout_q.lit_base <= rsm_verify_layout[lane_verify_cand.slot].lit_base;
-      s1_layout_q.index_rows_log2 <= rsm_verify_layout[lane_verify_cand.slot].index_rows_log2;
       s1_layout_q.rule_base <= rsm_verify_layout[lane_verify_cand.slot].rule_base;
-      s1_layout_q.lit_blocks <= rsm_verify_layout[lane_verify_cand.slot].lit_blocks;
+      s1_layout_q.index_class <= rsm_verify_layout[lane_verify_cand.slot].index_class;
     end
     if (s1_move) begin
       s2_cand_q   <= s1_cand_q;
       s2_window_q <= s1_window_q;
-      s2_layout_q <= s1_layout_q;
+      s2_layout_q <= s1_hash_layout;
     end
     if (s2_arrive_q) begin
       s2_raw_q  <= s2_raw;
@@ -341,7 +305,7 @@ module ppk_verify_lane
     end
   end
 
-  // Keep the window until the candidate leaves the compare stage
+  // Keep the window until the candidate's last literal leaves the compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_head_q  <= '0;
@@ -364,57 +328,38 @@ module ppk_verify_lane
     end
   end
 
-  // Hash the folded tail for each fired length class and place the rows
+  // Hash the fired classes to their rows and fingerprint the tail
+  ppk_verify_hash u_hash (
+      .prefilter  (s3_cand_q.kind == CAND_PREFILTER),
+      .buckets    (s3_cand_q.buckets),
+      .key        (s3_layout_q.key),
+      .index_class(s3_layout_q.index_class),
+      .folded     (s3_fold_q),
+      .fired      (hash_fired),
+      .req_valid  (hash_req_valid),
+      .req_addr   (hash_req_addr),
+      .req_bank   (hash_req_bank),
+      .fp         (hash_fp)
+  );
+
   always_comb begin
-    logic [           31:0] value;
-    logic [      ROW_W-1:0] row_mask;
-    logic [      ROW_W-1:0] row;
-    logic                   prefilter;
-    logic [CLASSES_LEN-1:0] fired;
-    logic [CLASSES_LEN-1:0] second;
-    prefilter = (s3_cand_q.kind == CAND_PREFILTER);
-    row_mask = ~(ROW_W'({ROW_W{1'b1}}) << s3_layout_q.index_rows_log2);
-    fired[0] = prefilter && (s3_cand_q.buckets[BUCKET_LEN3_LO-1:BUCKET_LEN2_LO] != '0);
-    fired[1] = prefilter && (s3_cand_q.buckets[BUCKET_LONG_LO-1:BUCKET_LEN3_LO] != '0);
-    fired[2] = prefilter && (s3_cand_q.buckets[BUCKETS-1:BUCKET_LONG_LO] != '0);
-    second = fired & {CLASSES_LEN{row_mask != '0}};
-    index_req_meta.tag = s3_cand_q.tag;
-    index_req_meta.slot = s3_cand_q.slot;
-    index_req_meta.pos = s3_cand_q.pos;
-    index_req_meta.prefilter = prefilter;
-    index_req_meta.fanout_rec = s3_cand_q.fanout_rec;
-    index_req_meta.fanout_cnt = s3_cand_q.fanout_cnt;
-    index_req_meta.lit_len = s3_cand_q.lit_len;
-    index_req_meta.len_mask = s3_cand_q.len_mask;
-    index_req_meta.fired = fired;
-    index_req_meta.second = second;
-    index_req_meta.window = s3_window_q;
-    index_req_meta.lit_base = s3_layout_q.lit_base;
-    index_req_meta.rule_base = s3_layout_q.rule_base;
-    index_req_meta.raw_tail = s3_raw_q;
-    index_req_meta.fold_tail = s3_fold_q;
-    for (int length_class = 0; length_class < CLASSES_LEN; length_class++) begin
-      value = {s3_fold_q[7:0], s3_fold_q[15:8], s3_fold_q[23:16], s3_fold_q[31:24]};
-      if (length_class == 0) begin
-        value[31:16] = '0;
-      end else if (length_class == 1) begin
-        value[31:24] = '0;
-      end
-      row = ROW_W'(index_hash(value, 2'(length_class), s3_layout_q.key)) & row_mask;
-      index_req_valid[length_class] = fired[length_class];
-      index_req_valid[CLASSES_LEN+length_class] = second[length_class];
-      index_req_addr[length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
-          store_place(RULE_ADDR_W'(row), s3_layout_q.lit_blocks, s3_layout_q.key));
-      index_req_addr[CLASSES_LEN+length_class] = s3_layout_q.lit_base + LIT_ADDR_W'(
-          store_place(RULE_ADDR_W'(ROW_W'(row + 1'b1) & row_mask), s3_layout_q.lit_blocks,
-                      s3_layout_q.key));
-    end
-    for (int req = 0; req < 2 * CLASSES_LEN; req++) begin
-      index_req_bank[req] = STORE_BANKS'(1) << store_bank(RULE_ADDR_W'(index_req_addr[req]));
-    end
+    hash_meta.head.tag = s3_cand_q.tag;
+    hash_meta.head.pos = s3_cand_q.pos;
+    hash_meta.head.prefilter = (s3_cand_q.kind == CAND_PREFILTER);
+    hash_meta.head.window = s3_window_q;
+    hash_meta.head.lit_base = s3_layout_q.lit_base;
+    hash_meta.head.rule_base = s3_layout_q.rule_base;
+    hash_meta.fanout_rec = s3_cand_q.fanout_rec;
+    hash_meta.fanout_cnt = s3_cand_q.fanout_cnt;
+    hash_meta.lit_len = s3_cand_q.lit_len;
+    hash_meta.len_mask = s3_cand_q.len_mask;
+    hash_meta.fired = hash_fired;
+    hash_meta.raw = s3_raw_q;
+    hash_meta.folded = {s3_fold_q[2], s3_fold_q[1], s3_fold_q[0]};
+    hash_meta.fp = hash_fp;
   end
 
-  // Register the placed rows, so that the queue write only packs them
+  // Register the placed rows, so that the read step only packs them
   assign s4_free = !s4_valid_q || index_in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,17 +372,17 @@ module ppk_verify_lane
 
   always_ff @(posedge clk) begin
     if (s3_move) begin
-      s4_meta_q      <= index_req_meta;
-      s4_req_valid_q <= index_req_valid;
-      s4_req_addr_q  <= index_req_addr;
-      s4_req_bank_q  <= index_req_bank;
+      s4_meta_q      <= hash_meta;
+      s4_req_valid_q <= hash_req_valid;
+      s4_req_addr_q  <= hash_req_addr;
+      s4_req_bank_q  <= hash_req_bank;
     end
   end
 
   ppk_verify_read #(
       .PORTS  (INDEX_PORTS),
-      .REQS   (2 * CLASSES_LEN),
-      .META_W ($bits(lookup_t)),
+      .REQS   (INDEX_REQS),
+      .META_W ($bits(ppk_verify_lookup_t)),
       .ADDR_W (LIT_ADDR_W),
       .ENTRIES(8)
   ) u_index (
@@ -449,11 +394,11 @@ module ppk_verify_lane
       .in_req_valid  (s4_req_valid_q),
       .in_req_addr   (s4_req_addr_q),
       .in_req_bank   (s4_req_bank_q),
-      .port_req_valid(lit_req_valid[INDEX_PORTS-1:0]),
-      .port_req_addr (lit_req_addr[INDEX_PORTS-1:0]),
-      .port_req_bank (lit_req_bank[INDEX_PORTS-1:0]),
-      .port_req_grant(lit_req_grant[INDEX_PORTS-1:0]),
-      .port_resp_data(lit_resp_data[INDEX_PORTS-1:0]),
+      .port_req_valid(lit_req_valid[LIT_PORTS-1:WORD_PORTS]),
+      .port_req_addr (lit_req_addr[LIT_PORTS-1:WORD_PORTS]),
+      .port_req_bank (lit_req_bank[LIT_PORTS-1:WORD_PORTS]),
+      .port_req_grant(lit_req_grant[LIT_PORTS-1:WORD_PORTS]),
+      .port_resp_data(lit_resp_data[LIT_PORTS-1:WORD_PORTS]),
       .out_valid     (index_out_valid),
       .out_ready     (index_out_ready),
       .out_meta      (index_out_meta),
@@ -461,294 +406,89 @@ module ppk_verify_lane
       .idle          (index_idle)
   );
 
-  // Compare entry tails of the matching length class, entries in row-read order
-  assign walk_entries = index_out_data;
+  // Walk the rows, one candidate a cycle
+  ppk_verify_walk u_walk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (index_out_valid),
+      .in_ready (index_out_ready),
+      .in_meta  (index_out_meta),
+      .in_data  (index_out_data),
+      .out_valid(walk_valid),
+      .out_ready(walk_ready),
+      .out_item (walk_item)
+  );
 
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Granule and fanout fields are read again by the walker
-    ppk_index_entry_t                   entry_value;
-    ppk_index_entry_t                   first_entry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic                               use_entry;
-    logic             [           23:0] tail_bytes;
-    logic             [CLASSES_LEN-1:0] fired;
-    logic             [CLASSES_LEN-1:0] second;
-    fired  = index_out_meta.fired;
-    second = index_out_meta.second;
-    for (int hit = 0; hit < HITS; hit++) begin
-      entry_value = walk_entries[hit];
-      tail_bytes = entry_value.nocase ? index_out_meta.fold_tail[31:8] :
-                                        index_out_meta.raw_tail[31:8];
-      first_entry = walk_entries[((hit/ROW_ENTRIES)%CLASSES_LEN)*ROW_ENTRIES];
-      if (hit < CLASSES_LEN * ROW_ENTRIES) begin
-        use_entry = fired[(hit/ROW_ENTRIES)%CLASSES_LEN];
-      end else begin
-        use_entry = second[(hit/ROW_ENTRIES)%CLASSES_LEN] && first_entry.more;
-      end
-      if (((hit / ROW_ENTRIES) % CLASSES_LEN) == 0) begin
-        use_entry = use_entry && (entry_value.len_m1 == 6'd1);
-      end else if (((hit / ROW_ENTRIES) % CLASSES_LEN) == 1) begin
-        use_entry = use_entry && (entry_value.len_m1 == 6'd2) &&
-                    (entry_value.tail[23:16] == tail_bytes[7:0]);
-      end else begin
-        use_entry = use_entry && (entry_value.len_m1 >= 6'd3) &&
-                    (entry_value.tail[23:16] == tail_bytes[7:0]);
-      end
-      walk_hits[hit] = use_entry && (entry_value.tail[7:0] == tail_bytes[23:16]) &&
-                       (entry_value.tail[15:8] == tail_bytes[15:8]);
-    end
-    walk_incoming.meta = index_out_meta;
-    walk_incoming.solo = !index_out_meta.prefilter || (walk_hits == '0);
-    walk_incoming.hits = walk_hits;
-    walk_incoming.entries = walk_entries;
-    walk_incoming.key = rsm_verify_layout[index_out_meta.slot].key;
-    walk_incoming.lit_blocks = rsm_verify_layout[index_out_meta.slot].lit_blocks;
-  end
-
-  // Pick two literals a cycle: the two lowest hits of the oldest candidate, or its last
-  // hit and the first literal of the next. A candidate without hits is one literal.
-  always_comb begin
-    logic [HITS-1:0] rest;
-    first_pick  = walk_q[0].hits & (~walk_q[0].hits + 1'b1);
-    rest        = walk_q[0].hits & ~first_pick;
-    second_pick = rest & (~rest + 1'b1);
-    first_one   = walk_q[0].solo || (rest == '0);
-    first_more  = !walk_q[0].solo && ((rest & ~second_pick) != '0);
-    next_pick   = walk_q[1].hits & (~walk_q[1].hits + 1'b1);
-    next_one    = walk_q[1].solo || ((walk_q[1].hits & ~next_pick) == '0);
-  end
-
-  assign pair_free = !pair_valid_q || word_in_ready;
-  assign walk_advance = walk_valid_q[0] && pair_free;
-
-  // Build each literal of the pair with its word reads placed
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The tails and class flags were spent on the hit mask
-    walk_t            source;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [HITS-1:0]  pick;
-    logic             last;
-    logic             present;
-    logic             hit_present;
-    ppk_index_entry_t entry;
-    hit_t             item;
-    logic [1:0]       span;
-    ppk_index_entry_t [HITS-1:0] entries;
-    logic [LIT_ADDR_W-1:0] addr;
-    logic [PAIR-1:0] presents;
-    hit_t [PAIR-1:0] literals;
-    for (int slot = 0; slot < PAIR; slot++) begin
-      if (slot == 0) begin
-        source  = walk_q[0];
-        pick    = first_pick;
-        last    = first_one;
-        present = walk_valid_q[0];
-      end else if (!first_one) begin
-        source  = walk_q[0];
-        pick    = second_pick;
-        last    = !first_more;
-        present = walk_valid_q[0];
-      end else begin
-        source  = walk_q[1];
-        pick    = next_pick;
-        last    = next_one;
-        present = walk_valid_q[1];
-      end
-      entry = '0;
-      entries = source.entries;
-      for (int hit = 0; hit < HITS; hit++) begin
-        if (pick[hit]) begin
-          entry = entry | entries[hit];
-        end
-      end
-      hit_present = source.meta.prefilter && !source.solo;
-      item.tag = source.meta.tag;
-      item.slot = source.meta.slot;
-      item.pos = source.meta.pos;
-      item.direct = !source.meta.prefilter;
-      item.lookup = hit_present;
-      item.last = last;
-      item.window_free = source.meta.prefilter;
-      item.window = source.meta.window;
-      item.rule_base = source.meta.rule_base;
-      item.nocase = entry.nocase;
-      item.long_literal = hit_present && (entry.len_m1 >= 6'd3);
-      item.offset = entry.granule[1:0];
-      if (source.meta.prefilter) begin
-        item.rec = REC_W'(entry.fanout_rec);
-        item.cnt = FANOUT_CNT_W'(entry.fanout_cnt_m1) + 1'b1;
-        item.lit_len = LIT_LEN_W'(entry.len_m1) + 1'b1;
-        item.len_mask = 3'b010;
-      end else begin
-        item.rec = source.meta.fanout_rec;
-        item.cnt = source.meta.fanout_cnt;
-        item.lit_len = source.meta.lit_len;
-        item.len_mask = source.meta.len_mask;
-      end
-      presents[slot] = present;
-      literals[slot] = item;
-      span = 2'((7'({entry.granule[1:0], 3'b000}) + 7'(entry.len_m1)) >> 5);
-      for (int word = 0; word < WORDS; word++) begin
-        addr = source.meta.lit_base + LIT_ADDR_W'(store_place(
-            RULE_ADDR_W'(LIT_ADDR_W'(entry.granule >> 2) + LIT_ADDR_W'(word)), source.lit_blocks,
-            source.key));
-        word_req_valid[slot*WORDS+word] = present && item.long_literal && (2'(word) <= span);
-        word_req_addr[slot*WORDS+word] = addr;
-        word_req_bank[slot*WORDS+word] = STORE_BANKS'(1) << store_bank(RULE_ADDR_W'(addr));
-      end
-    end
-    word_req_meta.present = presents;
-    word_req_meta.literal = literals;
-  end
-
-  // Step the walker: drop what the pair took, keep the oldest first, fill from the index
-  always_comb begin
-    walk_t [1:0] after;
-    logic  [1:0] remains;
-    logic  [1:0] count;
-    after   = walk_q;
-    remains = walk_valid_q;
-    if (walk_advance) begin
-      if (first_more) begin
-        after[0].hits = walk_q[0].hits & ~first_pick & ~second_pick;
-      end else begin
-        remains[0] = 1'b0;
-      end
-      if (first_one && walk_valid_q[1]) begin
-        if (next_one) begin
-          remains[1] = 1'b0;
-        end else begin
-          after[1].hits = walk_q[1].hits & ~next_pick;
-        end
-      end
-    end
-    walk_next = '0;
-    walk_next_valid = '0;
-    count = '0;
-    for (int index = 0; index < 2; index++) begin
-      if (remains[index]) begin
-        walk_next[count[0]] = after[index];
-        walk_next_valid[count[0]] = 1'b1;
-        count = count + 1'b1;
-      end
-    end
-    index_out_ready = (count < 2'd2);
-    if (index_out_valid && (count < 2'd2)) begin
-      walk_next[count[0]] = walk_incoming;
-      walk_next_valid[count[0]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_valid_q <= '0;
-    end else begin
-      walk_valid_q <= walk_next_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    walk_q <= walk_next;
-  end
-
-  // Register the pair with its placed words ahead of the word queues
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_valid_q <= 1'b0;
-    end else if (pair_free) begin
-      pair_valid_q <= walk_advance;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_advance) begin
-      pair_meta_q      <= word_req_meta;
-      pair_req_valid_q <= word_req_valid;
-      pair_req_addr_q  <= word_req_addr;
-      pair_req_bank_q  <= word_req_bank;
-    end
-  end
+  // Gather the distinct literal words of each item
+  ppk_verify_gather u_gather (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (walk_valid),
+      .in_ready     (walk_ready),
+      .in_item      (walk_item),
+      .out_valid    (fetch_valid),
+      .out_ready    (fetch_ready),
+      .out_item     (fetch_item),
+      .out_req_valid(fetch_req_valid),
+      .out_req_addr (fetch_req_addr),
+      .out_req_bank (fetch_req_bank)
+  );
 
   ppk_verify_read #(
       .PORTS  (WORD_PORTS),
-      .REQS   (PAIR * WORDS),
-      .META_W ($bits(pair_t)),
+      .REQS   (ITEM_WORDS),
+      .META_W ($bits(ppk_verify_item_t)),
       .ADDR_W (LIT_ADDR_W),
       .ENTRIES(8)
   ) u_word (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_valid      (pair_valid_q),
-      .in_ready      (word_in_ready),
-      .in_meta       (pair_meta_q),
-      .in_req_valid  (pair_req_valid_q),
-      .in_req_addr   (pair_req_addr_q),
-      .in_req_bank   (pair_req_bank_q),
-      .port_req_valid(lit_req_valid[LIT_PORTS-1:INDEX_PORTS]),
-      .port_req_addr (lit_req_addr[LIT_PORTS-1:INDEX_PORTS]),
-      .port_req_bank (lit_req_bank[LIT_PORTS-1:INDEX_PORTS]),
-      .port_req_grant(lit_req_grant[LIT_PORTS-1:INDEX_PORTS]),
-      .port_resp_data(lit_resp_data[LIT_PORTS-1:INDEX_PORTS]),
+      .in_valid      (fetch_valid),
+      .in_ready      (fetch_ready),
+      .in_meta       (fetch_item),
+      .in_req_valid  (fetch_req_valid),
+      .in_req_addr   (fetch_req_addr),
+      .in_req_bank   (fetch_req_bank),
+      .port_req_valid(lit_req_valid[WORD_PORTS-1:0]),
+      .port_req_addr (lit_req_addr[WORD_PORTS-1:0]),
+      .port_req_bank (lit_req_bank[WORD_PORTS-1:0]),
+      .port_req_grant(lit_req_grant[WORD_PORTS-1:0]),
+      .port_resp_data(lit_resp_data[WORD_PORTS-1:0]),
       .out_valid     (word_out_valid),
       .out_ready     (word_out_ready),
-      .out_meta      (word_out_meta),
+      .out_meta      (word_out_item),
       .out_data      (word_out_data),
       .idle          (word_idle)
   );
 
-  // Line each literal's bytes up with the window, last byte at byte 63
-  always_comb begin
-    logic [(WORDS*WORD_BYTES+TAIL_BYTES)*8-1:0] extended;
-    logic [6:0] shift_bytes;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the granule offset and length place the bytes
-    hit_t [PAIR-1:0] literals;
-    hit_t item;
-    /* verilator lint_on UNUSEDSIGNAL */
-    literals = word_out_meta.literal;
-    for (int slot = 0; slot < PAIR; slot++) begin
-      item = literals[slot];
-      shift_bytes = 7'({item.offset, 3'b000}) + 7'(item.lit_len);
-      extended = {word_out_data[slot*WORDS+2], word_out_data[slot*WORDS+1],
-                  word_out_data[slot*WORDS], {(TAIL_BYTES * 8) {1'b0}}};
-      aligned[slot] = (TAIL_BYTES * 8)'(extended >> {shift_bytes, 3'b000});
-    end
-  end
+  // Pair the literals across items and line their bytes up
+  ppk_verify_pair u_pair (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (word_out_valid),
+      .in_ready   (word_out_ready),
+      .in_item    (word_out_item),
+      .in_data    (word_out_data),
+      .out_valid  (pair_valid),
+      .out_ready  (compare_load),
+      .out_present(pair_present),
+      .out_pick   (pair_pick)
+  );
 
-  assign compare_load   = !compare_valid_q || compare_done;
-  assign word_out_ready = compare_load;
-
-  // Look up the key and rule region of each literal's slot
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the slot is read here
-    hit_t [PAIR-1:0] literals;
-    hit_t            item;
-    /* verilator lint_on UNUSEDSIGNAL */
-    literals = word_out_meta.literal;
-    for (int slot = 0; slot < PAIR; slot++) begin
-      item = literals[slot];
-      layout_key[slot] = rsm_verify_layout[item.slot].key;
-      layout_rule_blocks[slot] = rsm_verify_layout[item.slot].rule_blocks;
-    end
-  end
+  assign compare_load = !compare_valid_q || compare_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       compare_valid_q <= 1'b0;
     end else if (compare_load) begin
-      compare_valid_q <= word_out_valid;
+      compare_valid_q <= pair_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (compare_load && word_out_valid) begin
-      compare_pair_q <= word_out_meta;
-      compare_bytes_q <= aligned;
-      compare_key_q <= layout_key;
-      compare_rule_blocks_q <= layout_rule_blocks;
+    if (compare_load && pair_valid) begin
+      compare_present_q <= pair_present;
+      compare_pick_q    <= pair_pick;
     end
   end
 
@@ -756,40 +496,36 @@ module ppk_verify_lane
   // A literal that reaches back past the flow's restart point, whose bytes read as zero,
   // is refused.
   always_comb begin
-    logic [TAIL_BYTES*8-1:0] history;
-    logic [  TAIL_BYTES-1:0] byte_match;
-    logic                    within_history;
+    logic             [TAIL_BYTES*8-1:0] history;
+    logic             [  TAIL_BYTES-1:0] byte_match;
+    logic                                within_history;
+    ppk_verify_pick_t                    pick;
     /* verilator lint_off UNUSEDSIGNAL */
-    // The slot and granule offset were used before the compare
-    hit_t                    item;
-    hit_t [PAIR-1:0]         literals;
+    // The word places and granule offset were spent on the alignment
+    ppk_verify_lit_t                     literal;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [TAIL_BYTES*8-1:0] bytes;
-    logic [PAIR-1:0]         presents;
-    literals = compare_pair_q.literal;
-    presents = compare_pair_q.present;
     for (int slot = 0; slot < PAIR; slot++) begin
-      item = literals[slot];
-      bytes = compare_bytes_q[slot];
-      history = item.nocase ? window_fold_q[item.window] : window_raw_q[item.window];
+      pick = compare_pick_q[slot];
+      literal = pick.literal;
+      history = literal.nocase ? window_fold_q[pick.head.window] : window_raw_q[pick.head.window];
       for (int index = 0; index < TAIL_BYTES; index++) begin
-        byte_match[index] = (bytes[index*8+:8] == history[index*8+:8]) ||
-                            (7'(index) < 7'(TAIL_BYTES) - 7'(item.lit_len));
+        byte_match[index] = (pick.bytes[index*8+:8] == history[index*8+:8]) ||
+                            (7'(index) < 7'(TAIL_BYTES) - 7'(literal.lit_len));
       end
-      within_history = (item.lit_len <= window_len_q[item.window]);
-      confirmed[slot] = presents[slot] && item.lookup && within_history &&
-                        (!item.long_literal || (&byte_match));
-      has_records[slot] = item.direct || confirmed[slot];
-      forward[slot] = presents[slot] && (has_records[slot] || item.last);
-      release_window[slot] = presents[slot] && item.last && item.window_free;
-      fanout_tag[slot] = item.tag;
-      fanout_pos[slot] = item.pos;
-      fanout_rule_base[slot] = item.rule_base;
-      fanout_rec[slot] = item.rec;
-      fanout_cnt[slot] = item.cnt;
-      fanout_lit_len[slot] = item.lit_len;
-      fanout_len_mask[slot] = item.len_mask;
-      fanout_last[slot] = item.last;
+      within_history = (literal.lit_len <= window_len_q[pick.head.window]);
+      confirmed[slot] = compare_present_q[slot] && literal.lookup && within_history &&
+                        (!literal.long_literal || (&byte_match));
+      has_records[slot] = literal.direct || confirmed[slot];
+      forward[slot] = compare_present_q[slot] && (has_records[slot] || literal.last);
+      release_window[slot] = compare_present_q[slot] && literal.last && pick.head.prefilter;
+      fanout_tag[slot] = pick.head.tag;
+      fanout_pos[slot] = pick.head.pos;
+      fanout_rule_base[slot] = pick.head.rule_base;
+      fanout_rec[slot] = literal.rec;
+      fanout_cnt[slot] = literal.cnt;
+      fanout_lit_len[slot] = literal.lit_len;
+      fanout_len_mask[slot] = literal.len_mask;
+      fanout_last[slot] = literal.last;
     end
   end
 
@@ -809,8 +545,6 @@ module ppk_verify_lane
       .in_tag                  (fanout_tag),
       .in_pos                  (fanout_pos),
       .in_rule_base            (fanout_rule_base),
-      .in_rule_blocks          (compare_rule_blocks_q),
-      .in_key                  (compare_key_q),
       .in_rec                  (fanout_rec),
       .in_cnt                  (fanout_cnt),
       .in_lit_len              (fanout_lit_len),
