@@ -45,9 +45,18 @@ module ppk_verify_pair
   logic             [               1:0]       found;
   ppk_verify_lit_t  [               1:0]       literal;
   logic             [               1:0][RULE_WORD_W-1:0] rule_words;
+  logic             [               1:0][STORE_BANK_W-1:0] rule_bank;
+  logic                                        rule_overlap;
   logic                                        both;
   logic                                        fire;
   logic                                        held_empty;
+
+  // Literal lists, copied out of the items for the loops below
+  ppk_verify_lit_t  [ITEM_LITERALS-1:0]        held_list;
+  ppk_verify_lit_t  [ITEM_LITERALS-1:0]        head_list;
+
+  assign held_list = hold_item_q.literal;
+  assign head_list = in_item.literal;
 
   function automatic logic [ITEM_LITERALS-1:0] lowest(input logic [ITEM_LITERALS-1:0] mask);
     return mask & (~mask + 1'b1);
@@ -57,7 +66,9 @@ module ppk_verify_pair
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RULE_WORD_W-1:0] words_of(input ppk_verify_lit_t value);
     logic [FANOUT_CNT_W:0] records;
-    records = (FANOUT_CNT_W + 1)'(value.rec[0]) + (FANOUT_CNT_W + 1)'(value.cnt) + 1'b1;
+    logic [FANOUT_CNT_W-1:0] count;
+    count = (value.cnt > FANOUT_CNT_W'(FANOUT_MAX)) ? FANOUT_CNT_W'(FANOUT_MAX) : value.cnt;
+    records = (FANOUT_CNT_W + 1)'(value.rec[0]) + (FANOUT_CNT_W + 1)'(count) + 1'b1;
     return (value.direct || value.lookup) ? RULE_WORD_W'(records >> 1) : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -74,6 +85,7 @@ module ppk_verify_pair
 
   always_comb begin
     ppk_verify_lit_t value;
+    logic [ITEM_LITERALS-1:0] mask;
     if (held != '0) begin
       from_head[0] = 1'b0;
       pick[0] = held_first;
@@ -91,19 +103,38 @@ module ppk_verify_pair
     end
     for (int slot = 0; slot < 2; slot++) begin
       literal[slot] = '0;
+      mask = pick[slot];
       for (int index = 0; index < ITEM_LITERALS; index++) begin
-        value = from_head[slot] ? in_item.literal[index] : hold_item_q.literal[index];
-        if (pick[slot][index]) begin
+        value = from_head[slot] ? head_list[index] : held_list[index];
+        if (mask[index]) begin
           literal[slot] = literal[slot] | value;
         end
       end
       found[slot] = (pick[slot] != '0);
       rule_words[slot] = words_of(literal[slot]);
+      rule_bank[slot] = STORE_BANK_W'(from_head[slot] ? in_item.head.rule_base :
+                                                        hold_item_q.head.rule_base) +
+                        STORE_BANK_W'(literal[slot].rec >> 1);
     end
   end
 
+  // Keep the two literals' record words in distinct banks
+  // Two literals of one position never meet in a bank, but a pair that straddles two
+  // positions can, and then the second literal goes in the next cycle.
+  always_comb begin
+    logic [STORE_BANK_W-1:0] ahead;
+    logic [STORE_BANK_W-1:0] behind;
+    ahead = rule_bank[1] - rule_bank[0];
+    behind = rule_bank[0] - rule_bank[1];
+    rule_overlap = (rule_words[0] != '0) && (rule_words[1] != '0) &&
+                   ((ahead < STORE_BANK_W'(rule_words[0])) ||
+                    (behind < STORE_BANK_W'(rule_words[1])));
+  end
+
   // Keep a pair within the fanout's six rule store reads
-  assign both = found[1] && ((rule_words[0] + rule_words[1]) <= RULE_WORD_W'(FANOUT_WORDS));
+  assign both = found[1] && !rule_overlap &&
+                (((RULE_WORD_W + 1)'(rule_words[0]) + (RULE_WORD_W + 1)'(rule_words[1])) <=
+                 (RULE_WORD_W + 1)'(FANOUT_WORDS));
   assign out_valid = found[0];
   assign out_present = {both, found[0]};
   assign fire = out_valid && out_ready;
@@ -141,14 +172,19 @@ module ppk_verify_pair
     logic [(LITERAL_WORDS*WORD_BYTES+TAIL_BYTES)*8-1:0] extended;
     logic [ITEM_WORDS-1:0][WORD_W-1:0]                  words;
     logic [6:0]                                         shift_bytes;
+    ppk_verify_lit_t                                    value;
+    logic [LITERAL_WORDS-1:0][ITEM_WORD_W-1:0]          places;
+    ppk_verify_pick_t                                   result;
     for (int slot = 0; slot < 2; slot++) begin
       words = from_head[slot] ? in_data : hold_data_q;
-      out_pick[slot].head = from_head[slot] ? in_item.head : hold_item_q.head;
-      out_pick[slot].literal = literal[slot];
-      shift_bytes = 7'({literal[slot].offset, 3'b000}) + 7'(literal[slot].lit_len);
-      extended = {words[literal[slot].word_place[2]], words[literal[slot].word_place[1]],
-                  words[literal[slot].word_place[0]], {(TAIL_BYTES * 8) {1'b0}}};
-      out_pick[slot].bytes = (TAIL_BYTES * 8)'(extended >> {shift_bytes, 3'b000});
+      value = literal[slot];
+      places = value.word_place;
+      result.head = from_head[slot] ? in_item.head : hold_item_q.head;
+      result.literal = value;
+      shift_bytes = 7'({value.offset, 3'b000}) + 7'(value.lit_len);
+      extended = {words[places[2]], words[places[1]], words[places[0]], {(TAIL_BYTES * 8) {1'b0}}};
+      result.bytes = (TAIL_BYTES * 8)'(extended >> {shift_bytes, 3'b000});
+      out_pick[slot] = result;
     end
   end
 
