@@ -22,25 +22,80 @@ module ppk_verify_gather
 
   localparam int unsigned COUNT_W = $clog2(ITEM_LITERALS * LITERAL_WORDS + 1);
 
-  // Item being gathered
-  logic                                                        valid_q;
-  ppk_verify_hits_t                                            item_q;
+  // Items from the walk, behind a skid buffer so that no ready runs back through the walk
+  logic                                    skid_valid;
+  logic                                    skid_ready;
+  ppk_verify_hits_t                        skid_item;
+  ppk_verify_hit_t  [ITEM_LITERALS-1:0]    skid_hits;
+  logic                                    skid_same     [ITEM_LITERALS][LITERAL_WORDS]
+                                                         [ITEM_LITERALS][LITERAL_WORDS];
+
+  // Item being gathered, with the words its literals share
+  logic                                    valid_q;
+  ppk_verify_hits_t                        item_q;
+  logic                                    same_q        [ITEM_LITERALS][LITERAL_WORDS]
+                                                         [ITEM_LITERALS][LITERAL_WORDS];
+  ppk_verify_hit_t  [ITEM_LITERALS-1:0]    hits;
+  logic             [ITEM_LITERALS-1:0]    present;
 
   // Words of each literal, first reads and their places
-  logic             [ITEM_LITERALS-1:0][LITERAL_WORDS-1:0]                  need;
-  logic             [ITEM_LITERALS-1:0][LITERAL_WORDS-1:0][LIT_ADDR_W-1:0] word;
-  logic             [ITEM_LITERALS-1:0][LITERAL_WORDS-1:0]                  fresh;
-  logic             [ITEM_LITERALS-1:0][LITERAL_WORDS-1:0][   COUNT_W-1:0] place;
-  logic             [ITEM_LITERALS-1:0]                                     take;
-  logic             [ITEM_LITERALS-1:0]                                     left;
-  logic                                                                     done;
-  logic                                                                     fire;
-  ppk_verify_item_t                                                         item;
-  logic             [ITEM_WORDS-1:0]                                        req_valid;
-  logic             [ITEM_WORDS-1:0][ LIT_ADDR_W-1:0]                       req_addr;
-  logic             [ITEM_WORDS-1:0][STORE_BANKS-1:0]                       req_bank;
+  logic                                    need          [ITEM_LITERALS][LITERAL_WORDS];
+  logic             [LIT_ADDR_W-1:0]       word          [ITEM_LITERALS][LITERAL_WORDS];
+  logic                                    fresh         [ITEM_LITERALS][LITERAL_WORDS];
+  logic             [   COUNT_W-1:0]       place         [ITEM_LITERALS][LITERAL_WORDS];
+  logic             [ITEM_LITERALS-1:0]    take;
+  logic             [ITEM_LITERALS-1:0]    left;
+  logic                                    done;
+  logic                                    fire;
+  ppk_verify_item_t                        item;
+  logic             [ITEM_WORDS-1:0]       req_valid;
+  logic             [ITEM_WORDS-1:0][LIT_ADDR_W-1:0] req_word;
+
+  // Reads placed in the region, before their base is added
+  logic                                    placed_valid_q;
+  ppk_verify_item_t                        placed_item_q;
+  logic             [ITEM_WORDS-1:0]       placed_req_valid_q;
+  logic             [ITEM_WORDS-1:0][LIT_ADDR_W-1:0] placed_req_word_q;
+  logic                                    placed_move;
+
+  ppk_skid #(
+      .WIDTH($bits(ppk_verify_hits_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  (in_item),
+      .out_valid(skid_valid),
+      .out_ready(skid_ready),
+      .out_data (skid_item)
+  );
+
+  // Find the words that each literal shares with an earlier one, a cycle ahead of their use
+  assign skid_hits = skid_item.hit;
+
+  always_comb begin
+    ppk_verify_hit_t hit;
+    ppk_verify_hit_t other_hit;
+    for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
+      hit = skid_hits[literal];
+      for (int index = 0; index < LITERAL_WORDS; index++) begin
+        for (int other = 0; other < ITEM_LITERALS; other++) begin
+          other_hit = skid_hits[other];
+          for (int other_index = 0; other_index < LITERAL_WORDS; other_index++) begin
+            skid_same[literal][index][other][other_index] =
+                (other < literal) && other_hit.long_literal && (2'(other_index) <= other_hit.span) &&
+                ((other_hit.word + LIT_ADDR_W'(other_index)) == (hit.word + LIT_ADDR_W'(index)));
+          end
+        end
+      end
+    end
+  end
 
   // Find each literal's words and those that an earlier literal of the item already reads
+  assign hits = item_q.hit;
+  assign present = item_q.present;
+
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the word fields are read here
@@ -48,20 +103,18 @@ module ppk_verify_gather
     /* verilator lint_on UNUSEDSIGNAL */
     logic            seen;
     for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
-      hit = item_q.hit[literal];
+      hit = hits[literal];
       for (int index = 0; index < LITERAL_WORDS; index++) begin
-        need[literal][index] = item_q.present[literal] && hit.long_literal &&
-                               (2'(index) <= hit.span);
+        need[literal][index] = present[literal] && hit.long_literal && (2'(index) <= hit.span);
         word[literal][index] = hit.word + LIT_ADDR_W'(index);
       end
     end
     for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
       for (int index = 0; index < LITERAL_WORDS; index++) begin
         seen = 1'b0;
-        for (int other = 0; other < literal; other++) begin
+        for (int other = 0; other < ITEM_LITERALS; other++) begin
           for (int other_index = 0; other_index < LITERAL_WORDS; other_index++) begin
-            seen = seen || (need[other][other_index] &&
-                            (word[other][other_index] == word[literal][index]));
+            seen = seen || (present[other] && same_q[literal][index][other][other_index]);
           end
         end
         fresh[literal][index] = need[literal][index] && !seen;
@@ -80,7 +133,7 @@ module ppk_verify_gather
         place[literal][index] = count;
         count = count + COUNT_W'(fresh[literal][index]);
       end
-      take[literal] = item_q.present[literal] && (count <= COUNT_W'(ITEM_WORDS));
+      take[literal] = present[literal] && (count <= COUNT_W'(ITEM_WORDS));
     end
   end
 
@@ -88,14 +141,14 @@ module ppk_verify_gather
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     // The region word and span became word places
-    ppk_verify_hit_t                     hit;
+    ppk_verify_hit_t                           hit;
     /* verilator lint_on UNUSEDSIGNAL */
-    ppk_verify_lit_t                     value;
-    logic            [ITEM_WORD_W-1:0]   slot;
-    item.head = item_q.head;
-    item.present = take;
+    ppk_verify_lit_t                           value;
+    logic            [ITEM_WORD_W-1:0]         slot;
+    logic [LITERAL_WORDS-1:0][ITEM_WORD_W-1:0] word_place;
+    ppk_verify_lit_t [ITEM_LITERALS-1:0]       list;
     for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
-      hit = item_q.hit[literal];
+      hit = hits[literal];
       value.direct = hit.direct;
       value.lookup = hit.lookup;
       value.last = hit.last;
@@ -110,79 +163,100 @@ module ppk_verify_gather
         slot = ITEM_WORD_W'(place[literal][index]);
         if (!fresh[literal][index]) begin
           slot = '0;
-          for (int other = 0; other < literal; other++) begin
+          for (int other = 0; other < ITEM_LITERALS; other++) begin
             for (int other_index = 0; other_index < LITERAL_WORDS; other_index++) begin
-              if (fresh[other][other_index] &&
-                  (word[other][other_index] == word[literal][index])) begin
+              if (fresh[other][other_index] && same_q[literal][index][other][other_index]) begin
                 slot = slot | ITEM_WORD_W'(place[other][other_index]);
               end
             end
           end
         end
-        value.word_place[index] = slot;
+        word_place[index] = slot;
       end
-      item.literal[literal] = value;
+      value.word_place = word_place;
+      list[literal] = value;
     end
+    item.head = item_q.head;
+    item.present = take;
+    item.literal = list;
   end
 
-  // Place the first reads on the four requests, in the region and in their banks
+  // Place the first reads on the four requests
   always_comb begin
-    logic [LIT_ADDR_W-1:0] region_word;
     for (int req = 0; req < ITEM_WORDS; req++) begin
-      region_word = '0;
+      req_word[req]  = '0;
       req_valid[req] = 1'b0;
       for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
         for (int index = 0; index < LITERAL_WORDS; index++) begin
           if (fresh[literal][index] && take[literal] &&
               (place[literal][index] == COUNT_W'(req))) begin
-            region_word = region_word | word[literal][index];
+            req_word[req]  = req_word[req] | word[literal][index];
             req_valid[req] = 1'b1;
           end
         end
       end
-      req_addr[req] = item_q.head.lit_base + region_word;
-      req_bank[req] = STORE_BANKS'(1) << STORE_BANK_W'(item_q.head.lit_base[STORE_BANK_W-1:0] +
-                                                         region_word[STORE_BANK_W-1:0]);
     end
   end
 
   // Step through the item, then take the next
-  assign left = item_q.present & ~take;
+  assign left = present & ~take;
   assign done = (left == '0);
-  assign fire = valid_q && (!out_valid || out_ready);
-  assign in_ready = !valid_q || (fire && done);
+  assign placed_move = placed_valid_q && (!out_valid || out_ready);
+  assign fire = valid_q && (!placed_valid_q || placed_move);
+  assign skid_ready = !valid_q || (fire && done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= 1'b0;
-    end else if (in_ready) begin
-      valid_q <= in_valid;
+    end else if (skid_ready) begin
+      valid_q <= skid_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_ready && in_valid) begin
-      item_q <= in_item;
+    if (skid_ready && skid_valid) begin
+      item_q <= skid_item;
+      same_q <= skid_same;
     end else if (fire) begin
       item_q.present <= left;
     end
   end
 
-  // Register the reads ahead of the read step
+  // Register the placed reads, then add the base and decode the banks
+  // The base is added a cycle after the placement, because the two together miss the clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
-    end else if (!out_valid || out_ready) begin
-      out_valid <= valid_q;
+      placed_valid_q <= 1'b0;
+    end else if (!placed_valid_q || placed_move) begin
+      placed_valid_q <= valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (fire) begin
-      out_item      <= item;
-      out_req_valid <= req_valid;
-      out_req_addr  <= req_addr;
-      out_req_bank  <= req_bank;
+      placed_item_q      <= item;
+      placed_req_valid_q <= req_valid;
+      placed_req_word_q  <= req_word;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (!out_valid || out_ready) begin
+      out_valid <= placed_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (placed_move) begin
+      out_item      <= placed_item_q;
+      out_req_valid <= placed_req_valid_q;
+      for (int req = 0; req < ITEM_WORDS; req++) begin
+        out_req_addr[req] <= placed_item_q.head.lit_base + placed_req_word_q[req];
+        out_req_bank[req] <= STORE_BANKS'(1) << STORE_BANK_W'(
+            placed_item_q.head.lit_base + placed_req_word_q[req]);
+      end
     end
   end
 
