@@ -74,9 +74,9 @@ module ppk_fanout
   } literal_t;
 
   // Placed reads of both literals
-  logic       [  PAIR-1:0][     WORDS-1:0]                  word_valid;
-  logic       [  PAIR-1:0][     WORDS-1:0][RULE_ADDR_W-1:0] word_addr;
-  logic       [  PAIR-1:0][     WORDS-1:0][STORE_BANKS-1:0] word_bank;
+  logic                                     word_valid        [PAIR][WORDS];
+  logic       [RULE_ADDR_W-1:0]             word_addr         [PAIR][WORDS];
+  logic       [STORE_BANKS-1:0]             word_bank         [PAIR][WORDS];
   item_t      [  PAIR-1:0]                  place_meta;
   logic       [  REQS-1:0]                  place_req_valid;
   logic       [  REQS-1:0][RULE_ADDR_W-1:0] place_req_addr;

@@ -63,6 +63,7 @@ module ppk_verify_hash
   // shifter after the hash.
   always_comb begin
     logic [ ROW_W-1:0]        place_row;
+    logic [STORE_BANK_W-1:0]  line_shift;
     logic [LINE_W-1:0]        line;
     logic [STORE_BANK_W-1:0]  column;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -73,15 +74,17 @@ module ppk_verify_hash
       layout = index_class[req%LEN_CLASSES];
       place_row = (req < LEN_CLASSES) ? row[req%LEN_CLASSES] : row_next[req%LEN_CLASSES];
       line = '0;
+      line_shift = layout.line_shift;
       for (int shift = 1; shift <= STORE_BANK_W; shift++) begin
-        if (layout.line_shift[shift-1]) begin
+        if (line_shift[shift-1]) begin
           line = line | LINE_W'(place_row >> shift);
         end
       end
       column = STORE_BANK_W'(place_row) & layout.column_mask;
       req_valid[req] = fired[req%LEN_CLASSES];
       req_addr[req] = layout.column_base + {line, column};
-      req_bank[req] = STORE_BANKS'(1) << (layout.column_base[STORE_BANK_W-1:0] + column);
+      req_bank[req] = STORE_BANKS'(1) << STORE_BANK_W'(layout.column_base[STORE_BANK_W-1:0] +
+                                                       column);
     end
   end
 

@@ -89,6 +89,7 @@ module ppk_verify_lane
   logic                                               s1_move;
   logic                                               s1_free;
   hash_layout_t                                       s1_hash_layout;
+  ppk_index_class_t   [LEN_CLASSES-1:0]               s1_classes;
   logic                                               s2_valid_q;
   ppk_cand_t                                          s2_cand_q;
   hash_layout_t                                       s2_layout_q;
@@ -239,23 +240,25 @@ module ppk_verify_lane
   end
 
   // Turn each class layout into masks, a one-hot line shift and the base of its first column
+  assign s1_classes = s1_layout_q.index_class;
+
   always_comb begin
-    ppk_index_class_t class_layout;
+    ppk_index_class_t                        class_layout;
+    ppk_verify_class_t                       hash_class;
+    ppk_verify_class_t [LEN_CLASSES-1:0]     hash_classes;
+    for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
+      class_layout = s1_classes[length_class];
+      hash_class.present = class_layout.present;
+      hash_class.row_mask = ~(ROW_W'({ROW_W{1'b1}}) << class_layout.rows_log2);
+      hash_class.column_mask = ~(STORE_BANK_W'({STORE_BANK_W{1'b1}}) << class_layout.columns_log2);
+      hash_class.line_shift = STORE_BANK_W'((7'(1) << class_layout.columns_log2) >> 1);
+      hash_class.column_base = s1_layout_q.lit_base + LIT_ADDR_W'(class_layout.first_column);
+      hash_classes[length_class] = hash_class;
+    end
     s1_hash_layout.key = s1_layout_q.key;
     s1_hash_layout.lit_base = s1_layout_q.lit_base;
     s1_hash_layout.rule_base = s1_layout_q.rule_base;
-    for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
-      class_layout = s1_layout_q.index_class[length_class];
-      s1_hash_layout.index_class[length_class].present = class_layout.present;
-      s1_hash_layout.index_class[length_class].row_mask =
-          ~(ROW_W'({ROW_W{1'b1}}) << class_layout.rows_log2);
-      s1_hash_layout.index_class[length_class].column_mask =
-          ~(STORE_BANK_W'({STORE_BANK_W{1'b1}}) << class_layout.columns_log2);
-      s1_hash_layout.index_class[length_class].line_shift =
-          STORE_BANK_W'((7'(1) << class_layout.columns_log2) >> 1);
-      s1_hash_layout.index_class[length_class].column_base =
-          s1_layout_q.lit_base + LIT_ADDR_W'(class_layout.first_column);
-    end
+    s1_hash_layout.index_class = hash_classes;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,6 +500,7 @@ module ppk_verify_lane
   // is refused.
   always_comb begin
     logic             [TAIL_BYTES*8-1:0] history;
+    logic             [TAIL_BYTES*8-1:0] bytes;
     logic             [  TAIL_BYTES-1:0] byte_match;
     logic                                within_history;
     ppk_verify_pick_t                    pick;
@@ -508,8 +512,9 @@ module ppk_verify_lane
       pick = compare_pick_q[slot];
       literal = pick.literal;
       history = literal.nocase ? window_fold_q[pick.head.window] : window_raw_q[pick.head.window];
+      bytes = pick.bytes;
       for (int index = 0; index < TAIL_BYTES; index++) begin
-        byte_match[index] = (pick.bytes[index*8+:8] == history[index*8+:8]) ||
+        byte_match[index] = (bytes[index*8+:8] == history[index*8+:8]) ||
                             (7'(index) < 7'(TAIL_BYTES) - 7'(literal.lit_len));
       end
       within_history = (literal.lit_len <= window_len_q[pick.head.window]);

@@ -30,6 +30,13 @@ module ppk_verify_walk
     logic [2:0]              fanout_cnt_m1;
   } entry_t;
 
+  // Index rows and candidate fields, copied out of the ports for the loops below
+  logic   [INDEX_HITS*ENTRY_W-1:0]     row_bits;
+  logic   [ LEN_CLASSES-1:0]           fired;
+  logic   [    FP_COUNT-1:0][FP_W-1:0] fp;
+  logic   [             2:0][     7:0] raw;
+  logic   [             2:0][     7:0] folded;
+
   // Entries that pass, with their place among the passing ones
   logic   [INDEX_HITS-1:0]             hits;
   logic   [INDEX_HITS-1:0][RANK_W-1:0] rank;
@@ -52,10 +59,17 @@ module ppk_verify_walk
   logic                                done;
   logic                                load;
 
+  assign row_bits = in_data;
+  assign fired = in_meta.fired;
+  assign fp = in_meta.fp;
+  assign raw = in_meta.raw;
+  assign folded = in_meta.folded;
+
   // Compare every entry with the tail or fingerprint of its own class
   // Entry slot i is in row read i / 4, whose class is its read index mod 4, so the second
   // row of a class is read index class + 4.
   always_comb begin
+    entry_t           kept;
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the more flag of a class's first entry is read, and it is not kept
     ppk_index_entry_t entry;
@@ -67,11 +81,11 @@ module ppk_verify_walk
     int               length_class;
     for (int hit = 0; hit < INDEX_HITS; hit++) begin
       length_class = (hit / ROW_ENTRIES) % LEN_CLASSES;
-      entry = in_data[hit/ROW_ENTRIES][ENTRY_W*(hit%ROW_ENTRIES)+:ENTRY_W];
-      head_entry = in_data[length_class][ENTRY_W-1:0];
-      tail = entry.nocase ? in_meta.folded : in_meta.raw;
-      fp_mid = in_meta.fp[2'(entry.len_m1[1:0] + 2'd1)];
-      use_entry = in_meta.fired[length_class] &&
+      entry = row_bits[ENTRY_W*hit+:ENTRY_W];
+      head_entry = row_bits[ENTRY_W*ROW_ENTRIES*length_class+:ENTRY_W];
+      tail = entry.nocase ? folded : raw;
+      fp_mid = fp[2'(entry.len_m1[1:0]+2'd1)];
+      use_entry = fired[length_class] &&
                   ((hit < LEN_CLASSES * ROW_ENTRIES) || head_entry.more);
       if (length_class == LEN_CLASS_2) begin
         use_entry = use_entry && (entry.len_m1 == 6'd1) && (entry.tail[7:0] == tail[0]) &&
@@ -83,14 +97,15 @@ module ppk_verify_walk
         use_entry = use_entry && (entry.len_m1 >= 6'd3) && (entry.len_m1 <= 6'd6) &&
                     (entry.tail == fp_mid);
       end else begin
-        use_entry = use_entry && (entry.len_m1 >= 6'd7) && (entry.tail == in_meta.fp[FP_COUNT-1]);
+        use_entry = use_entry && (entry.len_m1 >= 6'd7) && (entry.tail == fp[FP_COUNT-1]);
       end
       hits[hit] = use_entry;
-      entries[hit].nocase = entry.nocase;
-      entries[hit].len_m1 = entry.len_m1;
-      entries[hit].granule = entry.granule;
-      entries[hit].fanout_rec = entry.fanout_rec;
-      entries[hit].fanout_cnt_m1 = entry.fanout_cnt_m1;
+      kept.nocase = entry.nocase;
+      kept.len_m1 = entry.len_m1;
+      kept.granule = entry.granule;
+      kept.fanout_rec = entry.fanout_rec;
+      kept.fanout_cnt_m1 = entry.fanout_cnt_m1;
+      entries[hit] = kept;
     end
   end
 
@@ -156,7 +171,8 @@ module ppk_verify_walk
     logic            found;
     logic [RANK_W-1:0] place;
     ppk_verify_hit_t value;
-    out_item.head = head_q;
+    logic [ITEM_LITERALS-1:0] present;
+    ppk_verify_hit_t [ITEM_LITERALS-1:0] list;
     for (int slot = 0; slot < ITEM_LITERALS; slot++) begin
       place = group_q + RANK_W'(slot);
       entry = '0;
@@ -175,7 +191,7 @@ module ppk_verify_walk
         value.len_mask = len_mask_q;
         value.rec      = fanout_rec_q;
         value.cnt      = fanout_cnt_q;
-        out_item.present[slot] = (slot == 0);
+        present[slot]  = (slot == 0);
       end else begin
         value.lookup = 1'b1;
         value.last = (place == total_q - 1'b1);
@@ -188,10 +204,13 @@ module ppk_verify_walk
         value.len_mask = 3'b010;
         value.rec = REC_W'(entry.fanout_rec);
         value.cnt = FANOUT_CNT_W'(entry.fanout_cnt_m1) + 1'b1;
-        out_item.present[slot] = found;
+        present[slot] = found;
       end
-      out_item.hit[slot] = value;
+      list[slot] = value;
     end
+    out_item.head = head_q;
+    out_item.present = present;
+    out_item.hit = list;
   end
 
 endmodule
