@@ -15,7 +15,25 @@ bind ppk_verify_lane ppk_verify_check u_verify_check (
     .confirmed      (confirmed),
     .confirm_new    (confirm_new_q),
     .confirm_pending(confirm_pending_q),
-    .confirm        (verify_csr_confirm)
+    .confirm        (verify_csr_confirm),
+    .index_push     (s4_valid_q && index_in_ready),
+    .index_req_valid(s4_req_valid_q),
+    .index_req_bank (s4_req_bank_q),
+    .walk_push      (walk_valid && walk_ready),
+    .walk_item      (walk_item),
+    .fetch_push     (fetch_valid && fetch_ready),
+    .fetch_item     (fetch_item),
+    .fetch_req_valid(fetch_req_valid),
+    .fetch_req_bank (fetch_req_bank),
+    .pair_push      (pair_valid && compare_load),
+    .pair_present   (pair_present),
+    .pair_pick      (pair_pick),
+    .fanout_push    (compare_valid_q && (forward != '0) && fanout_in_ready),
+    .fanout_present (forward),
+    .fanout_has_records(has_records),
+    .fanout_rule_base(fanout_rule_base),
+    .fanout_rec     (fanout_rec),
+    .fanout_cnt     (fanout_cnt)
 );
 
 bind ppk_store_xbar ppk_store_check #(

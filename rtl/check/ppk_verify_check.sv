@@ -17,7 +17,27 @@ module ppk_verify_check
     input logic           [                 1:0] confirmed,
     input logic           [                 1:0] confirm_new,
     input logic           [                31:0] confirm_pending,
-    input logic                                  confirm
+    input logic                                  confirm,
+
+    // Reads of each stage as they enter its read step
+    input logic                                        index_push,
+    input logic             [INDEX_REQS-1:0]           index_req_valid,
+    input logic             [INDEX_REQS-1:0][STORE_BANKS-1:0] index_req_bank,
+    input logic                                        walk_push,
+    input ppk_verify_hits_t                            walk_item,
+    input logic                                        fetch_push,
+    input ppk_verify_item_t                            fetch_item,
+    input logic             [ITEM_WORDS-1:0]           fetch_req_valid,
+    input logic             [ITEM_WORDS-1:0][STORE_BANKS-1:0] fetch_req_bank,
+    input logic                                        pair_push,
+    input logic             [                 1:0]     pair_present,
+    input ppk_verify_pick_t [                 1:0]     pair_pick,
+    input logic                                        fanout_push,
+    input logic             [                 1:0]     fanout_present,
+    input logic             [                 1:0]     fanout_has_records,
+    input logic             [                 1:0][RULE_ADDR_W-1:0] fanout_rule_base,
+    input logic             [                 1:0][      REC_W-1:0] fanout_rec,
+    input logic             [                 1:0][FANOUT_CNT_W-1:0] fanout_cnt
 );
 
   logic                       event_taken;
@@ -160,5 +180,131 @@ module ppk_verify_check
   // Hold every confirmation either in the register after the compare or in the count
   assert property (@(posedge clk) disable iff (!rst_n) confirm_held == confirm_owed_q)
   else $error("confirmation lost or made up");
+
+  // Count the banks that a set of one-hot reads names more than once
+  function automatic logic banks_clash(input logic [ITEM_WORDS+INDEX_REQS-1:0] valid,
+                                       input logic [ITEM_WORDS+INDEX_REQS-1:0][STORE_BANKS-1:0] bank);
+    logic [STORE_BANKS-1:0] seen;
+    logic                   clash;
+    seen  = '0;
+    clash = 1'b0;
+    for (int req = 0; req < ITEM_WORDS + INDEX_REQS; req++) begin
+      if (valid[req]) begin
+        clash = clash || ((seen & bank[req]) != '0);
+        seen  = seen | bank[req];
+      end
+    end
+    return clash;
+  endfunction
+
+  // Rule store banks of the records that a literal at the fanout reads
+  function automatic logic [STORE_BANKS-1:0] record_banks(input logic [RULE_ADDR_W-1:0] rule_base,
+                                                          input logic [REC_W-1:0] rec,
+                                                          input logic [FANOUT_CNT_W-1:0] cnt);
+    logic [STORE_BANKS-1:0] banks;
+    logic [RULE_ADDR_W-1:0] word;
+    int                     records;
+    banks   = '0;
+    records = int'(rec[0]) + ((cnt > FANOUT_CNT_W'(FANOUT_MAX)) ? FANOUT_MAX : int'(cnt));
+    for (int index = 0; index < (FANOUT_MAX + 2) / 2; index++) begin
+      word = rule_base + RULE_ADDR_W'(rec >> 1) + RULE_ADDR_W'(index);
+      if (2 * index < records) begin
+        banks[word[STORE_BANK_W-1:0]] = 1'b1;
+      end
+    end
+    return banks;
+  endfunction
+
+  function automatic int record_words(input logic [REC_W-1:0] rec,
+                                      input logic [FANOUT_CNT_W-1:0] cnt);
+    int records;
+    records = int'(rec[0]) + ((cnt > FANOUT_CNT_W'(FANOUT_MAX)) ? FANOUT_MAX : int'(cnt));
+    return (records + 1) / 2;
+  endfunction
+
+  // Keep every item's literals a prefix of its places, with the candidate's last literal on top
+  function automatic logic literals_packed(input logic [ITEM_LITERALS-1:0] present);
+    return (present != '0) && ((present & (present + 1'b1)) == '0);
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> literals_packed(walk_item.present))
+  else $error("walk item without literals or with a gap in its hit list");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_push |-> (fetch_item.present != '0))
+  else $error("gathered item without literals");
+
+  for (genvar literal = 0; literal + 1 < ITEM_LITERALS; literal++) begin : g_last
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_push && walk_item.present[literal] && walk_item.hit[literal].last) |->
+          !walk_item.present[literal+1])
+    else $error("walk item goes on past its candidate's last literal");
+  end
+
+  // Read at most twice in one stage for a bank and keep pairs within the fanout's six reads
+  assert property (@(posedge clk) disable iff (!rst_n) fanout_push |->
+      ((fanout_present != 2'b11) || !fanout_has_records[0] || !fanout_has_records[1] ||
+       (record_words(fanout_rec[0], fanout_cnt[0]) + record_words(fanout_rec[1], fanout_cnt[1]) <=
+        FANOUT_WORDS)))
+  else $error("fanout pair reads more than six rule store words");
+
+`ifndef PPK_IMAGE_OUTSIDE_LIMITS
+  // One read per lane, bank and position, and whole candidates, for images within the limits.
+  // A test that loads an image outside the limits defines PPK_IMAGE_OUTSIDE_LIMITS.
+  assert property (@(posedge clk) disable iff (!rst_n) index_push |->
+      !banks_clash({{ITEM_WORDS{1'b0}}, index_req_valid}, {{ITEM_WORDS{{STORE_BANKS{1'b0}}}},
+                                                          index_req_bank}))
+  else $error("index rows of one candidate in one bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_push |->
+      !banks_clash({{INDEX_REQS{1'b0}}, fetch_req_valid}, {{INDEX_REQS{{STORE_BANKS{1'b0}}}},
+                                                          fetch_req_bank}))
+  else $error("literal words of one candidate in one bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fanout_push && (fanout_present == 2'b11) && (fanout_has_records == 2'b11)) |->
+        ((record_banks(fanout_rule_base[0], fanout_rec[0], fanout_cnt[0]) &
+          record_banks(fanout_rule_base[1], fanout_rec[1], fanout_cnt[1])) == '0))
+  else $error("rule store words of one fanout pair in one bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_push |-> ((walk_item.present & {walk_item.hit[5].last, walk_item.hit[4].last,
+                                         walk_item.hit[3].last, walk_item.hit[2].last,
+                                         walk_item.hit[1].last, walk_item.hit[0].last}) != '0))
+  else $error("candidate with more than six hits");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_push |-> ((fetch_item.present & {fetch_item.literal[5].last, fetch_item.literal[4].last,
+                                           fetch_item.literal[3].last, fetch_item.literal[2].last,
+                                           fetch_item.literal[1].last, fetch_item.literal[0].last})
+                    != '0))
+  else $error("candidate with more than four literal words");
+`endif
+
+  // Take literals to the compare in position order within each job
+  logic                   pick_seen_q;
+  ppk_verify_head_t       pick_last_q;
+  ppk_verify_head_t       pick_newest;
+
+  assign pick_newest = pair_present[1] ? pair_pick[1].head : pair_pick[0].head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_seen_q <= 1'b0;
+      pick_last_q <= '0;
+    end else if (pair_push) begin
+      pick_seen_q <= 1'b1;
+      pick_last_q <= pick_newest;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pair_push && pick_seen_q && (pair_pick[0].head.tag == pick_last_q.tag)) |->
+        (pair_pick[0].head.pos >= pick_last_q.pos))
+  else $error("compare took a literal of an earlier position");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pair_push && pair_present[1] && (pair_pick[0].head.tag == pair_pick[1].head.tag)) |->
+        (pair_pick[1].head.pos >= pair_pick[0].head.pos))
+  else $error("compare paired a literal with an earlier one");
 
 endmodule
