@@ -6,7 +6,9 @@ module tb_verify;
   localparam int unsigned BASE = 1000;
   localparam int unsigned PAYLOAD = 400;
   localparam int unsigned MAX_LITS = 96;
-  localparam int unsigned ROWS_LOG2 = 5;
+  localparam int unsigned MAX_ROWS_LOG2 = 6;
+  localparam int unsigned LIT_LINES = 16;
+  localparam int unsigned RULE_LINES = 16;
   localparam int unsigned LIT_BASE = 300;
   localparam int unsigned RULE_BASE = 1000;
   localparam int unsigned MAX_ITEMS = 4096;
@@ -78,14 +80,22 @@ module tb_verify;
   int unsigned             lit_rec       [    MAX_LITS];
   int unsigned             lit_cnt       [    MAX_LITS];
   logic                    lit_placed    [    MAX_LITS];
+  int                      lit_class     [    MAX_LITS];
+  int                      lit_row       [    MAX_LITS];
+  int                      lit_word      [    MAX_LITS];
+  int                      lit_words     [    MAX_LITS];
   logic        [     31:0] key;
-  logic        [     63:0] index_rows    [1<<ROWS_LOG2] [         4];
-  int unsigned             index_used    [1<<ROWS_LOG2];
-  logic        [      7:0] lit_region    [      512*32];
-  int unsigned             lit_words;
-  logic        [    127:0] records       [        4096];
-  int unsigned             record_count;
+  int unsigned             rows_log2     [ LEN_CLASSES];
+  int unsigned             columns_log2  [ LEN_CLASSES];
+  int unsigned             first_column  [ LEN_CLASSES];
+  logic        [     63:0] index_rows    [ LEN_CLASSES] [1<<MAX_ROWS_LOG2] [4];
+  int unsigned             index_used    [ LEN_CLASSES] [1<<MAX_ROWS_LOG2];
+  logic        [      7:0] lit_region    [LIT_LINES*64*32];
+  logic                    lit_taken     [ LIT_LINES*64];
+  logic                    rule_taken    [RULE_LINES*64];
+  logic        [    127:0] records       [RULE_LINES*128];
   int unsigned             overflow_rows;
+  int unsigned             unplaced;
 
   // Payload and items per lane
   logic        [      7:0] payload       [       LANES] [   PAYLOAD];
@@ -124,20 +134,188 @@ module tb_verify;
     return payload[lane][pos-BASE];
   endfunction
 
-  // Build literals of every length 2 to 64 plus random ones, then the index
+  // Index functions written again from the specification, apart from the design's package
+  function automatic logic [3:0] substitute(input logic [3:0] value);
+    logic [3:0] table_value[16];
+    table_value = '{4'hC, 4'h5, 4'h6, 4'hB, 4'h9, 4'h0, 4'hA, 4'hD, 4'h3, 4'hE, 4'hF, 4'h8, 4'h4,
+                    4'h7, 4'h1, 4'h2};
+    return table_value[value];
+  endfunction
+
+  function automatic logic [7:0] mix_byte(input logic [7:0] value, input int back);
+    logic [7:0] keyed;
+    keyed = value ^ key[8*(back%4)+:8] ^ ((back >= 4) ? 8'h9E : 8'h00);
+    return {substitute(keyed[7:4]), substitute(keyed[3:0])};
+  endfunction
+
+  function automatic logic [7:0] times_two(input logic [7:0] value, input int count);
+    logic [7:0] result;
+    result = value;
+    for (int step = 0; step < count; step++) begin
+      result = {result[6:0], 1'b0} ^ (result[7] ? 8'h1D : 8'h00);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [23:0] rotate24(input logic [23:0] value, input int count);
+    return 24'((value << count) | (value >> (24 - count)));
+  endfunction
+
+  // Folded byte back places before the end of a literal
+  function automatic logic [7:0] lit_back(input int lit, input int back);
+    return fold(lit_bytes[lit][lit_len[lit]-1-back]);
+  endfunction
+
+  function automatic logic [23:0] lit_fingerprint(input int lit);
+    int          count;
+    logic [23:0] sum;
+    logic [ 7:0] mixed;
+    logic [23:0] value;
+    count = (lit_len[lit] < 8) ? lit_len[lit] : 8;
+    sum = 24'd0;
+    for (int back = 0; back < count; back++) begin
+      mixed = mix_byte(lit_back(lit, back), back);
+      sum = sum ^ {mixed, times_two(mixed, back), times_two(mixed, 2 * back)};
+    end
+    value = sum ^ rotate24(key[23:0], count);
+    for (int nibble = 0; nibble < 6; nibble++) begin
+      value[4*nibble+:4] = substitute(value[4*nibble+:4]);
+    end
+    return value ^ rotate24(value, 7) ^ rotate24(value, 13);
+  endfunction
+
+  function automatic int lit_home(input int lit);
+    logic [31:0] value;
+    logic [31:0] mixed;
+    logic [11:0] hash;
+    int          length_class;
+    length_class = lit_class[lit];
+    value = '0;
+    for (int back = 0; back < 4 && back < lit_len[lit]; back++) begin
+      value[8*back+:8] = lit_back(lit, back);
+    end
+    if (length_class == LEN_CLASS_LONG) begin
+      for (int back = 4; back < 8; back++) begin
+        value[8*(back-4)+:8] = value[8*(back-4)+:8] ^ mix_byte(lit_back(lit, back), back);
+      end
+    end
+    mixed = value ^ key ^ (32'(length_class) << 30);
+    hash = mixed[11:0] ^ mixed[23:12] ^ {4'd0, mixed[31:24]} ^ {mixed[7:0], 4'd0};
+    return int'(hash) % (1 << rows_log2[length_class]);
+  endfunction
+
+  // Region word of an index row
+  function automatic int row_word(input int length_class, input int row);
+    return ((row >> columns_log2[length_class]) * 64) + int'(first_column[length_class]) +
+        (row % (1 << columns_log2[length_class]));
+  endfunction
+
+  // Literals that can end at one position: one is a suffix of the other, folded
+  function automatic logic co_match(input int first, input int second);
+    int shorter;
+    int longer;
+    shorter = (lit_len[first] <= lit_len[second]) ? first : second;
+    longer  = (shorter == first) ? second : first;
+    for (int back = 0; back < lit_len[shorter]; back++) begin
+      if (lit_back(shorter, back) != lit_back(longer, back)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Rows of one class that a lookup can read together, home and next
+  function automatic logic rows_near(input int length_class, input int first, input int second);
+    int rows;
+    rows = 1 << rows_log2[length_class];
+    return (first == second) || (((first + 1) % rows) == second) ||
+        (((second + 1) % rows) == first);
+  endfunction
+
+  // Place a literal's words on one line of its class's word columns, apart in column from
+  // every literal of a nearby row of its class
+  task automatic place_words(input int lit, input int low_column, input int high_column,
+                             input int count, output int word);
+    logic [63:0] forbidden;
+    logic        clash;
+    int          start;
+    forbidden = '0;
+    for (int other = 0; other < lit; other++) begin
+      if (lit_placed[other] && (lit_class[other] == lit_class[lit]) && (lit_words[other] > 0) &&
+          rows_near(lit_class[lit], lit_row[other], lit_row[lit])) begin
+        for (int other_index = 0; other_index < lit_words[other]; other_index++) begin
+          forbidden[(lit_word[other]+other_index)%64] = 1'b1;
+        end
+      end
+    end
+    word = -1;
+    for (int attempt = 0; attempt < 200 && word < 0; attempt++) begin
+      start = ($urandom % LIT_LINES) * 64 + low_column +
+              ($urandom % (high_column - low_column + 2 - count));
+      clash = 1'b0;
+      for (int index = 0; index < count; index++) begin
+        clash = clash || lit_taken[start+index] || forbidden[(start+index)%64];
+      end
+      if (!clash) begin
+        word = start;
+      end
+    end
+  endtask
+
+  // Place a literal's records on one line of rule columns 0 to 47, apart in column from every
+  // literal that can end with it
+  task automatic place_records(input int lit, input int count, output int word);
+    logic [63:0] forbidden;
+    logic        clash;
+    int          start;
+    int          other_words;
+    forbidden = '0;
+    for (int other = 0; other < lit; other++) begin
+      if (lit_placed[other] && co_match(lit, other)) begin
+        other_words = ((lit_rec[other] % 2) + lit_cnt[other] + 1) / 2;
+        for (int other_index = 0; other_index < other_words; other_index++) begin
+          forbidden[(lit_rec[other]/2+other_index)%64] = 1'b1;
+        end
+      end
+    end
+    word = -1;
+    for (int attempt = 0; attempt < 400 && word < 0; attempt++) begin
+      start = ($urandom % RULE_LINES) * 64 + ($urandom % (49 - count));
+      clash = 1'b0;
+      for (int index = 0; index < count; index++) begin
+        clash = clash || rule_taken[start+index] || forbidden[(start+index)%64];
+      end
+      if (!clash) begin
+        word = start;
+      end
+    end
+    if (word >= 0) begin
+      for (int index = 0; index < count; index++) begin
+        rule_taken[word+index] = 1'b1;
+      end
+    end
+  endtask
+
+  // Build literals of every length 2 to 64 plus random ones, then the index and both regions
   task automatic build_ruleset(input int extra);
     int          length;
-    logic [31:0] value;
     int          row;
-    int          granule;
     int          target;
+    int          offset;
+    int          count;
+    int          word;
+    int          odd;
     logic [63:0] entry;
     lit_count = 0;
-    record_count = 1;
+    rows_log2 = '{1, 1, 2, 6};
+    columns_log2 = '{1, 1, 1, 2 + ($urandom % 3)};
+    first_column = '{20, 18, 16, 0};
     for (int index = 2; index <= 64 + extra; index++) begin
       length = (index <= 64) ? index : 2 + ($urandom(seed) % 63);
       seed = seed + 1;
       lit_len[lit_count] = length;
+      lit_class[lit_count] = (length == 2) ? LEN_CLASS_2 : (length == 3) ? LEN_CLASS_3 :
+                             (length < 8) ? LEN_CLASS_MID : LEN_CLASS_LONG;
       lit_nocase[lit_count] = ($urandom % 3) == 0;
       for (int position = 0; position < 64; position++) begin
         lit_bytes[lit_count][position] = 8'h00;
@@ -149,168 +327,155 @@ module tb_verify;
         end
       end
       lit_cnt[lit_count] = (lit_count % 5 == 0) ? 8 : 1 + ($urandom % 8);
-      lit_rec[lit_count] = record_count;
-      record_count += lit_cnt[lit_count] + ($urandom % 2);
       lit_count++;
     end
-    for (int index = 0; index < 4096; index++) begin
+    for (int index = 0; index < RULE_LINES * 128; index++) begin
       records[index] = {$urandom, $urandom, $urandom, $urandom};
     end
     key = $urandom;
-    for (int row_index = 0; row_index < (1 << ROWS_LOG2); row_index++) begin
-      index_used[row_index] = 0;
-      for (int entry_index = 0; entry_index < 4; entry_index++) begin
-        index_rows[row_index][entry_index] = '0;
+    for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
+      for (int row_index = 0; row_index < (1 << MAX_ROWS_LOG2); row_index++) begin
+        index_used[length_class][row_index] = 0;
+        for (int entry_index = 0; entry_index < 4; entry_index++) begin
+          index_rows[length_class][row_index][entry_index] = '0;
+        end
       end
     end
-    for (int index = 0; index < 512 * 32; index++) begin
+    for (int index = 0; index < LIT_LINES * 64 * 32; index++) begin
       lit_region[index] = 8'h00;
     end
-    granule = (1 << ROWS_LOG2) * 4;
+    for (int index = 0; index < LIT_LINES * 64; index++) begin
+      lit_taken[index] = 1'b0;
+    end
+    for (int index = 0; index < RULE_LINES * 64; index++) begin
+      rule_taken[index] = 1'b0;
+    end
     overflow_rows = 0;
+    unplaced = 0;
     for (int lit = 0; lit < lit_count; lit++) begin
       length = lit_len[lit];
-      value  = 0;
-      for (int back = 0; back < 4 && back < length; back++) begin
-        value[8*back+:8] = fold(lit_bytes[lit][length-1-back]);
-      end
-      row = int'(index_hash(value, (length == 2) ? 2'd0 : (length == 3) ? 2'd1 : 2'd2, key)) %
-          (1 << ROWS_LOG2);
+      row = lit_home(lit);
       target = -1;
-      if (index_used[row] < 4) begin
+      if (index_used[lit_class[lit]][row] < 4) begin
         target = row;
-      end else if (index_used[(row+1)%(1<<ROWS_LOG2)] < 4) begin
-        target = (row + 1) % (1 << ROWS_LOG2);
+      end else if (index_used[lit_class[lit]][(row+1)%(1<<rows_log2[lit_class[lit]])] < 4) begin
+        target = (row + 1) % (1 << rows_log2[lit_class[lit]]);
         overflow_rows++;
         for (int entry_index = 0; entry_index < 4; entry_index++) begin
-          index_rows[row][entry_index][0] = 1'b1;
+          index_rows[lit_class[lit]][row][entry_index][0] = 1'b1;
+        end
+      end
+      lit_row[lit] = target;
+      lit_words[lit] = 0;
+      lit_word[lit] = 0;
+      offset = 0;
+      word = 0;
+      if ((target >= 0) && (length >= 4)) begin
+        offset = $urandom % (((96 - length) / 8 < 4) ? (96 - length) / 8 + 1 : 4);
+        count = (8 * offset + length + 31) / 32;
+        if (lit_class[lit] == LEN_CLASS_MID) begin
+          place_words(lit, 22, 29, count, word);
+        end else begin
+          place_words(lit, 30, 63, count, word);
+        end
+        if (word < 0) begin
+          target = -1;
+        end else begin
+          lit_word[lit] = word;
+          lit_words[lit] = count;
+        end
+      end
+      odd = $urandom % 2;
+      if (target >= 0) begin
+        place_records(lit, (odd + lit_cnt[lit] + 1) / 2, word);
+        if (word < 0) begin
+          target = -1;
+        end else begin
+          lit_rec[lit] = 2 * word + odd;
         end
       end
       lit_placed[lit] = (target >= 0);
-      if (target >= 0) begin
-        entry = '0;
-        entry[6:1] = 6'(length - 1);
-        entry[7] = lit_nocase[lit];
-        entry[15:8] = lit_bytes[lit][length-1];
+      if (target < 0) begin
+        unplaced++;
+        lit_words[lit] = 0;
+        continue;
+      end
+      for (int index = 0; index < lit_words[lit]; index++) begin
+        lit_taken[lit_word[lit]+index] = 1'b1;
+      end
+      entry = '0;
+      entry[6:1] = 6'(length - 1);
+      entry[7] = lit_nocase[lit];
+      if (length < 4) begin
+        entry[15:8]  = lit_bytes[lit][length-1];
         entry[23:16] = lit_bytes[lit][length-2];
         entry[31:24] = (length >= 3) ? lit_bytes[lit][length-3] : 8'h00;
-        entry[45:32] = (length >= 4) ? 14'(granule) : 14'd0;
-        entry[60:46] = 15'(lit_rec[lit]);
-        entry[63:61] = 3'(lit_cnt[lit] - 1);
-        entry[0] = (target == row) ? index_rows[target][index_used[target]][0] : 1'b0;
-        if ((target == row) && (index_used[row] > 0)) begin
-          entry[0] = index_rows[row][0][0];
+      end else begin
+        entry[31:8] = lit_fingerprint(lit);
+        entry[45:32] = 14'(4 * lit_word[lit] + offset);
+        for (int position = 0; position < length; position++) begin
+          lit_region[32*lit_word[lit]+8*offset+position] = lit_bytes[lit][position];
         end
-        index_rows[target][index_used[target]] = entry;
-        index_used[target]++;
-        if (length >= 4) begin
-          for (int position = 0; position < length; position++) begin
-            lit_region[granule*8+position] = lit_bytes[lit][position];
+      end
+      entry[60:46] = 15'(lit_rec[lit]);
+      entry[63:61] = 3'(lit_cnt[lit] - 1);
+      if ((target == row) && (index_used[lit_class[lit]][row] > 0)) begin
+        entry[0] = index_rows[lit_class[lit]][row][0][0];
+      end
+      index_rows[lit_class[lit]][target][index_used[lit_class[lit]][target]] = entry;
+      index_used[lit_class[lit]][target]++;
+    end
+    for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
+      for (int row_index = 0; row_index < (1 << rows_log2[length_class]); row_index++) begin
+        for (int entry_index = 0; entry_index < 4; entry_index++) begin
+          for (int position = 0; position < 8; position++) begin
+            lit_region[row_word(length_class, row_index)*32+entry_index*8+position] =
+                index_rows[length_class][row_index][entry_index][8*position+:8];
           end
-          granule += (length + 7) / 8;
-        end
-      end
-    end
-    lit_words = (granule + 3) / 4;
-    for (int row_index = 0; row_index < (1 << ROWS_LOG2); row_index++) begin
-      for (int entry_index = 0; entry_index < 4; entry_index++) begin
-        for (int position = 0; position < 8; position++) begin
-          lit_region[row_index*32+entry_index*8+position] =
-              index_rows[row_index][entry_index][8*position+:8];
         end
       end
     end
   endtask
 
-  // Region sizes in whole 64-word blocks, as the ruleset manager passes them
-  function automatic logic [STORE_BLOCK_W-1:0] lit_blocks();
-    return STORE_BLOCK_W'(lit_words / STORE_BANKS);
+  // Slot layout of one length class
+  function automatic ppk_index_class_t class_layout(input int length_class);
+    ppk_index_class_t value;
+    value.present = 1'b1;
+    value.first_column = 6'(first_column[length_class]);
+    value.columns_log2 = 3'(columns_log2[length_class]);
+    value.rows_log2 = 4'(rows_log2[length_class]);
+    return value;
   endfunction
 
-  function automatic logic [STORE_BLOCK_W-1:0] rule_blocks();
-    return STORE_BLOCK_W'(rule_words() / STORE_BANKS);
+  // Records of a one-byte or approximate item, in rule columns 48 to 63 that no literal uses
+  function automatic int direct_rec(input int count);
+    int odd;
+    int words;
+    odd = $urandom % 2;
+    words = (odd + count + 1) / 2;
+    return 2 * ((($urandom % RULE_LINES) * 64) + 48 + ($urandom % (17 - words))) + odd;
   endfunction
 
-  function automatic int unsigned rule_words();
-    return (record_count + 230) / 2;
-  endfunction
-
-  // Check that placement keeps every word of both regions apart and moves banks with the key
-  task automatic check_placement();
-    logic [RULE_ADDR_W-1:0] place;
-    logic [RULE_ADDR_W-1:0] other;
-    bit                     taken          [RULE_STORE_WORDS];
-    int                     collisions;
-    int                     outside;
-    int                     moved;
-    int                     unkeyed;
-    collisions = 0;
-    outside = 0;
-    moved = 0;
-    unkeyed = 0;
-    for (int index = 0; index < RULE_STORE_WORDS; index++) begin
-      taken[index] = 1'b0;
-    end
-    for (int index = 0; index < int'(lit_words); index++) begin
-      place = store_place(RULE_ADDR_W'(index), lit_blocks(), key);
-      other = store_place(RULE_ADDR_W'(index), lit_blocks(), ~key);
-      if (place >= RULE_ADDR_W'(lit_words)) begin
-        outside++;
-      end else if (taken[place]) begin
-        collisions++;
-      end else begin
-        taken[place] = 1'b1;
-      end
-      if (place != other) begin
-        moved++;
-      end
-      if (place != RULE_ADDR_W'(index)) begin
-        unkeyed++;
-      end
-    end
-    for (int index = 0; index < RULE_STORE_WORDS; index++) begin
-      taken[index] = 1'b0;
-    end
-    for (int index = 0; index < int'(rule_words()); index++) begin
-      place = store_place(RULE_ADDR_W'(index), rule_blocks(), key);
-      if (place >= RULE_ADDR_W'(rule_words())) begin
-        outside++;
-      end else if (taken[place]) begin
-        collisions++;
-      end else begin
-        taken[place] = 1'b1;
-      end
-    end
-    $display("  placement: %0d of %0d literal words off their unkeyed place, %0d moved by another key",
-             unkeyed, lit_words, moved);
-    check("placement: no two words share a place, none leaves its region",
-          (collisions == 0) && (outside == 0));
-    check("placement: words move with the key", (moved > int'(lit_words) / 2) &&
-          (unkeyed > int'(lit_words) / 2));
-  endtask
-
-  // Write both store regions through the ruleset manager port
+  // Write both store regions through the ruleset manager port, region word w at base + w
   task automatic load_stores();
     logic [WORD_W-1:0] word;
-    for (int index = 0; index < lit_words; index++) begin
+    for (int index = 0; index < LIT_LINES * 64; index++) begin
       for (int position = 0; position < 32; position++) begin
         word[8*position+:8] = lit_region[index*32+position];
       end
       store_wr_valid <= 1'b1;
       store_wr.store <= STORE_LIT;
-      store_wr.addr  <= RULE_ADDR_W'(LIT_BASE) +
-                        store_place(RULE_ADDR_W'(index), lit_blocks(), key);
+      store_wr.addr  <= RULE_ADDR_W'(LIT_BASE + index);
       store_wr.data  <= word;
       do begin
         @(negedge clk);
       end while (!store_wr_ready);
       @(posedge clk);
     end
-    for (int index = 0; index < int'(rule_words()); index++) begin
+    for (int index = 0; index < RULE_LINES * 64; index++) begin
       store_wr_valid <= 1'b1;
       store_wr.store <= STORE_RULE;
-      store_wr.addr  <= RULE_ADDR_W'(RULE_BASE) +
-                        store_place(RULE_ADDR_W'(index), rule_blocks(), key);
+      store_wr.addr  <= RULE_ADDR_W'(RULE_BASE + index);
       store_wr.data  <= {records[2*index+1], records[2*index]};
       do begin
         @(negedge clk);
@@ -395,8 +560,8 @@ module tb_verify;
         end else begin
           item.kind = CAND_APPROX;
         end
-        item.fanout_rec = REC_W'(record_count + 10 + ($urandom % 200));
         item.fanout_cnt = FANOUT_CNT_W'(1 + ($urandom % 8));
+        item.fanout_rec = REC_W'(direct_rec(int'(item.fanout_cnt)));
         item.lit_len = (item.kind == CAND_ONE_BYTE) ? LIT_LEN_W'(1) : LIT_LEN_W'(4 + $urandom % 29);
         item.len_mask = (item.kind == CAND_ONE_BYTE) ? 3'b010 : 3'(1 + $urandom % 7);
         // Count apart from the index, which Icarus crashes on
@@ -411,9 +576,9 @@ module tb_verify;
       item.pos = POS_W'(pos);
       item.kind = CAND_PREFILTER;
       if (class_mode == 0) begin
-        item.buckets = 16'h0111 << ($urandom % 4);
+        item.buckets = 16'h1111 << ($urandom % 4);
       end else if (class_mode == 2) begin
-        item.buckets = 16'h0111;
+        item.buckets = 16'h1111;
       end else begin
         item.buckets = 16'($urandom) & 16'h8421;
       end
@@ -423,8 +588,7 @@ module tb_verify;
         item_count[lane]++;
         for (int index = 0; index < lit_count; index++) begin
           logic fired;
-          fired = (lit_len[index] == 2) ? (item.buckets[3:0] != '0) :
-                  (lit_len[index] == 3) ? (item.buckets[7:4] != '0) : (item.buckets[15:8] != '0);
+          fired = ((item.buckets >> (4 * lit_class[index])) & 16'hF) != '0;
           if (lit_placed[index] && fired && lit_matches(lane, index, pos)) begin
             expect_records(lane, tag, pos, lit_rec[index], lit_cnt[index], lit_len[index], 3'b010);
           end
@@ -618,16 +782,15 @@ module tb_verify;
 
     $display("build ruleset");
     build_ruleset(24);
+    $display("  ruleset built, loading the stores");
     layout[2].active = 1'b1;
     layout[2].key = key;
     layout[2].lit_base = LIT_ADDR_W'(LIT_BASE);
-    layout[2].index_rows_log2 = 4'(ROWS_LOG2);
     layout[2].rule_base = RULE_ADDR_W'(RULE_BASE);
-    layout[2].lit_blocks = lit_blocks();
-    layout[2].rule_blocks = rule_blocks();
-    $display("  %0d literals, %0d rows with more, %0d literal words, %0d records", lit_count,
-             overflow_rows, lit_words, record_count);
-    check_placement();
+    layout[2].index_class = {class_layout(3), class_layout(2), class_layout(1), class_layout(0)};
+    $display("  %0d literals, %0d unplaced, %0d rows with more, %0d long-class columns", lit_count,
+             unplaced, overflow_rows, 1 << columns_log2[LEN_CLASS_LONG]);
+    check("ruleset: at most 4 literals left out", unplaced <= 4);
     load_stores();
     check("store loaded", idle);
 

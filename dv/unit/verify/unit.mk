@@ -3,9 +3,11 @@ ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 SEED ?= 1
 VERILATOR_COVERAGE ?=
 RTL := $(ROOT)/rtl/core/ppk_pkg.sv $(ROOT)/rtl/prim/ppk_fifo.sv $(ROOT)/rtl/prim/ppk_rr_arb.sv \
-       $(ROOT)/rtl/prim/ppk_ram_sp.sv $(ROOT)/rtl/core/ppk_store_xbar.sv \
+       $(ROOT)/rtl/prim/ppk_ram_sp.sv $(ROOT)/rtl/prim/ppk_skid.sv $(ROOT)/rtl/core/ppk_store_xbar.sv \
        $(ROOT)/rtl/core/ppk_lit_store.sv $(ROOT)/rtl/core/ppk_verify_read.sv \
-       $(ROOT)/rtl/core/ppk_fanout.sv $(ROOT)/rtl/core/ppk_verify_lane.sv \
+       $(ROOT)/rtl/core/ppk_fanout.sv $(ROOT)/rtl/core/ppk_verify_hash.sv \
+       $(ROOT)/rtl/core/ppk_verify_walk.sv $(ROOT)/rtl/core/ppk_verify_gather.sv \
+       $(ROOT)/rtl/core/ppk_verify_pair.sv $(ROOT)/rtl/core/ppk_verify_lane.sv \
        $(ROOT)/rtl/core/ppk_verify.sv
 CHECK := $(addprefix $(ROOT)/rtl/check/,ppk_handshake_check.sv ppk_fifo_check.sv ppk_prim_bind.sv \
          ppk_verify_check.sv ppk_verify_read_check.sv ppk_store_check.sv ppk_approx_check.sv \
