@@ -7,8 +7,8 @@ module tb_verify;
   localparam int unsigned PAYLOAD = 400;
   localparam int unsigned MAX_LITS = 96;
   localparam int unsigned MAX_ROWS_LOG2 = 6;
-  localparam int unsigned LIT_LINES = 16;
-  localparam int unsigned RULE_LINES = 16;
+  localparam int unsigned LIT_LINES = 8;
+  localparam int unsigned RULE_LINES = 8;
   localparam int unsigned LIT_BASE = 300;
   localparam int unsigned RULE_BASE = 1000;
   localparam int unsigned MAX_ITEMS = 4096;
@@ -92,6 +92,9 @@ module tb_verify;
   int unsigned             index_used    [ LEN_CLASSES] [1<<MAX_ROWS_LOG2];
   logic        [      7:0] lit_region    [LIT_LINES*64*32];
   logic                    lit_taken     [ LIT_LINES*64];
+  logic        [      3:0] granule_used  [ LIT_LINES*64];
+  logic                    outside_limits;
+  int unsigned             shared_words;
   logic                    rule_taken    [RULE_LINES*64];
   logic        [    127:0] records       [RULE_LINES*128];
   int unsigned             overflow_rows;
@@ -262,6 +265,34 @@ module tb_verify;
     end
   endtask
 
+  // Share a word with a nearby 4- to 7-byte literal when a granule is free, as packing does
+  task automatic share_word(input int lit, output int word, output int offset);
+    logic clash;
+    int   candidate;
+    word = -1;
+    offset = 0;
+    for (int other = 0; other < lit && word < 0; other++) begin
+      if (lit_placed[other] && (lit_class[other] == LEN_CLASS_MID) &&
+          rows_near(LEN_CLASS_MID, lit_row[other], lit_row[lit])) begin
+        candidate = lit_word[other];
+        clash = 1'b0;
+        for (int near = 0; near < lit; near++) begin
+          if (lit_placed[near] && (lit_class[near] == LEN_CLASS_MID) &&
+              rows_near(LEN_CLASS_MID, lit_row[near], lit_row[lit]) &&
+              ((lit_word[near] % 64) == (candidate % 64)) && (lit_word[near] != candidate)) begin
+            clash = 1'b1;
+          end
+        end
+        for (int granule = 0; granule < 4 && !clash && word < 0; granule++) begin
+          if (!granule_used[candidate][granule] && (8 * granule + lit_len[lit] <= 32)) begin
+            word = candidate;
+            offset = granule;
+          end
+        end
+      end
+    end
+  endtask
+
   // Place a literal's records on one line of rule columns 0 to 47, apart in column from every
   // literal that can end with it
   task automatic place_records(input int lit, input int count, output int word);
@@ -306,28 +337,65 @@ module tb_verify;
     int          word;
     int          odd;
     logic [63:0] entry;
+    logic [ 7:0] family_tail [8];
+    logic        suffix;
     lit_count = 0;
-    rows_log2 = '{1, 1, 2, 6};
-    columns_log2 = '{1, 1, 1, 2 + ($urandom % 3)};
+    rows_log2 = '{1, 1, 3, 6};
+    columns_log2 = '{1, 1, 1, 3 + ($urandom % 2)};
     first_column = '{20, 18, 16, 0};
+    // Extras are 4 to 7 bytes, suffixes of the literal before, which share its index row and
+    // can share its word, or of any length
     for (int index = 2; index <= 64 + extra; index++) begin
-      length = (index <= 64) ? index : 2 + ($urandom(seed) % 63);
+      suffix = (index > 64) && (index % 3 == 1) && (lit_class[lit_count-1] == LEN_CLASS_MID) &&
+               (lit_len[lit_count-1] > 4);
+      if (index <= 64) begin
+        length = index;
+      end else if (suffix) begin
+        length = lit_len[lit_count-1] - 1;
+      end else if (index % 3 != 2) begin
+        length = 4 + ($urandom(seed) % 4);
+      end else begin
+        length = 2 + ($urandom(seed) % 63);
+      end
       seed = seed + 1;
       lit_len[lit_count] = length;
       lit_class[lit_count] = (length == 2) ? LEN_CLASS_2 : (length == 3) ? LEN_CLASS_3 :
                              (length < 8) ? LEN_CLASS_MID : LEN_CLASS_LONG;
-      lit_nocase[lit_count] = ($urandom % 3) == 0;
+      lit_nocase[lit_count] = suffix ? lit_nocase[lit_count-1] : (($urandom % 3) == 0);
       for (int position = 0; position < 64; position++) begin
         lit_bytes[lit_count][position] = 8'h00;
       end
       for (int position = 0; position < length; position++) begin
         lit_bytes[lit_count][position] = letter(6);
-        if (lit_nocase[lit_count]) begin
+        if (suffix) begin
+          lit_bytes[lit_count][position] = lit_bytes[lit_count-1][position+1];
+        end else if (lit_nocase[lit_count]) begin
           lit_bytes[lit_count][position] = fold(lit_bytes[lit_count][position]);
         end
       end
       lit_cnt[lit_count] = (lit_count % 5 == 0) ? 8 : 1 + ($urandom % 8);
       lit_count++;
+    end
+    // Eight literals that end in the same eight bytes hit together, past six hits and four words
+    if (outside_limits) begin
+      for (int position = 0; position < 8; position++) begin
+        family_tail[position] = letter(6);
+      end
+      for (int member = 0; member < 8; member++) begin
+        length = 9 + member;
+        lit_len[lit_count] = length;
+        lit_class[lit_count] = LEN_CLASS_LONG;
+        lit_nocase[lit_count] = 1'b0;
+        for (int position = 0; position < 64; position++) begin
+          lit_bytes[lit_count][position] = 8'h00;
+        end
+        for (int position = 0; position < length; position++) begin
+          lit_bytes[lit_count][position] = (position >= length - 8) ?
+              family_tail[position-length+8] : letter(6);
+        end
+        lit_cnt[lit_count] = 1 + ($urandom % 8);
+        lit_count++;
+      end
     end
     for (int index = 0; index < RULE_LINES * 128; index++) begin
       records[index] = {$urandom, $urandom, $urandom, $urandom};
@@ -346,7 +414,9 @@ module tb_verify;
     end
     for (int index = 0; index < LIT_LINES * 64; index++) begin
       lit_taken[index] = 1'b0;
+      granule_used[index] = '0;
     end
+    shared_words = 0;
     for (int index = 0; index < RULE_LINES * 64; index++) begin
       rule_taken[index] = 1'b0;
     end
@@ -373,7 +443,18 @@ module tb_verify;
       if ((target >= 0) && (length >= 4)) begin
         offset = $urandom % (((96 - length) / 8 < 4) ? (96 - length) / 8 + 1 : 4);
         count = (8 * offset + length + 31) / 32;
-        if (lit_class[lit] == LEN_CLASS_MID) begin
+        word = -1;
+        if ((lit_class[lit] == LEN_CLASS_MID) && ($urandom % 4 != 0)) begin
+          share_word(lit, word, offset);
+          count = 1;
+          if (word >= 0) begin
+            shared_words++;
+          end
+        end
+        if (word >= 0) begin
+          // Shared with a nearby literal
+        end else if (lit_class[lit] == LEN_CLASS_MID) begin
+          count = (8 * offset + length + 31) / 32;
           place_words(lit, 22, 29, count, word);
         end else begin
           place_words(lit, 30, 63, count, word);
@@ -402,6 +483,11 @@ module tb_verify;
       end
       for (int index = 0; index < lit_words[lit]; index++) begin
         lit_taken[lit_word[lit]+index] = 1'b1;
+      end
+      for (int granule = offset; granule < offset + (length + 7) / 8; granule++) begin
+        if (length >= 4) begin
+          granule_used[lit_word[lit]+granule/4][granule%4] = 1'b1;
+        end
       end
       entry = '0;
       entry[6:1] = 6'(length - 1);
@@ -674,6 +760,32 @@ module tb_verify;
     end
   end
 
+  // Count split items and shared word reads in lane 0, to show that those cases ran
+  int unsigned walk_splits;
+  int unsigned gather_splits;
+  int unsigned shared_reads;
+
+  always @(posedge clk) begin
+    if (u_dut.g_lane[0].u_lane.u_walk.valid_q && u_dut.g_lane[0].u_lane.u_walk.out_ready &&
+        !u_dut.g_lane[0].u_lane.u_walk.done) begin
+      walk_splits++;
+    end
+    if (u_dut.g_lane[0].u_lane.u_gather.fire) begin
+      if (!u_dut.g_lane[0].u_lane.u_gather.done) begin
+        gather_splits++;
+      end
+      for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
+        for (int index = 0; index < LITERAL_WORDS; index++) begin
+          if (u_dut.g_lane[0].u_lane.u_gather.need[literal][index] &&
+              !u_dut.g_lane[0].u_lane.u_gather.fresh[literal][index] &&
+              u_dut.g_lane[0].u_lane.u_gather.take[literal]) begin
+            shared_reads++;
+          end
+        end
+      end
+    end
+  end
+
   task automatic check(input string name, input logic ok);
     if (ok) begin
       passed++;
@@ -762,6 +874,10 @@ module tb_verify;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    outside_limits = $test$plusargs("outside_limits");
+    walk_splits = 0;
+    gather_splits = 0;
+    shared_reads = 0;
     void'($urandom(seed));
     rst_n = 1'b0;
     store_wr_valid = 1'b0;
@@ -788,9 +904,9 @@ module tb_verify;
     layout[2].lit_base = LIT_ADDR_W'(LIT_BASE);
     layout[2].rule_base = RULE_ADDR_W'(RULE_BASE);
     layout[2].index_class = {class_layout(3), class_layout(2), class_layout(1), class_layout(0)};
-    $display("  %0d literals, %0d unplaced, %0d rows with more, %0d long-class columns", lit_count,
-             unplaced, overflow_rows, 1 << columns_log2[LEN_CLASS_LONG]);
-    check("ruleset: at most 4 literals left out", unplaced <= 4);
+    $display("  %0d literals, %0d unplaced, %0d rows with more, %0d shared words, %0d long-class columns",
+             lit_count, unplaced, overflow_rows, shared_words, 1 << columns_log2[LEN_CLASS_LONG]);
+    check("ruleset: at most 4 literals left out", unplaced <= (outside_limits ? 8 : 4));
     load_stores();
     check("store loaded", idle);
 
@@ -819,6 +935,12 @@ module tb_verify;
         cycles / items_total, (100 * cycles / items_total) % 100, items_total, cycles);
     check("floor: at most 4 cycles per candidate", cycles <= 4 * items_total);
 
+    $display("  lane 0: %0d walk items split past six hits, %0d gathered items split past four words, %0d word reads shared",
+             walk_splits, gather_splits, shared_reads);
+    if (outside_limits) begin
+      check("outside the limits: hit lists and word reads were split",
+            (walk_splits > 0) && (gather_splits > 0));
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -18,7 +18,7 @@ TB := $(ROOT)/dv/unit/verify/tb_verify.sv
 # and was stopped at 300 s in its last test on two cores shared with a Verilator build.
 ICARUS_LIMIT ?= 1200
 
-.PHONY: verify-verilator verify-icarus verify-sim
+.PHONY: verify-verilator verify-icarus verify-sim verify-limits-sim
 verify-verilator:
 	verilator --binary $(VERILATOR_COVERAGE) --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_verify \
 	  $(RTL) $(CHECK) $(TB) -Mdir verify_obj -o tb
@@ -36,3 +36,9 @@ verify-icarus:
 verify-sim:
 	printf '%s\n' $(RTL) $(CHECK) > verify.f
 	$(TEAM_SIM) tb_verify $(SEED) -f verify.f $(TB)
+
+# An image outside the ruleset limits, with candidates of more than six hits and four words, and
+# the checker's limit assertions turned off
+verify-limits-sim:
+	printf '%s\n' +define+PPK_IMAGE_OUTSIDE_LIMITS $(RTL) $(CHECK) > verify_limits.f
+	$(TEAM_SIM) tb_verify $(SEED) -f verify_limits.f $(TB) +outside_limits
