@@ -12,51 +12,56 @@ module ppk_verify_gather
     input  ppk_verify_hits_t in_item,
 
     // Items with their distinct word reads, registered for the read step
-    output logic                                          out_valid,
-    input  logic                                          out_ready,
-    output ppk_verify_item_t                              out_item,
-    output logic             [ITEM_WORDS-1:0]             out_req_valid,
+    output logic                                               out_valid,
+    input  logic                                               out_ready,
+    output ppk_verify_item_t                                   out_item,
+    output logic             [ITEM_WORDS-1:0]                  out_req_valid,
     output logic             [ITEM_WORDS-1:0][ LIT_ADDR_W-1:0] out_req_addr,
     output logic             [ITEM_WORDS-1:0][STORE_BANKS-1:0] out_req_bank
 );
 
   localparam int unsigned COUNT_W = $clog2(ITEM_LITERALS * LITERAL_WORDS + 1);
+  localparam int unsigned ITEM_READS = ITEM_LITERALS * LITERAL_WORDS;
 
   // Items from the walk, behind a skid buffer so that no ready runs back through the walk
-  logic                                    skid_valid;
-  logic                                    skid_ready;
-  ppk_verify_hits_t                        skid_item;
-  ppk_verify_hit_t  [ITEM_LITERALS-1:0]    skid_hits;
-  logic                                    skid_same     [ITEM_LITERALS][LITERAL_WORDS]
-                                                         [ITEM_LITERALS][LITERAL_WORDS];
+  logic skid_valid;
+  logic skid_ready;
+  ppk_verify_hits_t skid_item;
+  ppk_verify_hit_t [ITEM_LITERALS-1:0] skid_hits;
+  logic [ITEM_READS*ITEM_READS-1:0] skid_same;
 
   // Item being gathered, with the words its literals share
-  logic                                    valid_q;
-  ppk_verify_hits_t                        item_q;
-  logic                                    same_q        [ITEM_LITERALS][LITERAL_WORDS]
-                                                         [ITEM_LITERALS][LITERAL_WORDS];
-  ppk_verify_hit_t  [ITEM_LITERALS-1:0]    hits;
-  logic             [ITEM_LITERALS-1:0]    present;
+  logic valid_q;
+  ppk_verify_hits_t item_q;
+  logic [ITEM_READS*ITEM_READS-1:0] same_q;
+  ppk_verify_hit_t [ITEM_LITERALS-1:0] hits;
+  logic [ITEM_LITERALS-1:0] present;
 
   // Words of each literal, first reads and their places
-  logic                                    need          [ITEM_LITERALS][LITERAL_WORDS];
-  logic             [LIT_ADDR_W-1:0]       word          [ITEM_LITERALS][LITERAL_WORDS];
-  logic                                    fresh         [ITEM_LITERALS][LITERAL_WORDS];
-  logic             [   COUNT_W-1:0]       place         [ITEM_LITERALS][LITERAL_WORDS];
-  logic             [ITEM_LITERALS-1:0]    take;
-  logic             [ITEM_LITERALS-1:0]    left;
-  logic                                    done;
-  logic                                    fire;
-  ppk_verify_item_t                        item;
-  logic             [ITEM_WORDS-1:0]       req_valid;
-  logic             [ITEM_WORDS-1:0][LIT_ADDR_W-1:0] req_word;
+  logic need[ITEM_LITERALS][LITERAL_WORDS];
+  logic [LIT_ADDR_W-1:0] word[ITEM_LITERALS][LITERAL_WORDS];
+  logic fresh[ITEM_LITERALS][LITERAL_WORDS];
+  logic [COUNT_W-1:0] place[ITEM_LITERALS][LITERAL_WORDS];
+  logic [ITEM_LITERALS-1:0] take;
+  logic [ITEM_LITERALS-1:0] left;
+  logic done;
+  logic fire;
+  ppk_verify_item_t item;
+  logic [ITEM_WORDS-1:0] req_valid;
+  logic [ITEM_WORDS-1:0][LIT_ADDR_W-1:0] req_word;
 
   // Reads placed in the region, before their base is added
-  logic                                    placed_valid_q;
-  ppk_verify_item_t                        placed_item_q;
-  logic             [ITEM_WORDS-1:0]       placed_req_valid_q;
-  logic             [ITEM_WORDS-1:0][LIT_ADDR_W-1:0] placed_req_word_q;
-  logic                                    placed_move;
+  logic placed_valid_q;
+  ppk_verify_item_t placed_item_q;
+  logic [ITEM_WORDS-1:0] placed_req_valid_q;
+  logic [ITEM_WORDS-1:0][LIT_ADDR_W-1:0] placed_req_word_q;
+  logic placed_move;
+
+  // Bit of the shared-word matrix for word index of a literal and word other_index of other
+  function automatic int share_index(input int literal, input int index, input int other,
+                                     input int other_index);
+    return (literal * LITERAL_WORDS + index) * ITEM_READS + other * LITERAL_WORDS + other_index;
+  endfunction
 
   ppk_skid #(
       .WIDTH($bits(ppk_verify_hits_t))
@@ -75,16 +80,19 @@ module ppk_verify_gather
   assign skid_hits = skid_item.hit;
 
   always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the word fields are read here
     ppk_verify_hit_t hit;
     ppk_verify_hit_t other_hit;
+    /* verilator lint_on UNUSEDSIGNAL */
     for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
       hit = skid_hits[literal];
       for (int index = 0; index < LITERAL_WORDS; index++) begin
         for (int other = 0; other < ITEM_LITERALS; other++) begin
           other_hit = skid_hits[other];
           for (int other_index = 0; other_index < LITERAL_WORDS; other_index++) begin
-            skid_same[literal][index][other][other_index] =
-                (other < literal) && other_hit.long_literal && (2'(other_index) <= other_hit.span) &&
+            skid_same[share_index(literal, index, other, other_index)] = (other < literal) &&
+                other_hit.long_literal && (2'(other_index) <= other_hit.span) &&
                 ((other_hit.word + LIT_ADDR_W'(other_index)) == (hit.word + LIT_ADDR_W'(index)));
           end
         end
@@ -114,7 +122,8 @@ module ppk_verify_gather
         seen = 1'b0;
         for (int other = 0; other < ITEM_LITERALS; other++) begin
           for (int other_index = 0; other_index < LITERAL_WORDS; other_index++) begin
-            seen = seen || (present[other] && same_q[literal][index][other][other_index]);
+            seen = seen ||
+                (present[other] && same_q[share_index(literal, index, other, other_index)]);
           end
         end
         fresh[literal][index] = need[literal][index] && !seen;
@@ -141,12 +150,12 @@ module ppk_verify_gather
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     // The region word and span became word places
-    ppk_verify_hit_t                           hit;
+    ppk_verify_hit_t                                      hit;
     /* verilator lint_on UNUSEDSIGNAL */
-    ppk_verify_lit_t                           value;
-    logic            [ITEM_WORD_W-1:0]         slot;
-    logic [LITERAL_WORDS-1:0][ITEM_WORD_W-1:0] word_place;
-    ppk_verify_lit_t [ITEM_LITERALS-1:0]       list;
+    ppk_verify_lit_t                                      value;
+    logic            [  ITEM_WORD_W-1:0]                  slot;
+    logic            [LITERAL_WORDS-1:0][ITEM_WORD_W-1:0] word_place;
+    ppk_verify_lit_t [ITEM_LITERALS-1:0]                  list;
     for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
       hit = hits[literal];
       value.direct = hit.direct;
@@ -165,7 +174,9 @@ module ppk_verify_gather
           slot = '0;
           for (int other = 0; other < ITEM_LITERALS; other++) begin
             for (int other_index = 0; other_index < LITERAL_WORDS; other_index++) begin
-              if (fresh[other][other_index] && same_q[literal][index][other][other_index]) begin
+              if (fresh[other][other_index] && same_q[share_index(
+                      literal, index, other, other_index
+                  )]) begin
                 slot = slot | ITEM_WORD_W'(place[other][other_index]);
               end
             end
