@@ -181,9 +181,10 @@ module ppk_verify_check
   assert property (@(posedge clk) disable iff (!rst_n) confirm_held == confirm_owed_q)
   else $error("confirmation lost or made up");
 
-  // Count the banks that a set of one-hot reads names more than once
-  function automatic logic banks_clash(input logic [ITEM_WORDS+INDEX_REQS-1:0] valid,
-                                       input logic [ITEM_WORDS+INDEX_REQS-1:0][STORE_BANKS-1:0] bank);
+  // Find a bank that a set of one-hot reads names more than once
+  function automatic logic banks_clash(
+      input logic [ITEM_WORDS+INDEX_REQS-1:0] valid,
+      input logic [ITEM_WORDS+INDEX_REQS-1:0][STORE_BANKS-1:0] bank);
     logic [STORE_BANKS-1:0] seen;
     logic                   clash;
     seen  = '0;
@@ -227,7 +228,8 @@ module ppk_verify_check
     return (present != '0) && ((present & (present + 1'b1)) == '0);
   endfunction
 
-  assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> literals_packed(walk_item.present))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_push |-> literals_packed(walk_item.present))
   else $error("walk item without literals or with a gap in its hit list");
 
   assert property (@(posedge clk) disable iff (!rst_n) fetch_push |-> (fetch_item.present != '0))

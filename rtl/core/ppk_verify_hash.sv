@@ -3,17 +3,17 @@
 module ppk_verify_hash
   import ppk_pkg::*;
 (
-    input logic                                   prefilter,
-    input logic              [       BUCKETS-1:0] buckets,
-    input logic              [              31:0] key,
-    input ppk_verify_class_t [   LEN_CLASSES-1:0] index_class,
-    input logic              [    FP_BYTES-1:0][7:0] folded,
+    input logic                                     prefilter,
+    input logic              [    BUCKETS-1:0]      buckets,
+    input logic              [           31:0]      key,
+    input ppk_verify_class_t [LEN_CLASSES-1:0]      index_class,
+    input logic              [   FP_BYTES-1:0][7:0] folded,
 
-    output logic [   LEN_CLASSES-1:0]                  fired,
-    output logic [    INDEX_REQS-1:0]                  req_valid,
-    output logic [    INDEX_REQS-1:0][ LIT_ADDR_W-1:0] req_addr,
-    output logic [    INDEX_REQS-1:0][STORE_BANKS-1:0] req_bank,
-    output logic [      FP_COUNT-1:0][       FP_W-1:0] fp
+    output logic [LEN_CLASSES-1:0]                  fired,
+    output logic [ INDEX_REQS-1:0]                  req_valid,
+    output logic [ INDEX_REQS-1:0][ LIT_ADDR_W-1:0] req_addr,
+    output logic [ INDEX_REQS-1:0][STORE_BANKS-1:0] req_bank,
+    output logic [   FP_COUNT-1:0][       FP_W-1:0] fp
 );
 
   localparam int unsigned ROW_W = INDEX_ROWS_LOG2_MAX;
@@ -45,14 +45,15 @@ module ppk_verify_hash
   assign value[LEN_CLASS_2] = {16'd0, folded[1], folded[0]};
   assign value[LEN_CLASS_3] = {8'd0, folded[2], folded[1], folded[0]};
   assign value[LEN_CLASS_MID] = {folded[3], folded[2], folded[1], folded[0]};
-  assign value[LEN_CLASS_LONG] = index_long_value({folded[3], folded[2], folded[1], folded[0]},
-                                                  {mixed[7], mixed[6], mixed[5], mixed[4]});
+  assign value[LEN_CLASS_LONG] = index_long_value(
+      {folded[3], folded[2], folded[1], folded[0]}, {mixed[7], mixed[6], mixed[5], mixed[4]}
+  );
 
   // Hash each class to its row and the row after
   always_comb begin
     for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
       row[length_class] = ROW_W'(index_hash(value[length_class], LEN_CLASS_W'(length_class), key)) &
-                          index_class[length_class].row_mask;
+          index_class[length_class].row_mask;
       row_next[length_class] = ROW_W'(row[length_class] + 1'b1) &
                                index_class[length_class].row_mask;
     end
@@ -62,13 +63,13 @@ module ppk_verify_hash
   // The line shift is one-hot from the layout registers, so the split is an AND-OR and not a
   // shifter after the hash.
   always_comb begin
-    logic [ ROW_W-1:0]        place_row;
-    logic [STORE_BANK_W-1:0]  line_shift;
-    logic [LINE_W-1:0]        line;
-    logic [STORE_BANK_W-1:0]  column;
+    logic              [       ROW_W-1:0] place_row;
+    logic              [STORE_BANK_W-1:0] line_shift;
+    logic              [      LINE_W-1:0] line;
+    logic              [STORE_BANK_W-1:0] column;
     /* verilator lint_off UNUSEDSIGNAL */
     // The row mask and presence were used on the hash
-    ppk_verify_class_t        layout;
+    ppk_verify_class_t                    layout;
     /* verilator lint_on UNUSEDSIGNAL */
     for (int req = 0; req < INDEX_REQS; req++) begin
       layout = index_class[req%LEN_CLASSES];

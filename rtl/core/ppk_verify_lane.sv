@@ -67,147 +67,147 @@ module ppk_verify_lane
   localparam int unsigned ROW_W = INDEX_ROWS_LOG2_MAX;
 
   typedef struct packed {
-    logic [31:0]            key;
-    logic [LIT_ADDR_W-1:0]  lit_base;
-    logic [RULE_ADDR_W-1:0] rule_base;
+    logic [31:0]                        key;
+    logic [LIT_ADDR_W-1:0]              lit_base;
+    logic [RULE_ADDR_W-1:0]             rule_base;
     ppk_index_class_t [LEN_CLASSES-1:0] index_class;
   } layout_t;
 
   typedef struct packed {
-    logic [31:0]            key;
-    logic [LIT_ADDR_W-1:0]  lit_base;
-    logic [RULE_ADDR_W-1:0] rule_base;
+    logic [31:0]                         key;
+    logic [LIT_ADDR_W-1:0]               lit_base;
+    logic [RULE_ADDR_W-1:0]              rule_base;
     ppk_verify_class_t [LEN_CLASSES-1:0] index_class;
   } hash_layout_t;
 
   // Intake stages
-  logic                                               accept;
-  logic                                               s1_valid_q;
-  ppk_cand_t                                          s1_cand_q;
-  layout_t                                            s1_layout_q;
-  logic               [      WIN_W-1:0]               s1_window_q;
-  logic                                               s1_move;
-  logic                                               s1_free;
-  hash_layout_t                                       s1_hash_layout;
-  ppk_index_class_t   [LEN_CLASSES-1:0]               s1_classes;
-  logic                                               s2_valid_q;
-  ppk_cand_t                                          s2_cand_q;
-  hash_layout_t                                       s2_layout_q;
-  logic               [      WIN_W-1:0]               s2_window_q;
-  logic                                               s2_arrive_q;
-  logic               [            2:0][         7:0] s2_raw_q;
-  logic               [   FP_BYTES-1:0][         7:0] s2_fold_q;
-  logic               [            2:0][         7:0] s2_raw;
-  logic               [   FP_BYTES-1:0][         7:0] s2_fold;
-  logic                                               s2_move;
-  logic                                               s2_free;
-  logic                                               s3_valid_q;
+  logic                                                      accept;
+  logic                                                      s1_valid_q;
+  ppk_cand_t                                                 s1_cand_q;
+  layout_t                                                   s1_layout_q;
+  logic               [         WIN_W-1:0]                   s1_window_q;
+  logic                                                      s1_move;
+  logic                                                      s1_free;
+  hash_layout_t                                              s1_hash_layout;
+  ppk_index_class_t   [   LEN_CLASSES-1:0]                   s1_classes;
+  logic                                                      s2_valid_q;
+  ppk_cand_t                                                 s2_cand_q;
+  hash_layout_t                                              s2_layout_q;
+  logic               [         WIN_W-1:0]                   s2_window_q;
+  logic                                                      s2_arrive_q;
+  logic               [               2:0][             7:0] s2_raw_q;
+  logic               [      FP_BYTES-1:0][             7:0] s2_fold_q;
+  logic               [               2:0][             7:0] s2_raw;
+  logic               [      FP_BYTES-1:0][             7:0] s2_fold;
+  logic                                                      s2_move;
+  logic                                                      s2_free;
+  logic                                                      s3_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The slot was spent on the layout at intake
-  ppk_cand_t                                          s3_cand_q;
+  ppk_cand_t                                                 s3_cand_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  hash_layout_t                                       s3_layout_q;
-  logic               [      WIN_W-1:0]               s3_window_q;
-  logic               [            2:0][         7:0] s3_raw_q;
-  logic               [   FP_BYTES-1:0][         7:0] s3_fold_q;
-  logic                                               s3_move;
-  logic                                               s3_free;
+  hash_layout_t                                              s3_layout_q;
+  logic               [         WIN_W-1:0]                   s3_window_q;
+  logic               [               2:0][             7:0] s3_raw_q;
+  logic               [      FP_BYTES-1:0][             7:0] s3_fold_q;
+  logic                                                      s3_move;
+  logic                                                      s3_free;
 
   // History windows of candidates in flight
-  logic               [TAIL_BYTES*8-1:0]              window_raw_q       [WINDOWS];
-  logic               [TAIL_BYTES*8-1:0]              window_fold_q      [WINDOWS];
-  logic               [   LIT_LEN_W-1:0]              window_len_q       [WINDOWS];
-  logic               [      WIN_W-1:0]               window_head_q;
-  logic               [      WIN_W-1:0]               window_tail_q;
-  logic               [WIN_COUNT_W-1:0]               window_count_q;
-  logic                                               window_alloc;
-  logic               [      WIN_W-1:0]               window_release;
+  logic               [  TAIL_BYTES*8-1:0]                   window_raw_q      [WINDOWS];
+  logic               [  TAIL_BYTES*8-1:0]                   window_fold_q     [WINDOWS];
+  logic               [     LIT_LEN_W-1:0]                   window_len_q      [WINDOWS];
+  logic               [         WIN_W-1:0]                   window_head_q;
+  logic               [         WIN_W-1:0]                   window_tail_q;
+  logic               [   WIN_COUNT_W-1:0]                   window_count_q;
+  logic                                                      window_alloc;
+  logic               [         WIN_W-1:0]                   window_release;
 
   // Index row requests, hashed and placed
-  logic               [LEN_CLASSES-1:0]               hash_fired;
-  logic               [ INDEX_REQS-1:0]               hash_req_valid;
-  logic               [ INDEX_REQS-1:0][LIT_ADDR_W-1:0] hash_req_addr;
-  logic               [ INDEX_REQS-1:0][STORE_BANKS-1:0] hash_req_bank;
-  logic               [   FP_COUNT-1:0][      FP_W-1:0] hash_fp;
-  ppk_verify_lookup_t                                 hash_meta;
-  logic                                               s4_valid_q;
-  logic                                               s4_free;
-  ppk_verify_lookup_t                                 s4_meta_q;
-  logic               [ INDEX_REQS-1:0]               s4_req_valid_q;
-  logic               [ INDEX_REQS-1:0][LIT_ADDR_W-1:0] s4_req_addr_q;
-  logic               [ INDEX_REQS-1:0][STORE_BANKS-1:0] s4_req_bank_q;
+  logic               [   LEN_CLASSES-1:0]                   hash_fired;
+  logic               [    INDEX_REQS-1:0]                   hash_req_valid;
+  logic               [    INDEX_REQS-1:0][  LIT_ADDR_W-1:0] hash_req_addr;
+  logic               [    INDEX_REQS-1:0][ STORE_BANKS-1:0] hash_req_bank;
+  logic               [      FP_COUNT-1:0][        FP_W-1:0] hash_fp;
+  ppk_verify_lookup_t                                        hash_meta;
+  logic                                                      s4_valid_q;
+  logic                                                      s4_free;
+  ppk_verify_lookup_t                                        s4_meta_q;
+  logic               [    INDEX_REQS-1:0]                   s4_req_valid_q;
+  logic               [    INDEX_REQS-1:0][  LIT_ADDR_W-1:0] s4_req_addr_q;
+  logic               [    INDEX_REQS-1:0][ STORE_BANKS-1:0] s4_req_bank_q;
 
   // Index read step
-  logic                                               index_in_ready;
-  logic                                               index_out_valid;
-  logic                                               index_out_ready;
-  ppk_verify_lookup_t                                 index_out_meta;
-  logic               [ INDEX_REQS-1:0][    WORD_W-1:0] index_out_data;
-  logic                                               index_idle;
+  logic                                                      index_in_ready;
+  logic                                                      index_out_valid;
+  logic                                                      index_out_ready;
+  ppk_verify_lookup_t                                        index_out_meta;
+  logic               [    INDEX_REQS-1:0][      WORD_W-1:0] index_out_data;
+  logic                                                      index_idle;
 
   // Walk and word gather
-  logic                                               walk_valid;
-  logic                                               walk_ready;
-  ppk_verify_hits_t                                   walk_item;
-  logic                                               fetch_valid;
-  logic                                               fetch_ready;
-  ppk_verify_item_t                                   fetch_item;
-  logic               [ ITEM_WORDS-1:0]               fetch_req_valid;
-  logic               [ ITEM_WORDS-1:0][LIT_ADDR_W-1:0] fetch_req_addr;
-  logic               [ ITEM_WORDS-1:0][STORE_BANKS-1:0] fetch_req_bank;
+  logic                                                      walk_valid;
+  logic                                                      walk_ready;
+  ppk_verify_hits_t                                          walk_item;
+  logic                                                      fetch_valid;
+  logic                                                      fetch_ready;
+  ppk_verify_item_t                                          fetch_item;
+  logic               [    ITEM_WORDS-1:0]                   fetch_req_valid;
+  logic               [    ITEM_WORDS-1:0][  LIT_ADDR_W-1:0] fetch_req_addr;
+  logic               [    ITEM_WORDS-1:0][ STORE_BANKS-1:0] fetch_req_bank;
 
   // Literal word read step
-  logic                                               word_out_valid;
-  logic                                               word_out_ready;
-  ppk_verify_item_t                                   word_out_item;
-  logic               [ ITEM_WORDS-1:0][    WORD_W-1:0] word_out_data;
-  logic                                               word_idle;
+  logic                                                      word_out_valid;
+  logic                                                      word_out_ready;
+  ppk_verify_item_t                                          word_out_item;
+  logic               [    ITEM_WORDS-1:0][      WORD_W-1:0] word_out_data;
+  logic                                                      word_idle;
 
   // Literal pairs and compare
-  logic                                               pair_valid;
-  logic               [       PAIR-1:0]               pair_present;
-  ppk_verify_pick_t   [       PAIR-1:0]               pair_pick;
-  logic                                               compare_valid_q;
-  logic               [       PAIR-1:0]               compare_present_q;
-  ppk_verify_pick_t   [       PAIR-1:0]               compare_pick_q;
-  logic               [       PAIR-1:0]               confirmed;
-  logic               [       PAIR-1:0]               has_records;
-  logic               [       PAIR-1:0]               forward;
-  logic               [       PAIR-1:0]               release_window;
-  logic                                               compare_done;
-  logic                                               compare_load;
+  logic                                                      pair_valid;
+  logic               [          PAIR-1:0]                   pair_present;
+  ppk_verify_pick_t   [          PAIR-1:0]                   pair_pick;
+  logic                                                      compare_valid_q;
+  logic               [          PAIR-1:0]                   compare_present_q;
+  ppk_verify_pick_t   [          PAIR-1:0]                   compare_pick_q;
+  logic               [          PAIR-1:0]                   confirmed;
+  logic               [          PAIR-1:0]                   has_records;
+  logic               [          PAIR-1:0]                   forward;
+  logic               [          PAIR-1:0]                   release_window;
+  logic                                                      compare_done;
+  logic                                                      compare_load;
 
   // Fanout
-  logic                                               fanout_in_ready;
-  logic               [   RETIRE_W-1:0]               fanout_retire;
-  logic                                               fanout_idle;
-  logic               [       PAIR-1:0][     TAG_W-1:0] fanout_tag;
-  logic               [       PAIR-1:0][     POS_W-1:0] fanout_pos;
-  logic               [       PAIR-1:0][RULE_ADDR_W-1:0] fanout_rule_base;
-  logic               [       PAIR-1:0][     REC_W-1:0] fanout_rec;
-  logic               [       PAIR-1:0][FANOUT_CNT_W-1:0] fanout_cnt;
-  logic               [       PAIR-1:0][ LIT_LEN_W-1:0] fanout_lit_len;
-  logic               [       PAIR-1:0][           2:0] fanout_len_mask;
-  logic               [       PAIR-1:0]               fanout_last;
+  logic                                                      fanout_in_ready;
+  logic               [      RETIRE_W-1:0]                   fanout_retire;
+  logic                                                      fanout_idle;
+  logic               [          PAIR-1:0][       TAG_W-1:0] fanout_tag;
+  logic               [          PAIR-1:0][       POS_W-1:0] fanout_pos;
+  logic               [          PAIR-1:0][ RULE_ADDR_W-1:0] fanout_rule_base;
+  logic               [          PAIR-1:0][       REC_W-1:0] fanout_rec;
+  logic               [          PAIR-1:0][FANOUT_CNT_W-1:0] fanout_cnt;
+  logic               [          PAIR-1:0][   LIT_LEN_W-1:0] fanout_lit_len;
+  logic               [          PAIR-1:0][             2:0] fanout_len_mask;
+  logic               [          PAIR-1:0]                   fanout_last;
 
   // Progress
-  ppk_watermark_t                                     flight_q           [FLIGHT];
-  logic               [   FLIGHT_W-1:0]               flight_head_q;
-  logic               [   FLIGHT_W-1:0]               flight_tail_q;
-  logic               [FLIGHT_COUNT_W-1:0]            flight_count_q;
-  logic                                               flight_ready;
-  logic                                               flight_valid;
-  ppk_watermark_t                                     flight_oldest;
-  ppk_watermark_t                                     watermark_q;
+  ppk_watermark_t                                            flight_q          [ FLIGHT];
+  logic               [      FLIGHT_W-1:0]                   flight_head_q;
+  logic               [      FLIGHT_W-1:0]                   flight_tail_q;
+  logic               [FLIGHT_COUNT_W-1:0]                   flight_count_q;
+  logic                                                      flight_ready;
+  logic                                                      flight_valid;
+  ppk_watermark_t                                            flight_oldest;
+  ppk_watermark_t                                            watermark_q;
 
   // Confirmations waiting for the one-bit status port
-  logic               [       PAIR-1:0]               confirm_new_q;
-  logic               [           31:0]               confirm_pending_q;
+  logic               [          PAIR-1:0]                   confirm_new_q;
+  logic               [              31:0]                   confirm_pending_q;
 
   // Lane state
-  logic                                               event_refused;
-  logic                                               event_taken;
-  logic                                               event_refused_q;
+  logic                                                      event_refused;
+  logic                                                      event_taken;
+  logic                                                      event_refused_q;
 
   // Take an item when intake and windows have room
   assign s3_move = s3_valid_q && s4_free;
@@ -234,8 +234,7 @@ module ppk_verify_lane
                                     s2_fold_q[back];
     end
     for (int back = 0; back < 3; back++) begin
-      s2_raw[back] = s2_arrive_q ? lane_verify_hist_data[8*(TAIL_BYTES-1-back)+:8] :
-                                   s2_raw_q[back];
+      s2_raw[back] = s2_arrive_q ? lane_verify_hist_data[8*(TAIL_BYTES-1-back)+:8] : s2_raw_q[back];
     end
   end
 
@@ -243,9 +242,9 @@ module ppk_verify_lane
   assign s1_classes = s1_layout_q.index_class;
 
   always_comb begin
-    ppk_index_class_t                        class_layout;
-    ppk_verify_class_t                       hash_class;
-    ppk_verify_class_t [LEN_CLASSES-1:0]     hash_classes;
+    ppk_index_class_t                    class_layout;
+    ppk_verify_class_t                   hash_class;
+    ppk_verify_class_t [LEN_CLASSES-1:0] hash_classes;
     for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
       class_layout = s1_classes[length_class];
       hash_class.present = class_layout.present;
@@ -535,8 +534,7 @@ module ppk_verify_lane
   end
 
   assign compare_done = compare_valid_q && ((forward == '0) || fanout_in_ready);
-  assign window_release = compare_done ?
-      WIN_W'(release_window[0]) + WIN_W'(release_window[1]) : '0;
+  assign window_release = compare_done ? WIN_W'(release_window[0]) + WIN_W'(release_window[1]) : '0;
 
   ppk_fanout #(
       .FANOUT_PORTS(FANOUT_PORTS),

@@ -7,53 +7,53 @@ module ppk_verify_pair
     input logic rst_n,
 
     // Items with their words, in order
-    input  logic                                  in_valid,
-    output logic                                  in_ready,
-    input  ppk_verify_item_t                      in_item,
+    input  logic                                          in_valid,
+    output logic                                          in_ready,
+    input  ppk_verify_item_t                              in_item,
     input  logic             [ITEM_WORDS-1:0][WORD_W-1:0] in_data,
 
     // Two literals a cycle, bytes lined up
-    output logic                              out_valid,
-    input  logic                              out_ready,
-    output logic             [1:0]            out_present,
-    output ppk_verify_pick_t [1:0]            out_pick
+    output logic                   out_valid,
+    input  logic                   out_ready,
+    output logic             [1:0] out_present,
+    output ppk_verify_pick_t [1:0] out_pick
 );
 
   localparam int unsigned RULE_WORD_W = $clog2(FANOUT_WORDS + 1);
 
   // Item held after its first literals left, its words with it
-  logic                                        hold_valid_q;
+  logic                                                    hold_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The held item's literals left are kept apart in hold_left_q
-  ppk_verify_item_t                            hold_item_q;
+  ppk_verify_item_t                                        hold_item_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [ITEM_WORDS-1:0][WORD_W-1:0] hold_data_q;
-  logic             [ITEM_LITERALS-1:0]        hold_left_q;
+  logic             [   ITEM_WORDS-1:0][       WORD_W-1:0] hold_data_q;
+  logic             [ITEM_LITERALS-1:0]                    hold_left_q;
 
-  logic             [ITEM_LITERALS-1:0]        held;
-  logic             [ITEM_LITERALS-1:0]        head;
-  logic             [ITEM_LITERALS-1:0]        held_rest;
-  logic             [ITEM_LITERALS-1:0]        head_rest;
-  logic             [ITEM_LITERALS-1:0]        held_first;
-  logic             [ITEM_LITERALS-1:0]        held_second;
-  logic             [ITEM_LITERALS-1:0]        head_first;
-  logic             [ITEM_LITERALS-1:0]        head_second;
-  logic             [ITEM_LITERALS-1:0]        held_take;
-  logic             [ITEM_LITERALS-1:0]        head_take;
-  logic             [               1:0]       from_head;
-  logic             [               1:0][ITEM_LITERALS-1:0] pick;
-  logic             [               1:0]       found;
-  ppk_verify_lit_t  [               1:0]       literal;
-  logic             [               1:0][RULE_WORD_W-1:0] rule_words;
-  logic             [               1:0][STORE_BANK_W-1:0] rule_bank;
-  logic                                        rule_overlap;
-  logic                                        both;
-  logic                                        fire;
-  logic                                        held_empty;
+  logic             [ITEM_LITERALS-1:0]                    held;
+  logic             [ITEM_LITERALS-1:0]                    head;
+  logic             [ITEM_LITERALS-1:0]                    held_rest;
+  logic             [ITEM_LITERALS-1:0]                    head_rest;
+  logic             [ITEM_LITERALS-1:0]                    held_first;
+  logic             [ITEM_LITERALS-1:0]                    held_second;
+  logic             [ITEM_LITERALS-1:0]                    head_first;
+  logic             [ITEM_LITERALS-1:0]                    head_second;
+  logic             [ITEM_LITERALS-1:0]                    held_take;
+  logic             [ITEM_LITERALS-1:0]                    head_take;
+  logic             [              1:0]                    from_head;
+  logic             [              1:0][ITEM_LITERALS-1:0] pick;
+  logic             [              1:0]                    found;
+  ppk_verify_lit_t  [              1:0]                    literal;
+  logic             [              1:0][  RULE_WORD_W-1:0] rule_words;
+  logic             [              1:0][ STORE_BANK_W-1:0] rule_bank;
+  logic                                                    rule_overlap;
+  logic                                                    both;
+  logic                                                    fire;
+  logic                                                    held_empty;
 
   // Literal lists, copied out of the items for the loops below
-  ppk_verify_lit_t  [ITEM_LITERALS-1:0]        held_list;
-  ppk_verify_lit_t  [ITEM_LITERALS-1:0]        head_list;
+  ppk_verify_lit_t  [ITEM_LITERALS-1:0]                    held_list;
+  ppk_verify_lit_t  [ITEM_LITERALS-1:0]                    head_list;
 
   assign held_list = hold_item_q.literal;
   assign head_list = in_item.literal;
@@ -65,9 +65,9 @@ module ppk_verify_pair
   // Rule store words of a literal, counted as if it were confirmed
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [RULE_WORD_W-1:0] words_of(input ppk_verify_lit_t value);
-    logic [FANOUT_CNT_W:0] records;
+    logic [  FANOUT_CNT_W:0] records;
     logic [FANOUT_CNT_W-1:0] count;
-    count = (value.cnt > FANOUT_CNT_W'(FANOUT_MAX)) ? FANOUT_CNT_W'(FANOUT_MAX) : value.cnt;
+    count   = (value.cnt > FANOUT_CNT_W'(FANOUT_MAX)) ? FANOUT_CNT_W'(FANOUT_MAX) : value.cnt;
     records = (FANOUT_CNT_W + 1)'(value.rec[0]) + (FANOUT_CNT_W + 1)'(count) + 1'b1;
     return (value.direct || value.lookup) ? RULE_WORD_W'(records >> 1) : '0;
   endfunction
@@ -98,8 +98,8 @@ module ppk_verify_pair
       end
     end else begin
       from_head = 2'b11;
-      pick[0] = head_first;
-      pick[1] = head_second;
+      pick[0]   = head_first;
+      pick[1]   = head_second;
     end
     for (int slot = 0; slot < 2; slot++) begin
       literal[slot] = '0;
@@ -169,12 +169,12 @@ module ppk_verify_pair
 
   // Line each literal's bytes up with the window, last byte at byte 63
   always_comb begin
-    logic [(LITERAL_WORDS*WORD_BYTES+TAIL_BYTES)*8-1:0] extended;
-    logic [ITEM_WORDS-1:0][WORD_W-1:0]                  words;
-    logic [6:0]                                         shift_bytes;
-    ppk_verify_lit_t                                    value;
-    logic [LITERAL_WORDS-1:0][ITEM_WORD_W-1:0]          places;
-    ppk_verify_pick_t                                   result;
+    logic             [(LITERAL_WORDS*WORD_BYTES+TAIL_BYTES)*8-1:0]                  extended;
+    logic             [                             ITEM_WORDS-1:0][     WORD_W-1:0] words;
+    logic             [                                        6:0]                  shift_bytes;
+    ppk_verify_lit_t                                                                 value;
+    logic             [                          LITERAL_WORDS-1:0][ITEM_WORD_W-1:0] places;
+    ppk_verify_pick_t                                                                result;
     for (int slot = 0; slot < 2; slot++) begin
       words = from_head[slot] ? in_data : hold_data_q;
       value = literal[slot];

@@ -7,9 +7,9 @@ module ppk_verify_walk
     input logic rst_n,
 
     // Candidates with their index rows
-    input  logic                                 in_valid,
-    output logic                                 in_ready,
-    input  ppk_verify_lookup_t                   in_meta,
+    input  logic                                            in_valid,
+    output logic                                            in_ready,
+    input  ppk_verify_lookup_t                              in_meta,
     input  logic               [INDEX_REQS-1:0][WORD_W-1:0] in_data,
 
     // Items with their hit lists, one a cycle
@@ -23,41 +23,41 @@ module ppk_verify_walk
   localparam int unsigned RANK_W = INDEX_HIT_W;
 
   typedef struct packed {
-    logic                    nocase;
-    logic [5:0]              len_m1;
-    logic [13:0]             granule;
-    logic [14:0]             fanout_rec;
-    logic [2:0]              fanout_cnt_m1;
+    logic        nocase;
+    logic [5:0]  len_m1;
+    logic [13:0] granule;
+    logic [14:0] fanout_rec;
+    logic [2:0]  fanout_cnt_m1;
   } entry_t;
 
   // Index rows and candidate fields, copied out of the ports for the loops below
-  logic   [INDEX_HITS*ENTRY_W-1:0]     row_bits;
-  logic   [ LEN_CLASSES-1:0]           fired;
-  logic   [    FP_COUNT-1:0][FP_W-1:0] fp;
-  logic   [             2:0][     7:0] raw;
-  logic   [             2:0][     7:0] folded;
+  logic             [INDEX_HITS*ENTRY_W-1:0]             row_bits;
+  logic             [       LEN_CLASSES-1:0]             fired;
+  logic             [          FP_COUNT-1:0][  FP_W-1:0] fp;
+  logic             [                   2:0][       7:0] raw;
+  logic             [                   2:0][       7:0] folded;
 
   // Entries that pass, with their place among the passing ones
-  logic   [INDEX_HITS-1:0]             hits;
-  logic   [INDEX_HITS-1:0][RANK_W-1:0] rank;
-  logic   [    RANK_W-1:0]             total;
-  entry_t [INDEX_HITS-1:0]             entries;
+  logic             [        INDEX_HITS-1:0]             hits;
+  logic             [        INDEX_HITS-1:0][RANK_W-1:0] rank;
+  logic             [            RANK_W-1:0]             total;
+  entry_t           [        INDEX_HITS-1:0]             entries;
 
   // Candidate being walked
-  logic                                valid_q;
-  ppk_verify_head_t                    head_q;
-  logic   [     REC_W-1:0]             fanout_rec_q;
-  logic   [FANOUT_CNT_W-1:0]           fanout_cnt_q;
-  logic   [ LIT_LEN_W-1:0]             lit_len_q;
-  logic   [           2:0]             len_mask_q;
-  logic   [INDEX_HITS-1:0]             hits_q;
-  logic   [INDEX_HITS-1:0][RANK_W-1:0] rank_q;
-  logic   [    RANK_W-1:0]             total_q;
-  entry_t [INDEX_HITS-1:0]             entries_q;
-  logic   [    RANK_W-1:0]             group_q;
-  logic                                solo;
-  logic                                done;
-  logic                                load;
+  logic                                                  valid_q;
+  ppk_verify_head_t                                      head_q;
+  logic             [             REC_W-1:0]             fanout_rec_q;
+  logic             [      FANOUT_CNT_W-1:0]             fanout_cnt_q;
+  logic             [         LIT_LEN_W-1:0]             lit_len_q;
+  logic             [                   2:0]             len_mask_q;
+  logic             [        INDEX_HITS-1:0]             hits_q;
+  logic             [        INDEX_HITS-1:0][RANK_W-1:0] rank_q;
+  logic             [            RANK_W-1:0]             total_q;
+  entry_t           [        INDEX_HITS-1:0]             entries_q;
+  logic             [            RANK_W-1:0]             group_q;
+  logic                                                  solo;
+  logic                                                  done;
+  logic                                                  load;
 
   assign row_bits = in_data;
   assign fired = in_meta.fired;
@@ -69,24 +69,23 @@ module ppk_verify_walk
   // Entry slot i is in row read i / 4, whose class is its read index mod 4, so the second
   // row of a class is read index class + 4.
   always_comb begin
-    entry_t           kept;
+    entry_t                           kept;
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the more flag of a class's first entry is read, and it is not kept
-    ppk_index_entry_t entry;
-    ppk_index_entry_t head_entry;
+    ppk_index_entry_t                 entry;
+    ppk_index_entry_t                 head_entry;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic             use_entry;
-    logic [2:0][7:0]  tail;
-    logic [FP_W-1:0]  fp_mid;
-    int               length_class;
+    logic                             use_entry;
+    logic             [     2:0][7:0] tail;
+    logic             [FP_W-1:0]      fp_mid;
+    int                               length_class;
     for (int hit = 0; hit < INDEX_HITS; hit++) begin
       length_class = (hit / ROW_ENTRIES) % LEN_CLASSES;
       entry = row_bits[ENTRY_W*hit+:ENTRY_W];
       head_entry = row_bits[ENTRY_W*ROW_ENTRIES*length_class+:ENTRY_W];
       tail = entry.nocase ? folded : raw;
       fp_mid = fp[2'(entry.len_m1[1:0]+2'd1)];
-      use_entry = fired[length_class] &&
-                  ((hit < LEN_CLASSES * ROW_ENTRIES) || head_entry.more);
+      use_entry = fired[length_class] && ((hit < LEN_CLASSES * ROW_ENTRIES) || head_entry.more);
       if (length_class == LEN_CLASS_2) begin
         use_entry = use_entry && (entry.len_m1 == 6'd1) && (entry.tail[7:0] == tail[0]) &&
                     (entry.tail[15:8] == tail[1]);
@@ -158,20 +157,20 @@ module ppk_verify_walk
       fanout_cnt_q <= in_meta.fanout_cnt;
       lit_len_q    <= in_meta.lit_len;
       len_mask_q   <= in_meta.len_mask;
-      hits_q    <= hits;
-      rank_q    <= rank;
-      total_q   <= total;
-      entries_q <= entries;
+      hits_q       <= hits;
+      rank_q       <= rank;
+      total_q      <= total;
+      entries_q    <= entries;
     end
   end
 
   // Pick the hits of this group, or the candidate itself when it has none
   always_comb begin
-    entry_t          entry;
-    logic            found;
-    logic [RANK_W-1:0] place;
-    ppk_verify_hit_t value;
-    logic [ITEM_LITERALS-1:0] present;
+    entry_t                              entry;
+    logic                                found;
+    logic            [       RANK_W-1:0] place;
+    ppk_verify_hit_t                     value;
+    logic            [ITEM_LITERALS-1:0] present;
     ppk_verify_hit_t [ITEM_LITERALS-1:0] list;
     for (int slot = 0; slot < ITEM_LITERALS; slot++) begin
       place = group_q + RANK_W'(slot);

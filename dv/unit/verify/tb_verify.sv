@@ -904,8 +904,9 @@ module tb_verify;
     layout[2].lit_base = LIT_ADDR_W'(LIT_BASE);
     layout[2].rule_base = RULE_ADDR_W'(RULE_BASE);
     layout[2].index_class = {class_layout(3), class_layout(2), class_layout(1), class_layout(0)};
-    $display("  %0d literals, %0d unplaced, %0d rows with more, %0d shared words, %0d long-class columns",
-             lit_count, unplaced, overflow_rows, shared_words, 1 << columns_log2[LEN_CLASS_LONG]);
+    $display("  %0d literals, %0d unplaced, %0d rows with more, %0d shared words", lit_count,
+             unplaced, overflow_rows, shared_words);
+    $display("  %0d long-class columns", 1 << columns_log2[LEN_CLASS_LONG]);
     check("ruleset: at most 4 literals left out", unplaced <= (outside_limits ? 8 : 4));
     load_stores();
     check("store loaded", idle);
@@ -935,8 +936,9 @@ module tb_verify;
         cycles / items_total, (100 * cycles / items_total) % 100, items_total, cycles);
     check("floor: at most 4 cycles per candidate", cycles <= 4 * items_total);
 
-    $display("  lane 0: %0d walk items split past six hits, %0d gathered items split past four words, %0d word reads shared",
-             walk_splits, gather_splits, shared_reads);
+    $display("  lane 0: %0d walk items split past six hits, %0d gathered items split past four words",
+             walk_splits, gather_splits);
+    $display("  lane 0: %0d word reads shared", shared_reads);
     if (outside_limits) begin
       check("outside the limits: hit lists and word reads were split",
             (walk_splits > 0) && (gather_splits > 0));
