@@ -343,6 +343,28 @@ module tb_verify;
     rows_log2 = '{1, 1, 3, 6};
     columns_log2 = '{1, 1, 1, 3 + ($urandom % 2)};
     first_column = '{20, 18, 16, 0};
+    // Place first eight literals that end in the same eight bytes, so that they fill a row and
+    // its next and hit together, past six hits and four words
+    if (outside_limits) begin
+      for (int position = 0; position < 8; position++) begin
+        family_tail[position] = letter(6);
+      end
+      for (int member = 0; member < 8; member++) begin
+        length = 9 + member;
+        lit_len[lit_count] = length;
+        lit_class[lit_count] = LEN_CLASS_LONG;
+        lit_nocase[lit_count] = 1'b0;
+        for (int position = 0; position < 64; position++) begin
+          lit_bytes[lit_count][position] = 8'h00;
+        end
+        for (int position = 0; position < length; position++) begin
+          lit_bytes[lit_count][position] = (position >= length - 8) ?
+              family_tail[position-length+8] : letter(6);
+        end
+        lit_cnt[lit_count] = 1 + ($urandom % 8);
+        lit_count++;
+      end
+    end
     // Extras are 4 to 7 bytes, suffixes of the literal before, which share its index row and
     // can share its word, or of any length
     for (int index = 2; index <= 64 + extra; index++) begin
@@ -375,27 +397,6 @@ module tb_verify;
       end
       lit_cnt[lit_count] = (lit_count % 5 == 0) ? 8 : 1 + ($urandom % 8);
       lit_count++;
-    end
-    // Eight literals that end in the same eight bytes hit together, past six hits and four words
-    if (outside_limits) begin
-      for (int position = 0; position < 8; position++) begin
-        family_tail[position] = letter(6);
-      end
-      for (int member = 0; member < 8; member++) begin
-        length = 9 + member;
-        lit_len[lit_count] = length;
-        lit_class[lit_count] = LEN_CLASS_LONG;
-        lit_nocase[lit_count] = 1'b0;
-        for (int position = 0; position < 64; position++) begin
-          lit_bytes[lit_count][position] = 8'h00;
-        end
-        for (int position = 0; position < length; position++) begin
-          lit_bytes[lit_count][position] = (position >= length - 8) ?
-              family_tail[position-length+8] : letter(6);
-        end
-        lit_cnt[lit_count] = 1 + ($urandom % 8);
-        lit_count++;
-      end
     end
     for (int index = 0; index < RULE_LINES * 128; index++) begin
       records[index] = {$urandom, $urandom, $urandom, $urandom};
@@ -622,7 +623,7 @@ module tb_verify;
         payload[lane][index] = letter(8);
       end
       for (int plant = 0; plant < 40; plant++) begin
-        lit   = $urandom % lit_count;
+        lit   = (outside_limits && ($urandom % 2 == 0)) ? $urandom % 8 : $urandom % lit_count;
         start = $urandom % (PAYLOAD - lit_len[lit]);
         for (int position = 0; position < lit_len[lit]; position++) begin
           payload[lane][start+position] = lit_bytes[lit][position];
