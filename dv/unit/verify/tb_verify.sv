@@ -924,7 +924,7 @@ module tb_verify;
     end
     run_lanes("single class", cycles);
 
-    $display("test: four lanes on one payload, every class at every position");
+    $display("test: %0d lanes on one payload, every class at every position", LANES);
     backpressure = 0;
     lane_gap = 0;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -933,8 +933,8 @@ module tb_verify;
     items_total = item_count[0];
     run_lanes("same bank", cycles);
     $display(
-        "  cycles per candidate with four lanes on one payload: %0d.%02d (%0d candidates, %0d cycles)",
-        cycles / items_total, (100 * cycles / items_total) % 100, items_total, cycles);
+        "  cycles per candidate with %0d lanes on one payload: %0d.%02d (%0d candidates, %0d cycles)",
+        LANES, cycles / items_total, (100 * cycles / items_total) % 100, items_total, cycles);
     check("floor: at most 4 cycles per candidate", cycles <= 4 * items_total);
 
     $display("  lane 0: %0d walk items split past six hits, %0d gathered items split past four words",
