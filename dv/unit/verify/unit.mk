@@ -35,10 +35,10 @@ verify-icarus:
 
 verify-sim:
 	printf '%s\n' $(RTL) $(CHECK) > verify.f
-	$(TEAM_SIM) tb_verify $(SEED) -f verify.f $(TB)
+	$(TEAM_SIM) tb_verify $(SEED) -f verify.f $(TB) +seed=$(SEED)
 
 # An image outside the ruleset limits, with candidates of more than six hits and four words, and
 # the checker's limit assertions turned off
 verify-limits-sim:
 	printf '%s\n' +define+PPK_IMAGE_OUTSIDE_LIMITS $(RTL) $(CHECK) > verify_limits.f
-	$(TEAM_SIM) tb_verify $(SEED) -f verify_limits.f $(TB) +outside_limits
+	$(TEAM_SIM) tb_verify $(SEED) -f verify_limits.f $(TB) +outside_limits +seed=$(SEED)
