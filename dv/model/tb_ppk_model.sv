@@ -107,10 +107,11 @@ module tb;
     return "A";
   endfunction
 
-  // Signature r ends in its own number, so the last four bytes differ
+  // Signature r ends in its own number, so the last four bytes differ, and takes 8 bytes
+  // or more so that it is in the long class
   function automatic string signature(int r);
     string text;
-    text = "sig";
+    text = "sigmas";
     for (int i = 0; i < r % 9; i++) text = {text, "k"};
     text = {text, "_", $sformatf("%0d", r)};
     return text;
@@ -122,6 +123,538 @@ module tb;
     message = set.build();
     check(message.len() >= limit.len() && message.substr(0, limit.len() - 1) == limit, name,
           $sformatf("build returned '%s'", message));
+  endtask
+
+  // Literal of raw bytes
+  function automatic ppk_component bytes_literal(ppk_bytes data, int gap_max = 0);
+    ppk_component c;
+    c = new(LIT_EXACT, "", 0, gap_max);
+    c.bytes = data;
+    return c;
+  endfunction
+
+  // Literal i of 6 or 8 bytes whose rows spread evenly: its last two bytes carry i, and
+  // the row hash maps them one to one onto the low 10 or 11 row bits
+  function automatic ppk_bytes balanced_bytes(int length, int i, int prefix);
+    ppk_bytes data;
+    data = new();
+    for (int j = 0; j < length - 4; j++) data.push(8'(prefix + j));
+    data.push(8'h4B);
+    data.push(8'h6B);
+    data.push(8'(i >> 8));
+    data.push(8'(i));
+    return data;
+  endfunction
+
+  // Ruleset of pairs of literals, rule r holding literals 2r and 2r + 1, with case
+  // folding off so that any byte value stays distinct
+  function automatic ppk_ruleset mixed_set(int long_count, int mid_count, int short_count, bit [31:0] key);
+    ppk_ruleset set;
+    ppk_rule r;
+    ppk_component c;
+    ppk_bytes data;
+    int total;
+    set = new(key);
+    for (int b = 0; b < 256; b++) set.set_fold(b, b);
+    total = long_count + mid_count + short_count;
+    r = null;
+    for (int i = 0; i < total; i++) begin
+      if (i % 2 == 0) r = new(i / 2);
+      if (i < long_count) c = bytes_literal(balanced_bytes(8, i, 8'h70), i % 2 ? 16 : 0);
+      else if (i < long_count + mid_count) c = bytes_literal(balanced_bytes(6, i - long_count, 8'h60), i % 2 ? 16 : 0);
+      else begin
+        data = new();
+        data.push(8'h21);
+        data.push(8'(i));
+        c = bytes_literal(data, i % 2 ? 16 : 0);
+      end
+      r.add(c);
+      if (i % 2 == 1 || i == total - 1) set.add(r);
+    end
+    return set;
+  endfunction
+
+  function automatic void add_text(ppk_ruleset set, int id, string text, ppk_lit_kind_e kind = LIT_EXACT,
+                                   int records = 1);
+    ppk_rule r;
+    ppk_component c;
+    for (int k = 0; k < records; k++) begin
+      r = new(id + k);
+      c = new(kind, text);
+      r.add(c);
+      set.add(r);
+    end
+  endfunction
+
+  // Expect build() to accept and the placement check to pass
+  task automatic accept(string name, ppk_ruleset set);
+    string message;
+    message = set.build();
+    if (message == "") message = set.check_placement();
+    check(message == "", name, message);
+    $display("  %s: %0d literal words in %0d lines, %0d rule words in %0d lines, key %h, worst %0d examined, %0d words",
+             name, set.lit_words(), set.lit_lines(), set.rule_words(), set.rule_lines(), set.key_used(),
+             set.examined_most, set.lit_words_most);
+  endtask
+
+  bit [23:0] term_one[256];
+  bit [23:0] term_six[256];
+  int spread_pick[4096];
+
+  // Compare the builder's byte mix, fingerprint, class-3 value and row hash with the
+  // design package's on random inputs
+  task automatic package_cross_check();
+    bit [31:0] key_value;
+    bit [7:0] value;
+    bit [23:0] terms;
+    bit [31:0] low;
+    bit [31:0] upper;
+    int back;
+    int count;
+    int errors;
+    errors = 0;
+    for (int i = 0; i < 4000; i++) begin
+      key_value = $urandom;
+      value = $urandom;
+      back = $urandom_range(7);
+      if (mix_byte(value, back, key_value) != ppk_pkg::index_byte_mix(value, 3'(back), key_value)) errors++;
+      if (fp_term(value, back) != ppk_pkg::index_fp_term(value, 3'(back))) errors++;
+      terms = $urandom;
+      count = 4 + $urandom_range(4);
+      if (fp_finish(terms, count, key_value) != ppk_pkg::index_fp_finish(terms, 4'(count), key_value)) errors++;
+      low = $urandom;
+      upper = $urandom;
+      if (long_value(low, upper) != ppk_pkg::index_long_value(low, upper)) errors++;
+      if (index_hash(low, back % 4, key_value) != ppk_pkg::index_hash(low, 2'(back % 4), key_value)) errors++;
+    end
+    check(errors == 0, "byte mix, fingerprint, class-3 value and row hash match the package",
+          $sformatf("%0d differ", errors));
+  endtask
+
+  // No two 8-byte strings that differ in one to three bytes share a fingerprint
+  task automatic fingerprint_check();
+    bit [31:0] key_value;
+    bit [63:0] base;
+    bit [63:0] other;
+    bit [23:0] rest;
+    bit [23:0] reference;
+    int collisions;
+    int position[3];
+    key_value = 32'h3C5A_9E01;
+    base = {$urandom, $urandom};
+    rest = 0;
+    for (int j = 0; j < 8; j++) if (j != 1 && j != 6) rest ^= fp_term(mix_byte(base[8 * j +: 8], j, key_value), j);
+    for (int v = 0; v < 256; v++) begin
+      term_one[v] = fp_term(mix_byte(v, 1, key_value), 1);
+      term_six[v] = fp_term(mix_byte(v, 6, key_value), 6);
+    end
+    reference = fingerprint(base, 8, key_value);
+    check(fp_finish(rest ^ term_one[base[15:8]] ^ term_six[base[55:48]], 8, key_value) == reference,
+          "fingerprint is the finish of its terms");
+    collisions = 0;
+    for (int d1 = 1; d1 < 256; d1++)
+      for (int d6 = 1; d6 < 256; d6++)
+        if (fp_finish(rest ^ term_one[base[15:8] ^ d1] ^ term_six[base[55:48] ^ d6], 8, key_value) == reference)
+          collisions++;
+    check(collisions == 0, "no fingerprint collision for two differing bytes, all 65,025 pairs at bytes 1 and 6",
+          $sformatf("%0d collisions", collisions));
+    collisions = 0;
+    for (int i = 0; i < 3000; i++) begin
+      base = {$urandom, $urandom};
+      position[0] = $urandom_range(7);
+      position[1] = (position[0] + 1 + $urandom_range(6)) % 8;
+      position[2] = position[0];
+      while (position[2] == position[0] || position[2] == position[1]) position[2] = $urandom_range(7);
+      other = base;
+      for (int k = 0; k < 3; k++) other[8 * position[k] +: 8] = base[8 * position[k] +: 8] ^ (1 + $urandom_range(254));
+      if (fingerprint(other, 8, key_value) == fingerprint(base, 8, key_value)) collisions++;
+    end
+    check(collisions == 0, "no fingerprint collision for three differing bytes, 3,000 samples",
+          $sformatf("%0d collisions", collisions));
+  endtask
+
+  // The builder's tie classes against rows under many keys: class 2 rows move by a key
+  // constant, and class-3 rows are swept over every value of each key byte
+  task automatic tie_check();
+    bit [63:0] a;
+    bit [63:0] b;
+    bit [31:0] key_value;
+    int len_class;
+    int rows_log2;
+    int bad;
+    int tied_count[2];
+    int untied_count[2];
+    bit tied;
+    bit same;
+    bad = 0;
+    for (int c = 0; c < 2; c++) begin
+      tied_count[c] = 0;
+      untied_count[c] = 0;
+    end
+    for (int trial = 0; trial < 240; trial++) begin
+      len_class = 2 + trial % 2;
+      rows_log2 = 1 + $urandom_range(trial < 160 ? 3 : 10);
+      a = {$urandom, $urandom};
+      b = a;
+      for (int k = 0; k < 1 + $urandom_range(1); k++)
+        if (len_class == 2) b[8 * $urandom_range(3) +: 8] = $urandom;
+        else b[8 * (trial % 4 == 1 ? 4 + $urandom_range(3) : $urandom_range(7)) +: 8] = $urandom;
+      tied = tie_id(len_class, a, rows_log2) == tie_id(len_class, b, rows_log2);
+      same = 1;
+      if (len_class == 2) begin
+        for (int k = 0; k < 8; k++) begin
+          key_value = $urandom;
+          if (class_row(2, a, key_value, rows_log2) != class_row(2, b, key_value, rows_log2)) same = 0;
+        end
+      end else begin
+        for (int j = 0; j < 4 && same; j++) begin
+          key_value = $urandom;
+          for (int k = 0; k < 256 && same; k++) begin
+            key_value[8 * j +: 8] = k;
+            if (class_row(3, a, key_value, rows_log2) != class_row(3, b, key_value, rows_log2)) same = 0;
+          end
+        end
+      end
+      if (tied != same) bad++;
+      if (tied) tied_count[len_class - 2]++;
+      else untied_count[len_class - 2]++;
+    end
+    check(bad == 0 && tied_count[0] > 0 && tied_count[1] > 0 && untied_count[0] > 0 && untied_count[1] > 0,
+          "tie classes agree with rows over keys",
+          $sformatf("%0d disagree, class 2 %0d tied %0d not, class 3 %0d tied %0d not", bad, tied_count[0],
+                    untied_count[0], tied_count[1], untied_count[1]));
+  endtask
+
+  // Byte j of padding literal i: AAAAAAAA, 0x90, 0x00, spaces, slashes, dots, dashes,
+  // equals signs, CRLF and 0xFF
+  function automatic bit [7:0] padding_byte(int i, int j);
+    case (i)
+      0: return 8'h41;
+      1: return 8'h90;
+      2: return 8'h00;
+      3: return 8'h20;
+      4: return 8'h2F;
+      5: return 8'h2E;
+      6: return 8'h2D;
+      7: return 8'h3D;
+      8: return j % 2 ? 8'h0A : 8'h0D;
+      default: return 8'hFF;
+    endcase
+  endfunction
+
+  function automatic bit [63:0] padding_last8(ppk_ruleset set, int i);
+    bit [63:0] value;
+    for (int k = 0; k < 8; k++) value[8 * k +: 8] = set.fold(padding_byte(i, 7 - k));
+    return value;
+  endfunction
+
+  function automatic ppk_bytes spread_bytes(int n);
+    ppk_bytes data;
+    data = new();
+    data.push_string("Lit~~");
+    data.push(8'h80 | 8'(((n >> 12) % 2) << 3));
+    data.push(8'h80 | 8'((n >> 7) % 32));
+    data.push(8'h80 | 8'(n % 128));
+    return data;
+  endfunction
+
+  function automatic bit [63:0] last8_of(ppk_ruleset set, ppk_bytes data);
+    bit [63:0] value;
+    value = 0;
+    for (int j = 0; j < 8 && j < data.size(); j++) value[8 * j +: 8] = set.fold(data.get(data.size() - 1 - j));
+    return value;
+  endfunction
+
+  // Four thousand rules of four components over 4,096 literals, with the first
+  // components of the last two rules a one-byte and an approximate literal if asked
+  function automatic ppk_ruleset four_component_set(bit odd_kinds);
+    ppk_ruleset set;
+    ppk_rule r;
+    ppk_component c;
+    int fill[1024];
+    int count;
+    int offset;
+    set = new(32'hD213_1000);
+    for (int i = 0; i < 1024; i++) fill[i] = 0;
+    count = 0;
+    for (int n = 0; n < 8192 && count < 4096; n++) begin
+      offset = int'(tie_id(3, last8_of(set, spread_bytes(n)), 10)) & 1023;
+      if (fill[offset] < 4) begin
+        fill[offset]++;
+        spread_pick[count] = n;
+        count++;
+      end
+    end
+    for (int rule_id = 0; rule_id < 4096; rule_id++) begin
+      r = new(rule_id);
+      for (int k = 0; k < 4; k++) begin
+        if (odd_kinds && k == 0 && rule_id == 4094) c = new(LIT_EXACT, "x");
+        else if (odd_kinds && k == 0 && rule_id == 4095) c = new(LIT_APPROX, "needle");
+        else c = bytes_literal(spread_bytes(spread_pick[(rule_id + k) % 4096]), k == 0 ? 0 : 16);
+        r.add(c);
+      end
+      set.add(r);
+    end
+    return set;
+  endfunction
+
+  // Record columns of the first index entry of a class with this length
+  function automatic bit [63:0] entry_columns(ppk_ruleset set, int len_class, int length);
+    bit [63:0] entry;
+    for (int r = 0; r < (1 << set.class_rows_log2(len_class)); r++)
+      for (int i = 0; i < 4; i++) begin
+        entry = set.index_entry(len_class, r, i);
+        if (entry[6:1] == length - 1) return record_columns(entry[60:46], entry[63:61] + 1);
+      end
+    return '1;
+  endfunction
+
+  task automatic index_acceptance();
+    ppk_ruleset set;
+    ppk_rule r;
+    ppk_component c;
+    ppk_bytes data;
+    string text;
+    bit [63:0] entry;
+    bit [63:0] columns;
+    bit [255:0] beat;
+    bit ok;
+
+    // Take 256 literals ending in .php, 9 to 40 bytes, with distinct last eight bytes
+    set = new();
+    for (int i = 0; i < 256; i++) begin
+      text = $sformatf("%s%c%cqz.php", repeat_byte("w", 1 + i % 32), 8'h61 + i / 16, 8'h61 + i % 16);
+      add_text(set, i, text);
+    end
+    accept("256 literals ending in .php", set);
+
+    // Take three URI literals sharing their last eight bytes, 8 granules in 2 words
+    set = new();
+    add_text(set, 0, "/admin/login.php");
+    add_text(set, 1, "/wp-admin/login.php");
+    add_text(set, 2, "/user/admin/login.php");
+    accept("three URI literals", set);
+    check(set.lit_words_most == 2 && set.examined_most == 3, "three URI literals read 2 words",
+          $sformatf("%0d words, %0d examined", set.lit_words_most, set.examined_most));
+
+    // Take eight tied .php names, four lengths in 2 words
+    set = new();
+    add_text(set, 0, ".php");
+    add_text(set, 1, "x.php");
+    add_text(set, 2, "up.php");
+    add_text(set, 3, "sh.php");
+    add_text(set, 4, "c99.php");
+    add_text(set, 5, "r57.php");
+    add_text(set, 6, "wso.php");
+    add_text(set, 7, "cmd.php");
+    accept("eight tied .php names", set);
+    check(set.examined_most == 4 && set.lit_words_most == 2, "eight .php names pass 4 and read 2 words",
+          $sformatf("%0d examined, %0d words", set.examined_most, set.lit_words_most));
+
+    // Take the ten padding literals, pairwise untied at 2^2 to 2^11 rows
+    set = new();
+    for (int i = 0; i < 10; i++) begin
+      data = new();
+      for (int j = 0; j < 8; j++) data.push(padding_byte(i, j));
+      r = new(i);
+      r.add(bytes_literal(data));
+      set.add(r);
+    end
+    accept("ten padding literals", set);
+    ok = 1;
+    for (int n = 2; n <= 11; n++)
+      for (int i = 0; i < 10; i++)
+        for (int j = i + 1; j < 10; j++)
+          if (tie_id(3, padding_last8(set, i), n) == tie_id(3, padding_last8(set, j), n)) ok = 0;
+    check(ok, "padding literals pairwise untied at 2^2 to 2^11 rows");
+
+    // Take the perf_scan mix at 8,192 literals
+    set = new(32'hD213_0001);
+    for (int i = 0; i < 4096; i++) begin
+      r = new(i);
+      r.add(bytes_literal(spread_bytes(2 * i)));
+      r.add(bytes_literal(spread_bytes(2 * i + 1), 16));
+      set.add(r);
+    end
+    accept("perf_scan mix at 8,192 literals", set);
+    check(set.lit_words() == 4096 && set.lit_lines() == 64 && set.class_columns_log2(3) == 5,
+          "perf_scan mix in 64 lines, class 3 in 32 columns");
+
+    set = mixed_set(4096, 4096, 0, 32'h0B0B_0001);
+    accept("4,096 + 4,096 literals of 8 and 6 bytes", set);
+    check(set.lit_lines() == 64 && set.lit_words() == 4096, "4,096 + 4,096 in 64 lines",
+          $sformatf("%0d lines", set.lit_lines()));
+    set = mixed_set(1100, 948, 0, 32'h0B0B_0002);
+    accept("1,100 + 948 literals of 8 and 6 bytes", set);
+    check(set.lit_lines() == 32 && set.lit_words() == 2048, "1,100 + 948 in 32 lines",
+          $sformatf("%0d lines", set.lit_lines()));
+    set = mixed_set(4095, 4096, 0, 32'h0B0B_0003);
+    accept("4,095 + 4,096 literals of 8 and 6 bytes", set);
+    check(set.lit_lines() == 64, "4,095 + 4,096 in 64 lines", $sformatf("%0d lines", set.lit_lines()));
+
+    // Take 4,096 rules of four components, then with a one-byte and an approximate literal
+    set = four_component_set(0);
+    accept("4,096 rules of four components", set);
+    check(set.rule_lines() <= 129, "4,096 rules of four components in 129 lines or fewer",
+          $sformatf("%0d lines", set.rule_lines()));
+    set = four_component_set(1);
+    accept("4,096 rules of four components with a one-byte and an approximate literal", set);
+
+    // Take eight tied .php names next to four /php names on the adjacent row
+    set = new();
+    add_text(set, 0, ".php");
+    add_text(set, 1, "x.php");
+    add_text(set, 2, "up.php");
+    add_text(set, 3, "sh.php");
+    add_text(set, 4, "c99.php");
+    add_text(set, 5, "r57.php");
+    add_text(set, 6, "wso.php");
+    add_text(set, 7, "cmd.php");
+    add_text(set, 8, "/php");
+    add_text(set, 9, "a/php");
+    add_text(set, 10, "ab/php");
+    add_text(set, 11, "abc/php");
+    accept("8 .php and 4 /php names on adjacent rows", set);
+
+    // Keep an approximate literal's records off every one-byte literal's columns
+    set = new();
+    add_text(set, 0, "abcd", LIT_APPROX, 3);
+    add_text(set, 10, "x", LIT_EXACT, 3);
+    accept("approximate abcd and one-byte x", set);
+    beat = set.image_beat(set.approx_beat() + 1);
+    columns = record_columns(beat[31:16], beat[35:32]);
+    entry = set.decoder_entry("x");
+    check((columns & record_columns(entry[47:32], entry[51:48])) == 0, "abcd and x in disjoint record columns");
+
+    set = new();
+    add_text(set, 0, ".php", LIT_EXACT, 4);
+    add_text(set, 10, "c99.php", LIT_EXACT, 4);
+    accept(".php and c99.php", set);
+    check((entry_columns(set, 2, 4) & entry_columns(set, 2, 7)) == 0, ".php and c99.php in disjoint record columns");
+  endtask
+
+  task automatic index_refusal();
+    ppk_ruleset set;
+    ppk_rule r;
+    ppk_component c;
+    string text;
+    string message;
+    int count[2];
+    int position;
+    bit [63:0] last8;
+
+    // Refuse seven literals that share their last eight bytes
+    set = new();
+    for (int i = 0; i < 7; i++) add_text(set, i, $sformatf("%c12345678", 8'h61 + i));
+    refuse("seven literals examined", set, "literals examined at one position: 7 above 6");
+
+    // Refuse four verifier items: a candidate, a one-byte literal and two close approximate ones
+    set = new();
+    add_text(set, 0, "xyz");
+    add_text(set, 1, "q");
+    add_text(set, 2, "abcdef", LIT_APPROX);
+    add_text(set, 3, "abcdxf", LIT_APPROX);
+    refuse("four verifier items", set, "verifier items at one position: 4 above 3");
+
+    // Refuse five literal store words: 6 + 6 + 5 granules with one fingerprint
+    set = new();
+    add_text(set, 0, {repeat_byte("a", 40), "12345678"});
+    add_text(set, 1, {repeat_byte("b", 40), "12345678"});
+    add_text(set, 2, {repeat_byte("c", 32), "12345678"});
+    refuse("five literal store words", set, "literal store words read at one position: 5 above 4");
+    set = new();
+    add_text(set, 0, {repeat_byte("a", 40), "12345678"});
+    add_text(set, 1, {repeat_byte("b", 40), "12345678"});
+    add_text(set, 2, {repeat_byte("c", 24), "12345678"});
+    accept("four literal store words", set);
+
+    // Refuse seven rule store words: 8 records on ab and 6 on its extension xab
+    set = new();
+    add_text(set, 0, "ab", LIT_EXACT, 8);
+    add_text(set, 8, "xab", LIT_EXACT, 6);
+    refuse("seven rule store words", set, "rule store words read at one position: 7 above 6");
+
+    // Refuse a hash that needs a third row: 5 + 5 literals on two adjacent rows of four
+    set = new();
+    count[0] = 0;
+    count[1] = 0;
+    for (int i = 0; i < 4096 && count[0] + count[1] < 10; i++) begin
+      text = $sformatf("q%c%c%c", 8'h61 + i % 26, 8'h61 + (i / 26) % 26, 8'h61 + i / 676);
+      last8 = 0;
+      for (int j = 0; j < 4; j++) last8[8 * j +: 8] = text[3 - j];
+      position = int'(tie_id(2, last8, 2)) & 3;
+      if (position < 2 && count[position] < 5) begin
+        add_text(set, count[0] + count[1], text);
+        count[position]++;
+      end
+    end
+    set.set_rows_log2(2, 2);
+    refuse("a hash that needs a third row", set, "index rows read for one length class at one position: a hash needs a third row");
+
+    // Refuse nine .php names tied to one row at once
+    set = new();
+    add_text(set, 0, ".php");
+    add_text(set, 1, "x.php");
+    add_text(set, 2, "1.php");
+    add_text(set, 3, "up.php");
+    add_text(set, 4, "sh.php");
+    add_text(set, 5, "c99.php");
+    add_text(set, 6, "r57.php");
+    add_text(set, 7, "wso.php");
+    add_text(set, 8, "cmd.php");
+    refuse("nine tied .php names", set, "exact literals tied to one index row: 9 above 8");
+
+    // Refuse eight .php and eight /php names on two adjacent rows
+    set = new();
+    add_text(set, 0, ".php");
+    add_text(set, 1, "x.php");
+    add_text(set, 2, "up.php");
+    add_text(set, 3, "sh.php");
+    add_text(set, 4, "c99.php");
+    add_text(set, 5, "r57.php");
+    add_text(set, 6, "wso.php");
+    add_text(set, 7, "cmd.php");
+    add_text(set, 8, "/php");
+    add_text(set, 9, "a/php");
+    add_text(set, 10, "b/php");
+    add_text(set, 11, "ab/php");
+    add_text(set, 12, "cd/php");
+    add_text(set, 13, "abc/php");
+    add_text(set, 14, "xyz/php");
+    add_text(set, 15, "qrs/php");
+    refuse("8 .php and 8 /php names", set, "exact literals tied to two adjacent index rows: 16 above 12");
+
+    // Refuse by size: 4,100 + 4,092 need 81 columns, and a two-byte literal makes 66
+    set = mixed_set(4100, 4092, 0, 32'h0B0B_0004);
+    refuse("4,100 + 4,092 literals", set, "literal store words of an image: 5184 above 4096 (81 columns at 64 lines)");
+    set = mixed_set(4095, 4096, 1, 32'h0B0B_0005);
+    refuse("1 + 4,096 + 4,095 literals", set, "literal store words of an image: 4224 above 4096 (66 columns at 64 lines)");
+
+    // Refuse an approximate and a one-byte literal of 8 records each
+    set = new();
+    add_text(set, 0, "abcd", LIT_APPROX, 8);
+    add_text(set, 10, "x", LIT_EXACT, 8);
+    refuse("approximate abcd and one-byte x of 8 records", set, "rule store words read at one position: 8 above 6");
+
+    // Refuse a placement no key can fix: 4,050 literals ending in abcd take 4 rule words
+    // each and can all match with the approximate abcd, so its column stays empty and
+    // 63 columns of 256 lines are too few
+    set = new();
+    for (int rule_id = 0; rule_id < 4050; rule_id++) begin
+      r = new(rule_id);
+      for (int k = 0; k < 8; k++) begin
+        position = (rule_id + 507 * k) % 4050;
+        c = new(LIT_EXACT, $sformatf("%c%c%cKabcd", 8'h61 + position % 26, 8'h61 + (position / 26) % 26,
+                                     8'h61 + position / 676), 0, k == 0 ? 0 : 8);
+        r.add(c);
+      end
+      set.add(r);
+    end
+    r = new(4050);
+    c = new(LIT_APPROX, "abcd");
+    r.add(c);
+    set.add(r);
+    refuse("a rule placement no key can fix", set, "rule store banks at one position: ");
   endtask
 
   initial begin
@@ -137,6 +670,7 @@ module tb;
     bit [31:0] value;
     int row;
     int found;
+    bit [63:0] last8;
     int folded;
     int previous;
     ppk_ruleset set;
@@ -384,9 +918,10 @@ module tb;
       rule.add(comp);
       set.add(rule);
     end
-    refuse("17 records at one position", set, "component events per position");
+    refuse("17 records at one position", set, "rule store words read at one position");
 
-    // Accept twelve records at one position and refuse thirteen
+    // Accept twelve records at one position. Thirteen records take at least seven rule
+    // store words, so the rule word limit refuses them before the event limit.
     for (int extra = 0; extra < 2; extra++) begin
       set = new();
       for (int r = 0; r < 12 + extra; r++) begin
@@ -400,13 +935,16 @@ module tb;
       end
       if (extra == 0) begin
         message = set.build();
-        check(message == "", "12 records at one position", $sformatf("build returned '%s'", message));
+        check(message == "" && set.events_per_position() == 12, "12 records at one position",
+              $sformatf("build returned '%s'", message));
       end else begin
-        refuse("13 records at one position", set, "component events per position");
+        refuse("13 records at one position", set, "rule store words read at one position: 7 above 6");
+        check(set.events_per_position() == 13, "13 events counted at one position",
+              $sformatf("%0d events", set.events_per_position()));
       end
     end
-    // Refuse four long literals that share an index tail, since their words exceed the
-    // literal store words per position
+
+    // Four literals of one tail have four fingerprints, so one position reads one word
     set = new();
     for (int r = 0; r < 4; r++) begin
       rule = new(r);
@@ -418,7 +956,8 @@ module tb;
       rule.add(comp);
       set.add(rule);
     end
-    refuse("four literals of one tail", set, "literal store words at one position");
+    accept("four literals of one tail", set);
+    check(set.lit_words_most == 1, "four literals of one tail read one word", $sformatf("%0d", set.lit_words_most));
 
     // Accept approximate literals that can end together
     set = new();
@@ -434,7 +973,7 @@ module tb;
     message = set.build();
     check(message == "", "three approximate literals that can end together", $sformatf("build returned '%s'", message));
 
-    // Place a literal longer than 40 bytes within two store words
+    // Place a 64-byte literal within three store words
     set = new();
     for (int r = 0; r < 4; r++) begin
       rule = new(r);
@@ -446,33 +985,38 @@ module tb;
     end
     message = set.build();
     ok = message == "";
-    for (int e = 0; e < 4 * (1 << set.index_rows_log2); e++) begin
-      beat = set.image_beat(set.lit_beat() + e / 4);
-      entry = beat[64 * (e % 4) +: 64];
-      if (entry[6:1] == 6'd63 && entry[33:32] != 2'd0) ok = 0;
-    end
-    check(ok, "64-byte literal placed within two words", message);
+    found = 0;
+    for (int r = 0; r < (1 << set.class_rows_log2(3)) && ok; r++)
+      for (int i = 0; i < 4; i++) begin
+        entry = set.index_entry(3, r, i);
+        if (entry[6:1] == 6'd63) begin
+          found++;
+          if ((8 * (entry[45:32] % 4) + 64 + 31) / 32 > 3) ok = 0;
+          for (int j = 0; j < 64; j++)
+            if (set.image_byte(32 * set.lit_beat() + 8 * entry[45:32] + j) != text[j]) ok = 0;
+        end
+      end
+    check(ok && found == 1, "64-byte literal within three words", message);
 
     set = new();
-    for (int r = 0; r < 5; r++) begin
+    for (int r = 0; r < 10; r++) begin
       rule = new(r);
       comp = literal(LIT_EXACT, $sformatf("lit%0d", r));
       rule.add(comp);
       set.add(rule);
     end
-    set.index_rows_log2 = 0;
-    refuse("five literals in one index row", set, "index rows read");
+    set.set_rows_log2(1, 0);
+    set.set_rows_log2(2, 12);
+    refuse("twelve rows log2", set, "index rows of a present length class: 2^12 outside 2^1 to 2^11");
     set = new();
     rule = new(1);
     comp = literal(LIT_APPROX, "abcd");
     rule.add(comp);
     set.add(rule);
-    set.index_rows_log2 = -1;
     message = set.build();
     beat = set.image_beat(0);
-    check(message == "" && beat[111:96] == 0 && set.index_rows_log2 == 0 && set.lit_words == 1 &&
-          set.image_beat(set.lit_beat()) == '0, "approximate literal alone, one empty index row",
-          message);
+    check(message == "" && beat[111:96] == 0 && beat[255:192] == 0 && set.lit_words() == 0,
+          "approximate literal alone, no index class", message);
     set = new();
     for (int r = 0; r < 65; r++) begin
       rule = new(r);
@@ -483,6 +1027,14 @@ module tb;
       set.add(rule);
     end
     refuse("65 approximate literals", set, "approximate literals");
+
+    // Check the index, ties, counts and placement
+    $display("-- index, ties and placement");
+    package_cross_check();
+    fingerprint_check();
+    tie_check();
+    index_acceptance();
+    index_refusal();
 
     // Decode a built image back
     $display("-- image format");
@@ -509,11 +1061,20 @@ module tb;
     message = big.build();
     check(message == "", "forty-rule image builds", message);
     beat = big.image_beat(0);
-    check(beat[31:0] == 32'h494B_5050 && beat[63:32] == 1 && beat[95:64] == 32'hCAFE_0123, "header magic, version, key");
+    check(beat[31:0] == 32'h494B_5050 && beat[63:32] == 2 && beat[95:64] == big.key_used(), "header magic, version, key");
     check(beat[111:96] == 49 && beat[127:112] == 40 && beat[143:128] == 1, "header counts",
           $sformatf("literals %0d rules %0d approx %0d", beat[111:96], beat[127:112], beat[143:128]));
-    check(beat[159:144] == big.index_rows_log2 && beat[175:160] == big.lit_words && beat[191:176] == big.rule_words &&
-          big.image_size() == 32 * (1 + 64 + 128 + 2 + big.lit_words + big.rule_words), "header sizes and image length");
+    check(beat[159:144] == 0 && beat[175:160] == big.lit_words() && beat[191:176] == big.rule_words() &&
+          big.image_size() == 32 * (1 + 64 + 128 + 2 + big.lit_words() + big.rule_words()), "header sizes and image length");
+    ok = 1;
+    for (int c = 0; c < 4; c++)
+      if (beat[207 + 16 * c] != big.class_present(c) || (big.class_present(c) &&
+          (beat[192 + 16 * c +: 4] != big.class_rows_log2(c) || beat[196 + 16 * c +: 3] != big.class_columns_log2(c) ||
+           beat[199 + 16 * c +: 6] != big.class_first_column(c))))
+        ok = 0;
+    check(ok && big.class_present(0) && !big.class_present(1) && !big.class_present(2) && big.class_present(3),
+          "header class layouts");
+    check(big.check_placement() == "", "placement check of the forty-rule image", big.check_placement());
     entry = big.decoder_entry("Q");
     check(entry[15:0] == 16'h800A && entry[23:16] == "q" && entry[24] && entry[51:48] == 4, "decoder entry of Q",
           $sformatf("%h", entry));
@@ -524,23 +1085,27 @@ module tb;
     check(rec[11:0] == 101 && rec[15:12] == 1 && rec[16] && rec[32:21] == 1 && rec[44:33] == 3 && rec[48:45] == 3 &&
           rec[49], "one-byte literal record", $sformatf("%h", rec));
 
-    // Look a literal up by its hash
+    // Look a literal up by its hash and fingerprint
     text = signature(17);
-    value = 0;
-    for (int j = 0; j < 4; j++) value[8 * j +: 8] = big.fold(text[text.len() - 1 - j]);
-    row = big.index_row(value, 2);
+    last8 = 0;
+    for (int j = 0; j < 8; j++) last8[8 * j +: 8] = big.fold(text[text.len() - 1 - j]);
+    row = big.class_row_of(3, last8);
     found = -1;
     for (int step = 0; step < 2; step++) begin
-      beat = big.image_beat(big.lit_beat() + (row + step) % (1 << big.index_rows_log2));
-      for (int i = 0; i < 4; i++)
-        if (found < 0 && beat[64 * i + 1 +: 6] == text.len() - 1 && beat[64 * i + 8 +: 16] == "17") begin
+      for (int i = 0; i < 4; i++) begin
+        entry = big.index_entry(3, (row + step) % (1 << big.class_rows_log2(3)), i);
+        if (found < 0 && entry[6:1] == text.len() - 1 && entry[31:8] == big.fingerprint_of(last8, 8)) begin
           found = i;
-          entry = beat[64 * i +: 64];
+          value = entry[31:0];
+          rec = entry;
         end
-      if (found >= 0 || !beat[0]) step = 2;
+      end
+      entry = big.index_entry(3, row, 0);
+      if (found >= 0 || !entry[0]) step = 2;
     end
-    check(found >= 0, "index lookup by the hash finds sig17");
+    check(found >= 0, "index lookup by the hash and fingerprint finds sig17");
     if (found >= 0) begin
+      entry = rec[63:0];
       ok = 1;
       for (int j = 0; j < text.len(); j++)
         if (big.image_byte(32 * big.lit_beat() + 8 * entry[45:32] + j) != text[j]) ok = 0;

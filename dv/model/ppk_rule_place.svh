@@ -1,0 +1,602 @@
+    // Start a word run, its literals back to back by granules, longest first
+    function int new_word_run(int len_class, int row);
+      int run;
+      run = wr_count;
+      wr_count++;
+      wr_class[run] = len_class;
+      wr_row[run] = row;
+      wr_head[run] = -1;
+      wr_granules[run] = 0;
+      wr_conf_head[run] = -1;
+      wr_degree[run] = 0;
+      return run;
+    endfunction
+
+    function void add_to_run(int run, int l);
+      int previous;
+      int next;
+      previous = -1;
+      next = wr_head[run];
+      while (next >= 0 && lt_len[lt_base + next] >= lt_len[lt_base + l]) begin
+        previous = next;
+        next = ix_run_next[next];
+      end
+      ix_run_next[l] = next;
+      if (previous < 0) wr_head[run] = l;
+      else ix_run_next[previous] = l;
+      ix_word_run[l] = run;
+      wr_granules[run] += this.granules_of(l);
+    endfunction
+
+    function void add_conflict(int a, int b);
+      if (a == b) return;
+      wr_conf_other.push_back(b);
+      wr_conf_next.push_back(wr_conf_head[a]);
+      wr_conf_head[a] = wr_conf_other.size() - 1;
+      wr_conf_other.push_back(a);
+      wr_conf_next.push_back(wr_conf_head[b]);
+      wr_conf_head[b] = wr_conf_other.size() - 1;
+      wr_degree[a]++;
+      wr_degree[b]++;
+    endfunction
+
+    // Word runs of classes 2 and 3 and the pairs that one position can read together:
+    // a class-2 run with every run of a read set it meets, a class-3 run with every
+    // run whose literal shares a fingerprint with one of its own in a read set
+    function void form_word_runs();
+      int l;
+      int run;
+      int base;
+      int rows;
+      int seen;
+      wr_count = 0;
+      wr_conf_other.delete();
+      wr_conf_next.delete();
+      for (int m = 0; m < lt_size; m++) ix_word_run[m] = -1;
+      if (wk_entries[3] > 0) begin
+        for (int m = 0; m < lt_size; m++) if (ix_class[m] == 3) ix_key[m] = ix_last8[m];
+        this.group_by_key(3);
+      end
+      for (int c = 2; c < LEN_CLASSES; c++) begin
+        if (wk_entries[c] == 0) continue;
+        rows = 1 << rs_rows_log2[index][c];
+        for (int r = 0; r < rows; r++) begin
+          run = -1;
+          for (int step = 0; step < 2; step++) begin
+            base = c * MAX_ROWS + (r + step) % rows;
+            for (int i = 0; i < 4; i++) begin
+              l = rw_entry[4 * base + i];
+              if (l < 0 || ix_home[l] != r || ix_word_run[l] >= 0) continue;
+              if (c == 2) begin
+                if (run < 0) run = this.new_word_run(c, r);
+                this.add_to_run(run, l);
+              end else begin
+                run = this.new_word_run(c, r);
+                for (int m = gp_member_head[ix_group[l]]; m >= 0; m = gp_member_next[m]) this.add_to_run(run, m);
+              end
+            end
+          end
+        end
+      end
+
+      for (int c = 2; c < LEN_CLASSES; c++) begin
+        if (wk_entries[c] == 0) continue;
+        rows = 1 << rs_rows_log2[index][c];
+        for (int r = 0; r < rows; r++) begin
+          this.read_set(c, r);
+          for (int i = 0; i < rd_count; i++)
+            for (int j = i + 1; j < rd_count; j++) begin
+              if (ix_word_run[rd_set[i]] == ix_word_run[rd_set[j]]) continue;
+              if (c == 3 && ix_fp[rd_set[i]] != ix_fp[rd_set[j]]) continue;
+              seen = 0;
+              for (int e = wr_conf_head[ix_word_run[rd_set[i]]]; e >= 0 && !seen; e = wr_conf_next[e])
+                if (wr_conf_other[e] == ix_word_run[rd_set[j]]) seen = 1;
+              if (!seen) this.add_conflict(ix_word_run[rd_set[i]], ix_word_run[rd_set[j]]);
+            end
+        end
+      end
+    endfunction
+
+    // Stream word s of a class's word range at lines of width columns
+    function bit stream_clash(int run, int first, int last, int width);
+      int other;
+      int other_first;
+      int other_last;
+      for (int e = wr_conf_head[run]; e >= 0; e = wr_conf_next[e]) begin
+        other = wr_conf_other[e];
+        if (wr_start[other] < 0) continue;
+        other_first = wr_start[other] / 4;
+        other_last = (wr_start[other] + wr_granules[other] - 1) / 4;
+        for (int s = first; s <= last; s++)
+          for (int t = other_first; t <= other_last; t++)
+            if (s != t && s % width == t % width) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Pack one class's runs along its word range line by line. A run stays within one
+    // line so that its words are consecutive region words. Returns 0, 1 when the range
+    // overflows, or 2 when a run cannot take distinct banks.
+    function int pack_class(int len_class, int width, int lines, int mode);
+      int g;
+      int run;
+      int first;
+      int last;
+      int tries;
+      bit placed;
+      if (width == 0) return 0;
+      g = 0;
+      for (int i = 0; i < wr_count; i++) begin
+        run = mode == 2 ? wr_order[i] : i;
+        if (wr_class[run] != len_class) continue;
+        if (mode > 0 && (g % 4 + wr_granules[run] + 3) / 4 > (wr_granules[run] + 3) / 4) g = 4 * (g / 4 + 1);
+        tries = 0;
+        placed = 0;
+        while (!placed) begin
+          first = g / 4;
+          last = (g + wr_granules[run] - 1) / 4;
+          if (last >= width * lines) return 1;
+          if (first / width != last / width) begin
+            g = 4 * width * (first / width + 1);
+          end else if (this.stream_clash(run, first, last, width)) begin
+            g = 4 * (first + 1);
+            tries++;
+            if (tries > width + 4) return 2;
+          end else begin
+            wr_start[run] = g;
+            g += wr_granules[run];
+            placed = 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
+    function void order_word_runs();
+      int position;
+      int count;
+      position = 0;
+      for (int d = 64; d >= 0; d--)
+        for (int run = 0; run < wr_count; run++)
+          if ((wr_degree[run] > 64 ? 64 : wr_degree[run]) == d) begin
+            wr_order[position] = run;
+            position++;
+          end
+    endfunction
+
+    // Region word of stream word s of a range starting at column first
+    function int range_word(int s, int first, int width);
+      return (s / width) * STORE_COLUMNS + first + s % width;
+    endfunction
+
+    // Literal store words one position can read: the worst pick of one fingerprint
+    // group per length in a class-2 read set, and the worst fingerprint group of a
+    // class-3 read set
+    function int count_lit_words();
+      int most2;
+      int most3;
+      int words;
+      most2 = 0;
+      most3 = 0;
+      if (wk_entries[2] > 0)
+        for (int r = 0; r < (1 << rs_rows_log2[index][2]); r++) begin
+          this.read_set(2, r);
+          for (int length = 4; length < FP_BYTES; length++) begin
+            gl_count[length - 4] = 0;
+            for (int i = 0; i < rd_count; i++) begin
+              bit fresh;
+              if (lt_len[lt_base + rd_set[i]] != length) continue;
+              fresh = 1;
+              for (int j = 0; j < i; j++)
+                if (lt_len[lt_base + rd_set[j]] == length && ix_fp[rd_set[j]] == ix_fp[rd_set[i]]) fresh = 0;
+              if (fresh) begin
+                gl_rep[8 * (length - 4) + gl_count[length - 4]] = rd_set[i];
+                gl_count[length - 4]++;
+              end
+            end
+          end
+          for (int a = 0; a < (gl_count[0] > 0 ? gl_count[0] : 1); a++)
+            for (int b = 0; b < (gl_count[1] > 0 ? gl_count[1] : 1); b++)
+              for (int c = 0; c < (gl_count[2] > 0 ? gl_count[2] : 1); c++)
+                for (int d = 0; d < (gl_count[3] > 0 ? gl_count[3] : 1); d++) begin
+                  gl_pick[0] = gl_count[0] > 0 ? gl_rep[a] : -1;
+                  gl_pick[1] = gl_count[1] > 0 ? gl_rep[8 + b] : -1;
+                  gl_pick[2] = gl_count[2] > 0 ? gl_rep[16 + c] : -1;
+                  gl_pick[3] = gl_count[3] > 0 ? gl_rep[24 + d] : -1;
+                  words = this.words_of_picks(4);
+                  if (words > most2) most2 = words;
+                end
+        end
+      if (wk_entries[3] > 0)
+        for (int r = 0; r < (1 << rs_rows_log2[index][3]); r++) begin
+          this.read_set(3, r);
+          for (int i = 0; i < rd_count; i++) begin
+            gl_pick[0] = rd_set[i];
+            words = this.words_of_picks(1);
+            if (words > most3) most3 = words;
+          end
+        end
+      return most2 + most3;
+    endfunction
+
+    // Distinct words of every read-set literal that shares a length and fingerprint
+    // with one of the picks
+    function int words_of_picks(int picks);
+      int count;
+      int l;
+      int word;
+      bit fresh;
+      count = 0;
+      for (int i = 0; i < rd_count; i++) begin
+        l = rd_set[i];
+        fresh = 0;
+        for (int p = 0; p < picks; p++)
+          if (gl_pick[p] >= 0 && ix_fp[gl_pick[p]] == ix_fp[l] &&
+              (picks == 1 || lt_len[lt_base + gl_pick[p]] == lt_len[lt_base + l]))
+            fresh = 1;
+        if (!fresh) continue;
+        for (word = ix_granule[l] / 4; word <= (8 * ix_granule[l] + lt_len[lt_base + l] - 1) / 32; word++) begin
+          fresh = 1;
+          for (int k = 0; k < count; k++) if (gl_words[k] == word) fresh = 0;
+          if (fresh) begin
+            gl_words[count] = word;
+            count++;
+          end
+        end
+      end
+      return count;
+    endfunction
+
+    // Literal granules of every run from its stream granule
+    function void set_granules(int width2, int width3, int first2, int first3);
+      int g;
+      int l;
+      int width;
+      int first;
+      for (int run = 0; run < wr_count; run++) begin
+        width = wr_class[run] == 2 ? width2 : width3;
+        first = wr_class[run] == 2 ? first2 : first3;
+        g = wr_start[run];
+        l = wr_head[run];
+        while (l >= 0) begin
+          ix_granule[l] = 4 * this.range_word(g / 4, first, width) + g % 4;
+          g += this.granules_of(l);
+          l = ix_run_next[l];
+        end
+      end
+    endfunction
+
+    // Index shares of the present classes at a line count, largest first and aligned
+    function int lay_shares(int lines);
+      int lines_log2;
+      int b;
+      int total;
+      lines_log2 = 0;
+      while ((2 << lines_log2) <= lines) lines_log2++;
+      total = 0;
+      for (int c = 0; c < LEN_CLASSES; c++) begin
+        if (wk_entries[c] == 0) continue;
+        b = rs_rows_log2[index][c] - lines_log2;
+        if (b < 1) b = 1;
+        if (b > rs_rows_log2[index][c]) b = rs_rows_log2[index][c];
+        if (b > 6) return STORE_COLUMNS + 1;
+        rs_columns_log2[index][c] = b;
+        total += 1 << b;
+      end
+      total = 0;
+      for (int b2 = 6; b2 >= 1; b2--)
+        for (int c = 0; c < LEN_CLASSES; c++)
+          if (wk_entries[c] > 0 && rs_columns_log2[index][c] == b2) begin
+            rs_first_column[index][c] = total;
+            total += 1 << b2;
+          end
+      return total;
+    endfunction
+
+    // Literal region under one key: the fewest lines whose shares and word ranges fit
+    // in 64 columns, packed in up to three orders and widened into spare columns
+    function string place_words(bit [31:0] try_key);
+      int granules2;
+      int granules3;
+      int set2;
+      int set3;
+      int run_words;
+      int shares;
+      int width2;
+      int width3;
+      int spare;
+      int status2;
+      int status3;
+      int words;
+      int columns_at_most;
+      bit trying;
+      bit placed;
+      string message;
+
+      this.form_word_runs();
+      this.order_word_runs();
+      granules2 = 0;
+      granules3 = 0;
+      for (int run = 0; run < wr_count; run++)
+        if (wr_class[run] == 2) granules2 += wr_granules[run];
+        else granules3 += wr_granules[run];
+
+      // Take the widest set of runs that one read set meets
+      set2 = 0;
+      set3 = 0;
+      for (int c = 2; c < LEN_CLASSES; c++) begin
+        if (wk_entries[c] == 0) continue;
+        for (int r = 0; r < (1 << rs_rows_log2[index][c]); r++) begin
+          this.read_set(c, r);
+          for (int i = 0; i < rd_count; i++) begin
+            run_words = 0;
+            for (int j = 0; j < rd_count; j++) begin
+              bit fresh;
+              if (c == 3 && ix_fp[rd_set[j]] != ix_fp[rd_set[i]]) continue;
+              fresh = 1;
+              for (int k = 0; k < j; k++)
+                if (ix_word_run[rd_set[k]] == ix_word_run[rd_set[j]] && (c == 2 || ix_fp[rd_set[k]] == ix_fp[rd_set[i]]))
+                  fresh = 0;
+              if (fresh) run_words += (wr_granules[ix_word_run[rd_set[j]]] + 3) / 4;
+            end
+            if (c == 2 && run_words > set2) set2 = run_words;
+            if (c == 3 && run_words > set3) set3 = run_words;
+          end
+        end
+      end
+
+      message = "";
+      columns_at_most = 0;
+      placed = 0;
+      for (int lines = 1; lines <= MAX_LIT_LINES && !placed; lines++) begin
+        shares = this.lay_shares(lines);
+        width2 = granules2 == 0 ? 0 : (granules2 + 4 * lines - 1) / (4 * lines);
+        width3 = granules3 == 0 ? 0 : (granules3 + 4 * lines - 1) / (4 * lines);
+        if (granules2 > 0 && width2 < set2) width2 = set2;
+        if (granules3 > 0 && width3 < set3) width3 = set3;
+        if (lines == MAX_LIT_LINES) columns_at_most = shares + width2 + width3;
+        spare = STORE_COLUMNS - shares - width2 - width3;
+        if (spare < 0) continue;
+        for (int mode = 0; mode < 3 && !placed; mode++) begin
+          trying = 1;
+          while (trying) begin
+            for (int run = 0; run < wr_count; run++) wr_start[run] = -1;
+            status2 = this.pack_class(2, width2, lines, mode);
+            status3 = this.pack_class(3, width3, lines, mode);
+            if (status2 == 0 && status3 == 0) begin
+              this.set_granules(width2, width3, shares, shares + width2);
+              words = this.count_lit_words();
+              if (words <= MAX_LIT_WORDS_PER_POS) begin
+                lit_words_most = words;
+                lit_word_count = lines == 1 ? shares + width2 + width3 : STORE_COLUMNS * lines;
+                lit_line_count = lit_word_count == 0 ? 0 : lines;
+                placed = 1;
+              end else begin
+                message = $sformatf("literal store words read at one position: %0d above %0d", words,
+                                    MAX_LIT_WORDS_PER_POS);
+              end
+              trying = 0;
+            end else begin
+              if (status2 == 2 || status3 == 2)
+                message = $sformatf("literal store banks at one position: the read sets of class %0d cannot take distinct banks",
+                                    status2 == 2 ? 2 : 3);
+              if (spare == 0) trying = 0;
+              else if (status2 != 0) width2++;
+              else width3++;
+              spare--;
+            end
+          end
+        end
+      end
+      if (placed) return "";
+      if (message != "") return message;
+      return $sformatf("literal store words of an image: %0d above %0d (%0d columns at %0d lines)",
+                       STORE_COLUMNS * columns_at_most, LIT_STORE_WORDS, columns_at_most, MAX_LIT_LINES);
+    endfunction
+
+    // Clear the shift bits of every pair of every literal in its bucket
+    function void build_prefilter();
+      int bucket;
+      int n;
+      int off;
+      int folded_byte;
+      int previous;
+      for (int k = 0; k < 16; k++) sc_bucket_len_min[k] = 1000;
+      for (int l = 0; l < lt_size; l++) begin
+        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
+        bucket = this.bucket_of(l);
+        if (lt_len[lt_base + l] < sc_bucket_len_min[bucket]) sc_bucket_len_min[bucket] = lt_len[lt_base + l];
+      end
+
+      // Set every tested bit, then clear the literals' pairs
+      for (int i = 0; i < 256; i++) begin
+        sc_prefilter[i] = 0;
+        for (int k = 0; k < 16; k++)
+          for (int d = 0; d < 8; d++)
+            if (d <= sc_bucket_len_min[k] - 2) sc_prefilter[i][8 * k + 7 - d] = 1'b1;
+      end
+      for (int l = 0; l < lt_size; l++) begin
+        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
+        bucket = this.bucket_of(l);
+        n = lt_len[lt_base + l];
+        off = lt_off[lt_base + l];
+        for (int d = 0; d < 8 && d <= n - 2; d++) begin
+          folded_byte = rs_fold_table[index][lt_bytes[off + n - 1 - d]];
+          previous = rs_fold_table[index][lt_bytes[off + n - 2 - d]];
+          sc_prefilter[pair_index(previous, folded_byte)][8 * bucket + 7 - d] = 1'b0;
+        end
+      end
+    endfunction
+
+    // Buckets 0 to 3 take two bytes and 4 to 7 three by the last folded byte, 8 to 11
+    // four to seven bytes by length, and 12 to 15 the rest by the last folded byte
+    function int bucket_of(int l);
+      int n;
+      int last;
+      n = lt_len[lt_base + l];
+      last = rs_fold_table[index][lt_bytes[lt_off[lt_base + l] + n - 1]];
+      if (n == 2) return last % 4;
+      if (n == 3) return 4 + last % 4;
+      if (n < FP_BYTES) return 8 + n - 4;
+      return 12 + last % 4;
+    endfunction
+
+    function void put_beat(bit [255:0] beat);
+      ppk_bytes data;
+      data = image;
+      for (int i = 0; i < 32; i++) data.push(beat[8 * i +: 8]);
+    endfunction
+
+    function bit [63:0] entry_of(int l, bit more);
+      bit [63:0] entry;
+      int n;
+      int off;
+      n = lt_len[lt_base + l];
+      off = lt_off[lt_base + l];
+      entry = 0;
+      entry[0] = more;
+      entry[6:1] = n - 1;
+      entry[7] = lt_kind[lt_base + l] == KIND_NOCASE;
+      if (ix_class[l] < 2) begin
+        for (int j = 0; j < n; j++) entry[8 + 8 * j +: 8] = lt_bytes[off + n - 1 - j];
+      end else begin
+        entry[31:8] = ix_fp[l];
+        entry[45:32] = ix_granule[l];
+      end
+      entry[60:46] = sc_lit_first_rec[l];
+      entry[63:61] = sc_lit_nrec[l] - 1;
+      return entry;
+    endfunction
+
+    function void write_image();
+      ppk_bytes data;
+      bit [255:0] beat;
+      bit [127:0] rec;
+      int comp;
+      int next_comp;
+      int rule;
+      int k;
+      int lit;
+      int beats;
+      int word;
+      int byte_index;
+      int l;
+
+      beats = 1 + 64 + 128 + 2 * approx_count + lit_word_count + rule_word_count;
+      data = new();
+      data.reserve(32 * beats);
+      image = data;
+
+      // Write the header
+      beat = 0;
+      beat[31:0] = 32'h494B_5050;
+      beat[63:32] = IMAGE_VERSION;
+      beat[95:64] = used_key;
+      beat[111:96] = exact_count;
+      beat[127:112] = cr_size;
+      beat[143:128] = approx_count;
+      beat[175:160] = lit_word_count;
+      beat[191:176] = rule_word_count;
+      for (int c = 0; c < LEN_CLASSES; c++) begin
+        if (wk_entries[c] == 0) continue;
+        beat[192 + 16 * c +: 4] = rs_rows_log2[index][c];
+        beat[196 + 16 * c +: 3] = rs_columns_log2[index][c];
+        beat[199 + 16 * c +: 6] = rs_first_column[index][c];
+        beat[207 + 16 * c] = 1'b1;
+      end
+      this.put_beat(beat);
+
+      // Write the decoder table
+      for (int b = 0; b < 256; b += 4) begin
+        beat = 0;
+        for (int j = 0; j < 4; j++) begin
+          beat[64 * j +: 16] = rs_class_table[index][b + j];
+          beat[64 * j + 16 +: 8] = rs_fold_table[index][b + j];
+          if (sc_byte_run[b + j] >= 0) begin
+            beat[64 * j + 24] = 1'b1;
+            beat[64 * j + 32 +: 16] = sc_byte_rec_first[b + j];
+            beat[64 * j + 48 +: 4] = sc_byte_rec_count[b + j];
+          end
+        end
+        this.put_beat(beat);
+      end
+
+      // Write the prefilter table
+      for (int i = 0; i < 256; i += 2) begin
+        beat = {sc_prefilter[i + 1], sc_prefilter[i]};
+        this.put_beat(beat);
+      end
+
+      // Write the approximate literals
+      for (int m = 0; m < lt_size; m++) begin
+        if (lt_kind[lt_base + m] != KIND_APPROX) continue;
+        beat = 0;
+        for (int j = 0; j < lt_len[lt_base + m]; j++) beat[8 * j +: 8] = lt_bytes[lt_off[lt_base + m] + j];
+        this.put_beat(beat);
+        beat = 0;
+        beat[5:0] = lt_len[lt_base + m] - 1;
+        beat[6] = lt_nocase[lt_base + m];
+        beat[31:16] = sc_lit_first_rec[m];
+        beat[35:32] = sc_lit_nrec[m];
+        this.put_beat(beat);
+      end
+
+      // Lay the index rows and literal bytes out in the literal region
+      for (int w = 0; w < lit_word_count; w++) lw_word[w] = 0;
+      for (int c = 0; c < LEN_CLASSES; c++) begin
+        if (wk_entries[c] == 0) continue;
+        for (int r = 0; r < (1 << rs_rows_log2[index][c]); r++) begin
+          word = this.row_word(c, r);
+          for (int i = 0; i < 4; i++) begin
+            l = rw_entry[4 * (c * MAX_ROWS + r) + i];
+            if (l >= 0) lw_word[word][64 * i +: 64] = this.entry_of(l, rw_more[c * MAX_ROWS + r]);
+            else lw_word[word][64 * i] = rw_more[c * MAX_ROWS + r];
+          end
+        end
+      end
+      for (int m = 0; m < lt_size; m++) begin
+        if (ix_class[m] < 2) continue;
+        for (int j = 0; j < lt_len[lt_base + m]; j++) begin
+          byte_index = 8 * ix_granule[m] + j;
+          lw_word[byte_index / 32][8 * (byte_index % 32) +: 8] = lt_bytes[lt_off[lt_base + m] + j];
+        end
+      end
+      for (int w = 0; w < lit_word_count; w++) this.put_beat(lw_word[w]);
+
+      // Write the rule store words
+      for (int w = 0; w < rule_word_count; w++) begin
+        beat = 0;
+        for (int half = 0; half < 2; half++) begin
+          comp = sc_rec_comp[2 * w + half];
+          if (comp < 0) continue;
+          rule = cc_rule[comp];
+          k = cc_k[comp];
+          rec = 0;
+          rec[11:0] = cr_id[cr_base + rule];
+          rec[15:12] = k;
+          rec[16] = k == cr_count[cr_base + rule] - 1;
+          if (k > 0) begin
+            rec[20:19] = cc_form[comp];
+            rec[32:21] = cc_gap_min[comp];
+            rec[44:33] = cc_gap_max[comp];
+            rec[48:45] = cc_class_id[comp];
+            rec[49] = cc_class_en[comp];
+          end
+          if (!rec[16]) begin
+            next_comp = comp + 1;
+            lit = cc_lit[next_comp];
+            rec[51:50] = cc_form[next_comp];
+            rec[64:52] = cc_gap_max[next_comp] + lt_len[lt_base + lit] + (lt_kind[lt_base + lit] == KIND_APPROX ? 1 : 0);
+            rec[116:113] = cc_class_id[next_comp];
+            rec[117] = cc_class_en[next_comp];
+            rec[127:118] = (cc_gap_max[next_comp] - cc_gap_min[next_comp] > 1023) ? 1023 :
+                           cc_gap_max[next_comp] - cc_gap_min[next_comp];
+          end
+          rec[80:65] = cc_offset[comp];
+          rec[96:81] = cc_depth[comp];
+          rec[112:97] = cc_within[comp];
+          beat[128 * half +: 128] = rec;
+        end
+        this.put_beat(beat);
+      end
+    endfunction
