@@ -1,9 +1,13 @@
+// Placement check
+
     // Words of an index entry's literal, from its granule and length
     function bit words_clash(int first_a, int last_a, int first_b, int last_b);
+      bit clash;
+      clash = 0;
       for (int s = first_a; s <= last_a; s++)
         for (int t = first_b; t <= last_b; t++)
-          if (s != t && s % STORE_COLUMNS == t % STORE_COLUMNS) return 1;
-      return 0;
+          if (s != t && s % STORE_COLUMNS == t % STORE_COLUMNS) clash = 1;
+      return clash;
     endfunction
 
     function bit [63:0] image_entry(int word, int slot);
@@ -53,7 +57,9 @@
       int granule;
       int e;
       int other;
+      string violation;
 
+      violation = "";
       header = this.image_beat(0);
       if (header[31:0] != 32'h494B_5050 || header[63:32] != IMAGE_VERSION) return "image header: not version 2";
       words = header[175:160];
@@ -100,20 +106,23 @@
           this.image_read_set(c, r);
           for (int i = 0; i < rd_count; i++)
             for (int s = ck_set_first[i]; s <= ck_set_last[i]; s++) begin
-              if (s >= words) return $sformatf("placement check 4: class %0d row %0d literal past the region", c, r);
-              if (shares[s % STORE_COLUMNS])
-                return $sformatf("placement check 4: class %0d row %0d literal word %0d in an index column", c, r, s);
+              if (s >= words && violation == "")
+                violation = $sformatf("placement check 4: class %0d row %0d literal past the region", c, r);
+              else if (shares[s % STORE_COLUMNS] && violation == "")
+                violation = $sformatf("placement check 4: class %0d row %0d literal word %0d in an index column", c, r, s);
             end
 
           // Check 1 and 2: one word per column for each set one position can read
           for (int i = 0; i < rd_count; i++)
             for (int j = i + 1; j < rd_count; j++) begin
               if (c == 3 && ck_set_fp[i] != ck_set_fp[j]) continue;
-              if (this.words_clash(ck_set_first[i], ck_set_last[i], ck_set_first[j], ck_set_last[j]))
-                return $sformatf("placement check %0d: class %0d row %0d reads two words of one bank", c - 1, c, r);
+              if (this.words_clash(ck_set_first[i], ck_set_last[i], ck_set_first[j], ck_set_last[j]) && violation == "")
+                violation = $sformatf("placement check %0d: class %0d row %0d reads two words of one bank", c - 1, c, r);
             end
         end
       end
+
+      if (violation != "") return violation;
 
       // Check 3: read the record runs back and test every pair that can match at one end
       ct_clear();
@@ -164,9 +173,9 @@
       for (int r = 0; r < ct_count_runs; r++)
         for (e = ct_edge_head[r]; e >= 0; e = ct_edge_next[e]) begin
           other = ct_edge_other[e];
-          if (other > r && (ct_columns[r] & ct_columns[other]) != 0)
-            return $sformatf("placement check 3: records of %s and %s share a bank", this.run_name(r),
-                             this.run_name(other));
+          if (other > r && (ct_columns[r] & ct_columns[other]) != 0 && violation == "")
+            violation = $sformatf("placement check 3: records of %s and %s share a bank", this.run_name(r),
+                                  this.run_name(other));
         end
-      return "";
+      return violation;
     endfunction

@@ -1,3 +1,5 @@
+// Ruleset compile and rule store placement
+
     // Check limits, dedup literals and lay out the component records
     function string compile();
       int entry;
@@ -11,8 +13,6 @@
       int horizon;
       int form;
       int total;
-      int folded;
-      int first_byte;
 
       if (rule_count < 1) return "rules per ruleset: none";
       if (rule_count > MAX_RULES) return $sformatf("rules per ruleset: %0d above %0d", rule_count, MAX_RULES);
@@ -255,6 +255,10 @@
       int n;
       int p;
       int frontier;
+      int even_frontier;
+      int last_records;
+      int last_place;
+      bit [63:0] last_forbidden;
       int e;
       int end_word;
       bit [63:0] forbidden;
@@ -264,6 +268,10 @@
       for (int i = 0; i < ct_count_runs; i++) ct_first[i] = -1;
       this.order_runs(mode);
       frontier = 0;
+      even_frontier = 0;
+      last_records = 0;
+      last_forbidden = 0;
+      last_place = 0;
       end_word = 0;
       for (int i = 0; i < ct_count_runs; i++) begin
         r = ct_order[i];
@@ -274,10 +282,14 @@
           if (ct_first[ct_edge_other[e]] >= 0) forbidden |= ct_columns[ct_edge_other[e]];
           e = ct_edge_next[e];
         end
-        p = frontier;
+        p = n % 2 == 0 ? even_frontier : frontier;
+
+        // Start past the last place of a run of the same size and columns to avoid, since
+        // no slot before it has become free
+        if (n == last_records && forbidden == last_forbidden && last_place > p) p = last_place;
         ct_first[r] = -1;
         while (ct_first[r] < 0 && p + n <= MAX_RECORDS) begin
-          free = !(n % 2 == 0 && p % 2 == 1);
+          free = 1;
           for (int j = 0; j < n && free; j++) if (cm_slot_used[p + j]) free = 0;
           if (free) begin
             columns = record_columns(p, n);
@@ -286,11 +298,16 @@
               ct_columns[r] = columns;
             end
           end
-          p++;
+          p += n % 2 == 0 ? 2 : 1;
         end
         if (ct_first[r] < 0) return -1 - r;
+        last_records = n;
+        last_forbidden = forbidden;
+        last_place = ct_first[r];
         for (int j = 0; j < n; j++) cm_slot_used[ct_first[r] + j] = 1;
         while (frontier < MAX_RECORDS && cm_slot_used[frontier]) frontier++;
+        while (even_frontier < MAX_RECORDS && (cm_slot_used[even_frontier] || cm_slot_used[even_frontier + 1]))
+          even_frontier += 2;
         if ((ct_first[r] + n - 1) / 2 + 1 > end_word) end_word = (ct_first[r] + n - 1) / 2 + 1;
       end
       return end_word;

@@ -1,3 +1,5 @@
+// Index classes, ties, counts and keys
+
     // Group the index literals of one class by ix_key, each to its first member
     function void group_by_key(int len_class);
       int slot;
@@ -77,6 +79,7 @@
       int mid_most;
       int long_most;
       int long_words;
+      int columns;
       int examined;
       int items;
 
@@ -151,6 +154,12 @@
           if ((gp_first[l] + 3) / 4 > long_words) long_words = (gp_first[l] + 3) / 4;
         end
       end
+      // Refuse at once an image whose shares and words cannot fit in 64 lines
+      columns = this.fewest_columns();
+      if (columns > STORE_COLUMNS)
+        return $sformatf("literal store words of an image: %0d above %0d (%0d columns at %0d lines)",
+                         STORE_COLUMNS * columns, LIT_STORE_WORDS, columns, MAX_LIT_LINES);
+
       examined = one_byte + (tail_most > mid_most ? tail_most : mid_most) + long_most + approx_most;
       items = multi_byte + one_byte + approx_most;
       if (examined > MAX_EXAMINED_PER_POS)
@@ -162,6 +171,20 @@
         return $sformatf("literal store words read at one position: %0d above %0d", long_words,
                          MAX_LIT_WORDS_PER_POS);
       return "";
+    endfunction
+
+    // Columns of the shares and word ranges at 64 lines, at the fewest rows and with
+    // every word filled
+    function int fewest_columns();
+      int granules;
+      int columns;
+      columns = this.lay_shares(MAX_LIT_LINES);
+      for (int c = 2; c < LEN_CLASSES; c++) begin
+        granules = 0;
+        for (int l = 0; l < lt_size; l++) if (ix_class[l] == c) granules += this.granules_of(l);
+        columns += (granules + 4 * MAX_LIT_LINES - 1) / (4 * MAX_LIT_LINES);
+      end
+      return columns;
     endfunction
 
     // Exact tails of classes 0 and 1 on folded bytes: the most class-1 and class-0

@@ -401,13 +401,87 @@ module tb;
   // Record columns of the first index entry of a class with this length
   function automatic bit [63:0] entry_columns(ppk_ruleset set, int len_class, int length);
     bit [63:0] entry;
+    bit [63:0] columns;
+    columns = '1;
     for (int r = 0; r < (1 << set.class_rows_log2(len_class)); r++)
       for (int i = 0; i < 4; i++) begin
         entry = set.index_entry(len_class, r, i);
-        if (entry[6:1] == length - 1) return record_columns(entry[60:46], entry[63:61] + 1);
+        if (entry[6:1] == length - 1) columns = record_columns(entry[60:46], entry[63:61] + 1);
       end
-    return '1;
+    return columns;
   endfunction
+
+  // Write an index entry back into a built image
+  function automatic void put_entry(ppk_ruleset set, int len_class, int row, int slot, bit [63:0] entry);
+    ppk_bytes data;
+    int first;
+    data = set.image;
+    first = 32 * (set.lit_beat() + set.row_word(len_class, row)) + 8 * slot;
+    for (int i = 0; i < 8; i++) data.set(first + i, entry[8 * i +: 8]);
+  endfunction
+
+  // Break a built image in three ways and expect the placement check to name each
+  task automatic placement_faults();
+    ppk_ruleset set;
+    bit [63:0] entry;
+    bit [63:0] first_entry;
+    bit [255:0] beat;
+    ppk_bytes data;
+    string message;
+    int found;
+    int first_row;
+    int first_slot;
+
+    // Give c99.php the records of .php
+    set = new();
+    add_text(set, 0, ".php", LIT_EXACT, 4);
+    add_text(set, 10, "c99.php", LIT_EXACT, 4);
+    message = set.build();
+    found = 0;
+    for (int r = 0; r < (1 << set.class_rows_log2(2)); r++)
+      for (int i = 0; i < 4; i++) begin
+        entry = set.index_entry(2, r, i);
+        if (entry[6:1] == 3) first_entry = entry;
+      end
+    for (int r = 0; r < (1 << set.class_rows_log2(2)); r++)
+      for (int i = 0; i < 4; i++) begin
+        entry = set.index_entry(2, r, i);
+        if (entry[6:1] == 6) begin
+          entry[60:46] = first_entry[60:46];
+          put_entry(set, 2, r, i, entry);
+          found++;
+        end
+      end
+    message = set.check_placement();
+    check(found == 1 && message.len() > 19 && message.substr(0, 18) == "placement check 3: ",
+          "placement check finds records that share a bank", message);
+
+    // Move a class-2 literal of a read set one line down in its own column
+    set = mixed_set(1100, 948, 0, 32'h0B0B_0002);
+    message = set.build();
+    found = 0;
+    for (int r = 0; r < (1 << set.class_rows_log2(2)) && found == 0; r++) begin
+      first_entry = set.index_entry(2, r, 0);
+      entry = set.index_entry(2, r, 1);
+      if (first_entry[6:1] != 0 && entry[6:1] != 0 && first_entry[45:32] / 4 != entry[45:32] / 4) begin
+        entry[45:32] = first_entry[45:32] + 4 * 64;
+        put_entry(set, 2, r, 1, entry);
+        found = 1;
+      end
+    end
+    message = set.check_placement();
+    check(found == 1 && message.len() > 19 && message.substr(0, 18) == "placement check 1: ",
+          "placement check finds a read set on two words of one bank", message);
+
+    // Put the class-2 share on the class-3 share
+    beat = set.image_beat(0);
+    data = set.image;
+    data.set(32 * 0 + (199 + 16 * 2) / 8, 8'(beat[(199 + 16 * 2) / 8 * 8 +: 8] & ~(8'h3F << ((199 + 16 * 2) % 8))));
+    data.set(32 * 0 + (199 + 16 * 2) / 8 + 1, 8'(beat[((199 + 16 * 2) / 8 + 1) * 8 +: 8] & 8'hE0));
+    message = set.check_placement();
+    check(message.len() > 19 && message.substr(0, 18) == "placement check 4: ",
+          "placement check finds overlapping shares", message);
+  endtask
 
   task automatic index_acceptance();
     ppk_ruleset set;
@@ -1035,6 +1109,7 @@ module tb;
     tie_check();
     index_acceptance();
     index_refusal();
+    placement_faults();
 
     // Decode a built image back
     $display("-- image format");

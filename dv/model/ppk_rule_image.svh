@@ -1,0 +1,208 @@
+// Prefilter and image writer
+
+    // Clear the shift bits of every pair of every literal in its bucket
+    function void build_prefilter();
+      int bucket;
+      int n;
+      int off;
+      int folded_byte;
+      int previous;
+      for (int k = 0; k < 16; k++) sc_bucket_len_min[k] = 1000;
+      for (int l = 0; l < lt_size; l++) begin
+        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
+        bucket = this.bucket_of(l);
+        if (lt_len[lt_base + l] < sc_bucket_len_min[bucket]) sc_bucket_len_min[bucket] = lt_len[lt_base + l];
+      end
+
+      // Set every tested bit, then clear the literals' pairs
+      for (int i = 0; i < 256; i++) begin
+        sc_prefilter[i] = 0;
+        for (int k = 0; k < 16; k++)
+          for (int d = 0; d < 8; d++)
+            if (d <= sc_bucket_len_min[k] - 2) sc_prefilter[i][8 * k + 7 - d] = 1'b1;
+      end
+      for (int l = 0; l < lt_size; l++) begin
+        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
+        bucket = this.bucket_of(l);
+        n = lt_len[lt_base + l];
+        off = lt_off[lt_base + l];
+        for (int d = 0; d < 8 && d <= n - 2; d++) begin
+          folded_byte = rs_fold_table[index][lt_bytes[off + n - 1 - d]];
+          previous = rs_fold_table[index][lt_bytes[off + n - 2 - d]];
+          sc_prefilter[pair_index(previous, folded_byte)][8 * bucket + 7 - d] = 1'b0;
+        end
+      end
+    endfunction
+
+    // Buckets 0 to 3 take two bytes and 4 to 7 three by the last folded byte, 8 to 11
+    // four to seven bytes by length, and 12 to 15 the rest by the last folded byte
+    function int bucket_of(int l);
+      int n;
+      int last;
+      n = lt_len[lt_base + l];
+      last = rs_fold_table[index][lt_bytes[lt_off[lt_base + l] + n - 1]];
+      if (n == 2) return last % 4;
+      if (n == 3) return 4 + last % 4;
+      if (n < FP_BYTES) return 8 + n - 4;
+      return 12 + last % 4;
+    endfunction
+
+    function void put_beat(bit [255:0] beat);
+      ppk_bytes data;
+      data = image;
+      for (int i = 0; i < 32; i++) data.push(beat[8 * i +: 8]);
+    endfunction
+
+    function bit [63:0] entry_of(int l, bit more);
+      bit [63:0] entry;
+      int n;
+      int off;
+      n = lt_len[lt_base + l];
+      off = lt_off[lt_base + l];
+      entry = 0;
+      entry[0] = more;
+      entry[6:1] = n - 1;
+      entry[7] = lt_kind[lt_base + l] == KIND_NOCASE;
+      if (ix_class[l] < 2) begin
+        for (int j = 0; j < n; j++) entry[8 + 8 * j +: 8] = lt_bytes[off + n - 1 - j];
+      end else begin
+        entry[31:8] = ix_fp[l];
+        entry[45:32] = ix_granule[l];
+      end
+      entry[60:46] = sc_lit_first_rec[l];
+      entry[63:61] = sc_lit_nrec[l] - 1;
+      return entry;
+    endfunction
+
+    function void write_image();
+      ppk_bytes data;
+      bit [255:0] beat;
+      bit [127:0] rec;
+      int comp;
+      int next_comp;
+      int rule;
+      int k;
+      int lit;
+      int beats;
+      int word;
+      int byte_index;
+      int l;
+
+      beats = 1 + 64 + 128 + 2 * approx_count + lit_word_count + rule_word_count;
+      data = new();
+      data.reserve(32 * beats);
+      image = data;
+
+      // Write the header
+      beat = 0;
+      beat[31:0] = 32'h494B_5050;
+      beat[63:32] = IMAGE_VERSION;
+      beat[95:64] = used_key;
+      beat[111:96] = exact_count;
+      beat[127:112] = cr_size;
+      beat[143:128] = approx_count;
+      beat[175:160] = lit_word_count;
+      beat[191:176] = rule_word_count;
+      for (int c = 0; c < LEN_CLASSES; c++) begin
+        if (wk_entries[c] == 0) continue;
+        beat[192 + 16 * c +: 4] = rs_rows_log2[index][c];
+        beat[196 + 16 * c +: 3] = rs_columns_log2[index][c];
+        beat[199 + 16 * c +: 6] = rs_first_column[index][c];
+        beat[207 + 16 * c] = 1'b1;
+      end
+      this.put_beat(beat);
+
+      // Write the decoder table
+      for (int b = 0; b < 256; b += 4) begin
+        beat = 0;
+        for (int j = 0; j < 4; j++) begin
+          beat[64 * j +: 16] = rs_class_table[index][b + j];
+          beat[64 * j + 16 +: 8] = rs_fold_table[index][b + j];
+          if (sc_byte_run[b + j] >= 0) begin
+            beat[64 * j + 24] = 1'b1;
+            beat[64 * j + 32 +: 16] = sc_byte_rec_first[b + j];
+            beat[64 * j + 48 +: 4] = sc_byte_rec_count[b + j];
+          end
+        end
+        this.put_beat(beat);
+      end
+
+      // Write the prefilter table
+      for (int i = 0; i < 256; i += 2) begin
+        beat = {sc_prefilter[i + 1], sc_prefilter[i]};
+        this.put_beat(beat);
+      end
+
+      // Write the approximate literals
+      for (int m = 0; m < lt_size; m++) begin
+        if (lt_kind[lt_base + m] != KIND_APPROX) continue;
+        beat = 0;
+        for (int j = 0; j < lt_len[lt_base + m]; j++) beat[8 * j +: 8] = lt_bytes[lt_off[lt_base + m] + j];
+        this.put_beat(beat);
+        beat = 0;
+        beat[5:0] = lt_len[lt_base + m] - 1;
+        beat[6] = lt_nocase[lt_base + m];
+        beat[31:16] = sc_lit_first_rec[m];
+        beat[35:32] = sc_lit_nrec[m];
+        this.put_beat(beat);
+      end
+
+      // Lay the index rows and literal bytes out in the literal region
+      for (int w = 0; w < lit_word_count; w++) lw_word[w] = 0;
+      for (int c = 0; c < LEN_CLASSES; c++) begin
+        if (wk_entries[c] == 0) continue;
+        for (int r = 0; r < (1 << rs_rows_log2[index][c]); r++) begin
+          word = this.row_word(c, r);
+          for (int i = 0; i < 4; i++) begin
+            l = rw_entry[4 * (c * MAX_ROWS + r) + i];
+            if (l >= 0) lw_word[word][64 * i +: 64] = this.entry_of(l, rw_more[c * MAX_ROWS + r]);
+            else lw_word[word][64 * i] = rw_more[c * MAX_ROWS + r];
+          end
+        end
+      end
+      for (int m = 0; m < lt_size; m++) begin
+        if (ix_class[m] < 2) continue;
+        for (int j = 0; j < lt_len[lt_base + m]; j++) begin
+          byte_index = 8 * ix_granule[m] + j;
+          lw_word[byte_index / 32][8 * (byte_index % 32) +: 8] = lt_bytes[lt_off[lt_base + m] + j];
+        end
+      end
+      for (int w = 0; w < lit_word_count; w++) this.put_beat(lw_word[w]);
+
+      // Write the rule store words
+      for (int w = 0; w < rule_word_count; w++) begin
+        beat = 0;
+        for (int half = 0; half < 2; half++) begin
+          comp = sc_rec_comp[2 * w + half];
+          if (comp < 0) continue;
+          rule = cc_rule[comp];
+          k = cc_k[comp];
+          rec = 0;
+          rec[11:0] = cr_id[cr_base + rule];
+          rec[15:12] = k;
+          rec[16] = k == cr_count[cr_base + rule] - 1;
+          if (k > 0) begin
+            rec[20:19] = cc_form[comp];
+            rec[32:21] = cc_gap_min[comp];
+            rec[44:33] = cc_gap_max[comp];
+            rec[48:45] = cc_class_id[comp];
+            rec[49] = cc_class_en[comp];
+          end
+          if (!rec[16]) begin
+            next_comp = comp + 1;
+            lit = cc_lit[next_comp];
+            rec[51:50] = cc_form[next_comp];
+            rec[64:52] = cc_gap_max[next_comp] + lt_len[lt_base + lit] + (lt_kind[lt_base + lit] == KIND_APPROX ? 1 : 0);
+            rec[116:113] = cc_class_id[next_comp];
+            rec[117] = cc_class_en[next_comp];
+            rec[127:118] = (cc_gap_max[next_comp] - cc_gap_min[next_comp] > 1023) ? 1023 :
+                           cc_gap_max[next_comp] - cc_gap_min[next_comp];
+          end
+          rec[80:65] = cc_offset[comp];
+          rec[96:81] = cc_depth[comp];
+          rec[112:97] = cc_within[comp];
+          beat[128 * half +: 128] = rec;
+        end
+        this.put_beat(beat);
+      end
+    endfunction
