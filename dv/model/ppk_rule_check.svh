@@ -1,6 +1,6 @@
 // Placement check
 
-    // Words of an index entry's literal, from its granule and length
+    // Two distinct words on one column
     function bit words_clash(int first_a, int last_a, int first_b, int last_b);
       bit clash;
       clash = 0;
@@ -14,7 +14,7 @@
       return ck_word[word][64 * slot +: 64];
     endfunction
 
-    // Entries of one lookup's read set, read back from the image
+    // Read set from the image
     function void image_read_set(int len_class, int row);
       int rows;
       int word;
@@ -37,8 +37,7 @@
       end
     endfunction
 
-    // Check the bank placement of the built image from its bytes alone. Returns the
-    // first violation found, or an empty string.
+    // Bank placement of the image, from its bytes alone
     function string check_placement();
       bit [255:0] header;
       bit [255:0] beat;
@@ -74,7 +73,7 @@
       columns = words >= STORE_COLUMNS ? STORE_COLUMNS : words;
       for (int w = 0; w < words; w++) ck_word[w] = this.image_beat(first_beat + w);
 
-      // Check 4: shares of at least 2 columns and 2 rows, aligned, disjoint, inside
+      // Check 4, shares
       shares = 0;
       for (int c = 0; c < LEN_CLASSES; c++) begin
         ck_present[c] = header[207 + 16 * c];
@@ -97,7 +96,7 @@
         shares |= ck_share_mask;
       end
 
-      // Check 4: literal words outside the shares, and rows r and r + 1 in two columns
+      // Check 4, literal words outside the shares
       for (int c = 0; c < LEN_CLASSES; c++) begin
         if (!ck_present[c]) continue;
         rows = 1 << ck_rows_log2[c];
@@ -112,7 +111,7 @@
                 violation = $sformatf("placement check 4: class %0d row %0d literal word %0d in an index column", c, r, s);
             end
 
-          // Check 1 and 2: one word per column for each set one position can read
+          // Checks 1 and 2
           for (int i = 0; i < rd_count; i++)
             for (int j = i + 1; j < rd_count; j++) begin
               if (c == 3 && ck_set_fp[i] != ck_set_fp[j]) continue;
@@ -124,7 +123,7 @@
 
       if (violation != "") return violation;
 
-      // Check 3: read the record runs back and test every pair that can match at one end
+      // Check 3, record runs
       ct_clear();
       for (int b = 0; b < 256; b++) begin
         beat = this.image_beat(1 + b / 4);

@@ -41,9 +41,8 @@
     ct_edge_head[b] = ct_edge_other.size() - 1;
   endfunction
 
-  // Edit distance of the two runs' bytes with a free leading part on either side,
-  // compared from the end and folded. Only the last (shorter + 2) bytes of the longer
-  // can take part in a distance of two or less, so the rest is left out.
+  // Suffix edit distance on folded bytes. Only the last (shorter + 2) bytes of the
+  // longer run can take part in a distance of two or less, so the rest is skipped.
   function automatic int ct_distance(int a, int b);
     int a_len;
     int b_len;
@@ -66,8 +65,7 @@
     return best;
   endfunction
 
-  // Exact run b ends every match of exact run a, compared raw when both are case
-  // sensitive and folded otherwise
+  // Exact run b is a suffix of exact run a
   function automatic bit ct_suffix(int a, int b);
     int x;
     int y;
@@ -84,7 +82,7 @@
     return 1;
   endfunction
 
-  // One-byte run b can end where exact run a ends
+  // One-byte run b on the last byte of exact run a
   function automatic bit ct_byte_ends(int a, int b);
     int last;
     last = ct_at(a, 0);
@@ -92,7 +90,7 @@
     return last == ct_byte[b];
   endfunction
 
-  // Edges between every two runs that can match at one end position
+  // Co-match edges
   function automatic void ct_build_edges();
     int h;
     int m;
@@ -115,7 +113,7 @@
       cm_hash_head[slot] = r;
     end
 
-    // Exact runs and their folded suffixes, then one-byte runs on their last byte
+    // Link exact suffixes and one-byte runs
     for (int r = 0; r < ct_count_runs; r++) begin
       if (ct_kind[r] != RUN_EXACT) continue;
       h = 0;
@@ -139,7 +137,7 @@
         if (cm_byte_run[b] >= 0 && cm_fold[b] == cm_fold[ct_at(r, 0)]) ct_edge(r, cm_byte_run[b]);
     end
 
-    // Approximate runs against every one-byte run, close exact runs and each other
+    // Link approximate runs
     for (int a = 0; a < ct_count_runs; a++) begin
       if (ct_kind[a] != RUN_APPROX) continue;
       for (int r = 0; r < ct_count_runs; r++) begin
@@ -154,7 +152,7 @@
     end
   endfunction
 
-  // Rule store words of a run of records
+  // Rule store words of a record run
   function automatic int record_words_of(int first, int count);
     return count == 0 ? 0 : (first % 2 + count + 1) / 2;
   endfunction

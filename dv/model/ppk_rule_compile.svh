@@ -176,7 +176,7 @@
       return "";
     endfunction
 
-    // One-byte literal l is read when the payload byte is b
+    // One-byte literal on payload byte b
     function bit one_byte_matches(int l, int b);
       int first_byte;
       if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] != 1) return 0;
@@ -185,7 +185,7 @@
       return first_byte == b;
     endfunction
 
-    // Fill the co-match table with the ruleset's record runs
+    // Record runs of the ruleset
     function void fill_runs();
       int id;
       int n;
@@ -215,8 +215,7 @@
       end
     endfunction
 
-    // Order the runs for placement: one-byte and approximate runs first, then by the
-    // number of runs they can match with, most first
+    // Placement order, most constrained first
     function void order_runs(int mode);
       int position;
       int e;
@@ -249,7 +248,7 @@
       end
     endfunction
 
-    // Place every run first fit, on words whose columns no run it can match with uses
+    // First-fit record placement
     function int place_runs_once(int mode);
       int r;
       int n;
@@ -321,7 +320,7 @@
       return {"'", text, "'"};
     endfunction
 
-    // Place the records. Placement takes no key, so a failure here is final.
+    // Place the records once, before the key loop, because placement takes no key
     function string place_records();
       int words;
       int failed;
@@ -344,7 +343,7 @@
         return $sformatf("rule store banks at one position: %0d records cannot take distinct banks in %0d lines",
                          record_count, MAX_RULE_LINES);
 
-      // Write the records of each run in rule order
+      // List the records in rule order
       rule_line_count = (words + STORE_COLUMNS - 1) / STORE_COLUMNS;
       rule_word_count = words < STORE_COLUMNS ? words : STORE_COLUMNS * rule_line_count;
       for (int i = 0; i < 2 * rule_word_count; i++) sc_rec_comp[i] = -1;
@@ -378,11 +377,9 @@
       end
     endfunction
 
-    // Worst events and rule store words over the runs that can match at one end
-    // position. An exact run anchors its exact suffixes, the approximate runs it can
-    // match with and one one-byte run of its last byte. A one-byte run anchors the
-    // approximate runs near one of them. Every approximate run can match with every
-    // one-byte run.
+    // Worst events and rule store words at one end position. An exact run anchors its
+    // suffixes, its approximate runs and one one-byte run. A one-byte run and an
+    // approximate run anchor the approximate runs near one of them.
     function void count_records();
       int e;
       int m;

@@ -34,8 +34,7 @@
       end
     endfunction
 
-    // Buckets 0 to 3 take two bytes and 4 to 7 three by the last folded byte, 8 to 11
-    // four to seven bytes by length, and 12 to 15 the rest by the last folded byte
+    // Prefilter bucket of a literal
     function int bucket_of(int l);
       int n;
       int last;
@@ -147,7 +146,7 @@
         this.put_beat(beat);
       end
 
-      // Lay the index rows and literal bytes out in the literal region
+      // Write the literal region
       for (int w = 0; w < lit_word_count; w++) lw_word[w] = 0;
       for (int c = 0; c < LEN_CLASSES; c++) begin
         if (wk_entries[c] == 0) continue;

@@ -1,6 +1,6 @@
 // Index classes, ties, counts and keys
 
-    // Group the index literals of one class by ix_key, each to its first member
+    // Group literals by ix_key
     function void group_by_key(int len_class);
       int slot;
       int g;
@@ -37,8 +37,7 @@
       return g;
     endfunction
 
-    // Tied literals of one class at a row count: the largest tie class and the largest
-    // pair of tie classes of one family on two rows that differ in bit 0
+    // Largest tie class and adjacent pair
     function void count_ties(int len_class, int rows_log2);
       int other;
       for (int l = 0; l < lt_size; l++)
@@ -69,7 +68,7 @@
       return (lt_len[lt_base + l] + 7) / 8;
     endfunction
 
-    // Classes, rows, tie classes and the counts that no key changes
+    // Classes, rows, ties and key-independent counts
     function string prepare_index();
       int n;
       int forced;
@@ -99,8 +98,7 @@
         multi_byte = 1;
       end
 
-      // Take the fewest rows that hold four entries a row, then double them while a
-      // tie class or an adjacent pair is over its limit
+      // Double rows while a tie limit fails
       for (int c = 0; c < LEN_CLASSES; c++) begin
         if (wk_entries[c] == 0) continue;
         forced = rs_force_rows[index][c];
@@ -125,8 +123,7 @@
         rs_rows_log2[index][c] = n;
       end
 
-      // Count without fingerprint collisions: exact tails, tie classes of class 2 and
-      // equal last eight bytes of class 3
+      // Count without fingerprint collisions
       one_byte = 0;
       for (int b = 0; b < 256; b++) if (sc_byte_run[b] >= 0) one_byte = 1;
       this.count_tails();
@@ -154,7 +151,7 @@
           if ((gp_first[l] + 3) / 4 > long_words) long_words = (gp_first[l] + 3) / 4;
         end
       end
-      // Refuse at once an image whose shares and words cannot fit in 64 lines
+      // Refuse an image too large for 64 lines
       columns = this.fewest_columns();
       if (columns > STORE_COLUMNS)
         return $sformatf("literal store words of an image: %0d above %0d (%0d columns at %0d lines)",
@@ -173,8 +170,7 @@
       return "";
     endfunction
 
-    // Columns of the shares and word ranges at 64 lines, at the fewest rows and with
-    // every word filled
+    // Fewest columns at 64 lines
     function int fewest_columns();
       int granules;
       int columns;
@@ -187,8 +183,7 @@
       return columns;
     endfunction
 
-    // Exact tails of classes 0 and 1 on folded bytes: the most class-1 and class-0
-    // entries one position can pass, and the most class-0 entries alone
+    // Exact tail counts of classes 0 and 1
     function void count_tails();
       int p0;
       for (int i = 0; i < 65536; i++) sc_pair_count[i] = 0;
@@ -216,7 +211,7 @@
       return count;
     endfunction
 
-    // Entries of the read set of a lookup at row r: row r, and row r + 1 when r has more
+    // Read set of a lookup at row r
     function void read_set(int len_class, int row);
       int rows;
       int base;
@@ -233,8 +228,8 @@
       end
     endfunction
 
-    // Home rows and entries of every class under one key. A class whose hash needs a
-    // third row takes more rows, up to two doublings, unless its rows are fixed.
+    // Index rows under one key. A class whose hash needs a third row is doubled up to
+    // twice, unless its rows are fixed.
     function string place_index(bit [31:0] try_key);
       int n;
       int limit;
@@ -295,7 +290,7 @@
       return "";
     endfunction
 
-    // Fingerprint passes at one position under one key
+    // Examined literals under one key
     function string count_examined(bit [31:0] try_key);
       int s2;
       int best;
@@ -314,7 +309,7 @@
         if (ix_class[m] >= 2) ix_fp[m] = fingerprint(ix_last8[m], lt_len[lt_base + m] < FP_BYTES ? lt_len[lt_base + m] : FP_BYTES,
                                                       try_key);
 
-      // Add up the largest fingerprint group of each length in every class-2 read set
+      // Sum class-2 groups over lengths
       s2_most = 0;
       if (wk_entries[2] > 0)
         for (int r = 0; r < (1 << rs_rows_log2[index][2]); r++) begin
@@ -336,7 +331,7 @@
           if (s2 > s2_most) s2_most = s2;
         end
 
-      // Take the largest fingerprint group of every class-3 read set
+      // Take the largest class-3 group
       long_most = 0;
       if (wk_entries[3] > 0)
         for (int r = 0; r < (1 << rs_rows_log2[index][3]); r++) begin
@@ -348,7 +343,7 @@
           end
         end
 
-      // Join each class-1 tail with its class-0 tail and the class-2 rows it can meet
+      // Join class-1 tails with class 0 and 2
       this.count_tails();
       term = pair_most_value + s2_most;
       if (s2_most > term) term = s2_most;
@@ -375,8 +370,7 @@
       return "";
     endfunction
 
-    // Try the header key and then up to 63 more until the index, the counts and the
-    // literal placement all hold
+    // Key loop
     function string try_keys();
       string message;
       bit [31:0] try_key;

@@ -200,8 +200,7 @@ package ppk_rule_pkg;
   int gl_pick[4];
   int gl_words[32];
 
-  // Record runs that can match at one end position, as a table that both the
-  // builder and the placement check fill
+  // Co-match table, filled by the builder and by the placement check
   int ct_count_runs;
   int ct_kind[MAX_RUNS];
   int ct_off[MAX_RUNS];
@@ -447,7 +446,7 @@ package ppk_rule_pkg;
     endcase
   endfunction
 
-  // Keyed byte s_j of the folded byte j back from the position
+  // Keyed byte j back
   function automatic bit [7:0] mix_byte(bit [7:0] value, int back, bit [31:0] key);
     bit [7:0] keyed;
     keyed = value ^ key[8 * (back % 4) +: 8] ^ (back >= 4 ? 8'h9E : 8'h00);
@@ -458,7 +457,7 @@ package ppk_rule_pkg;
     return {value[6:0], 1'b0} ^ (value[7] ? 8'h1D : 8'h00);
   endfunction
 
-  // Term {s, a s, a^2 s} of one keyed byte, a = 2^back in GF(2^8)
+  // Fingerprint term {s, a s, a^2 s}, a = 2^back
   function automatic bit [23:0] fp_term(bit [7:0] mixed, int back);
     bit [7:0] once;
     bit [7:0] twice;
@@ -507,7 +506,7 @@ package ppk_rule_pkg;
     return int'(index_hash(class_value(len_class, last8, key), len_class, key)) & ((1 << rows_log2) - 1);
   endfunction
 
-  // Row term of keyed byte j back (4 to 7) placed at its value byte
+  // Row term of keyed byte 4 to 7 back
   function automatic int tie_term(int value, int back, int key_byte, int rows_log2);
     bit [7:0] keyed;
     bit [7:0] mixed;
@@ -543,9 +542,9 @@ package ppk_rule_pkg;
     tie_ready[rows_log2] = 1;
   endfunction
 
-  // Literals of one class are tied, their rows equal under every key, exactly when their
-  // tie identities are equal. Bits [11:0] are the row offset that no key changes, the
-  // bits above name the family whose rows all move together with the key.
+  // Two literals of one class are tied exactly when their identities are equal. Bits
+  // [11:0] hold the row offset that no key changes, and the bits above name the family
+  // whose rows the key moves together.
   function automatic bit [63:0] tie_id(int len_class, bit [63:0] last8, int rows_log2);
     bit [63:0] id;
     int offset;

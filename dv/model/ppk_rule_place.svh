@@ -1,6 +1,6 @@
 // Literal region placement
 
-    // Start a word run, its literals back to back by granules, longest first
+    // New word run
     function int new_word_run(int len_class, int row);
       int run;
       run = wr_count;
@@ -41,9 +41,7 @@
       wr_degree[b]++;
     endfunction
 
-    // Word runs of classes 2 and 3 and the pairs that one position can read together:
-    // a class-2 run with every run of a read set it meets, a class-3 run with every
-    // run whose literal shares a fingerprint with one of its own in a read set
+    // Word runs and their conflicts
     function void form_word_runs();
       int l;
       int run;
@@ -98,7 +96,7 @@
       end
     endfunction
 
-    // Stream word s of a class's word range at lines of width columns
+    // Conflicting run on one column
     function bit stream_clash(int run, int first, int last, int width);
       int other;
       int other_first;
@@ -117,9 +115,8 @@
       return clash;
     endfunction
 
-    // Pack one class's runs along its word range line by line. A run stays within one
-    // line so that its words are consecutive region words. Returns 0, 1 when the range
-    // overflows, or 2 when a run cannot take distinct banks.
+    // Pack one class's word range. A run stays within one line, so that its words are
+    // consecutive region words. Returns 0, 1 on overflow or 2 on a bank conflict.
     function int pack_class(int len_class, int width, int lines, int mode);
       int g;
       int run;
@@ -167,14 +164,12 @@
           end
     endfunction
 
-    // Region word of stream word s of a range starting at column first
+    // Region word of stream word s
     function int range_word(int s, int first, int width);
       return (s / width) * STORE_COLUMNS + first + s % width;
     endfunction
 
-    // Literal store words one position can read: the worst pick of one fingerprint
-    // group per length in a class-2 read set, and the worst fingerprint group of a
-    // class-3 read set
+    // Worst literal store words at one position
     function int count_lit_words();
       int most2;
       int most3;
@@ -222,8 +217,7 @@
       return most2 + most3;
     endfunction
 
-    // Distinct words of every read-set literal that shares a length and fingerprint
-    // with one of the picks
+    // Distinct words of the picked groups
     function int words_of_picks(int picks);
       int count;
       int l;
@@ -250,7 +244,7 @@
       return count;
     endfunction
 
-    // Literal granules of every run from its stream granule
+    // Literal granules
     function void set_granules(int width2, int width3, int first2, int first3);
       int g;
       int l;
@@ -269,7 +263,7 @@
       end
     endfunction
 
-    // Index shares of the present classes at a line count, largest first and aligned
+    // Index shares, largest first
     function int lay_shares(int lines);
       int lines_log2;
       int b;
@@ -296,8 +290,7 @@
       return total;
     endfunction
 
-    // Literal region under one key: the fewest lines whose shares and word ranges fit
-    // in 64 columns, packed in up to three orders and widened into spare columns
+    // Literal region under one key
     function string place_words(bit [31:0] try_key);
       int granules2;
       int granules3;
@@ -324,7 +317,7 @@
         if (wr_class[run] == 2) granules2 += wr_granules[run];
         else granules3 += wr_granules[run];
 
-      // Take the widest set of runs that one read set meets
+      // Size the widest read set
       set2 = 0;
       set3 = 0;
       for (int c = 2; c < LEN_CLASSES; c++) begin

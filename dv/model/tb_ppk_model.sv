@@ -123,6 +123,7 @@ module tb;
     message = set.build();
     check(message.len() >= limit.len() && message.substr(0, limit.len() - 1) == limit, name,
           $sformatf("build returned '%s'", message));
+    $display("  %s: %s", name, message);
   endtask
 
   // Literal of raw bytes
