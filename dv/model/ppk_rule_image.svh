@@ -48,8 +48,12 @@
 
     function void put_beat(bit [255:0] beat);
       ppk_bytes data;
+      int first;
       data = image;
-      for (int i = 0; i < 32; i++) data.push(beat[8 * i +: 8]);
+      data.reserve(data.length + 32);
+      first = data.base + data.length;
+      for (int i = 0; i < 32; i++) ppk_byte_arena[first + i] = beat[8 * i +: 8];
+      data.length += 32;
     endfunction
 
     function bit [63:0] entry_of(int l, bit more);

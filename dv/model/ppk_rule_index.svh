@@ -248,7 +248,7 @@
           for (int r = 0; r < rows; r++) rw_fill[base + r] = 0;
           for (int l = 0; l < lt_size; l++)
             if (ix_class[l] == c) begin
-              ix_home[l] = class_row(c, ix_last8[l], try_key, n);
+              ix_home[l] = class_row_fast(c, ix_last8[l], try_key, n);
               rw_fill[base + ix_home[l]]++;
             end
           ok = 1;
@@ -306,7 +306,7 @@
       int l;
 
       for (int m = 0; m < lt_size; m++)
-        if (ix_class[m] >= 2) ix_fp[m] = fingerprint(ix_last8[m], lt_len[lt_base + m] < FP_BYTES ? lt_len[lt_base + m] : FP_BYTES,
+        if (ix_class[m] >= 2) ix_fp[m] = fingerprint_fast(ix_last8[m], lt_len[lt_base + m] < FP_BYTES ? lt_len[lt_base + m] : FP_BYTES,
                                                       try_key);
 
       // Sum class-2 groups over lengths

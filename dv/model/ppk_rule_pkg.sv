@@ -225,6 +225,12 @@ package ppk_rule_pkg;
   int cm_dp[70 * 70];
   bit cm_slot_used[MAX_RECORDS];
 
+  // Keyed bytes and fingerprint terms of the last key asked for
+  bit [31:0] kt_key;
+  bit kt_ready = 0;
+  bit [7:0] kt_mix[8 * 256];
+  bit [23:0] kt_term[8 * 256];
+
   // Byte groups of the class-3 tie test, per rows log2 and byte 4 to 7 back
   bit tie_ready[MAX_ROWS_LOG2 + 1];
   int tie_group[(MAX_ROWS_LOG2 + 1) * 4 * 256];
@@ -506,6 +512,35 @@ package ppk_rule_pkg;
     return int'(index_hash(class_value(len_class, last8, key), len_class, key)) & ((1 << rows_log2) - 1);
   endfunction
 
+  // Table the keyed bytes and terms of one key, which the builder asks for many times
+  function automatic void key_tables(bit [31:0] key);
+    if (kt_ready && kt_key == key) return;
+    for (int j = 0; j < 8; j++)
+      for (int v = 0; v < 256; v++) begin
+        kt_mix[256 * j + v] = mix_byte(v, j, key);
+        kt_term[256 * j + v] = fp_term(kt_mix[256 * j + v], j);
+      end
+    kt_key = key;
+    kt_ready = 1;
+  endfunction
+
+  function automatic bit [23:0] fingerprint_fast(bit [63:0] last8, int count, bit [31:0] key);
+    bit [23:0] terms;
+    key_tables(key);
+    terms = 0;
+    for (int j = 0; j < count; j++) terms ^= kt_term[256 * j + last8[8 * j +: 8]];
+    return fp_finish(terms, count, key);
+  endfunction
+
+  function automatic int class_row_fast(int len_class, bit [63:0] last8, bit [31:0] key, int rows_log2);
+    bit [31:0] value;
+    if (len_class < 3) return class_row(len_class, last8, key, rows_log2);
+    key_tables(key);
+    for (int j = 4; j < 8; j++) value[8 * (j - 4) +: 8] = kt_mix[256 * j + last8[8 * j +: 8]];
+    value = long_value(last8[31:0], value);
+    return int'(index_hash(value, 3, key)) & ((1 << rows_log2) - 1);
+  endfunction
+
   // Row term of keyed byte 4 to 7 back
   function automatic int tie_term(int value, int back, int key_byte, int rows_log2);
     bit [7:0] keyed;
@@ -751,8 +786,10 @@ package ppk_rule_pkg;
     function bit [255:0] image_beat(int beat);
       bit [255:0] data;
       ppk_bytes bytes;
+      int first;
       bytes = image;
-      for (int i = 0; i < 32; i++) data[8 * i +: 8] = bytes.get(32 * beat + i);
+      first = bytes.base + 32 * beat;
+      for (int i = 0; i < 32; i++) data[8 * i +: 8] = ppk_byte_arena[first + i];
       return data;
     endfunction
 
