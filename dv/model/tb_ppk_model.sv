@@ -484,6 +484,48 @@ module tb;
           "placement check finds overlapping shares", message);
   endtask
 
+  // Build random small rulesets and check every accepted image's placement
+  task automatic random_placements();
+    ppk_ruleset set;
+    ppk_rule r;
+    ppk_component c;
+    string text;
+    string message;
+    int accepted;
+    int violations;
+    string first_violation;
+    accepted = 0;
+    violations = 0;
+    first_violation = "";
+    void'($urandom(91));
+    for (int trial = 0; trial < 60; trial++) begin
+      set = new($urandom);
+      for (int id = 0; id < 10 + $urandom_range(50); id++) begin
+        r = new(id);
+        for (int k = 0; k < 1 + $urandom_range(2); k++) begin
+          text = "";
+          for (int j = 0; j < ($urandom_range(9) == 0 ? 1 : 2 + $urandom_range(12)); j++)
+            text = $sformatf("%s%c", text, 8'h61 + $urandom_range(trial % 3 == 0 ? 3 : 12));
+          if (k > 0 && $urandom_range(15) == 0 && text.len() >= 4) c = new(LIT_APPROX, text, 0, 8);
+          else c = new($urandom_range(3) == 0 ? LIT_NOCASE : LIT_EXACT, text, 0, k == 0 ? 0 : 8);
+          r.add(c);
+        end
+        set.add(r);
+      end
+      message = set.build();
+      if (message != "") continue;
+      accepted++;
+      message = set.check_placement();
+      if (message != "") begin
+        violations++;
+        if (first_violation == "") first_violation = message;
+      end
+    end
+    check(accepted >= 10 && violations == 0, "random rulesets pass the placement check",
+          $sformatf("%0d accepted, %0d violations, first '%s'", accepted, violations, first_violation));
+    $display("  random rulesets: %0d of 60 accepted", accepted);
+  endtask
+
   task automatic index_acceptance();
     ppk_ruleset set;
     ppk_rule r;
@@ -1111,6 +1153,7 @@ module tb;
     index_acceptance();
     index_refusal();
     placement_faults();
+    random_placements();
 
     // Decode a built image back
     $display("-- image format");
