@@ -60,9 +60,9 @@ module ppk_verify
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Bank activity is read by the bound checker only
-  logic [STORE_BANKS-1:0][      LIT_PORTS-1:0]                  lit_bank_grant;
+  logic [STORE_BANKS-1:0][          LANES-1:0]                  lit_bank_grant;
   logic [STORE_BANKS-1:0]                                       lit_bank_write;
-  logic [STORE_BANKS-1:0][     RULE_PORTS-1:0]                  rule_bank_grant;
+  logic [STORE_BANKS-1:0][          LANES-1:0]                  rule_bank_grant;
   logic [STORE_BANKS-1:0]                                       rule_bank_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
