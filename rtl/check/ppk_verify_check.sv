@@ -283,6 +283,8 @@ module ppk_verify_check
 `endif
 
   // Take literals to the compare in position order within each job
+  // A new job of the last tag starts the order again, as for the events, since its earlier
+  // job has left the lane by then.
   logic                   pick_seen_q;
   ppk_verify_head_t       pick_last_q;
   ppk_verify_head_t       pick_newest;
@@ -293,6 +295,8 @@ module ppk_verify_check
     if (!rst_n) begin
       pick_seen_q <= 1'b0;
       pick_last_q <= '0;
+    end else if (cand_new_job && (cand.tag == pick_last_q.tag)) begin
+      pick_seen_q <= 1'b0;
     end else if (pair_push) begin
       pick_seen_q <= 1'b1;
       pick_last_q <= pick_newest;
