@@ -556,10 +556,11 @@ module ppk_rsm_load
           end else if (table_write) begin
             table_offset_q <= table_offset_q + 1'b1;
             table_addr_q   <= table_addr_q + 1'b1;
+            // Go straight to the rule words when the image has no literal words
             if (table_offset_q == OFFSET_W'(TABLE_WORDS - 1)) begin
-              store_rule_q <= 1'b0;
+              store_rule_q <= (header_q.lit_words == '0);
               store_offset_q <= '0;
-              store_left_q <= header_q.lit_words;
+              store_left_q <= (header_q.lit_words == '0) ? header_q.rule_words : header_q.lit_words;
               phase_q <= PHASE_STORE;
             end
           end

@@ -674,6 +674,25 @@ module tb_ppk_rsm;
     check(layout_matches(6, 32'h5EED0006, 1000, 3001, layout), "slot 6 layout");
     fill_and_check(1, 6, 1'b0, 6, 0);
 
+    $display("image without literal words");
+    layout = '0;
+    header = image_header(32'h5EED0007, 2, 0, 4, layout);
+    write_image(2400, 7, header, 1 + 192 + 4 + 4);
+    first_log = store_count;
+    command(7, SLOT_CMD_LOAD, MEM_BASE + 64'd2400 * WORD_BYTES, image_bytes(2, 0, 4), region(0, 0),
+            region(3100, 4));
+    wait_settled(7);
+    check(
+        (rsm_all_slot_status[7].state == SLOT_ACTIVE) && (rsm_all_slot_status[7].error == LOAD_OK),
+        $sformatf(
+        "image of one-byte and approximate literals only loaded (state %0d error %0d)",
+        rsm_all_slot_status[7].state,
+        rsm_all_slot_status[7].error
+        ));
+    check(store_count - first_log == 4, "slot 7 sent 4 store words");
+    check_stores(first_log, 7, 2, 0, 0, 3100, 4);
+    check(layout_matches(7, 32'h5EED0007, 0, 3100, layout), "slot 7 layout");
+
     repeat (10) @(negedge clk);
     check(rsm_csr_idle, "idle at the end");
     $display("%0d passed, %0d failed", passed, failed);
