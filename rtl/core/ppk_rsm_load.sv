@@ -58,7 +58,8 @@ module ppk_rsm_load
 
   localparam int unsigned BURST_BEATS = 8;
   localparam int unsigned TABLE_FIXED = IMG_DECODE_BEATS + IMG_PREFILTER_BEATS;
-  localparam int unsigned IMAGE_MIN_BEATS = 1 + TABLE_FIXED + 2;
+  // The shortest image has one rule word and no literal words
+  localparam int unsigned IMAGE_MIN_BEATS = 1 + TABLE_FIXED + 1;
   localparam int unsigned IMAGE_MAX_BEATS = 1 + TABLE_WORDS + LIT_STORE_WORDS + RULE_STORE_WORDS;
   localparam int unsigned BEATS_W = $clog2(IMAGE_MAX_BEATS + 1);
   localparam int unsigned BUFFER_W = $clog2(BUFFER_BEATS);

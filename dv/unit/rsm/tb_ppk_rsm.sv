@@ -692,6 +692,20 @@ module tb_ppk_rsm;
     check(store_count - first_log == 4, "slot 7 sent 4 store words");
     check_stores(first_log, 7, 2, 0, 0, 3100, 4);
     check(layout_matches(7, 32'h5EED0007, 0, 3100, layout), "slot 7 layout");
+    header = image_header(32'h5EED0008, 0, 0, 1, layout);
+    write_image(2500, 8, header, 1 + 192 + 1);
+    first_log = store_count;
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd2500 * WORD_BYTES, image_bytes(0, 0, 1), region(0, 0),
+            region(3110, 1));
+    wait_settled(2);
+    check(
+        (rsm_all_slot_status[2].state == SLOT_ACTIVE) && (rsm_all_slot_status[2].error == LOAD_OK),
+        $sformatf(
+        "shortest image, one rule word, loaded (state %0d error %0d)",
+        rsm_all_slot_status[2].state,
+        rsm_all_slot_status[2].error
+        ));
+    check_stores(first_log, 8, 0, 0, 0, 3110, 1);
 
     repeat (10) @(negedge clk);
     check(rsm_csr_idle, "idle at the end");
