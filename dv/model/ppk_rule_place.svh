@@ -376,10 +376,13 @@
               if (status2 == 2 || status3 == 2)
                 message = $sformatf("literal store banks at one position: the read sets of class %0d cannot take distinct banks",
                                     status2 == 2 ? 2 : 3);
-              if (spare == 0) trying = 0;
-              else if (status2 != 0) width2++;
-              else width3++;
-              spare--;
+              if (spare <= 0) begin
+                trying = 0;
+              end else begin
+                if (status2 != 0) width2++;
+                else width3++;
+                spare--;
+              end
             end
           end
         end

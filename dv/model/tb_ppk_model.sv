@@ -493,21 +493,29 @@ module tb;
     string message;
     int accepted;
     int violations;
+    int rules;
+    int parts;
+    int length;
+    int seed;
     string first_violation;
     accepted = 0;
     violations = 0;
     first_violation = "";
-    void'($urandom(91));
+    seed = 91;
+    void'($urandom(seed));
     for (int trial = 0; trial < 60; trial++) begin
       set = new($urandom);
-      for (int id = 0; id < 10 + $urandom_range(50); id++) begin
+      rules = 10 + $urandom_range(50);
+      for (int id = 0; id < rules; id++) begin
         r = new(id);
-        for (int k = 0; k < 1 + $urandom_range(2); k++) begin
+        parts = 1 + $urandom_range(2);
+        for (int k = 0; k < parts; k++) begin
           text = "";
-          for (int j = 0; j < ($urandom_range(9) == 0 ? 1 : 2 + $urandom_range(12)); j++)
-            text = $sformatf("%s%c", text, 8'h61 + $urandom_range(trial % 3 == 0 ? 3 : 12));
-          if (k > 0 && $urandom_range(15) == 0 && text.len() >= 4) c = new(LIT_APPROX, text, 0, 8);
-          else c = new($urandom_range(3) == 0 ? LIT_NOCASE : LIT_EXACT, text, 0, k == 0 ? 0 : 8);
+          length = $urandom_range(9) == 0 ? 1 : 2 + $urandom_range(12);
+          for (int j = 0; j < length; j++) text = $sformatf("%s%c", text, 8'h61 + $urandom_range(trial % 3 == 0 ? 3 : 12));
+          if (k > 0 && $urandom_range(15) == 0 && length >= 4) c = new(LIT_APPROX, text, 0, 8);
+          else if ($urandom_range(3) == 0) c = new(LIT_NOCASE, text, 0, k == 0 ? 0 : 8);
+          else c = new(LIT_EXACT, text, 0, k == 0 ? 0 : 8);
           r.add(c);
         end
         set.add(r);
