@@ -3,31 +3,37 @@
 UNIT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 UNIT_BUILD ?= $(BUILD)/test/unit
 
-# Name, fragment and target of every unit run
+# Name, fragment and target of every unit run, longest first
 UNIT_RUNS := \
+  ctx_icarus:ctx:ctx-icarus \
+  track_icarus:track:icarus \
+  verify_verilator:verify:verify-verilator \
+  verify_icarus:verify:verify-icarus \
+  lane_icarus:lane:sim-icarus \
+  track_verilator:track:verilator \
+  approx_icarus:approx:approx-icarus \
+  lane_verilator:lane:sim-verilator \
+  approx_verilator:approx:approx-verilator \
+  model_verilator:model:model-test-verilator \
   dispatch_verilator:dispatch:dispatch-unit-verilator \
-  dispatch_icarus:dispatch:dispatch-unit-icarus \
+  ctx_verilator:ctx:ctx-verilator \
   rsm_verilator:rsm:verilator \
+  model_icarus:model:model-test-icarus \
+  dispatch_icarus:dispatch:dispatch-unit-icarus \
   rsm_icarus:rsm:icarus \
   ram_icarus:ram:icarus \
   ram_macros_icarus:ram:icarus-macros \
-  ctx_verilator:ctx:ctx-verilator \
-  ctx_icarus:ctx:ctx-icarus \
-  verify_verilator:verify:verify-verilator \
-  verify_icarus:verify:verify-icarus \
-  approx_verilator:approx:approx-verilator \
-  approx_icarus:approx:approx-icarus \
-  approx_team:approx:approx-sim \
+  store_verilator:store:store-verilator \
+  store_icarus:store:store-icarus \
+  verify_read_verilator:verify_read:verify-read-verilator \
+  verify_read_icarus:verify_read:verify-read-icarus \
+  track_team:track:team \
   verify_team:verify:verify-sim \
   lane_team:lane:sim-team \
+  approx_team:approx:approx-sim \
   model_team:model:model-test-sim \
-  track_verilator:track:verilator \
-  track_icarus:track:icarus \
-  track_team:track:team \
-  lane_verilator:lane:sim-verilator \
-  lane_icarus:lane:sim-icarus \
-  model_verilator:model:model-test-verilator \
-  model_icarus:model:model-test-icarus
+  store_team:store:store-sim \
+  verify_read_team:verify_read:verify-read-team
 
 # Known issues of the unit runs, each with its reason
 UNIT_KNOWN_ISSUES :=
@@ -41,8 +47,10 @@ unit: $(UNIT_RESULTS)
 
 # Run one fragment target and keep its verdict. A run passes only with its closing count or
 # PASS line in the log, because some fragments pipe the simulator into tee and so lose its
-# exit status when it dies early. Verilator's C++ is compiled at -O1, as for the full
-# model, because a unit build takes minutes at the default optimization and its run seconds.
+# exit status when it dies early. Verilator's C++ is compiled at -O0, as for the full
+# model, because a unit build took up to 17 minutes at -O1 and its run takes seconds. The
+# fragments also keep loops of more than four passes rolled, which left the verifier's model
+# a third smaller.
 $(UNIT_BUILD)/%.result:
 	@mkdir -p $(UNIT_BUILD)/$*
 	@run="$(filter $*:%,$(UNIT_RUNS))"; unit=$$(echo $$run | cut -d: -f2); target=$$(echo $$run | cut -d: -f3); \
@@ -52,7 +60,7 @@ $(UNIT_BUILD)/%.result:
 	case $* in *_verilator) coverage='$(UNIT_COVERAGE)';; *) coverage=;; esac; \
 	if cd $(UNIT_BUILD)/$* && rm -f coverage.dat && $(MAKE) --no-print-directory -f $$fragment $$target \
 	     BUILD=$(UNIT_BUILD)/$* MODEL_BUILD=$(UNIT_BUILD)/$* SEED=$(SEED) DISPATCH_SEED=$(SEED) \
-	     VERILATOR_COVERAGE="$$coverage" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 > run.log 2>&1 \
+	     VERILATOR_COVERAGE="$$coverage" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 > run.log 2>&1 \
 	   && ! grep -qE '^(ERROR|FAIL)|%Error' run.log \
 	   && ! grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | grep -qv ' 0 failed' \
 	   && grep -qE '^([0-9]+ passed, 0 failed|PASS)[[:space:]]*$$' run.log; then \

@@ -15,24 +15,45 @@ bind ppk_verify_lane ppk_verify_check u_verify_check (
     .confirmed      (confirmed),
     .confirm_new    (confirm_new_q),
     .confirm_pending(confirm_pending_q),
-    .confirm        (verify_csr_confirm)
+    .confirm        (verify_csr_confirm),
+    .index_push     (s4_valid_q && index_in_ready),
+    .index_req_valid(s4_req_valid_q),
+    .index_req_bank (s4_req_bank_q),
+    .walk_push      (walk_valid && walk_ready),
+    .walk_item      (walk_item),
+    .fetch_push     (fetch_valid && fetch_ready),
+    .fetch_item     (fetch_item),
+    .fetch_req_valid(fetch_req_valid),
+    .fetch_req_bank (fetch_req_bank),
+    .pair_push      (pair_valid && compare_load),
+    .pair_present   (pair_present),
+    .pair_pick      (pair_pick),
+    .fanout_push    (compare_valid_q && (forward != '0) && fanout_in_ready),
+    .fanout_present (forward),
+    .fanout_has_records(has_records),
+    .fanout_rule_base(fanout_rule_base),
+    .fanout_rec     (fanout_rec),
+    .fanout_cnt     (fanout_cnt)
 );
 
 bind ppk_store_xbar ppk_store_check #(
-    .PORTS (PORTS),
-    .BANKS (BANKS),
-    .ADDR_W(ADDR_W)
+    .LANES     (LANES),
+    .LANE_PORTS(LANE_PORTS),
+    .BANKS     (BANKS),
+    .ADDR_W    (ADDR_W)
 ) u_store_check (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .port_req_valid (port_req_valid),
-    .port_req_addr  (port_req_addr),
-    .port_req_bank  (port_req_bank),
-    .port_req_grant (port_req_grant),
-    .write_valid    (write_valid),
-    .write_ready    (write_ready),
-    .bank_port_grant(bank_port_grant),
-    .bank_write     (bank_write)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_req_valid  (port_req_valid),
+    .port_req_addr   (port_req_addr),
+    .port_req_bank   (port_req_bank),
+    .port_req_grant  (port_req_grant),
+    .port_req_present(port_req_present),
+    .write_valid     (write_valid),
+    .write_ready     (write_ready),
+    .bank_lane_grant (bank_lane_grant),
+    .bank_lane_winner(bank_lane_winner),
+    .bank_write      (bank_write)
 );
 
 bind ppk_approx ppk_approx_check u_approx_check (
@@ -71,13 +92,28 @@ bind ppk_verify_read ppk_handshake_check #(
 );
 
 bind ppk_verify_read ppk_verify_read_check #(
-    .ENTRIES(ENTRIES)
-) u_pointer_check (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .push (push),
-    .pop  (pop),
-    .head (head_q),
-    .tail (tail_q),
-    .count(count_q)
+    .ENTRIES(ENTRIES),
+    .PORTS  (PORTS),
+    .REQS   (REQS),
+    .META_W (META_W)
+) u_read_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push        (push),
+    .pop         (pop),
+    .head        (head_q),
+    .tail        (tail_q),
+    .count       (count_q),
+    .in_meta     (in_meta),
+    .in_req_valid(in_req_valid),
+    .in_req_bank (in_req_bank),
+    .out_meta    (out_meta),
+    .port_busy   (port_busy),
+    .port_bank   (port_bank_q),
+    .read_ptr    (read_ptr_q),
+    .write_ptr   (write_ptr_q),
+    .port_grant  (port_req_grant),
+    .return_valid(tag_second_valid_q),
+    .return_entry(return_entry),
+    .return_req  (return_req)
 );
