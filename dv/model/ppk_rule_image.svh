@@ -110,7 +110,7 @@
         if (wk_entries[c] == 0) continue;
         beat[192 + 16 * c +: 4] = rs_rows_log2[index][c];
         beat[196 + 16 * c +: 3] = rs_columns_log2[index][c];
-        beat[199 + 16 * c +: 6] = rs_first_column[index][c];
+        beat[199 + 16 * c +: 6] = fault_share_column >= 0 ? fault_share_column : rs_first_column[index][c];
         beat[207 + 16 * c] = 1'b1;
       end
       this.put_beat(beat);

@@ -625,6 +625,10 @@ package ppk_rule_pkg;
     int max_span;
     bit has_counter;
 
+    // Header column of every class's share when set, which breaks the image for the
+    // placement check's own test
+    int fault_share_column;
+
     // Worst counts at one position of the last build
     int examined_most;
     int items_most;
@@ -650,6 +654,7 @@ package ppk_rule_pkg;
       rule_head = -1;
       rule_tail = -1;
       rule_count = 0;
+      fault_share_column = -1;
       index = rs_allocated;
       if (rs_allocated >= MAX_RULESETS) $fatal(1, "ppk_ruleset: more than %0d rulesets", MAX_RULESETS);
       rs_allocated++;
@@ -857,7 +862,7 @@ package ppk_rule_pkg;
       if (message != "") return message;
       this.build_prefilter();
       this.write_image();
-      return "";
+      return this.check_placement();
     endfunction
 
     `include "ppk_rule_compile.svh"
