@@ -187,11 +187,32 @@ module tb;
     end
   endfunction
 
-  // Expect build() to accept and the placement check to pass
+  // Path n of 9 to 40 bytes ending in .php, distinct from every other path in its last eight bytes
+  function automatic string php_path(int n);
+    string path;
+    int length;
+    path = "/wp-content/plugins/upload/shell/admin/cache/tmp/";
+    length = 9 + n % 32;
+    return {path.substr(path.len() - (length - 8), path.len() - 1), $sformatf("-%03d.php", n)};
+  endfunction
+
+  function automatic ppk_ruleset php_set(bit with_paths, bit with_names, bit with_uris);
+    ppk_ruleset set;
+    string names[8];
+    string uris[3];
+    names = '{".php", "x.php", "up.php", "sh.php", "c99.php", "r57.php", "wso.php", "cmd.php"};
+    uris = '{"/admin/index.php", "/wp-admin/index.php", "/phpmyadmin/index.php"};
+    set = new();
+    if (with_paths) for (int n = 0; n < 256; n++) add_text(set, n, php_path(n));
+    if (with_names) for (int i = 0; i < 8; i++) add_text(set, 300 + i, names[i]);
+    if (with_uris) for (int i = 0; i < 3; i++) add_text(set, 320 + i, uris[i]);
+    return set;
+  endfunction
+
+  // Expect build() to accept, its placement check included
   task automatic accept(string name, ppk_ruleset set);
     string message;
     message = set.build();
-    if (message == "") message = set.check_placement();
     check(message == "", name, message);
     $display("  %s: %0d literal words in %0d lines, %0d rule words in %0d lines, key %h, worst %0d examined, %0d words",
              name, set.lit_words(), set.lit_lines(), set.rule_words(), set.rule_lines(), set.key_used(),
@@ -482,7 +503,27 @@ module tb;
     message = set.check_placement();
     check(message.len() > 19 && message.substr(0, 18) == "placement check 4: ",
           "placement check finds overlapping shares", message);
+
+    // Expect build() to fail when its image puts both shares on column 0
+    set = new();
+    add_text(set, 0, ".php");
+    add_text(set, 1, "index.php");
+    message = set.build();
+    check(message == "" && set.class_present(2) && set.class_present(3), "build of .php and index.php", message);
+    set.fault_share_column = 0;
+    message = set.build();
+    check(message.len() > 19 && message.substr(0, 18) == "placement check 4: ",
+          "build fails on its placement check", message);
+    $display("  build of a broken image: %s", message);
   endtask
+
+  // Placement check failures, as against refusals of the ruleset
+  function automatic bit is_violation(string message);
+    for (int i = 0; i + 7 <= message.len(); i++)
+      if (message.substr(i, i + 6) == "neither") return 1;
+    if (message.len() >= 12 && message.substr(0, 11) == "image header") return 1;
+    return message.len() >= 15 && message.substr(0, 14) == "placement check";
+  endfunction
 
   // Build random small rulesets and check every accepted image's placement
   task automatic random_placements();
@@ -521,12 +562,11 @@ module tb;
         set.add(r);
       end
       message = set.build();
-      if (message != "") continue;
-      accepted++;
-      message = set.check_placement();
-      if (message != "") begin
+      if (is_violation(message)) begin
         violations++;
         if (first_violation == "") first_violation = message;
+      end else if (message == "") begin
+        accepted++;
       end
     end
     check(accepted >= 10 && violations == 0, "random rulesets pass the placement check",
@@ -545,36 +585,33 @@ module tb;
     bit [255:0] beat;
     bit ok;
 
-    // Take 256 literals ending in .php, 9 to 40 bytes, with distinct last eight bytes
-    set = new();
-    for (int i = 0; i < 256; i++) begin
-      text = $sformatf("%s%c%cqz.php", repeat_byte("w", 1 + i % 32), 8'h61 + i / 16, 8'h61 + i % 16);
-      add_text(set, i, text);
+    // Take 256 paths ending in .php, 9 to 40 bytes, with distinct last eight bytes
+    set = php_set(1, 0, 0);
+    accept("256 paths ending in .php", set);
+    ok = 1;
+    for (int n = 0; n < 256; n++) begin
+      text = php_path(n);
+      if (text.len() != 9 + n % 32) ok = 0;
     end
-    accept("256 literals ending in .php", set);
+    check(ok, "paths of 9 to 40 bytes");
 
-    // Take three URI literals sharing their last eight bytes, 8 granules in 2 words
-    set = new();
-    add_text(set, 0, "/admin/login.php");
-    add_text(set, 1, "/wp-admin/login.php");
-    add_text(set, 2, "/user/admin/login.php");
+    // Take the three URIs, one fingerprint over 8 granules in 2 words
+    set = php_set(0, 0, 1);
     accept("three URI literals", set);
-    check(set.lit_words_most == 2 && set.examined_most == 3, "three URI literals read 2 words",
+    check(set.lit_words_most == 2 && set.examined_most == 3, "three URI literals pass 3 and read 2 words",
           $sformatf("%0d words, %0d examined", set.lit_words_most, set.examined_most));
 
     // Take eight tied .php names, four lengths in 2 words
-    set = new();
-    add_text(set, 0, ".php");
-    add_text(set, 1, "x.php");
-    add_text(set, 2, "up.php");
-    add_text(set, 3, "sh.php");
-    add_text(set, 4, "c99.php");
-    add_text(set, 5, "r57.php");
-    add_text(set, 6, "wso.php");
-    add_text(set, 7, "cmd.php");
+    set = php_set(0, 1, 0);
     accept("eight tied .php names", set);
     check(set.examined_most == 4 && set.lit_words_most == 2, "eight .php names pass 4 and read 2 words",
           $sformatf("%0d examined, %0d words", set.examined_most, set.lit_words_most));
+
+    // Take the paths with the names and the paths with the URIs, as the two slots of php_ruleset
+    set = php_set(1, 1, 0);
+    accept("256 paths and the eight names", set);
+    set = php_set(1, 0, 1);
+    accept("256 paths and the three URIs", set);
 
     // Take the ten padding literals, pairwise untied at 2^2 to 2^11 rows
     set = new();
@@ -598,7 +635,7 @@ module tb;
     for (int i = 0; i < 4096; i++) begin
       r = new(i);
       r.add(bytes_literal(spread_bytes(2 * i)));
-      r.add(bytes_literal(spread_bytes(2 * i + 1), 16));
+      r.add(bytes_literal(spread_bytes(2 * i + 1), 400));
       set.add(r);
     end
     accept("perf_scan mix at 8,192 literals", set);
@@ -668,10 +705,18 @@ module tb;
     int position;
     bit [63:0] last8;
 
-    // Refuse seven literals that share their last eight bytes
+    // Take six literals that share their last eight bytes and refuse seven
+    set = new();
+    for (int i = 0; i < 6; i++) add_text(set, i, $sformatf("%c12345678", 8'h61 + i));
+    accept("six literals examined", set);
+    check(set.examined_most == 6, "six literals examined at one position", $sformatf("%0d", set.examined_most));
     set = new();
     for (int i = 0; i < 7; i++) add_text(set, i, $sformatf("%c12345678", 8'h61 + i));
     refuse("seven literals examined", set, "literals examined at one position: 7 above 6");
+
+    // Refuse the whole .php ruleset: 4 names and 3 URIs can be examined at ndex.php
+    set = php_set(1, 1, 1);
+    refuse("paths, names and URIs together", set, "literals examined at one position: 7 above 6");
 
     // Refuse four verifier items: a candidate, a one-byte literal and two close approximate ones
     set = new();
@@ -748,6 +793,25 @@ module tb;
     add_text(set, 14, "xyz/php");
     add_text(set, 15, "qrs/php");
     refuse("8 .php and 8 /php names", set, "exact literals tied to two adjacent index rows: 16 above 12");
+
+    // Refuse one past the adjacent-row limit, 8 .php and 5 /php names
+    set = php_set(0, 1, 0);
+    add_text(set, 8, "/php");
+    add_text(set, 9, "a/php");
+    add_text(set, 10, "ab/php");
+    add_text(set, 11, "abc/php");
+    add_text(set, 12, "xyz/php");
+    refuse("8 .php and 5 /php names", set, "exact literals tied to two adjacent index rows: 13 above 12");
+
+    // Refuse 32,769 component records: 4,095 rules of eight and one of nine
+    set = new(32'hD213_0002);
+    for (int rule_id = 0; rule_id < 4096; rule_id++) begin
+      r = new(rule_id);
+      for (int k = 0; k < (rule_id == 4095 ? 9 : 8); k++)
+        r.add(bytes_literal(spread_bytes(k == 8 ? 4096 : rule_id), k == 0 ? 0 : 16));
+      set.add(r);
+    end
+    refuse("32,769 component records", set, "rule store words of an image: 16385 above 16384");
 
     // Refuse by size: 4,100 + 4,092 need 81 columns, and a two-byte literal makes 66
     set = mixed_set(4100, 4092, 0, 32'h0B0B_0004);
