@@ -4,11 +4,17 @@
     function void group_by_key(int len_class);
       int slot;
       int g;
-      for (int i = 0; i < 16384; i++) gp_head[i] = -1;
+
+      // Clear only the slots of the class's keys and their adjacent keys, which find_group reads
+      for (int l = 0; l < lt_size; l++)
+        if (ix_class[l] == len_class) begin
+          gp_head[this.group_slot(ix_key[l])] = -1;
+          gp_head[this.group_slot(ix_key[l] ^ 64'd1)] = -1;
+        end
       for (int l = 0; l < lt_size; l++) begin
         ix_group[l] = -1;
         if (ix_class[l] != len_class) continue;
-        slot = int'((ix_key[l][31:0] ^ (ix_key[l][63:32] * 32'd40503)) % 32'd16384);
+        slot = this.group_slot(ix_key[l]);
         g = gp_head[slot];
         while (g >= 0 && ix_key[g] != ix_key[l]) g = gp_next[g];
         if (g < 0) begin
@@ -30,9 +36,13 @@
       end
     endfunction
 
+    function int group_slot(bit [63:0] key_value);
+      return int'((key_value[31:0] ^ (key_value[63:32] * 32'd40503)) % 32'd16384);
+    endfunction
+
     function int find_group(bit [63:0] key_value);
       int g;
-      g = gp_head[int'((key_value[31:0] ^ (key_value[63:32] * 32'd40503)) % 32'd16384)];
+      g = gp_head[this.group_slot(key_value)];
       while (g >= 0 && ix_key[g] != key_value) g = gp_next[g];
       return g;
     endfunction
@@ -186,7 +196,10 @@
     // Exact tail counts of classes 0 and 1
     function void count_tails();
       int p0;
-      for (int i = 0; i < 65536; i++) sc_pair_count[i] = 0;
+
+      // Clear only the pairs that this ruleset's tails read
+      for (int l = 0; l < lt_size; l++)
+        if (ix_class[l] == 0 || ix_class[l] == 1) sc_pair_count[ix_last8[l][15:0]] = 0;
       pair_most_value = 0;
       for (int l = 0; l < lt_size; l++)
         if (ix_class[l] == 0) begin
@@ -298,6 +311,7 @@
       int s2_most;
       int long_most;
       int row;
+      int home;
       int mask;
       int p0;
       int term;
@@ -353,11 +367,14 @@
           if (ix_class[m] != 1 || ix_group[m] != m) continue;
           p0 = gp_count[m] + sc_pair_count[ix_last8[m][15:0]];
           best = 0;
-          if (wk_entries[2] > 0)
+          // The byte before the tail only flips the low eight bits of the row
+          if (wk_entries[2] > 0) begin
+            home = int'(index_hash({8'd0, ix_last8[m][23:0]}, 2, try_key));
             for (int b = 0; b < 256; b++) begin
-              row = int'(index_hash({8'(b), ix_last8[m][23:0]}, 2, try_key)) & mask;
+              row = (home ^ b) & mask;
               if (rw_s2[row] > best) best = rw_s2[row];
             end
+          end
           if (p0 + best > term) term = p0 + best;
         end
       end

@@ -230,6 +230,9 @@ package ppk_rule_pkg;
   bit kt_ready = 0;
   bit [7:0] kt_mix[8 * 256];
   bit [23:0] kt_term[8 * 256];
+  bit kt_tables_ready = 0;
+  bit [7:0] kt_sbox[256];
+  bit [23:0] kt_term_of[8 * 256];
 
   // Byte groups of the class-3 tie test, per rows log2 and byte 4 to 7 back
   bit tie_ready[MAX_ROWS_LOG2 + 1];
@@ -514,12 +517,21 @@ package ppk_rule_pkg;
 
   // Table the keyed bytes and terms of one key, which the builder asks for many times
   function automatic void key_tables(bit [31:0] key);
+    bit [7:0] key_byte;
     if (kt_ready && kt_key == key) return;
-    for (int j = 0; j < 8; j++)
+    if (!kt_tables_ready) begin
+      for (int v = 0; v < 256; v++) kt_sbox[v] = mix_byte(v, 0, 0);
+      for (int j = 0; j < 8; j++)
+        for (int v = 0; v < 256; v++) kt_term_of[256 * j + v] = fp_term(v, j);
+      kt_tables_ready = 1;
+    end
+    for (int j = 0; j < 8; j++) begin
+      key_byte = key[8 * (j % 4) +: 8] ^ (j >= 4 ? 8'h9E : 8'h00);
       for (int v = 0; v < 256; v++) begin
-        kt_mix[256 * j + v] = mix_byte(v, j, key);
-        kt_term[256 * j + v] = fp_term(kt_mix[256 * j + v], j);
+        kt_mix[256 * j + v] = kt_sbox[v ^ key_byte];
+        kt_term[256 * j + v] = kt_term_of[256 * j + kt_mix[256 * j + v]];
       end
+    end
     kt_key = key;
     kt_ready = 1;
   endfunction
