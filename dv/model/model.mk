@@ -19,7 +19,7 @@ model-test: model-test-verilator model-test-icarus model-test-sim
 
 model-test-verilator:
 	@mkdir -p $(MODEL_BUILD)
-	$(SIM_VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style --top-module tb \
+	$(SIM_VERILATOR) --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --top-module tb \
 	  -Mdir $(MODEL_BUILD)/verilator -o tb_model $(MODEL_INCLUDES) $(MODEL_SOURCES) > $(MODEL_BUILD)/verilator_build.log
 	$(MODEL_BUILD)/verilator/tb_model | tee $(MODEL_BUILD)/verilator.log
 	@$(call model_check,$(MODEL_BUILD)/verilator.log)
