@@ -43,6 +43,7 @@
       bit [255:0] beat;
       bit [63:0] entry;
       bit [63:0] shares;
+      bit [63:0] word_columns[2];
       int words;
       int rule_words_image;
       int approx;
@@ -97,6 +98,8 @@
       end
 
       // Check 4, literal words outside the shares
+      word_columns[0] = 0;
+      word_columns[1] = 0;
       for (int c = 0; c < LEN_CLASSES; c++) begin
         if (!ck_present[c]) continue;
         rows = 1 << ck_rows_log2[c];
@@ -105,6 +108,7 @@
           this.image_read_set(c, r);
           for (int i = 0; i < rd_count; i++)
             for (int s = ck_set_first[i]; s <= ck_set_last[i]; s++) begin
+              word_columns[c - 2][s % STORE_COLUMNS] = 1'b1;
               if (s >= words && violation == "")
                 violation = $sformatf("placement check 4: class %0d row %0d literal past the region", c, r);
               else if (shares[s % STORE_COLUMNS] && violation == "")
@@ -122,6 +126,12 @@
       end
 
       if (violation != "") return violation;
+
+      // Check 4, class-2 and class-3 literal words apart, because a fingerprint collision can
+      // bring any class-2 read set to a position together with any class-3 read set
+      if ((word_columns[0] & word_columns[1]) != 0)
+        return $sformatf("placement check 4: class-2 and class-3 literal words share columns %h",
+                         word_columns[0] & word_columns[1]);
 
       // Check 3, record runs
       ct_clear();
