@@ -148,8 +148,9 @@ module tb;
   endfunction
 
   // Ruleset of pairs of literals, rule r holding literals 2r and 2r + 1, with case
-  // folding off so that any byte value stays distinct
-  function automatic ppk_ruleset mixed_set(int long_count, int mid_count, int short_count, bit [31:0] key);
+  // folding off so that any byte value stays distinct. The first literal can be longer.
+  function automatic ppk_ruleset mixed_set(int long_count, int mid_count, int short_count, bit [31:0] key,
+                                           int first_length = 8);
     ppk_ruleset set;
     ppk_rule r;
     ppk_component c;
@@ -161,7 +162,7 @@ module tb;
     r = null;
     for (int i = 0; i < total; i++) begin
       if (i % 2 == 0) r = new(i / 2);
-      if (i < long_count) c = bytes_literal(balanced_bytes(8, i, 8'h70), i % 2 ? 16 : 0);
+      if (i < long_count) c = bytes_literal(balanced_bytes(i == 0 ? first_length : 8, i, 8'h70), i % 2 ? 16 : 0);
       else if (i < long_count + mid_count) c = bytes_literal(balanced_bytes(6, i - long_count, 8'h60), i % 2 ? 16 : 0);
       else begin
         data = new();
@@ -510,6 +511,17 @@ module tb;
     add_text(set, 1, "index.php");
     message = set.build();
     check(message == "" && set.class_present(2) && set.class_present(3), "build of .php and index.php", message);
+
+    // Point index.php at the bytes of .php
+    first_entry = set.index_entry(2, set.class_row_of(2, last8_of(set, bytes_of(".php"))), 0);
+    first_row = set.class_row_of(3, last8_of(set, bytes_of("index.php")));
+    entry = set.index_entry(3, first_row, 0);
+    found = first_entry[6:1] == 3 && entry[6:1] == 8;
+    entry[45:32] = first_entry[45:32];
+    put_entry(set, 3, first_row, 0, entry);
+    message = set.check_placement();
+    check(found == 1 && message.len() > 19 && message.substr(0, 18) == "placement check 4: ",
+          "placement check finds class-2 and class-3 words on one column", message);
     set.fault_share_column = 0;
     message = set.build();
     check(message.len() > 19 && message.substr(0, 18) == "placement check 4: ",
@@ -818,6 +830,11 @@ module tb;
     refuse("4,100 + 4,092 literals", set, "literal store words of an image: 5184 above 4096 (81 columns at 64 lines)");
     set = mixed_set(4095, 4096, 1, 32'h0B0B_0005);
     refuse("1 + 4,096 + 4,095 literals", set, "literal store words of an image: 4224 above 4096 (66 columns at 64 lines)");
+
+    // Refuse one column past the region: one of the 4,096 + 4,096 literals takes 16 bytes
+    set = mixed_set(4096, 4096, 0, 32'h0B0B_0006, 16);
+    refuse("4,096 + 4,096 literals, one of 16 bytes", set,
+           "literal store words of an image: 4160 above 4096 (65 columns at 64 lines)");
 
     // Refuse an approximate and a one-byte literal of 8 records each
     set = new();
