@@ -32,8 +32,10 @@
       // Walk the rules and compile each component
       entry = rule_head;
       while (entry >= 0) begin
-        if (re_count[entry] < 1 || re_count[entry] > MAX_COMPONENTS)
-          return $sformatf("components per rule: rule %0d has %0d", re_id[entry], re_count[entry]);
+        if (re_count[entry] < 1) return $sformatf("components per rule: rule %0d has none", re_id[entry]);
+        if (re_count[entry] > MAX_COMPONENTS)
+          return $sformatf("components per rule: %0d above %0d in rule %0d", re_count[entry], MAX_COMPONENTS,
+                           re_id[entry]);
         if (re_id[entry] < 0 || re_id[entry] >= MAX_RULES)
           return $sformatf("rule number %0d outside 0 to 4095", re_id[entry]);
         if (sc_rule_seen[re_id[entry]]) return $sformatf("rule number %0d used twice", re_id[entry]);
@@ -50,17 +52,22 @@
           if (kind == KIND_APPROX && ca_nocase[comp]) kind = KIND_APPROX + 1;
           if (kind >= KIND_APPROX) begin
             if (n < MIN_APPROX_LEN || n > MAX_APPROX_LEN)
-              return $sformatf("approximate literal length: %0d in rule %0d", n, re_id[entry]);
+              return $sformatf("approximate literal length: %0d outside %0d to %0d in rule %0d", n, MIN_APPROX_LEN,
+                               MAX_APPROX_LEN, re_id[entry]);
           end else if (n < 1 || n > MAX_EXACT_LEN) begin
-            return $sformatf("exact literal length: %0d in rule %0d", n, re_id[entry]);
+            return $sformatf("exact literal length: %0d outside 1 to %0d in rule %0d", n, MAX_EXACT_LEN, re_id[entry]);
           end
           if (ca_offset[comp] < 0 || ca_offset[comp] > MAX_ANCHOR || ca_depth[comp] < 0 || ca_depth[comp] > MAX_ANCHOR ||
               ca_within[comp] < 0 || ca_within[comp] > MAX_ANCHOR)
-            return $sformatf("anchors: rule %0d component %0d", re_id[entry], k);
+            return $sformatf("anchors: offset %0d, depth %0d, within %0d outside 0 to %0d in rule %0d component %0d",
+                             ca_offset[comp], ca_depth[comp], ca_within[comp], MAX_ANCHOR, re_id[entry], k);
           if (k > 0) begin
-            if (ca_gap_min[comp] < 0 || ca_gap_max[comp] > MAX_GAP || ca_gap_min[comp] > ca_gap_max[comp])
-              return $sformatf("gap maximum: rule %0d component %0d gap %0d to %0d", re_id[entry], k,
-                               ca_gap_min[comp], ca_gap_max[comp]);
+            if (ca_gap_max[comp] > MAX_GAP)
+              return $sformatf("gap maximum: %0d above %0d in rule %0d component %0d", ca_gap_max[comp], MAX_GAP,
+                               re_id[entry], k);
+            if (ca_gap_min[comp] < 0 || ca_gap_min[comp] > ca_gap_max[comp])
+              return $sformatf("gap maximum: gap %0d to %0d in rule %0d component %0d", ca_gap_min[comp],
+                               ca_gap_max[comp], re_id[entry], k);
             if (ca_class_en[comp] && (ca_class_id[comp] < 0 || ca_class_id[comp] > 15))
               return $sformatf("byte class %0d of rule %0d", ca_class_id[comp], re_id[entry]);
           end
@@ -110,7 +117,8 @@
               has_counter = 1;
             end else if (ca_form[comp] == LINK_BITMAP) begin
               if (horizon > MAX_BITMAP_HORIZON)
-                return $sformatf("bitmap form: horizon %0d in rule %0d component %0d", horizon, re_id[entry], k);
+                return $sformatf("bitmap form: horizon %0d above %0d in rule %0d component %0d", horizon,
+                                 MAX_BITMAP_HORIZON, re_id[entry], k);
               form = FORM_BITMAP;
             end else if (ca_form[comp] == LINK_AUTO && horizon <= MAX_BITMAP_HORIZON) begin
               form = FORM_BITMAP;
