@@ -148,8 +148,9 @@ module tb;
   endfunction
 
   // Ruleset of pairs of literals, rule r holding literals 2r and 2r + 1, with case
-  // folding off so that any byte value stays distinct
-  function automatic ppk_ruleset mixed_set(int long_count, int mid_count, int short_count, bit [31:0] key);
+  // folding off so that any byte value stays distinct. The first literal can be longer.
+  function automatic ppk_ruleset mixed_set(int long_count, int mid_count, int short_count, bit [31:0] key,
+                                           int first_length = 8);
     ppk_ruleset set;
     ppk_rule r;
     ppk_component c;
@@ -161,7 +162,7 @@ module tb;
     r = null;
     for (int i = 0; i < total; i++) begin
       if (i % 2 == 0) r = new(i / 2);
-      if (i < long_count) c = bytes_literal(balanced_bytes(8, i, 8'h70), i % 2 ? 16 : 0);
+      if (i < long_count) c = bytes_literal(balanced_bytes(i == 0 ? first_length : 8, i, 8'h70), i % 2 ? 16 : 0);
       else if (i < long_count + mid_count) c = bytes_literal(balanced_bytes(6, i - long_count, 8'h60), i % 2 ? 16 : 0);
       else begin
         data = new();
@@ -187,11 +188,32 @@ module tb;
     end
   endfunction
 
-  // Expect build() to accept and the placement check to pass
+  // Path n of 9 to 40 bytes ending in .php, distinct from every other path in its last eight bytes
+  function automatic string php_path(int n);
+    string path;
+    int length;
+    path = "/wp-content/plugins/upload/shell/admin/cache/tmp/";
+    length = 9 + n % 32;
+    return {path.substr(path.len() - (length - 8), path.len() - 1), $sformatf("-%03d.php", n)};
+  endfunction
+
+  function automatic ppk_ruleset php_set(bit with_paths, bit with_names, bit with_uris);
+    ppk_ruleset set;
+    string names[8];
+    string uris[3];
+    names = '{".php", "x.php", "up.php", "sh.php", "c99.php", "r57.php", "wso.php", "cmd.php"};
+    uris = '{"/admin/index.php", "/wp-admin/index.php", "/phpmyadmin/index.php"};
+    set = new();
+    if (with_paths) for (int n = 0; n < 256; n++) add_text(set, n, php_path(n));
+    if (with_names) for (int i = 0; i < 8; i++) add_text(set, 300 + i, names[i]);
+    if (with_uris) for (int i = 0; i < 3; i++) add_text(set, 320 + i, uris[i]);
+    return set;
+  endfunction
+
+  // Expect build() to accept, its placement check included
   task automatic accept(string name, ppk_ruleset set);
     string message;
     message = set.build();
-    if (message == "") message = set.check_placement();
     check(message == "", name, message);
     $display("  %s: %0d literal words in %0d lines, %0d rule words in %0d lines, key %h, worst %0d examined, %0d words",
              name, set.lit_words(), set.lit_lines(), set.rule_words(), set.rule_lines(), set.key_used(),
@@ -482,7 +504,38 @@ module tb;
     message = set.check_placement();
     check(message.len() > 19 && message.substr(0, 18) == "placement check 4: ",
           "placement check finds overlapping shares", message);
+
+    // Expect build() to fail when its image puts both shares on column 0
+    set = new();
+    add_text(set, 0, ".php");
+    add_text(set, 1, "index.php");
+    message = set.build();
+    check(message == "" && set.class_present(2) && set.class_present(3), "build of .php and index.php", message);
+
+    // Point index.php at the bytes of .php
+    first_entry = set.index_entry(2, set.class_row_of(2, last8_of(set, bytes_of(".php"))), 0);
+    first_row = set.class_row_of(3, last8_of(set, bytes_of("index.php")));
+    entry = set.index_entry(3, first_row, 0);
+    found = first_entry[6:1] == 3 && entry[6:1] == 8;
+    entry[45:32] = first_entry[45:32];
+    put_entry(set, 3, first_row, 0, entry);
+    message = set.check_placement();
+    check(found == 1 && message.len() > 19 && message.substr(0, 18) == "placement check 4: ",
+          "placement check finds class-2 and class-3 words on one column", message);
+    set.fault_share_column = 0;
+    message = set.build();
+    check(message.len() > 19 && message.substr(0, 18) == "placement check 4: ",
+          "build fails on its placement check", message);
+    $display("  build of a broken image: %s", message);
   endtask
+
+  // Placement check failures, as against refusals of the ruleset
+  function automatic bit is_violation(string message);
+    for (int i = 0; i + 7 <= message.len(); i++)
+      if (message.substr(i, i + 6) == "neither") return 1;
+    if (message.len() >= 12 && message.substr(0, 11) == "image header") return 1;
+    return message.len() >= 15 && message.substr(0, 14) == "placement check";
+  endfunction
 
   // Build random small rulesets and check every accepted image's placement
   task automatic random_placements();
@@ -493,32 +546,39 @@ module tb;
     string message;
     int accepted;
     int violations;
+    int rules;
+    int parts;
+    int length;
+    int seed;
     string first_violation;
     accepted = 0;
     violations = 0;
     first_violation = "";
-    void'($urandom(91));
+    seed = 91;
+    void'($urandom(seed));
     for (int trial = 0; trial < 60; trial++) begin
       set = new($urandom);
-      for (int id = 0; id < 10 + $urandom_range(50); id++) begin
+      rules = 10 + $urandom_range(50);
+      for (int id = 0; id < rules; id++) begin
         r = new(id);
-        for (int k = 0; k < 1 + $urandom_range(2); k++) begin
+        parts = 1 + $urandom_range(2);
+        for (int k = 0; k < parts; k++) begin
           text = "";
-          for (int j = 0; j < ($urandom_range(9) == 0 ? 1 : 2 + $urandom_range(12)); j++)
-            text = $sformatf("%s%c", text, 8'h61 + $urandom_range(trial % 3 == 0 ? 3 : 12));
-          if (k > 0 && $urandom_range(15) == 0 && text.len() >= 4) c = new(LIT_APPROX, text, 0, 8);
-          else c = new($urandom_range(3) == 0 ? LIT_NOCASE : LIT_EXACT, text, 0, k == 0 ? 0 : 8);
+          length = $urandom_range(9) == 0 ? 1 : 2 + $urandom_range(12);
+          for (int j = 0; j < length; j++) text = $sformatf("%s%c", text, 8'h61 + $urandom_range(trial % 3 == 0 ? 3 : 12));
+          if (k > 0 && $urandom_range(15) == 0 && length >= 4) c = new(LIT_APPROX, text, 0, 8);
+          else if ($urandom_range(3) == 0) c = new(LIT_NOCASE, text, 0, k == 0 ? 0 : 8);
+          else c = new(LIT_EXACT, text, 0, k == 0 ? 0 : 8);
           r.add(c);
         end
         set.add(r);
       end
       message = set.build();
-      if (message != "") continue;
-      accepted++;
-      message = set.check_placement();
-      if (message != "") begin
+      if (is_violation(message)) begin
         violations++;
         if (first_violation == "") first_violation = message;
+      end else if (message == "") begin
+        accepted++;
       end
     end
     check(accepted >= 10 && violations == 0, "random rulesets pass the placement check",
@@ -537,36 +597,33 @@ module tb;
     bit [255:0] beat;
     bit ok;
 
-    // Take 256 literals ending in .php, 9 to 40 bytes, with distinct last eight bytes
-    set = new();
-    for (int i = 0; i < 256; i++) begin
-      text = $sformatf("%s%c%cqz.php", repeat_byte("w", 1 + i % 32), 8'h61 + i / 16, 8'h61 + i % 16);
-      add_text(set, i, text);
+    // Take 256 paths ending in .php, 9 to 40 bytes, with distinct last eight bytes
+    set = php_set(1, 0, 0);
+    accept("256 paths ending in .php", set);
+    ok = 1;
+    for (int n = 0; n < 256; n++) begin
+      text = php_path(n);
+      if (text.len() != 9 + n % 32) ok = 0;
     end
-    accept("256 literals ending in .php", set);
+    check(ok, "paths of 9 to 40 bytes");
 
-    // Take three URI literals sharing their last eight bytes, 8 granules in 2 words
-    set = new();
-    add_text(set, 0, "/admin/login.php");
-    add_text(set, 1, "/wp-admin/login.php");
-    add_text(set, 2, "/user/admin/login.php");
+    // Take the three URIs, one fingerprint over 8 granules in 2 words
+    set = php_set(0, 0, 1);
     accept("three URI literals", set);
-    check(set.lit_words_most == 2 && set.examined_most == 3, "three URI literals read 2 words",
+    check(set.lit_words_most == 2 && set.examined_most == 3, "three URI literals pass 3 and read 2 words",
           $sformatf("%0d words, %0d examined", set.lit_words_most, set.examined_most));
 
     // Take eight tied .php names, four lengths in 2 words
-    set = new();
-    add_text(set, 0, ".php");
-    add_text(set, 1, "x.php");
-    add_text(set, 2, "up.php");
-    add_text(set, 3, "sh.php");
-    add_text(set, 4, "c99.php");
-    add_text(set, 5, "r57.php");
-    add_text(set, 6, "wso.php");
-    add_text(set, 7, "cmd.php");
+    set = php_set(0, 1, 0);
     accept("eight tied .php names", set);
     check(set.examined_most == 4 && set.lit_words_most == 2, "eight .php names pass 4 and read 2 words",
           $sformatf("%0d examined, %0d words", set.examined_most, set.lit_words_most));
+
+    // Take the paths with the names and the paths with the URIs, as the two slots of php_ruleset
+    set = php_set(1, 1, 0);
+    accept("256 paths and the eight names", set);
+    set = php_set(1, 0, 1);
+    accept("256 paths and the three URIs", set);
 
     // Take the ten padding literals, pairwise untied at 2^2 to 2^11 rows
     set = new();
@@ -590,7 +647,7 @@ module tb;
     for (int i = 0; i < 4096; i++) begin
       r = new(i);
       r.add(bytes_literal(spread_bytes(2 * i)));
-      r.add(bytes_literal(spread_bytes(2 * i + 1), 16));
+      r.add(bytes_literal(spread_bytes(2 * i + 1), 400));
       set.add(r);
     end
     accept("perf_scan mix at 8,192 literals", set);
@@ -660,10 +717,18 @@ module tb;
     int position;
     bit [63:0] last8;
 
-    // Refuse seven literals that share their last eight bytes
+    // Take six literals that share their last eight bytes and refuse seven
+    set = new();
+    for (int i = 0; i < 6; i++) add_text(set, i, $sformatf("%c12345678", 8'h61 + i));
+    accept("six literals examined", set);
+    check(set.examined_most == 6, "six literals examined at one position", $sformatf("%0d", set.examined_most));
     set = new();
     for (int i = 0; i < 7; i++) add_text(set, i, $sformatf("%c12345678", 8'h61 + i));
     refuse("seven literals examined", set, "literals examined at one position: 7 above 6");
+
+    // Refuse the whole .php ruleset: 4 names and 3 URIs can be examined at ndex.php
+    set = php_set(1, 1, 1);
+    refuse("paths, names and URIs together", set, "literals examined at one position: 7 above 6");
 
     // Refuse four verifier items: a candidate, a one-byte literal and two close approximate ones
     set = new();
@@ -741,11 +806,35 @@ module tb;
     add_text(set, 15, "qrs/php");
     refuse("8 .php and 8 /php names", set, "exact literals tied to two adjacent index rows: 16 above 12");
 
+    // Refuse one past the adjacent-row limit, 8 .php and 5 /php names
+    set = php_set(0, 1, 0);
+    add_text(set, 8, "/php");
+    add_text(set, 9, "a/php");
+    add_text(set, 10, "ab/php");
+    add_text(set, 11, "abc/php");
+    add_text(set, 12, "xyz/php");
+    refuse("8 .php and 5 /php names", set, "exact literals tied to two adjacent index rows: 13 above 12");
+
+    // Refuse 32,769 component records: 4,095 rules of eight and one of nine
+    set = new(32'hD213_0002);
+    for (int rule_id = 0; rule_id < 4096; rule_id++) begin
+      r = new(rule_id);
+      for (int k = 0; k < (rule_id == 4095 ? 9 : 8); k++)
+        r.add(bytes_literal(spread_bytes(k == 8 ? 4096 : rule_id), k == 0 ? 0 : 16));
+      set.add(r);
+    end
+    refuse("32,769 component records", set, "rule store words of an image: 16385 above 16384");
+
     // Refuse by size: 4,100 + 4,092 need 81 columns, and a two-byte literal makes 66
     set = mixed_set(4100, 4092, 0, 32'h0B0B_0004);
     refuse("4,100 + 4,092 literals", set, "literal store words of an image: 5184 above 4096 (81 columns at 64 lines)");
     set = mixed_set(4095, 4096, 1, 32'h0B0B_0005);
     refuse("1 + 4,096 + 4,095 literals", set, "literal store words of an image: 4224 above 4096 (66 columns at 64 lines)");
+
+    // Refuse one column past the region: one of the 4,096 + 4,096 literals takes 16 bytes
+    set = mixed_set(4096, 4096, 0, 32'h0B0B_0006, 16);
+    refuse("4,096 + 4,096 literals, one of 16 bytes", set,
+           "literal store words of an image: 4160 above 4096 (65 columns at 64 lines)");
 
     // Refuse an approximate and a one-byte literal of 8 records each
     set = new();
@@ -982,7 +1071,7 @@ module tb;
     comp = literal(LIT_EXACT, repeat_byte("a", 65));
     rule.add(comp);
     set.add(rule);
-    refuse("exact literal of 65 bytes", set, "exact literal length");
+    refuse("exact literal of 65 bytes", set, "exact literal length: 65 outside 1 to 64");
     set = new();
     rule = new(1);
     comp = literal(LIT_APPROX, "abc");
@@ -990,7 +1079,7 @@ module tb;
     comp = literal(LIT_EXACT, "z");
     rule.add(comp);
     set.add(rule);
-    refuse("approximate literal of 3 bytes", set, "approximate literal length");
+    refuse("approximate literal of 3 bytes", set, "approximate literal length: 3 outside 4 to 32");
     set = new();
     rule = new(1);
     for (int k = 0; k < 17; k++) begin
@@ -998,7 +1087,7 @@ module tb;
       rule.add(comp);
     end
     set.add(rule);
-    refuse("17 components", set, "components per rule");
+    refuse("17 components", set, "components per rule: 17 above 16");
     set = new();
     for (int r = 0; r < 9; r++) begin
       rule = new(r);
@@ -1006,18 +1095,18 @@ module tb;
       rule.add(comp);
       set.add(rule);
     end
-    refuse("9 records on one literal", set, "component records per literal");
+    refuse("9 records on one literal", set, "component records per literal: 9 above 8");
     set = two_part(1, LIT_EXACT, "ab", LIT_EXACT, "cd", 0, 4096);
-    refuse("gap of 4096", set, "gap maximum");
+    refuse("gap of 4096", set, "gap maximum: 4096 above 4095");
     set = new();
     rule = new(1);
     comp = literal(LIT_EXACT, "ab");
     comp.offset = 65536;
     rule.add(comp);
     set.add(rule);
-    refuse("anchor of 65536", set, "anchors");
+    refuse("anchor of 65536", set, "anchors: offset 65536, depth 0, within 0 outside 0 to 65535");
     set = two_part(1, LIT_EXACT, "ab", LIT_EXACT, "cd", 0, 62, LINK_BITMAP);
-    refuse("bitmap at horizon 64", set, "bitmap form");
+    refuse("bitmap at horizon 64", set, "bitmap form: horizon 64 above 63");
     set = new();
     rule = new(4096);
     comp = literal(LIT_EXACT, "ab");
