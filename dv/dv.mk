@@ -66,7 +66,7 @@ DV_INCLUDES := +incdir+$(DV_ROOT)/dv/tb +incdir+$(DV_ROOT)/dv/tests +incdir+$(DV
 
 # Hierarchical name of the literal store's grant bits, [bank][lane], for the grant share
 # of perf_floor; empty leaves the probe out, and the cases that need it fail
-DV_LIT_GRANT ?=
+DV_LIT_GRANT ?= u_dut.u_verify.u_store.lit_bank_grant
 DV_DEFINES := $(if $(DV_LIT_GRANT),+define+PPK_TB_LIT_GRANT=$(DV_LIT_GRANT))
 
 # Compile the model without C++ optimization, in pieces the compiler can take. Merged
