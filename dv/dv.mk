@@ -67,7 +67,13 @@ DV_INCLUDES := +incdir+$(DV_ROOT)/dv/tb +incdir+$(DV_ROOT)/dv/tests +incdir+$(DV
 # Hierarchical name of the literal store's grant bits, [bank][lane], for the grant share
 # of perf_floor; empty leaves the probe out, and the cases that need it fail
 DV_LIT_GRANT ?= u_dut.u_verify.u_store.lit_bank_grant
-DV_DEFINES := $(if $(DV_LIT_GRANT),+define+PPK_TB_LIT_GRANT=$(DV_LIT_GRANT))
+
+# Hierarchical name of the literal and rule store instance, whose ports give the load
+# writes on the aimed bank in perf_floor_load and the rows granted at it in perf_floor;
+# empty leaves those counts out, and the cases that need them fail
+DV_LIT_STORE ?= u_dut.u_verify.u_store
+DV_DEFINES := $(if $(DV_LIT_GRANT),+define+PPK_TB_LIT_GRANT=$(DV_LIT_GRANT)) \
+              $(if $(DV_LIT_STORE),+define+PPK_TB_LIT_STORE=$(DV_LIT_STORE))
 
 # Compile the model without C++ optimization, in pieces the compiler can take. Merged
 # conditions and unrolled loops leave a few functions of megabytes each, which split no

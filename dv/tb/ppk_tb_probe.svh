@@ -9,9 +9,22 @@
   localparam bit PROBE_PRESENT = 0;
 `endif
 
+  // PPK_TB_LIT_STORE names the store instance. Its ports give the load writes that take
+  // the probed bank and the rows of the word and index reads granted there.
+`ifdef PPK_TB_LIT_STORE
+  localparam bit PROBE_STORE_PRESENT = 1;
+`else
+  localparam bit PROBE_STORE_PRESENT = 0;
+`endif
+
   int              probe_bank = -1;
   longint unsigned probe_grants [LANES];
   longint unsigned probe_cycles;
+  longint unsigned probe_shared;
+  longint unsigned probe_rows_split;
+  int              probe_words [LANES][int];
+  longint unsigned probe_lit_writes;
+  longint unsigned probe_rule_writes;
 
 `ifdef PPK_TB_LIT_GRANT
   always @(posedge clk)
@@ -19,6 +32,50 @@
       probe_cycles <= probe_cycles + 1;
       for (int lane = 0; lane < LANES; lane++)
         if (`PPK_TB_LIT_GRANT[probe_bank][lane]) probe_grants[lane] <= probe_grants[lane] + 1;
+      if ($countones(`PPK_TB_LIT_GRANT[probe_bank]) > 1) probe_shared <= probe_shared + 1;
+    end
+`endif
+
+`ifdef PPK_TB_LIT_STORE
+  localparam int PROBE_PORTS = $bits(`PPK_TB_LIT_STORE.lit_req_grant);
+  localparam int PROBE_ADDR_W = $bits(`PPK_TB_LIT_STORE.lit_req_addr) / PROBE_PORTS;
+  localparam int PROBE_LANE_PORTS = PROBE_PORTS / LANES;
+
+  // Count the cycles in which reads of two rows are granted at the probed bank, and
+  // print the first few
+  always @(posedge clk)
+    if (probe_bank >= 0) begin
+      int count;
+      int row_low;
+      int row_high;
+      string line;
+      logic [PROBE_ADDR_W-1:0] address;
+      if (`PPK_TB_LIT_STORE.lit_bank_write[probe_bank]) probe_lit_writes <= probe_lit_writes + 1;
+      if (`PPK_TB_LIT_STORE.rule_bank_write[probe_bank]) probe_rule_writes <= probe_rule_writes + 1;
+      count = 0;
+      row_low = 1 << PROBE_ADDR_W;
+      row_high = -1;
+      line = "";
+      for (int port = 0; port < PROBE_PORTS; port++) begin
+        address = `PPK_TB_LIT_STORE.lit_req_addr[port];
+        if (`PPK_TB_LIT_STORE.lit_req_grant[port] && int'(address % STORE_BANKS) == probe_bank) begin
+          count++;
+          if (probe_words[port / PROBE_LANE_PORTS].exists(int'(address)))
+            probe_words[port / PROBE_LANE_PORTS][int'(address)]++;
+          else probe_words[port / PROBE_LANE_PORTS][int'(address)] = 1;
+          if (int'(address / STORE_BANKS) < row_low) row_low = int'(address / STORE_BANKS);
+          if (int'(address / STORE_BANKS) > row_high) row_high = int'(address / STORE_BANKS);
+          line = {line, $sformatf(" lane %0d port %0d word %0d", port / PROBE_LANE_PORTS, port % PROBE_LANE_PORTS,
+                                  address)};
+        end
+      end
+      if (count > 1 && probe_shared < 4)
+        $display("[%0d] probe: bank %0d grants %0d reads in one cycle:%s", tb_cycle, probe_bank, count, line);
+      if (count > 1 && row_low != row_high) begin
+        if (probe_rows_split < 4)
+          $display("[%0d] probe: bank %0d grants reads of two rows in one cycle:%s", tb_cycle, probe_bank, line);
+        probe_rows_split <= probe_rows_split + 1;
+      end
     end
 `endif
 
@@ -27,6 +84,11 @@
     @(posedge clk);
     for (int lane = 0; lane < LANES; lane++) probe_grants[lane] = 0;
     probe_cycles = 0;
+    probe_shared = 0;
+    probe_rows_split = 0;
+    for (int lane = 0; lane < LANES; lane++) probe_words[lane].delete();
+    probe_lit_writes = 0;
+    probe_rule_writes = 0;
     probe_bank = bank;
   endtask
 
