@@ -231,6 +231,7 @@
     longint unsigned job_first;
     longint unsigned job_last;
     longint unsigned ramp;
+    longint unsigned handshakes;
     real rate;
     logic [31:0] candidates_before;
     logic [31:0] candidates_after;
@@ -276,8 +277,16 @@
     perf_counters_clear();
     tb_perf(PERF_CANDIDATES, candidates_before);
     tb_perf(PERF_CONFIRMS, confirms_before);
-    start = tb_cycle;
-    tb_doorbells();
+    // Start the count at the handshake of the first doorbell write
+    start = 0;
+    handshakes = perf_write_taken;
+    fork
+      tb_doorbells();
+      begin
+        wait (perf_write_taken != handshakes);
+        start = perf_write_taken;
+      end
+    join
     tb_drain(5000000, "scan rate jobs");
     perf_counters_read("scan rate");
     tb_perf(PERF_CANDIDATES, candidates_after);
