@@ -262,7 +262,7 @@
   endfunction
 
   // Aimed word reads: two 32-byte literals per pattern end share their last eight bytes,
-  // and the region base puts the column that holds most of their words on bank 0
+  // and the region base puts the column that holds most of their words on the aimed bank
   function automatic ppk_ruleset floor_aimed();
     ppk_ruleset rs;
     ppk_bytes target;
@@ -358,39 +358,58 @@
   int       floor_job_bytes;
   int       floor_jobs_per_lane;
   bit       floor_scanning;
+  longint unsigned floor_total_bytes;
 
   function automatic void floor_report(input string name, input real value, input string target);
-    $display("PERF %s: %0.3f bytes per cycle (target %s)", name, value, target);
+    $display("PERF %s: %0.4f bytes per cycle (target %s)", name, value, target);
   endfunction
 
-  // Run the queued jobs of every lane at once and check each lane's rate. Returns the
-  // lowest lane rate, and prints the aimed bank's grant share per lane when one is named.
-  task automatic floor_run(input string name, input int aimed_bank, input bit against_floor,
-                           output real lowest);
-    longint unsigned total_bytes;
-    longint unsigned total_scan;
-    longint unsigned busy;
-    longint unsigned granted;
+  // Queue jobs of the lanes' slots and payloads on flows from first_flow, doorbells held
+  task automatic floor_queue(input int first_flow, input int job_bytes, input int count);
     ppk_bytes pattern;
-    int first_job;
     int job;
-    int count;
-    real rate;
-
-    // Queue every job before the doorbells, so that every lane scans
     tb_hold_doorbell = 1;
-    first_job = int'(tb_job_serial % JOBS);
-    count = floor_jobs_per_lane * LANES;
     for (int j = 0; j < count; j++) begin
       pattern = floor_payload[j % LANES];
-      tb_payload_len = floor_job_bytes;
-      for (int i = 0; i < floor_job_bytes; i++) tb_payload[i] = pattern.get(i % pattern.size());
+      tb_payload_len = job_bytes;
+      for (int i = 0; i < job_bytes; i++) tb_payload[i] = pattern.get(i % pattern.size());
       js_segments = 1;
-      tb_submit(j % LANES, 32'(2400 + j), floor_slot[j % LANES], tb_slot_epoch[floor_slot[j % LANES]], 3,
+      tb_submit(j % LANES, 32'(first_flow + j), floor_slot[j % LANES], tb_slot_epoch[floor_slot[j % LANES]], 3,
                 32'd0, 16, job);
       tb_job_defaults();
     end
     tb_hold_doorbell = 0;
+  endtask
+
+  // Run the queued jobs of every lane at once and check each lane's rate. Returns the
+  // lowest lane rate, and prints the aimed bank's grant share per lane when one is named.
+  task automatic floor_run(input string name, input int aimed_bank, input bit against_floor,
+                           output real lowest, input bit own_rows = 0);
+    longint unsigned total_bytes;
+    longint unsigned total_scan;
+    longint unsigned busy;
+    longint unsigned granted;
+    int first_job;
+    int count;
+    bit distinct;
+    real rate;
+
+    // Fill the lanes' table banks with short jobs of the same slots first. A bank fill
+    // takes about 320 cycles and the lanes take them in turn, so without this lane 3 would
+    // start some 900 cycles after lane 0 and the lanes would not scan at once. Four slots
+    // get one job each, so that each lane fills exactly one of them and later takes only
+    // that slot's jobs.
+    distinct = 1;
+    for (int lane = 1; lane < LANES; lane++)
+      for (int other = 0; other < lane; other++) if (floor_slot[lane] == floor_slot[other]) distinct = 0;
+    count = floor_jobs_per_lane * LANES;
+    floor_queue(2300, (floor_job_bytes < 64) ? floor_job_bytes : 64, distinct ? LANES : count);
+    tb_doorbells();
+    tb_drain(2000000, {"lane floor bank fill jobs, ", name});
+
+    // Queue every job before the doorbells, so that every lane scans
+    first_job = int'(tb_job_serial % JOBS);
+    floor_queue(2400, floor_job_bytes, count);
     perf_counters_clear();
     probe_clear(aimed_bank);
     tb_doorbells();
@@ -405,6 +424,7 @@
     total_scan = 0;
     lowest = 1.0e9;
     for (int j = first_job; j < first_job + count; j++) total_bytes += job_scanned[j % JOBS];
+    floor_total_bytes = total_bytes;
     for (int lane = 0; lane < LANES; lane++) total_scan += lane_state_cycles(lane, LS_SCAN);
     for (int lane = 0; lane < LANES; lane++) begin
       busy = lane_state_cycles(lane, LS_SCAN) + lane_state_cycles(lane, LS_REPLAY)
@@ -419,7 +439,7 @@
       if (rate < lowest) lowest = rate;
       floor_report($sformatf("lane floor, %s, lane %0d", name, lane), rate, "at least 0.25");
       if (against_floor && rate < 0.25)
-        tb_error($sformatf("lane floor, %s: lane %0d at %0.3f bytes per cycle, below 0.25", name, lane, rate));
+        tb_error($sformatf("lane floor, %s: lane %0d at %0.4f bytes per cycle, below 0.25", name, lane, rate));
     end
     floor_report($sformatf("lane floor, %s, lowest lane", name), lowest, "at least 0.25");
 
@@ -434,6 +454,32 @@
         $display("PERF lane floor, %s, bank %0d grant share of lane %0d: %0.3f of %0d grants in %0d cycles",
                  name, aimed_bank, lane, (granted == 0) ? 0.0 : real'(probe_grants[lane]) / real'(granted),
                  granted, probe_cycles);
+      $display("PERF lane floor, %s, bank %0d cycles with more than one lane granted: %0d, with two rows granted: %0d",
+               name, aimed_bank, probe_shared, probe_rows_split);
+      for (int lane = 0; lane < LANES; lane++) begin
+        string line;
+        line = "";
+        foreach (probe_words[lane][word]) line = {line, $sformatf(" word %0d %0d times", word, probe_words[lane][word])};
+        $display("PERF lane floor, %s, bank %0d reads of lane %0d:%s", name, aimed_bank, lane, line);
+      end
+      // Check that each lane read one word of its own there, when the case asks for it
+      if (own_rows)
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (probe_words[lane].num() != 1)
+            tb_error($sformatf("lane floor, %s: lane %0d read %0d words at bank %0d, one expected", name, lane,
+                               probe_words[lane].num(), aimed_bank));
+          for (int other = 0; other < lane; other++)
+            foreach (probe_words[lane][word])
+              if (probe_words[other].exists(word))
+                tb_error($sformatf("lane floor, %s: lanes %0d and %0d both read word %0d at bank %0d", name, other,
+                                   lane, word, aimed_bank));
+        end
+      if (!PROBE_STORE_PRESENT)
+        tb_error($sformatf("lane floor, %s: the rows granted at bank %0d cannot be checked, the testbench has no probe of the store's ports",
+                           name, aimed_bank));
+      if (probe_rows_split != 0)
+        tb_error($sformatf("lane floor, %s: bank %0d granted reads of two rows in one cycle in %0d cycles", name,
+                           aimed_bank, probe_rows_split));
     end
   endtask
 
@@ -479,7 +525,7 @@
     tb_wait_slot(slot, SLOT_FREE, 50000, {"lane floor slot free after ", name});
   endtask
 
-  // Aimed word reads: the base puts the column of most aimed words on bank 0
+  // Aimed word reads: the base puts the column of most aimed words on the aimed bank
   task automatic floor_case_aimed(input int slot);
     ppk_ruleset rs;
     bit loaded;
@@ -619,26 +665,36 @@
     name = "four lanes aimed at one bank";
     floor_load_aimed(0, FLOOR_AIMED_BANK, "qwjv", name, loaded);
     if (!loaded) return;
-    floor_job_bytes = FLOOR_BYTES;
-    floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
-    floor_run(name, FLOOR_AIMED_BANK, 1, lowest);
+    floor_job_bytes = FLOOR_BYTES * FLOOR_JOBS_PER_LANE;
+    floor_jobs_per_lane = 1;
+    floor_run(name, FLOOR_AIMED_BANK, 1, lowest, 1);
     if (lowest < floor_lowest) floor_lowest = lowest;
     floor_retire(0, LANES, name);
   endtask
 
   // The same ruleset in four slots whose literal and rule bases are equal mod 64, one
-  // slot per lane, every lane on one payload
-  task automatic floor_case_four_slots(input string name, input ppk_ruleset rs, input ppk_bytes payload);
+  // slot per lane, every lane on one payload. The grant share is probed at the bank of
+  // the given literal's word, or of its index row for a literal of three bytes or fewer.
+  task automatic floor_case_four_slots(input string name, input ppk_ruleset rs, input ppk_bytes payload,
+                                       input ppk_bytes probed);
     string message;
     bit loaded;
     real lowest;
     int lit_base;
     int rule_base;
+    int bank;
     message = tb_build(rs, {"lane floor, ", name});
     if (message != "") begin
       tb_error($sformatf("lane floor, %s: image builder refused the ruleset: %s", name, message));
       return;
     end
+    bank = -1;
+    if (!tb_find_entry(rs, probed))
+      tb_error($sformatf("lane floor, %s: no index entry for the probed literal", name));
+    else if (probed.size() >= 4)
+      bank = (5 + tb_entry_word_column(found_entry)) % REGION_COLUMNS;
+    else
+      bank = (5 + tb_index_word(rs, found_class, found_row)) % REGION_COLUMNS;
     for (int s = 0; s < LANES; s++) begin
       lit_base = 5 + 1024 * s;
       rule_base = 7 + 4096 * s;
@@ -650,9 +706,9 @@
                       name, rs.lit_words(), rs.rule_words()));
     floor_loaded(0, LANES, name, loaded);
     if (!loaded) return;
-    floor_job_bytes = FLOOR_BYTES;
-    floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
-    floor_run(name, -1, 1, lowest);
+    floor_job_bytes = FLOOR_BYTES * FLOOR_JOBS_PER_LANE;
+    floor_jobs_per_lane = 1;
+    floor_run(name, bank, 1, lowest, 1);
     if (lowest < floor_lowest) floor_lowest = lowest;
     floor_retire(0, LANES, name);
   endtask
@@ -673,6 +729,28 @@
     texts = '{"z", "zz", "zzz", "zzzz", "zzzzz", "zzzzzzzz"};
     for (int i = 0; i < 6; i++) floor_rule_kind(rs, i, tb_bytes_of(texts[i]), LIT_EXACT);
     return rs;
+  endfunction
+
+  // Print each lane's waits for payload, context and table bank per job, which the
+  // rate leaves out, and its rate with them counted
+  function automatic void floor_start_waits(input string name);
+    longint unsigned total_scan;
+    longint unsigned waits;
+    longint unsigned busy;
+    real bytes;
+    total_scan = 0;
+    for (int lane = 0; lane < LANES; lane++) total_scan += lane_state_cycles(lane, LS_SCAN);
+    if (total_scan == 0) return;
+    for (int lane = 0; lane < LANES; lane++) begin
+      waits = lane_state_cycles(lane, LS_PAYLOAD) + lane_state_cycles(lane, LS_CONTEXT)
+              + lane_state_cycles(lane, LS_BANK);
+      busy = waits + lane_state_cycles(lane, LS_SCAN) + lane_state_cycles(lane, LS_REPLAY)
+             + lane_state_cycles(lane, LS_END) + lane_state_cycles(lane, LS_VERIFIER)
+             + lane_state_cycles(lane, LS_TRACKER);
+      bytes = real'(floor_total_bytes) * real'(lane_state_cycles(lane, LS_SCAN)) / real'(total_scan);
+      $display("PERF lane floor, %s, lane %0d with its payload, context and bank waits: %0.3f bytes per cycle, %0.1f cycles of waits per job",
+               name, lane, bytes / real'(busy), real'(waits) * real'(floor_job_bytes) / bytes);
+    end
   endfunction
 
   // 64-byte jobs alternating between two slots whose columns overlap: slot B's index row
@@ -722,6 +800,7 @@
     floor_run(name, FLOOR_AIMED_BANK, 1, lowest);
     if (lowest < floor_lowest) floor_lowest = lowest;
     floor_report($sformatf("lane floor, %s, loss against 0.25", name), (lowest < 0.25) ? 0.25 - lowest : 0.0, "none");
+    floor_start_waits(name);
     floor_retire(0, 2, name);
   endtask
 
@@ -751,8 +830,8 @@
     floor_case("rule store words, one payload on four lanes", 5, floor_rule_words(), 1);
     floor_case_aimed(7);
     floor_case_one_bank();
-    floor_case_four_slots("abc, bca and cab in four slots", floor_rotations(), tb_bytes_of("abc"));
-    floor_case_four_slots("all-z payload in four slots", floor_all_z(), tb_bytes_of("z"));
+    floor_case_four_slots("abc, bca and cab in four slots", floor_rotations(), tb_bytes_of("abc"), tb_bytes_of("abc"));
+    floor_case_four_slots("all-z payload in four slots", floor_all_z(), tb_bytes_of("z"), tb_bytes_of("zzzzzzzz"));
     floor_case_alternating();
     floor_report("lane floor, lowest lane of every case", floor_lowest, "at least 0.25");
   endtask
@@ -785,14 +864,14 @@
     end
     floor_load_aimed(0, FLOOR_AIMED_BANK, "qwjv", name, loaded);
     if (!loaded) return;
-    floor_job_bytes = FLOOR_BYTES;
-    floor_jobs_per_lane = FLOOR_JOBS_PER_LANE;
+    floor_job_bytes = FLOOR_BYTES * FLOOR_JOBS_PER_LANE;
+    floor_jobs_per_lane = 1;
 
     // Reload slot 7 for as long as the lanes scan
     floor_scanning = 0;
     loads = 0;
     fork
-      floor_run(name, FLOOR_AIMED_BANK, 1, lowest);
+      floor_run(name, FLOOR_AIMED_BANK, 1, lowest, 1);
       begin
         wait (floor_scanning);
         while (floor_scanning) begin
@@ -805,6 +884,15 @@
     join
     tb_note($sformatf("lane floor, %s: %0d loads of %0d literal and %0d rule words during the run", name, loads,
                       filler.lit_words(), filler.rule_words()));
+
+    // Count the load writes that took the aimed bank while the lanes scanned
+    if (!PROBE_STORE_PRESENT)
+      tb_error($sformatf("lane floor, %s: the load writes on bank %0d cannot be counted, the testbench has no probe of the stores' writes",
+                         name, FLOOR_AIMED_BANK));
+    $display("PERF lane floor, %s, load writes on bank %0d: %0d in the literal store and %0d in the rule store in %0d cycles",
+             name, FLOOR_AIMED_BANK, probe_lit_writes, probe_rule_writes, probe_cycles);
+    if (PROBE_STORE_PRESENT && probe_lit_writes + probe_rule_writes == 0)
+      tb_error($sformatf("lane floor, %s: no load write took bank %0d while the lanes scanned", name, FLOOR_AIMED_BANK));
     floor_report("lane floor with loads running, lowest lane", lowest, "at least 0.25");
     floor_retire(0, LANES, name);
   endtask
