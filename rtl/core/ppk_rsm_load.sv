@@ -58,7 +58,8 @@ module ppk_rsm_load
 
   localparam int unsigned BURST_BEATS = 8;
   localparam int unsigned TABLE_FIXED = IMG_DECODE_BEATS + IMG_PREFILTER_BEATS;
-  localparam int unsigned IMAGE_MIN_BEATS = 1 + TABLE_FIXED + 2;
+  // The shortest image has one rule word and no literal words
+  localparam int unsigned IMAGE_MIN_BEATS = 1 + TABLE_FIXED + 1;
   localparam int unsigned IMAGE_MAX_BEATS = 1 + TABLE_WORDS + LIT_STORE_WORDS + RULE_STORE_WORDS;
   localparam int unsigned BEATS_W = $clog2(IMAGE_MAX_BEATS + 1);
   localparam int unsigned BUFFER_W = $clog2(BUFFER_BEATS);
@@ -556,10 +557,11 @@ module ppk_rsm_load
           end else if (table_write) begin
             table_offset_q <= table_offset_q + 1'b1;
             table_addr_q   <= table_addr_q + 1'b1;
+            // Go straight to the rule words when the image has no literal words
             if (table_offset_q == OFFSET_W'(TABLE_WORDS - 1)) begin
-              store_rule_q <= 1'b0;
+              store_rule_q <= (header_q.lit_words == '0);
               store_offset_q <= '0;
-              store_left_q <= header_q.lit_words;
+              store_left_q <= (header_q.lit_words == '0) ? header_q.rule_words : header_q.lit_words;
               phase_q <= PHASE_STORE;
             end
           end
