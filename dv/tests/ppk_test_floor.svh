@@ -838,6 +838,11 @@
 
   // Four lanes on one bank while LOADs of another slot write the stores. A forced write
   // takes the bank one cycle in 16 at most, and the case is held to 0.25 all the same.
+  // The loads write in image order, one bank after the next, so the aimed bank sees at
+  // most one write in 64. The ruleset is large, so that the loads run with little gap
+  // between them.
+  localparam int FLOOR_LOAD_LITERALS = 2048;
+
   task automatic test_perf_floor_load();
     ppk_ruleset filler;
     ppk_rule rule;
@@ -852,7 +857,7 @@
     tb_init(4, 6);
     name = "four lanes aimed at one bank, loads running";
     filler = new(32'hFD00_0001);
-    for (int n = 0; n < 512; n++) begin
+    for (int n = 0; n < FLOOR_LOAD_LITERALS; n++) begin
       rule = new(n);
       rule.add(tb_spread_literal(n, 0));
       filler.add(rule);
