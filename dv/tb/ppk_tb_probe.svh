@@ -41,8 +41,8 @@
   localparam int PROBE_ADDR_W = $bits(`PPK_TB_LIT_STORE.lit_req_addr) / PROBE_PORTS;
   localparam int PROBE_LANE_PORTS = PROBE_PORTS / LANES;
 
-  // Count the cycles in which reads of two rows are granted at the probed bank, and
-  // print the first few
+  // Count the load writes at the probed bank, each lane's words read there and the
+  // cycles in which it grants reads of two rows, and print the first few of those
   always @(posedge clk)
     if (probe_bank >= 0) begin
       int count;
@@ -69,8 +69,6 @@
                                   address)};
         end
       end
-      if (count > 1 && probe_shared < 4)
-        $display("[%0d] probe: bank %0d grants %0d reads in one cycle:%s", tb_cycle, probe_bank, count, line);
       if (count > 1 && row_low != row_high) begin
         if (probe_rows_split < 4)
           $display("[%0d] probe: bank %0d grants reads of two rows in one cycle:%s", tb_cycle, probe_bank, line);

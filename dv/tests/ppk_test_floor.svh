@@ -394,11 +394,10 @@
     bit distinct;
     real rate;
 
-    // Fill the lanes' table banks with short jobs of the same slots first. A bank fill
-    // takes about 320 cycles and the lanes take them in turn, so without this lane 3 would
-    // start some 900 cycles after lane 0 and the lanes would not scan at once. Four slots
-    // get one job each, so that each lane fills exactly one of them and later takes only
-    // that slot's jobs.
+    // Fill the lanes' table banks with short jobs of the same slots first. The lanes take
+    // bank fills of about 320 cycles in turn, so lane 3 would otherwise start some 900
+    // cycles after lane 0. Four slots get one job each, so that each lane holds only one
+    // of them and later takes only that slot's job.
     distinct = 1;
     for (int lane = 1; lane < LANES; lane++)
       for (int other = 0; other < lane; other++) if (floor_slot[lane] == floor_slot[other]) distinct = 0;
@@ -462,6 +461,7 @@
         foreach (probe_words[lane][word]) line = {line, $sformatf(" word %0d %0d times", word, probe_words[lane][word])};
         $display("PERF lane floor, %s, bank %0d reads of lane %0d:%s", name, aimed_bank, lane, line);
       end
+
       // Check that each lane read one word of its own there, when the case asks for it
       if (own_rows)
         for (int lane = 0; lane < LANES; lane++) begin
