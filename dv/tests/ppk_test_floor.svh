@@ -458,21 +458,21 @@
       for (int lane = 0; lane < LANES; lane++) begin
         string line;
         line = "";
-        foreach (probe_words[lane][word]) line = {line, $sformatf(" word %0d %0d times", word, probe_words[lane][word])};
+        for (int k = 0; k < probe_words[lane]; k++)
+          line = {line, $sformatf(" word %0d %0d times", probe_word[lane][k], probe_word_reads[lane][k])};
         $display("PERF lane floor, %s, bank %0d reads of lane %0d:%s", name, aimed_bank, lane, line);
       end
 
       // Check that each lane read one word of its own there, when the case asks for it
       if (own_rows)
         for (int lane = 0; lane < LANES; lane++) begin
-          if (probe_words[lane].num() != 1)
+          if (probe_words[lane] != 1)
             tb_error($sformatf("lane floor, %s: lane %0d read %0d words at bank %0d, one expected", name, lane,
-                               probe_words[lane].num(), aimed_bank));
+                               probe_words[lane], aimed_bank));
           for (int other = 0; other < lane; other++)
-            foreach (probe_words[lane][word])
-              if (probe_words[other].exists(word))
-                tb_error($sformatf("lane floor, %s: lanes %0d and %0d both read word %0d at bank %0d", name, other,
-                                   lane, word, aimed_bank));
+            if (probe_words[lane] > 0 && probe_words[other] > 0 && probe_word[lane][0] == probe_word[other][0])
+              tb_error($sformatf("lane floor, %s: lanes %0d and %0d both read word %0d at bank %0d", name, other,
+                                 lane, probe_word[lane][0], aimed_bank));
         end
       if (!PROBE_STORE_PRESENT)
         tb_error($sformatf("lane floor, %s: the rows granted at bank %0d cannot be checked, the testbench has no probe of the store's ports",
