@@ -1300,9 +1300,9 @@ rates are stated for rulesets within them.
      - up to 3, (8 × granule offset in its first word + length) / 32,
        rounded up
    * - literal store words of an image
-     - 64Λ with Λ = 1 to 64 lines, or fewer than 64
+     - 4,096, as 64Λ with Λ = 1 to 64 lines, or fewer than 64
    * - rule store words of an image
-     - 64 × lines with 1 to 256 lines, or fewer than 64
+     - 16,384, as 64 × lines with 1 to 256 lines, or fewer than 64
 
 A refusal names the limit as this table does, in the form
 ``<limit>: <count> above <value>``, for example
@@ -1313,6 +1313,10 @@ and a placement that fails with
 ``literal store banks at one position: <set> cannot take distinct banks``,
 or the same with ``rule store banks``. The builder reports the key it used,
 which the image header carries, and the image's literal and rule lines.
+
+The limit of 12 component events at one position never decides a refusal
+by itself. Thirteen records take at least 7 rule store words, so the rule
+store word limit refuses them first.
 
 Tied literals
 ~~~~~~~~~~~~~
@@ -1361,13 +1365,22 @@ row when the home row has ``more``. For every read set the builder counts:
 The literals examined at one position are then at most the sum of:
 
 * 1 for a one-byte literal of the last byte, when the ruleset has one;
-* the largest of P1(t) + P0(t[1:0]) + S2(R2(u, t)) over class-1 tails t and
-  bytes u, where t[1:0] is the last two bytes of t and R2(u, t) the class-2
-  read set of u followed by t, of P0(t) over class-0 tails that end no
-  class-1 tail plus the largest S2, and of the largest S2 alone;
+* the larger of the largest P0(t) over all class-0 tails plus the largest
+  S2, and the largest P1(t) + P0(t[1:0]) + S2(R2(u, t)) over class-1 tails
+  t and bytes u, where t[1:0] is the last two bytes of t and R2(u, t) the
+  class-2 read set of u followed by t;
 * the largest m3(R);
 * the largest number of approximate literals within suffix edit distance two
   of one approximate literal.
+
+The class-0 term takes every class-0 tail, also one that a class-1 tail
+ends in. A position can end in that class-0 tail without ending the class-1
+tail, and its class-2 read set can then be any row. Take ``hp``, ``Hp``,
+``hP``, ``HP``, ``php``, ``abcd``, ``xabcd``, ``yxabcd`` and ``zyxabcd`` with
+2^10 class-2 rows. The difference of two class-2 rows does not depend on the
+key, and a payload ending in 0x15 0xC0 ``h`` ``p`` reads the row of ``abcd``,
+so 4 + 4 = 8 literals can be examined there. Counting ``hp`` only behind
+``php`` would give 5.
 
 The verifier items at one position are one prefilter candidate, one
 one-byte candidate when the ruleset has one-byte literals, and the
@@ -1412,29 +1425,34 @@ record.
 
 Every image is placed so that no lane reads one bank twice at one position,
 in either store. A run is a sequence of consecutive region words, and it can
-cross a line. The builder checks on every image, from its words alone, that:
+cross a line. At the end of every build the builder checks the image from
+its words alone, and refuses it with ``placement check <n>: <fault>`` when
+one of these fails:
 
-* the rows of one lookup lie in different columns, every share has at least
-  2 columns and 2 rows, and the shares are disjoint from each other and from
-  the columns of literal bytes;
-* for every class-2 read set, the word runs of its literals, across lengths,
-  lie in pairwise disjoint columns unless they share a word;
-* for every class-3 read set and fingerprint, the word runs of its literals
-  lie in disjoint columns;
-* for every pair of literals that can match at one end position, of any
-  class, length or kind, the record runs lie in disjoint columns and share
-  no word (``.php`` and ``c99.php`` are such a pair).
+1. For every class-2 read set, the word runs of its literals, across
+   lengths, lie in pairwise disjoint columns unless they share a word.
+2. For every class-3 read set and fingerprint, the word runs of its
+   literals lie in disjoint columns.
+3. For every pair of literals that can match at one end position, of any
+   class, length or kind, the record runs lie in disjoint columns and share
+   no word (``.php`` and ``c99.php`` are such a pair), and every record lies
+   within the rule region.
+4. The rows of one lookup lie in different columns, every share has at
+   least 2 columns and 2 rows, is aligned and lies within the region, and
+   the shares are disjoint from each other and from the columns of literal
+   bytes. Every literal word lies within the region, and no column holds
+   both class-2 and class-3 literal bytes.
 
-Class-2 and class-3 literal bytes keep separate column ranges, because a
-fingerprint collision can bring any class-2 set together with any class-3
-set at one position.
+The last part of check 4 is required because a fingerprint collision can
+bring any class-2 read set to a position together with any class-3 read
+set.
 
 Within these limits every bank of either store takes at most one read per
 lane per position, so at most four reads per position from the four lanes,
 which its round-robin arbiter serves in four cycles. The lane floor of one
 byte every four cycles therefore holds for every payload and every key within
-the limits, with no load running. A running load can take a bank for one
-cycle in 16, which is a known shortfall (see Performance targets).
+the limits, with no load running. A running load takes a bank for at most
+one cycle per 64 image words (see Performance targets).
 
 Ordering and collisions
 -----------------------
@@ -1486,7 +1504,10 @@ Performance targets
      - no lane below one byte every four cycles
      - Bytes per cycle of each lane on payload built from the ruleset to fire
        the prefilter and verifier at every position, all lanes at once,
-       with no load running
+       with no load running. A lane's bytes are divided by its ``LANE_PERF``
+       cycles in the scan, replay, end, verifier and tracker states, so the
+       waits for payload, context and table banks at a job start are not
+       counted
    * - flow switch
      - at most 8 cycles cached, 230 not cached
      - ``PERF[11]`` for the cached case; for the uncached case, cycles from
@@ -1500,21 +1521,31 @@ Performance targets
        record's write address, at 180 cycles' latency, with no verifier
        backlog
 
-The lane floor is measured with no load running. Two cases fall short of the
-targets or have no figure yet:
+Three cases are measured beside the lane floor:
 
-* While a load runs, a store write that has waited 16 cycles holds off the
-  requests of its bank for one cycle. A bank that four lanes share at every
-  position has no idle cycle, so each lane gets 15 of every 64 cycles there
-  and can fall to 0.25 × 15/16 = 0.234 bytes per cycle. This is a bound, not
-  a measurement, and the target has no exemption for loads. The load case of
-  ``perf_floor`` (``make test``) measures it against 0.25. It has not run on
-  the version-2 verifier.
-* A lane loses a few cycles at a job start and at a change of slot, which on
-  short jobs is a share of the floor (c / (4N + c) for a loss of c cycles on
-  N-byte jobs). ``perf_floor`` measures it on 64-byte jobs that alternate
-  between two slots whose columns overlap, on one aimed bank. It has not run,
-  so no figure is stated.
+* While a load runs, the ruleset manager writes the image words one at a
+  time to consecutive store words, so one bank takes at most one write per
+  64 image words. A write waits while its bank has requests, and once it has
+  waited 16 cycles it holds off that bank's requests for one cycle. A bank
+  that four lanes share at every position has no idle cycle, so each such
+  write costs those lanes one cycle. With four lanes on one bank while a
+  ruleset of 2,048 literals was loaded again and again, ``perf_floor_load``
+  (``make test``) measured 0.2508 bytes per cycle on the lowest lane, with
+  32 literal store writes and 3 rule store writes taking bank 40 in 8,598
+  cycles.
+* A job start costs a lane its waits for payload, context and table banks,
+  which the floor does not count. On 64-byte jobs that alternate between
+  two slots, with reads at 180 cycles, these waits came to about 190 cycles
+  a job, and the lowest lane reached 1.4587 bytes per cycle by the floor's
+  count and 0.269 with the waits counted (``perf_floor``, ``make test``).
+* Four lanes on one bank at every position run at exactly four cycles a
+  position, so the cycles that a job's start and end leave the bank idle
+  are not made up. With the all-``z`` payload against ``z`` to
+  ``zzzzzzzz`` in four slots, each lane had 0.250 of bank 16's grants, and
+  the lanes measured 0.2496 to 0.2499 bytes per cycle, 0.04% to 0.16%
+  below the floor (``perf_floor``, ``make test``). Lane 3 spent 8,013
+  counted cycles on 1,993 reads at that bank, which take 7,972 cycles at
+  four a read. This case is a known issue.
 
 The dispatcher picks at most one job a cycle. A malformed job completes from
 the pick, while a lane job also needs a context lookup, so lane jobs start at
