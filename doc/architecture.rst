@@ -1028,8 +1028,9 @@ retires the candidate.
      - four events a cycle from the literals of one end position,
        registered for the tracker
 
-One-byte and approximate items skip the index, gather and word reads. Each
-read step is a ``ppk_verify_read``:
+One-byte and approximate items pass the index, gather and word steps in
+order, one a cycle, without reads. Each read step is a ``ppk_verify_read``,
+with the ports and places of one lane:
 
 .. list-table::
    :header-rows: 1
@@ -1128,11 +1129,11 @@ p / ports per lane.
    * - literal (``ppk_lit_store``)
      - 4,096 × 256 bits
      - 64 × 64
-     - 48, 12 per lane: 4 word ports, then 8 index ports
+     - 48, ``LANE_PORTS`` = 12 per lane: 4 word ports, then 8 index ports
    * - rule
      - 16,384 × 256 bits
      - 64 × 256
-     - 24, 6 per lane (fanout)
+     - 24, ``LANE_PORTS`` = 6 per lane, the fanout ports
 
 Each port has a request, an address, a one-hot bank and a grant, and its
 data returns two cycles after the grant on the port's own 64:1 multiplexer,
@@ -1157,8 +1158,8 @@ lane to its checker.
 A load write takes its bank in any cycle in which the bank has no request.
 A write that has waited 16 cycles holds off the requests of its bank for one
 cycle, so every store takes at least one write per 16 cycles under any
-traffic. The writes go one at a time in image order, so consecutive writes
-move across columns.
+traffic. The writes go one at a time in image order to consecutive store
+words, so a bank takes at most one write per 64 image words.
 
 ``ppk_store_check`` asserts, for every bank and lane:
 
@@ -1205,9 +1206,12 @@ Some cases from the bound:
   cycles a position.
 
 Four lanes aimed at one bank, and the alternating sets, run at exactly four
-cycles a position. A job start or a change of slot can cost a few cycles on
-top, which matters on short jobs. The interface specification (Performance
-targets) lists that case and the load case.
+cycles a position, so the bank's idle cycles at a job's start and end are
+not made up, and a forced load write costs the four lanes one cycle. A job
+start also costs a lane its waits for payload, context and table banks,
+about 190 cycles a job at 180 cycles' memory latency. The interface
+specification (Performance targets) gives the measured figures of these
+cases.
 
 Budget
 ~~~~~~
@@ -1270,9 +1274,9 @@ The word gather stage and the read placement add about four cycles to a
 candidate's path, so a prefilter candidate holds the lane's mark for about
 25 cycles (21 before). At 0.875 beats per cycle that needs about 22 + 6
 beats, and the lane's class FIFO holds 32 entries (24 before). Completion
-latency grows by about four cycles. These figures are estimates, and
-``perf_scan`` and ``perf_latency`` (``make test``) will measure the rate and
-the latency.
+latency grows by about four cycles. These figures are estimates. On the
+built RTL ``perf_scan`` measured 15.01 bytes per cycle and ``perf_latency``
+42 cycles at worst (``make test``).
 
 Estimated cost
 ~~~~~~~~~~~~~~
