@@ -59,6 +59,18 @@ so a valid that is lowered and raised again at one edge stays low.
        context assembly and the approximate matcher, whose hits are compared
        with every distance-one match and checked for order against the other
        items and the watermark
+   * - store
+     - ``tb_ppk_store``
+     - ``ppk_store_xbar`` at both store sizes, with its checker
+   * - verify_read
+     - ``tb_verify_read``
+     - ``ppk_verify_read`` at the index, word and fanout step sizes
+   * - model
+     - ``tb`` in ``dv/model``
+     - the reference model, the scoreboard and the image builder, no RTL
+
+The model's fragment is ``dv/model/model.mk``, and ``make test`` runs it as
+``model_verilator``, ``model_icarus`` and ``model_team``.
 
 Top-level tests are run by ``make top``. The simulator runs every test of
 ``DV_TESTS`` in ``dv/dv.mk`` on the full build and a smoke subset on the
@@ -127,7 +139,7 @@ Features
      - verify, lane
      - ``literal``, ``nocase``
    * - Index length classes, fingerprints, read queues and bank placement
-     - verify
+     - verify, verify_read, store, model
      - ``php_ruleset``, ``slot_change``, ``approx_one_byte``, ``perf_floor``,
        ``perf_floor_load``
    * - Literal split across jobs at each lane alignment
@@ -223,50 +235,70 @@ read of every counter register at the same delay after the handshake.
      - 768 jobs of 1,500 bytes over 256 flows on 16 rings, a ruleset of
        1,024 rules of two 8-byte literals (2,048 literals), one match in
        every other job, reads at 180 cycles. Bytes scanned over cycles from
-       the doorbells to the last completion record's write address, at
-       least 14. The test also fails when the start (doorbells to the first
-       payload beat) and the drain (last payload beat to the last record)
-       take 2 % or more of that time, or when there is more than one match
-       per KiB.
+       the handshake of the first doorbell write to the last completion
+       record's write address, at least 14. The test also fails when the
+       start (that handshake to the first payload beat) and the drain (last
+       payload beat to the last record) take 2 % or more of that time, or
+       when there is more than one match per KiB.
    * - ``perf_floor``
-     - Thirteen cases, each with every job queued before the doorbells so
-       that all four lanes scan at once. Eight cases run two jobs of 1,000
-       bytes per lane on one slot, each lane on its own pair of alternating
-       letters, and each drives one per-position limit to its bound: the
-       candidate stream (every length class fires at every position), index
-       reads (each class fires with a target and four decoys tied to its row
-       under every key, so each lookup reads its row and the next, which the
-       test checks from the image), literals examined (6), verifier items
-       (3), literal words (a 64-byte and a 40-byte literal that share a
-       fingerprint, 13 granules in four words), rule words (6), component events (12), and the rule word
-       case with one payload on all four lanes. The aimed word case places
-       its region so that the column holding most of its 32-byte literals
-       lands on bank 40. The one-bank case loads four rulesets of one 9-byte
-       literal each (``q``, ``w``, ``j`` or ``v`` repeated) into four slots,
-       with bases that put each literal's word and record on bank 40 of
-       their stores, and runs each lane on its own letter, so that every
-       position of every lane reads bank 40. Two cases load one ruleset into
-       four slots whose literal and rule bases are equal mod 64: ``abc``,
-       ``bca`` and ``cab`` with ``abcabc...`` on every lane, and ``z``,
-       ``zz``, ``zzz``, ``zzzz``, ``zzzzz`` and ``zzzzzzzz`` with all-``z``
-       payload. The last case runs sixteen 64-byte jobs per lane that
-       alternate between two slots, with slot B's index row on slot A's
-       word column at bank 40, and prints its loss against 0.25. Each
-       lane's bytes are the bytes scanned shared out by its scan cycles, and
-       its rate is those bytes over its cycles in the scan, replay, end,
-       verifier and tracker states, at least 0.25 in every case. A lane that
-       scans nothing fails the case. The test prints every lane's rate and
-       each case's lowest, and for the cases aimed at bank 40 each lane's
-       share of that bank's grants. The share is read from the literal
-       store's grant bits, which ``DV_LIT_GRANT`` in ``dv/dv.mk`` names;
-       without them those cases fail. Before the cases, a ruleset one past
-       each per-position limit must be refused with the limit's name.
+     - Before the cases, a ruleset one past each per-position limit must be
+       refused with the limit's name. Then thirteen cases run, each with
+       every job queued before the doorbells so that all four lanes scan at
+       once. Before each case, short jobs of the case's slots fill every
+       lane's table banks, because the lanes take bank fills of about 320
+       cycles in turn and lane 3 would otherwise start some 900 cycles after
+       lane 0.
+
+       Eight cases run two jobs of 1,000 bytes per lane on one slot, each
+       lane on its own pair of alternating letters, and each drives one
+       per-position limit to its bound: the candidate stream (every length
+       class fires at every position), index reads (each class fires with a
+       target and four decoys tied to its row under every key, so each
+       lookup reads its row and the next, which the test checks from the
+       image), literals examined (6), verifier items (3), literal words (a
+       64-byte and a 40-byte literal that share a fingerprint, 13 granules
+       in four words), rule words (6), component events (12), and the rule
+       word case with one payload on all four lanes. The aimed word case
+       places its region so that the column holding most of its 32-byte
+       literals lands on bank 40.
+
+       Three cases run one job of 2,000 bytes per lane, each lane on a slot
+       of its own. The one-bank case loads four rulesets of one 9-byte
+       literal each (``q``, ``w``, ``j`` or ``v`` repeated), with bases that
+       put each literal's word and record on bank 40 of their stores, and
+       runs each lane on its own letter, so that every position of every
+       lane reads bank 40. Two cases load one ruleset into four slots whose
+       literal and rule bases are equal mod 64: ``abc``, ``bca`` and ``cab``
+       with ``abcabc...`` on every lane, probed at the bank of the index row
+       of ``abc``, and ``z``, ``zz``, ``zzz``, ``zzzz``, ``zzzzz`` and
+       ``zzzzzzzz`` with all-``z`` payload, probed at the bank of the word of
+       ``zzzzzzzz``. In these three cases the test fails when a lane does
+       not read exactly one word at the probed bank or two lanes read the
+       same word there, so each lane must read a row of its own. The last
+       case runs sixteen 64-byte jobs per lane that alternate between two
+       slots, with slot B's index row on slot A's word column at bank 40,
+       and prints its loss against 0.25 and each lane's waits for payload,
+       context and table banks per job.
+
+       Each lane's bytes are the bytes scanned shared out by its scan
+       cycles, and its rate is those bytes over its cycles in the scan,
+       replay, end, verifier and tracker states, at least 0.25 in every
+       case. A lane that scans nothing fails the case. The test prints
+       every lane's rate and each case's lowest, and for every case probed
+       at a bank each lane's share of that bank's grants and the words it
+       read there. Such a case also fails when the bank grants two rows in
+       one cycle. The share is read from the literal store's grant bits,
+       which ``DV_LIT_GRANT`` in ``dv/dv.mk`` names
+       (``u_dut.u_verify.u_store.lit_bank_grant``), and the rows and load
+       writes from the store's ports, which ``DV_LIT_STORE`` names. Without
+       them those cases fail.
    * - ``perf_floor_load``
-     - The one-bank case of ``perf_floor`` while slot 7 is loaded again and
-       again with a ruleset of 512 spread 8-byte literals, so that both
-       stores take load writes for the whole run. Every lane is held to
-       0.25. The test is a known issue, because a forced load write takes a
-       bank that four lanes share fully one cycle in 16.
+     - The one-bank case of ``perf_floor``, one job of 2,000 bytes per lane,
+       while slot 7 is loaded again and again with a ruleset of 2,048 spread
+       8-byte literals, so that the loads write bank 40 for most of the run.
+       Every lane is held to 0.25. The test prints the literal and rule
+       store writes that took bank 40 while the lanes scanned, and fails
+       when there were none.
    * - ``perf_switch``
      - ``PERF[11]`` after 160 jobs of 8 flows on four lanes, every job
        leaving tracker entries live, at most 8. ``PERF[11]`` is cleared and
@@ -429,6 +461,48 @@ below. A row whose case has no test yet says so, with the reason.
    * - DR-52
      - none
      - ``dr52``
+   * - DR-53
+     - model
+     - ``php_ruleset``
+   * - DR-54
+     - store
+     - the rule word case of ``perf_floor`` with one payload on four lanes
+   * - DR-55
+     - store, verify_read
+     - the cases of ``perf_floor`` probed at a bank
+   * - DR-56
+     - none
+     - the component event case of ``perf_floor``
+   * - DR-71, DR-82
+     - store
+     - ``slot_change``
+   * - DR-72, DR-73, DR-74, DR-81, DR-83
+     - model
+     - none
+   * - DR-75, DR-76
+     - none
+     - the four-slot cases of ``perf_floor``
+   * - DR-77
+     - model
+     - the placement check of every image the testbench builds
+   * - DR-78, DR-87
+     - none
+     - ``perf_floor_load``
+   * - DR-79
+     - none
+     - synthesis flop count only
+   * - DR-80
+     - none
+     - every top-level test, whose regions start off a multiple of 64
+   * - DR-84
+     - model
+     - ``approx_one_byte``
+   * - DR-85
+     - none
+     - the alternating case of ``perf_floor``
+   * - DR-86
+     - none
+     - none
 
 ``malformed_stream`` holds tags 0 to 14 with malformed jobs behind a closed
 write address channel, so that a lane job of 4,096 bytes on ring 15 takes tag
@@ -562,6 +636,61 @@ because the engine had taken those records while the channel was closed.
 Verifier tests
 --------------
 
+The store unit test (``tb_ppk_store``) runs the crossbar at the literal and
+the rule store size with every port driven from queues, and checks every
+returned word against a model of the banks. Case (a) has every port of
+every lane ask one bank, first alone and then with load writes, and checks
+each lane's share of the bank, a wait of at most 4 cycles for a lane, or 5
+with a forced write, and that the writes were forced. Case (b) has every
+lane read three banks at every position with rows of its own and requires
+at least one position every four cycles on every lane. Case (c) puts a
+lane's word port and index port on one bank while the other lanes ask the
+bank every cycle. The word port is left empty for one cycle after a grant
+and then given two more reads, and both ports are held to 4 cycles from
+their presentation (DR-82). Case (d) has two lanes read the same rows and requires grants by a
+shared row, and case (e) runs random reads and writes over every bank.
+
+The read step unit test (``tb_verify_read``) runs the index, word and
+fanout step sizes, four lanes each, in front of a round-robin model of the
+store banks, and checks every word of every item in order. Its cases are one
+bank shared by every lane, three banks shared by every lane, two disjoint
+sets of banks in turn, and for the fanout step three items a position on
+shared banks, each held to four cycles a position, then four fanout items a
+position, which is past the limits and reported without a bound, random
+reads with backpressure, and a reset in traffic after which every step
+must be empty. A cycle in which one lane asks one bank on two ports, or a
+port asks a bank other than its read's, fails the test. A second build
+with images outside the limits sends every read of an item to one bank and
+requires all of them in order. Icarus runs half the items of each case.
+
+Besides the reference model's own cases, the model unit test checks the
+builder's hash, fingerprint and tie classes against the design package and
+against rows under many keys, and then builds rulesets that it must accept
+or refuse:
+
+* accepted: 256 ``.php`` paths of 9 to 40 bytes, the three URIs (3
+  examined, 2 words), the eight short ``.php`` names (4 examined, 2
+  words), both slots of ``php_ruleset``, ten padding literals, the
+  ``perf_scan`` mix at 8,192 literals in 64 lines, the mixed rulesets of
+  the Store regions examples, 4,096 rules of four components, eight
+  ``.php`` and four ``/php`` names on adjacent rows, six examined literals
+  and twelve component events at one position;
+* refused, one past each limit, with the whole message: 7 examined above 6
+  (also the whole ``.php`` set), 4 verifier items above 3, 5 literal store
+  words at one position above 4, 7 rule store words at one position above
+  6, 9 literals tied to one row above 8, 13 and 16 on two adjacent rows
+  above 12, 16,385 rule store words of an image above 16,384, 4,160
+  literal store words of an image above 4,096, index rows of a present
+  class at 2^12, a hash that needs a third row, and a rule placement that
+  no key can fix.
+
+It then breaks built images on purpose (records of two co-matching
+literals on one bank, a read set on one bank, overlapping shares, class-2
+and class-3 words on one column), and the placement check must name each
+fault. Random small rulesets that the builder accepts must pass the
+placement check. ``make test`` runs the model test in Verilator, Icarus and
+the simulator.
+
 ``php_ruleset`` first builds the whole ``.php`` ruleset: 256 paths of 9 to
 40 bytes ending in ``.php`` with distinct last eight bytes, the names
 ``.php``, ``x.php``, ``up.php``, ``sh.php``, ``c99.php``, ``r57.php``,
@@ -659,7 +788,7 @@ directly instead.
   at one bank (``slot_change``). The test places the two slots from their
   images so that such reads share a bank, but it cannot see them meet.
 * A bank read by all four lanes at every position (the cases of
-  ``perf_floor`` aimed at bank 40, which print each lane's grant share).
+  ``perf_floor`` probed at a bank, which print each lane's grant share).
 * A forced load write on a bank that four lanes share (``perf_floor_load``).
 
 Coverage
