@@ -629,11 +629,19 @@ and their findings start at DR-23.
        and need three literal store words at one position, so the image
        builder refuses an ordinary ruleset.
      - serious
-     - Not fixed. The 64-bit index entry has no room to compare earlier
-       bytes before the literal is read, and a wider entry is the way
-       out. Listed in the README's known issues.
-     - perf_floor builder refusal cases (a ruleset one past each limit
-       is refused)
+     - Fixed by the version-2 index (DR-71 to DR-85). A class-3 lookup
+       examines only the entries whose fingerprint of the last eight bytes
+       matches, so 'index.php', 'admin.php' and 'login.php' meet at one
+       position only when their fingerprints collide, which the builder
+       counts. Literals are packed by granules, so a word can be shared.
+     - model unit test (141 checks, none failed, in Verilator, Icarus and
+       the simulator): 256 '.php' paths of 9 to 40 bytes, the three URIs
+       (3 examined, 2 words) and the eight short '.php' names (4 examined,
+       2 words) are accepted, and all three together refused with
+       ``literals examined at one position: 7 above 6``. ``php_ruleset``
+       runs the paths with the names and the paths with the URIs as two
+       rulesets and passes with the model (432 scoreboard checks,
+       ``make test``)
    * - DR-54
      - Four lanes scanning the same payload read the same words in the
        same cycles. Without same-row sharing every word is read four
@@ -644,18 +652,27 @@ and their findings start at DR-23.
        port heads formed beside the arbiters. A load write that has
        waited 16 cycles holds the port requests of its bank off for one
        cycle.
-     - perf_floor case of one payload on all four lanes (0.33 bytes per
-       cycle on each lane), store checker assertion on the load write
-       wait
+     - perf_floor case of one payload on all four lanes (0.3293 bytes per
+       cycle on the lowest lane, ``make test``), store checker assertion on
+       the load write wait
    * - DR-55
      - The bank load margin is a probability over read sets. With keyed
        placement about 0.8% of read sets put five or more reads in one
        bank, and a repeating payload keeps such a set for the whole job.
      - serious
-     - The specification states the floor for keyed placement except for
-       about 0.8% of read sets, as a known weakness beside the aimed
-       payload.
-     - dv/unit/verify/bank_load.py. No run over many image keys
+     - Replaced by the bank bound. The builder places every image so that
+       no lane reads one bank twice at one position, and checks the
+       placement at the end of every build, so a bank shared by four lanes
+       takes four cycles a position for every payload and key within the
+       limits.
+     - ``perf_floor`` (``make test``): four lanes aimed at bank 40 with four
+       payloads 0.2516 to 0.2519 bytes per cycle, each lane 0.250 of the
+       bank's grants. ``abc``, ``bca`` and ``cab`` in four slots 0.2512,
+       each lane 0.250 of bank 6. Aimed word reads, now an ordinary case,
+       0.3638. All-'z' payload in four slots 0.2496 to 0.2499, each lane
+       0.250 of bank 16, at the bound and below it by 0.04% to 0.16% from
+       the job's start and end, listed as a known issue. Store and read
+       step unit tests pass
    * - DR-56
      - Event groups that mix end positions cost the tracker extra
        cycles, about 3.5 a position at the event limit.
@@ -663,7 +680,7 @@ and their findings start at DR-23.
      - A group never mixes end positions. The event stage sees two
        literal pairs and the fanout head, so it has at least four
        records of a position while four remain.
-     - verifier checker, perf_floor event case (0.33)
+     - verifier checker, perf_floor event case (0.3294, ``make test``)
    * - DR-57
      - The 16-bit count of confirmations waiting for the one-a-cycle
        status port can saturate.
@@ -782,8 +799,9 @@ Verifier index, read queues and bank placement
 The change to the verifier's index, read queues and bank placement was
 reviewed from its plan by a reviewer who had no part in it (DR-71 to DR-80),
 and the plan with those fixes was reviewed again by another (DR-81 to DR-85).
-The change is not built yet, so no case in the last column has been written
-or run.
+The built change was then checked against the interface specification
+(DR-86 and DR-87). Figures in the last column are from ``make test`` at seed
+1, with the top-level tests in the simulator on the full build.
 
 .. list-table::
    :header-rows: 1
@@ -804,8 +822,8 @@ or run.
      - A bank takes one row and one pop per lane. The word port's row goes
        first, and the grant pops only the port whose row was presented. The
        store checker asserts that a grant pops at most one port of a lane.
-     - top-level slot-change test checked against the model, store unit test
-       case of an index and a word port at one bank (not built yet)
+     - store unit test case (c) of an index and a word port at one bank
+       (passes), and ``slot_change``, checked against the model
    * - DR-72
      - The index hash is linear, so the key only moves rows by a constant.
        Nine literals of 4 to 7 bytes ending in '.php' share one row under
@@ -818,8 +836,9 @@ or run.
        literals separate under the key and the literals of ``perf_scan`` keep
        their balance. A new limit allows at most 8 literals that share a row
        under every key, and the builder checks it before it tries keys.
-     - image builder cases, the nine '.php' literals refused at once, eight of
-       them and the padding literals accepted (not built yet)
+     - model unit test: nine '.php' names refused with ``exact literals tied
+       to one index row: 9 above 8``, eight of them and the ten padding
+       literals accepted (passes)
    * - DR-73
      - Each length class rounds its rows up to a power of two and takes whole
        columns, and so do the word ranges. 4,100 literals of 8 bytes and
@@ -831,8 +850,9 @@ or run.
        that share a column can meet in one bank. The specification gives the
        capacity rule with its examples, the builder reports the image's
        lines, and mixed rulesets of 8,192 literals are a known issue.
-     - builder runs on both sets against the rule, the 2,048-literal scan mix
-       in four side-by-side regions (not built yet)
+     - model unit test: 4,100 + 4,092 literals refused at 81 columns, 1,100 +
+       948 accepted in 32 lines (passes). The 2,048-literal scan mix in four
+       side-by-side regions has not been run
    * - DR-74
      - Rule records were split into six column ranges by literal kind, each
        at least 6 wide. 4,096 rules of 4 components then need 129 lines, or
@@ -844,9 +864,10 @@ or run.
        only for confirmed literals, so only literals that can match at one end
        position must take disjoint columns, and 4,096 rules of 4 components
        fit in 128 lines when every line is filled.
-     - builder runs with and without one-byte and approximate literals, two
-       such images side by side and one replaced under traffic (not built
-       yet)
+     - model unit test: 4,096 rules of four components in 129 lines or
+       fewer, with and without a one-byte and an approximate literal
+       (passes). Two such images side by side and one replaced under
+       traffic have not been run
    * - DR-75
      - A class of one to four literals could have one row, whose next row is
        itself, so a lookup reads one bank twice. Four slots holding only
@@ -857,7 +878,8 @@ or run.
      - A present class has at least 2 rows in 2 columns, and the ruleset
        manager fails any other load with BAD_COUNT. The verifier checker
        asserts that a lane never has two reads of one position at one bank.
-     - perf_floor case of the four slots (not built yet)
+     - perf_floor case of the four slots: 0.2512 bytes per cycle on the
+       lowest lane, each lane 0.250 of bank 6's grants
    * - DR-76
      - The compare paired literals only within one candidate. All-'z' payload
        against 'z', 'zz', 'zzz', 'zzzz', 'zzzzz' and 'zzzzzzzz' then needs 4
@@ -867,8 +889,10 @@ or run.
      - When the head item has one literal left, the compare takes the second
        from the next item, as the walk pairs today. A position then brings at
        most 3 fanout pairs.
-     - perf_floor case of the all-'z' payload on four slots, store unit test
-       with fanout items on shared banks (not built yet)
+     - perf_floor case of the all-'z' payload on four slots: 0.2496 to
+       0.2499 bytes per cycle, each lane 0.250 of bank 16's grants, at the
+       bound and listed as a known issue. Read step unit test, fanout step
+       with three items a position on shared banks (passes)
    * - DR-77
      - The record bank check was stated per tail or fingerprint group.
        '.php' and 'c99.php' both match at every 'c99.php' but lie in different
@@ -878,8 +902,10 @@ or run.
      - The check covers every pair of literals that can match at one end
        position, across classes, lengths and kinds. Their records take
        disjoint columns and share no word.
-     - builder case that must separate the two, placement check on every
-       image the testbench loads (not built yet)
+     - model unit test: '.php' and 'c99.php' in disjoint record columns, and
+       records of two such literals put on one bank found by the placement
+       check (passes). The placement check runs on every image the
+       testbench builds
    * - DR-78
      - A second floor of 0.25 × 15/16 bytes per cycle was stated for a lane
        while a load runs, and the floor was measured only without a load,
@@ -888,13 +914,14 @@ or run.
      - Not fixed, because a bank that four lanes share fully has no idle cycle
        for a forced write. No second floor is stated, and the fall to 0.234
        bytes per cycle is listed as a known issue.
-     - perf_floor load case, reported against 0.25 (not built yet)
+     - ``perf_floor_load``: 0.2508 bytes per cycle on the lowest lane,
+       held to 0.25 (passes). The bound of 0.234 was wrong (DR-87)
    * - DR-79
      - The flop estimate left out the walk's wider entries and the
        fingerprints held in the walk and the hash stage, about 5.5k flops.
      - minor
      - The estimate is about 21.5k flops more for the whole change.
-     - make synth flop count (not built yet)
+     - make synth flop count (not run on the built change)
    * - DR-80
      - A class layout's first bank is a column of the region, whose bank
        depends on the region base. The rule region's lines were not given,
@@ -904,8 +931,8 @@ or run.
      - The field is the first column, its bank is the region base plus the
        column, modulo 64, and every paragraph to rewrite is listed with the
        change.
-     - testbench loads at region bases that are not multiples of 64 (not
-       built yet)
+     - every top-level test, whose testbench places regions at bases that
+       are not multiples of 64
    * - DR-81
      - Eight '.php' and eight '/php' literals of 4 to 7 bytes each form a tie
        class of exactly 8, so the tie check passes, but their home rows
@@ -919,8 +946,9 @@ or run.
        ``exact literals tied to two adjacent index rows: 16 above 12``. The
        Ruleset limits give that limit and say that the tie limits are
        necessary but not sufficient.
-     - builder refusal of the eight '.php' and eight '/php' literals, and
-       acceptance of eight and four (not run yet)
+     - model unit test: eight '.php' and eight '/php' names refused with 16
+       above 12, eight and five with 13 above 12, and eight and four
+       accepted (passes)
    * - DR-82
      - At a slot change a lane's index row is presented one cycle after an
        old word read is granted, and a later old word read takes the bank's
@@ -932,9 +960,9 @@ or run.
        index port is then granted within 4 cycles of its first
        presentation, or 5 with a forced load write in that window, and the
        store checker asserts that bound.
-     - store unit test case of an index and a word port of one lane at one
-       bank, with a gap of one old word read between two others, and the
-       top-level slot-change test with sparse old traffic (not run yet)
+     - store unit test case (c), both ports granted within 4 cycles of
+       their presentation (passes), and ``slot_change`` with sparse old
+       traffic
    * - DR-83
      - One two-byte, 4,096 six-byte and 4,095 eight-byte literals (8,192 in
        all) need 66 columns of 64, because every present class costs at least
@@ -944,8 +972,9 @@ or run.
        at least two whole columns however few literals it has, and gives this
        case, refused, and the same set without the two-byte literal,
        accepted, among its examples.
-     - builder refusal naming the columns, and acceptance with the two-byte
-       literal dropped (not run yet)
+     - model unit test: refused with ``literal store words of an image: 4224
+       above 4096 (66 columns at 64 lines)``, and accepted in 64 lines with
+       the two-byte literal dropped (passes)
    * - DR-84
      - Approximate 'abcd' and one-byte 'x' both match at the 'x' of 'abcx',
        but the co-match rule paired a one-byte literal only by its byte. Their
@@ -956,10 +985,10 @@ or run.
        builder uses that in rule store placement, in the rule word and event
        counts and in the record placement check, and the Ruleset limits
        state it.
-     - builder case of 'abcd' and 'x' with 8 records each, which must take
-       disjoint columns or be refused with
-       ``rule store words read at one position: 10 above 6``, and a top-level
-       test over repeated 'abcx' against the model (not run yet)
+     - model unit test: 'abcd' and 'x' with 8 records each refused with
+       ``rule store words read at one position: 8 above 6``, and with 3
+       each accepted in disjoint record columns (passes). ``approx_one_byte``
+       runs repeated 'abcx' against the model
    * - DR-85
      - A fixed loss of c cycles per job at job starts and slot changes costs
        c / (4N + c) of the floor, about 3% at 8 cycles on 64-byte jobs, which
@@ -969,4 +998,33 @@ or run.
        measured. It is then listed as a known issue with its figure, or the
        claim is dropped if no loss shows.
      - ``perf_floor`` case of 64-byte jobs alternating between two slots
-       whose columns overlap, on one aimed bank, rate per lane (not run yet)
+       whose columns overlap, on one aimed bank: 1.4587 bytes per cycle on
+       the lowest lane by the floor's count, and 0.269 with the payload,
+       context and bank waits counted, about 190 cycles a job at 180
+       cycles' memory latency. The Performance targets give both
+   * - DR-86
+     - The examined-literal count of the Ruleset limits took P0 only over
+       class-0 tails that end no class-1 tail. With 'hp', 'Hp', 'hP', 'HP',
+       'php', 'abcd', 'xabcd', 'yxabcd' and 'zyxabcd' at 2^10 class-2 rows
+       the rule counts 5, but a payload ending 0x15 0xC0 'h' 'p' reads the
+       row of 'abcd' under every key, because the difference of two class-2
+       rows does not depend on the key, so 8 literals can be examined.
+     - minor (specification only)
+     - The builder already counts the largest P0 over all class-0 tails
+       plus the largest S2, and refuses such a set. The specification now
+       states that count as the rule, with this example.
+     - none. No test builds this set
+   * - DR-87
+     - The Performance targets derived 0.25 × 15/16 = 0.234 bytes per cycle
+       for a lane while a load runs, as if a forced write could take a
+       bank every 16 cycles. The load writes image words one at a time to
+       consecutive store words, so a bank takes at most one write per 64
+       image words.
+     - minor (specification only)
+     - The Performance targets state one forced write at a bank per 64
+       image words, each after waiting at most 16 cycles, and give the
+       measured figure beside the floor.
+     - ``perf_floor_load``: four lanes at bank 40 while a 2,048-literal
+       ruleset is loaded again and again, 0.2508 bytes per cycle on the
+       lowest lane, with 32 literal and 3 rule store writes taking bank 40
+       in 8,598 cycles (passes, ``make test``)
