@@ -35,9 +35,10 @@ written in SystemVerilog for one clock of 2.78 ns (about 360 MHz) on ASAP7.
 - Four lanes of 4 bytes per cycle, each testing every literal at all four
   alignments through a bucketed shift-or prefilter on a hashed byte pair.
 - A shared literal verifier that takes two literals a cycle per lane, with a
-  128 KiB literal store and a rule store in 64 banks each, an index hash and
-  bank placement keyed by the image key, and fanout of each literal to up to
-  eight rule components.
+  128 KiB literal store and a rule store in 64 banks each, an index of four
+  length classes with a keyed hash and fingerprint, a placement that gives
+  every lane at most one read per bank at each position, and fanout of each
+  literal to up to eight rule components.
 - Rules of up to 16 components: exact, case-insensitive and distance-one
   approximate literals, gaps of up to 4,095 bytes with byte classes, and
   offset, depth and within anchors.
@@ -140,12 +141,17 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained scan rate (test `perf_scan`) | at least 14 bytes per cycle | 14.85 bytes per cycle; each lane scans in 92% to 93% of its cycles, waits for payload in about 4% and is held by the verifier in about 1% and by the tracker in 0.3% | `make test` |
-| Lane floor (test `perf_floor`), one case per per-position ruleset limit, all four lanes at once | at least 0.25 bytes per cycle per lane | 0.33 on the lowest lane (literals examined, verifier items, rule store words, component events, and one payload on all four lanes), 0.41 index rows, 0.44 candidate stream, 0.47 literal store words | `make test` |
-| Payload aimed at one bank by someone who knows the image key (`perf_floor`) | none, a known weakness | 0.13 bytes per cycle on the lowest lane | `make test` |
+| Sustained scan rate (test `perf_scan`) | at least 14 bytes per cycle | 15.01 bytes per cycle, counted from the first doorbell's handshake; start and drain take 0.56% of the run | `make test` |
+| Lane floor (test `perf_floor`), one case per per-position ruleset limit, all four lanes at once | at least 0.25 bytes per cycle per lane | lowest lane 0.3597 candidate stream, 0.3198 index rows, 0.3292 literals examined, 0.3293 verifier items, 0.3779 literal store words, 0.3293 rule store words, 0.3294 component events, 0.3293 one payload on all four lanes | `make test` |
+| Lane floor, aimed word reads (`perf_floor`), once the case aimed with the image key and now an ordinary case, lanes 0 and 1 reading bank 40 | at least 0.25 bytes per cycle per lane | 0.3638 on the lowest lane | `make test` |
+| Lane floor, four lanes at one bank (`perf_floor`) | at least 0.25 bytes per cycle per lane | four payloads aimed at bank 40: 0.2516 to 0.2519, each lane 0.250 of the bank's 7,968 grants in 8,498 cycles. `abc`, `bca` and `cab` in four slots: 0.2512, each lane 0.250 of bank 6. All-`z` payload in four slots: 0.2496 to 0.2499, each lane 0.250 of bank 16's 7,972 grants in 8,558 cycles, below the target (see the known issues) | `make test` |
+| Lane floor on 64-byte jobs alternating between two slots (`perf_floor`) | at least 0.25 bytes per cycle per lane | 1.4587 on the lowest lane; 0.269 when its waits for payload, context and table banks are counted, about 190 cycles a job at 180 cycles' memory latency | `make test` |
+| Lane floor with loads running (test `perf_floor_load`), four lanes at one bank while a 2,048-literal ruleset is loaded again and again | at least 0.25 bytes per cycle per lane, reported beside the floor | 0.2508 on the lowest lane; 32 literal store writes and 3 rule store writes took bank 40 in 8,598 cycles | `make test` |
+| Image builder (model unit test `model_verilator`, `model_icarus`, `model_team`) | accepts rulesets within the limits, refuses one past each limit with a message naming it | 141 checks, 0 failures in each simulator. Accepts 256 `.php` paths of 9 to 40 bytes, the three URIs (3 examined, 2 words), the eight short `.php` names (4 examined, 2 words) and the `perf_scan` mix at 8,192 literals; refuses one past each limit; its placement check, run on every build, finds each broken image of the test | `make test` |
+| Both `.php` rulesets under traffic (test `php_ruleset`) | every job matches the model | passes with 432 scoreboard checks. The combined set is refused with 7 literals examined above 6, so the test runs it as two rulesets | `make test` |
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles; 4 on a slot of 32-byte approximate literals | `make test` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
-| Completion latency (test `perf_latency`) | at most 96 cycles | 41 worst over the job sets of seeds 1 to 8 (seed 5), 35 mean; 40 worst in Verilator | `make test`, `make test-all` |
+| Completion latency (test `perf_latency`) | at most 96 cycles | 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean; 40 worst in Verilator on the RTL before the verifier change | `make test`, `make test-all` |
 | Unit and top-level runs | all pass | on the merged RTL before the last retiming round, every top-level test passed in the simulator (59 of 59, `make top-team`); after it, the tests of each changed unit passed (tracker, dispatcher and verifier unit runs, and 24 top-level tests of those units), and `make lint` and `make elab` passed. On the final RTL, `make test` in `.ci/run` gave 93 passed, 0 failed | `make test` |
 | Every top-level test in Verilator and Icarus | all pass | not run as a whole on this release's RTL; the smoke subsets of `make test` pass in both, and `perf_switch`, `perf_latency` and `counter_window` pass in Verilator | `make test-all` |
 | Line and branch coverage of the RTL | 90% | 97.6% lines and 94.9% branches with the unit runs and the Verilator smoke tests on the final RTL (`ppk_csr` alone is below, at 89.3% and 85.0%); 98.7% and 97.2% with every Verilator test on the previous release's RTL | `make coverage COV_TOP=1` |
@@ -171,8 +177,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 |---|---|
 | The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+183.9 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
-| The per-position ruleset limits refuse some ordinary rulesets | Literals such as `index.php`, `admin.php` and `login.php` share their folded last three bytes and need three literal store words at one position, one above the limit. The 64-bit index entry cannot tell them apart before the literal is read (design review DR-53). A change of the verifier's index, read queues and bank placement that removes this and the next issue has been planned and reviewed twice (DR-71 to DR-85) and is not built |
-| The lane floor holds for keyed placement except for about 0.8% of read sets | With 64 banks about 0.8% of the read sets at the limits put five or more reads in one bank, and a repeating payload keeps such a set for a whole job. An aimed payload gives 0.13 bytes per cycle (DR-14, DR-55) |
+| The all-`z` case of `perf_floor` runs at the bound, 0.2496 to 0.2499 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,558 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 196 in the end state and 7,317 held by the verifier, 8,013 cycles for 1,993 reads that take 7,972 at four cycles each. That is 0.04% to 0.16% below the floor |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Most top-level tests have not run in Verilator or Icarus on this release's RTL, and `make coverage COV_TOP=all` has not been rerun | Verilator runs the full design at a few hundred cycles a second and Icarus at a few, and `make test-all` was not run for this release. The smoke subsets of `make test` and every unit test run in both. `perf_scan` and `perf_floor` in Verilator and the four perf tests in Icarus are listed as known issues (`dv/dv.mk`) |
 | CI takes 118 minutes on 2 cores, above the aim of 90 (`.ci/run` on commit 87860e0) | `make test` alone took 5,588 s of the 7,059 s. Its 63 top-level tests in the simulator take about 95 s of processor time each (one test, `make top-team DV_TESTS=literal`, measured on one and on six cores), which is about 6,000 s of the step's 9,975 s. The two Verilator testbenches took 1,753 s (full) and 1,082 s (reduced) to build at -O0. Most of their C++ comes from the testbench. `tb_init`, which the tests call in 56 places, starts the completion collector's fork, and Verilator inlines that fork with everything it calls at each call, so 62 copies make 119 MB of the reduced model's 201 MB of C++. The mutants M06, M07 and M08 took 330 to 422 s each against `literal`. Every check is kept, so 2 cores cannot finish within 90 minutes without fewer runs in the simulator or a smaller testbench model |
