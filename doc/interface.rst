@@ -1311,7 +1311,12 @@ third row is refused with
 ``index rows read for one length class at one position: a hash needs a third row``,
 and a placement that fails with
 ``literal store banks at one position: <set> cannot take distinct banks``,
-or the same with ``rule store banks``. The builder reports the key it used,
+or the same with ``rule store banks``. A limit on a range (literal lengths,
+anchors, index rows) is refused as ``<limit>: <count> outside <low> to
+<high>``. A refusal for one rule or component adds ``in rule <r>`` and
+``component <k>``, the refusal of literal store words of an image adds the
+columns and lines it needed, and the two literal counts give only the limit
+(``literals per ruleset: above 8192``). The builder reports the key it used,
 which the image header carries, and the image's literal and rule lines.
 
 The limit of 12 component events at one position never decides a refusal
