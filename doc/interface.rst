@@ -1502,8 +1502,8 @@ Performance targets
      - How it is measured
    * - sustained scan rate
      - at least 14 bytes per cycle per instance
-     - Bytes scanned divided by cycles from the first doorbell to the last
-       completion, with 1,500-byte jobs over 256 flows, 2,048 literals, 1,024
+     - Bytes scanned divided by cycles from the handshake of the first
+       doorbell write to the last completion record's write address, with 1,500-byte jobs over 256 flows, 2,048 literals, 1,024
        rules, at most one match per KiB and memory read latency of 180 cycles
    * - lane floor
      - no lane below one byte every four cycles
