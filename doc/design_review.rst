@@ -823,7 +823,7 @@ The built change was then checked against the interface specification
        first, and the grant pops only the port whose row was presented. The
        store checker asserts that a grant pops at most one port of a lane.
      - store unit test case (c) of an index and a word port at one bank
-       (passes), and ``slot_change``, checked against the model
+       (passes), and ``slot_change``, checked against the model (passes)
    * - DR-72
      - The index hash is linear, so the key only moves rows by a constant.
        Nine literals of 4 to 7 bytes ending in '.php' share one row under
@@ -962,7 +962,7 @@ The built change was then checked against the interface specification
        store checker asserts that bound.
      - store unit test case (c), both ports granted within 4 cycles of
        their presentation (passes), and ``slot_change`` with sparse old
-       traffic
+       traffic (passes)
    * - DR-83
      - One two-byte, 4,096 six-byte and 4,095 eight-byte literals (8,192 in
        all) need 66 columns of 64, because every present class costs at least
@@ -988,7 +988,7 @@ The built change was then checked against the interface specification
      - model unit test: 'abcd' and 'x' with 8 records each refused with
        ``rule store words read at one position: 8 above 6``, and with 3
        each accepted in disjoint record columns (passes). ``approx_one_byte``
-       runs repeated 'abcx' against the model
+       runs repeated 'abcx' against the model (passes)
    * - DR-85
      - A fixed loss of c cycles per job at job starts and slot changes costs
        c / (4N + c) of the floor, about 3% at 8 cycles on 64-byte jobs, which
