@@ -452,14 +452,25 @@
     end
   endtask
 
+  // Collect completions from the first tb_init on, in one process started at the end of the
+  // testbench, because Verilator copies a forked process and every task it calls into each caller
+  bit              tb_collector_woken = 0;
+
+  task automatic tb_collector();
+    wait (tb_collector_woken);
+    forever begin
+      @(posedge clk);
+      tb_collect_once();
+    end
+  endtask
+
+  // Wake the collector from a forked process all the same. A simulator that seeds each new
+  // process from its parent then takes the same draw from the test as before.
   task automatic tb_collector_start();
     if (tb_collector_running) return;
     tb_collector_running = 1;
     fork
-      forever begin
-        @(posedge clk);
-        tb_collect_once();
-      end
+      tb_collector_woken = 1;
     join_none
   endtask
 

@@ -365,4 +365,8 @@ module ppk_tb_top;
     tb_finish();
   end
 
+  // Serving processes, declared after every other process. Some simulators seed each static
+  // process in the order of declaration, and the tests must keep the random draws they had.
+  initial tb_collector();
+
 endmodule
