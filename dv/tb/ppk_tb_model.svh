@@ -152,15 +152,36 @@
     u_sb.sb_set_match_limit(limit);
   endtask
 
-  // Build if needed, write the image and LOAD it; expected is the SL_ERROR code
+  // Loads are served by one process started at the end of the testbench, so that the image
+  // writes, register accesses and wait are compiled once rather than at every call site
+  bit              load_busy = 0;
+  int unsigned     load_asked = 0;
+  int unsigned     load_done = 0;
+  int              load_slot;
+  ppk_ruleset      load_rs;
+  int              load_lit_first;
+  int              load_lit_count;
+  int              load_rule_first;
+  int              load_rule_count;
+  int              load_expected;
+  bit              load_wait_done;
+  int              load_half;
+
+  task automatic tb_load_server();
+    forever begin
+      wait (load_asked != load_done);
+      tb_load_body(load_slot, load_rs, load_lit_first, load_lit_count, load_rule_first,
+                   load_rule_count, load_expected, load_wait_done, load_half);
+      load_done++;
+    end
+  endtask
+
+  // Build if needed, write the image and LOAD it; expected is the SL_ERROR code. The image
+  // half is drawn here, in the calling test, to keep its random draws as they were.
   task automatic tb_load_regions(input int slot, input ppk_ruleset rs, input int lit_first,
                                  input int lit_count, input int rule_first, input int rule_count,
                                  input int expected, input bit wait_done);
     string message;
-    logic [63:0] image;
-    logic [31:0] data;
-    int beats;
-    int epoch_before;
     if (rs.image_size() == 0) begin
       message = rs.build();
       if (message != "") begin
@@ -168,7 +189,29 @@
         return;
       end
     end
-    image = IMAGE_AREA + IMAGE_STRIDE * slot + 64'h10_0000 * 8 * ($urandom_range(1, 0));
+    while (load_busy) wait (!load_busy);
+    load_busy = 1;
+    load_slot = slot;
+    load_rs = rs;
+    load_lit_first = lit_first;
+    load_lit_count = lit_count;
+    load_rule_first = rule_first;
+    load_rule_count = rule_count;
+    load_expected = expected;
+    load_wait_done = wait_done;
+    load_half = $urandom_range(1, 0);
+    load_asked++;
+    wait (load_done == load_asked);
+    load_busy = 0;
+  endtask
+
+  task automatic tb_load_body(input int slot, input ppk_ruleset rs, input int lit_first,
+                              input int lit_count, input int rule_first, input int rule_count,
+                              input int expected, input bit wait_done, input int half);
+    logic [63:0] image;
+    int beats;
+    int epoch_before;
+    image = IMAGE_AREA + IMAGE_STRIDE * slot + 64'h10_0000 * 8 * half;
     beats = rs.image_size() / 32;
     for (int b = 0; b < beats; b++) u_mem.write_word(image + 32 * b, rs.image_beat(b), '1);
     reg_write(sl_reg(slot, SL_IMAGE_LO), image[31:0]);
