@@ -367,6 +367,7 @@ module ppk_tb_top;
 
   // Serving processes, declared after every other process. Some simulators seed each static
   // process in the order of declaration, and the tests must keep the random draws they had.
+  initial tb_init_server();
   initial tb_load_server();
   initial tb_collector();
 
