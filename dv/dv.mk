@@ -9,7 +9,7 @@ DV_TEAM_STATE ?= $(TEAM_SIM_RANDOM_STATE)
 
 # Tests of the full build in the team simulator
 DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_traffic \
-            stop_idle literal multi_component nocase approx_abcd approx_offset counter_window split_align \
+            stop_idle literal job_smoke multi_component nocase approx_abcd approx_offset counter_window split_align \
             lanes_busy wrr_rings dma_error load_while_scan retire_saved gap_overlap \
             match_limit cycle_budget dr01 dr02 dr03 dr04 dr06 dr07 dr09 dr10 dr13 \
             perf_scan perf_floor perf_switch perf_latency hang ctx_no_victim approx_refill \

@@ -346,6 +346,7 @@ module ppk_tb_top;
   `PPK_TEST(release_order)
   `PPK_TEST(desc_error)
   `PPK_TEST(dr52)
+  `PPK_TEST(job_smoke)
 
   initial begin
     int seed_state;

@@ -67,6 +67,26 @@
     tb_drain(1000000, "literal jobs");
   endtask
 
+  // A few jobs of many matches each, drained against a short limit, so that a payload read
+  // that never starts or a write burst that loses its order fails within seconds
+  task automatic test_job_smoke();
+    ppk_ruleset rs;
+    tb_cycle_limit = 20000;
+    tb_memory_stress();
+    tb_init(2, 4);
+    rs = tb_signature_set(16, 32'h5EED_0100);
+    tb_load(0, rs);
+
+    tb_note("8 jobs of 12 planted signatures each");
+    for (int i = 0; i < 8; i++) begin
+      tb_random_payload($urandom_range(600, 200), "abcdefghijklmnopqrstuvwxyz ");
+      for (int p = 0; p < 12; p++)
+        tb_plant(tb_signature($urandom_range(15, 0)), $urandom_range(tb_payload_len - 12, 0));
+      submit_next(i % 2, 2000 + i % 4, 0, i < 4, 64);
+    end
+    tb_drain(8000, "jobs of many matches");
+  endtask
+
   task automatic test_multi_component();
     ppk_ruleset rs;
     ppk_rule rule;
