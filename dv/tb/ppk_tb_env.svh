@@ -217,19 +217,19 @@
   endtask
 
   // Set the context area and rings, then enable with a fresh generation. Most tests call
-  // tb_init, so the setup is served by one process started at the end of the testbench. The
-  // first generation is drawn here, in the calling test, to keep its random draws as they were.
+  // tb_init, so the ring setup is served by one process started at the end of the testbench.
+  // The enable stays in the calling test, which must draw the generation itself and at the
+  // same time as before, to keep the random draws of every simulator as they were.
   bit              init_busy = 0;
   int unsigned     init_asked = 0;
   int unsigned     init_done = 0;
   int              init_rings;
   int              init_size_log2;
-  logic [31:0]     init_generation;
 
   task automatic tb_init_server();
     forever begin
       wait (init_asked != init_done);
-      tb_init_body(init_rings, init_size_log2, init_generation);
+      tb_init_rings(init_rings, init_size_log2);
       init_done++;
     end
   endtask
@@ -239,22 +239,21 @@
     init_busy = 1;
     init_rings = rings;
     init_size_log2 = size_log2;
-    init_generation = (tb_generation == 0) ? ($urandom() | 32'h1) : 32'h0;
     init_asked++;
     wait (init_done == init_asked);
     init_busy = 0;
+    tb_enable();
     tb_collector_start();
   endtask
 
-  task automatic tb_init_body(input int rings, input int size_log2, input logic [31:0] generation);
+  task automatic tb_init_rings(input int rings, input int size_log2);
     reg_write(REG_CTX_BASE_LO, tb_ctx_base[31:0]);
     reg_write(REG_CTX_BASE_HI, tb_ctx_base[63:32]);
     for (int r = 0; r < rings; r++) tb_ring_setup(r, size_log2, 1);
-    tb_enable(generation);
   endtask
 
-  task automatic tb_enable(input logic [31:0] first_generation);
-    if (tb_generation == 0) tb_generation = first_generation;
+  task automatic tb_enable();
+    if (tb_generation == 0) tb_generation = $urandom() | 32'h1;
     else tb_generation = tb_generation + 32'd1;
     reg_write(REG_GENERATION, tb_generation);
     reg_check(REG_STATUS, 32'h2, 32'h2, "STATUS.ENABLED after GENERATION");
