@@ -105,7 +105,7 @@ Features
      - ``lanes_busy``, ``dr07``, ``release_order``
    * - Payload DMA, AXI manager and AXI error status
      - none
-     - ``dma_error``
+     - ``dma_error``, ``job_smoke``
    * - Descriptor read errors, ring stop and resume
      - none
      - ``desc_error``

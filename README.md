@@ -150,7 +150,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Every top-level test in Verilator and Icarus | all pass | not run as a whole on this release's RTL; the smoke subsets of `make test` pass in both, and `perf_switch`, `perf_latency` and `counter_window` pass in Verilator | `make test-all` |
 | Line and branch coverage of the RTL | 90% | 97.6% lines and 94.9% branches with the unit runs and the Verilator smoke tests on the final RTL (`ppk_csr` alone is below, at 89.3% and 85.0%); 98.7% and 97.2% with every Verilator test on the previous release's RTL | `make coverage COV_TOP=1` |
 | Cover points | all hit | 10 of 28 with the smoke tests on the final RTL; 28 of 28 with every Verilator test on the previous release's RTL | `make coverage COV_TOP=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M20, with its reason in the table). M33, waived before, is killed by the verifier unit test in the simulator, where its stale row entries trip the verifier's checkers. Eleven rows were moved to a unit test in the simulator or to `literal`, each run once against its new test | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M20, with its reason in the table). M33, waived before, is killed by the verifier unit test in the simulator, where its stale row entries trip the verifier's checkers. Eleven rows were moved to a unit test in the simulator or to `literal`, and M06, M07 and M08 from `literal` to the short `job_smoke`, each run once against its new test | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
@@ -176,5 +176,5 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | The lane floor holds for keyed placement except for about 0.8% of read sets | With 64 banks about 0.8% of the read sets at the limits put five or more reads in one bank, and a repeating payload keeps such a set for a whole job. An aimed payload gives 0.13 bytes per cycle (DR-14, DR-55) |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Most top-level tests have not run in Verilator or Icarus on this release's RTL, and `make coverage COV_TOP=all` has not been rerun | Verilator runs the full design at a few hundred cycles a second and Icarus at a few, and `make test-all` was not run for this release. The smoke subsets of `make test` and every unit test run in both. `perf_scan` and `perf_floor` in Verilator and the four perf tests in Icarus are listed as known issues (`dv/dv.mk`) |
-| CI takes 118 minutes on 2 cores, above the aim of 90 (`.ci/run` on commit 87860e0) | `make test` alone took 5,588 s of the 7,059 s. Its 63 top-level tests in the simulator take about 95 s of processor time each (one test, `make top-team DV_TESTS=literal`, measured on one and on six cores), which is about 6,000 s of the step's 9,975 s. The two Verilator testbenches took 1,753 s (full) and 1,082 s (reduced) to build at -O0. Most of their C++ comes from the testbench. `tb_init`, which the tests call in 56 places, starts the completion collector's fork, and Verilator inlines that fork with everything it calls at each call, so 62 copies make 119 MB of the reduced model's 201 MB of C++. The mutants M06, M07 and M08 took 330 to 422 s each against `literal`. Every check is kept, so 2 cores cannot finish within 90 minutes without fewer runs in the simulator or a smaller testbench model |
+| CI took 118 minutes on 2 cores, above the aim of 90 (`.ci/run` on commit 87860e0), and has not been run since the testbench and mutant changes below | `make test` alone took 5,588 s of the 7,059 s, and its top-level tests in the simulator took most of that. The simulator compiles the design again for each test, because the tests start from a random state (see `tools/README.rst`). The testbench now runs the completion collector, the ring setup of `tb_init` and the ruleset loads in one process each, where Verilator had copied the collector's fork and these tasks into each caller. Built alone with `DV_JOBS=2` on a shared machine, the reduced model's C++ fell from 205 MB to 73 MB and its build from 364 s to 162 s of processor time, and the full model's from 382 MB to 250 MB and from 624 s to 378 s (`make $(BUILD)/test/verilator/reduced/sim` and `full/sim`, against 1,082 s and 1,753 s in the CI run). M06, M07 and M08, which took 330 to 422 s each against `literal`, were killed by `job_smoke` in 68 s of processor time for the three (`make mutants MUTANT_IDS="M06 M07 M08"`). Scaled from the CI run's processor times, the 2-core run should take about 98 minutes and the 8-core run about 27 |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
