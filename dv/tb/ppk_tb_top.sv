@@ -346,6 +346,7 @@ module ppk_tb_top;
   `PPK_TEST(release_order)
   `PPK_TEST(desc_error)
   `PPK_TEST(dr52)
+  `PPK_TEST(job_smoke)
 
   initial begin
     int seed_state;
@@ -364,5 +365,11 @@ module ppk_tb_top;
     else wait (tb_ended);
     tb_finish();
   end
+
+  // Serving processes, declared after every other process. Some simulators seed each static
+  // process in the order of declaration, and the tests must keep the random draws they had.
+  initial tb_init_server();
+  initial tb_load_server();
+  initial tb_collector();
 
 endmodule
