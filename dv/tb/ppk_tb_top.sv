@@ -353,6 +353,7 @@ module ppk_tb_top;
   `PPK_TEST(slot_change)
   `PPK_TEST(approx_one_byte)
   `PPK_TEST(perf_floor_load)
+  `PPK_TEST(job_smoke)
 
   initial begin
     int seed_state;
@@ -371,5 +372,11 @@ module ppk_tb_top;
     else wait (tb_ended);
     tb_finish();
   end
+
+  // Serving processes, declared after every other process. Some simulators seed each static
+  // process in the order of declaration, and the tests must keep the random draws they had.
+  initial tb_init_server();
+  initial tb_load_server();
+  initial tb_collector();
 
 endmodule
