@@ -295,7 +295,6 @@ module ppk_verify_read
     logic [REQS-1:0] below_req;
     logic [PORTS-1:0] below_port;
     logic [PORTS-1:0] port_free;
-    bound_read_t value;
     for (int req = 0; req < REQS; req++) begin
       behind[req] = 1'b0;
       for (int other = 0; other < REQS; other++) begin
@@ -314,11 +313,10 @@ module ppk_verify_read
     port_join = '0;
     port_join_read = '0;
     for (int req = 0; req < REQS; req++) begin
-      value = place_read[req];
       for (int port = 0; port < PORTS; port++) begin
         if (read_join[req*PORTS+port]) begin
           port_join[port] = 1'b1;
-          port_join_read[port] = port_join_read[port] | value.read;
+          port_join_read[port] = port_join_read[port] | place_read[req].read;
         end
       end
     end
