@@ -112,6 +112,7 @@ module ppk_verify_lane
   logic               [      FP_BYTES-1:0][             7:0] s3_fold_q;
   logic                                                      s3_move;
   logic                                                      s3_free;
+  logic                                                      s3_prefilter;
 
   // History windows of candidates in flight
   logic               [  TAIL_BYTES*8-1:0]                   window_raw_q      [WINDOWS];
@@ -331,8 +332,12 @@ module ppk_verify_lane
   end
 
   // Hash the fired classes to their rows and fingerprint the tail
+  // The kind is compared in a signal of its own, because Icarus drives a compare of a struct
+  // member in a port connection as unknown.
+  assign s3_prefilter = (s3_cand_q.kind == CAND_PREFILTER);
+
   ppk_verify_hash u_hash (
-      .prefilter  (s3_cand_q.kind == CAND_PREFILTER),
+      .prefilter  (s3_prefilter),
       .buckets    (s3_cand_q.buckets),
       .key        (s3_layout_q.key),
       .index_class(s3_layout_q.index_class),
@@ -347,7 +352,7 @@ module ppk_verify_lane
   always_comb begin
     hash_meta.head.tag = s3_cand_q.tag;
     hash_meta.head.pos = s3_cand_q.pos;
-    hash_meta.head.prefilter = (s3_cand_q.kind == CAND_PREFILTER);
+    hash_meta.head.prefilter = s3_prefilter;
     hash_meta.head.window = s3_window_q;
     hash_meta.head.lit_base = s3_layout_q.lit_base;
     hash_meta.head.rule_base = s3_layout_q.rule_base;
