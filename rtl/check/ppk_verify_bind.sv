@@ -109,6 +109,7 @@ bind ppk_verify_read ppk_verify_read_check #(
     .in_req_bank (in_req_bank),
     .out_meta    (out_meta),
     .port_busy   (port_busy),
+    .port_full   (port_full),
     .port_bank   (port_bank_q),
     .read_ptr    (read_ptr_q),
     .write_ptr   (write_ptr_q),

@@ -23,6 +23,7 @@ module ppk_verify_read_check
     input logic [   REQS-1:0][STORE_BANKS-1:0] in_req_bank,
     input logic [META_W-1:0]                  out_meta,
     input logic [  PORTS-1:0]                 port_busy,
+    input logic [  PORTS-1:0]                 port_full,
     input logic [  PORTS-1:0][STORE_BANK_W-1:0] port_bank,
     input logic [  PORTS-1:0][           1:0] read_ptr,
     input logic [  PORTS-1:0][           1:0] write_ptr,
@@ -170,6 +171,11 @@ module ppk_verify_read_check
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     assert property (@(posedge clk) disable iff (!rst_n) level[port] <= 2'(PORT_DEPTH))
     else $error("read step port %0d holds more than two reads", port);
+
+    // Keep the busy and full flops equal to the pointers' level
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (port_busy[port] == (level[port] != 2'd0)) && (port_full[port] == (level[port] == 2'(PORT_DEPTH))))
+    else $error("read step port %0d busy or full flag disagrees with its pointers", port);
 
     // Keep the bank while the port holds a read that is not leaving
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -111,6 +111,8 @@ module ppk_verify_read
   logic        [  PORTS-1:0][FIFO_PTR_W-1:0]         write_ptr_q;
   logic        [  PORTS-1:0][BANK_W-1:0]             port_bank_q;
   logic        [  PORTS-1:0][STORE_BANKS-1:0]        port_bank_onehot_q;
+  logic        [  PORTS-1:0]                         port_busy_q;
+  logic        [  PORTS-1:0]                         port_full_q;
   logic        [  PORTS-1:0]                         port_busy;
   logic        [  PORTS-1:0]                         port_full;
   logic        [  PORTS-1:0]                         port_pop;
@@ -141,6 +143,19 @@ module ppk_verify_read
       octets[index] = 4'(quads[2*index]) + 4'(quads[2*index+1]);
     end
     return RANK_W'(octets[0]) + RANK_W'(octets[1]);
+  endfunction
+
+  // Count the set places of up to 16 reads or ports as a one-hot value, a chain of shifts
+  // that the compares below take with an AND-OR in place of an adder tree and an equality
+  function automatic logic [16:0] count_onehot(input logic [15:0] value);
+    logic [16:0] result;
+    result = 17'd1;
+    for (int index = 0; index < 16; index++) begin
+      if (value[index]) begin
+        result = result << 1;
+      end
+    end
+    return result;
   endfunction
 
   // Step a one-hot pointer, from the last entry back to the first, so that no pointer value
@@ -220,20 +235,22 @@ module ppk_verify_read
   end
 
   // Present each port's oldest read
+  // The oldest read, busy and full are kept in flops of their own beside the FIFO, so that
+  // the store's grant logic starts at flops and not at the pointer compare and read mux.
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    read_t                  fifo_q    [PORT_DEPTH];
-    read_t                  head;
-    logic  [FIFO_PTR_W-1:0] read_ptr;
-    logic  [FIFO_PTR_W-1:0] write_ptr;
+    read_t fifo_q     [PORT_DEPTH];
+    read_t oldest_q;
+    read_t write_value;
+    logic  read_place;
+    logic  write_place;
 
-    assign read_ptr = read_ptr_q[port];
-    assign write_ptr = write_ptr_q[port];
-    assign port_busy[port] = (read_ptr != write_ptr);
-    assign port_full[port] = (read_ptr == (write_ptr ^ FIFO_PTR_W'(PORT_DEPTH)));
-    assign head = fifo_q[read_ptr[0]];
-    assign port_head[port] = head;
+    assign read_place = read_ptr_q[port][0];
+    assign write_place = write_ptr_q[port][0];
+    assign port_busy[port] = port_busy_q[port];
+    assign port_full[port] = port_full_q[port];
+    assign port_head[port] = oldest_q;
     assign port_req_valid[port] = port_busy[port];
-    assign port_req_addr[port] = head.addr;
+    assign port_req_addr[port] = oldest_q.addr;
     assign port_req_bank[port] = port_bank_onehot_q[port];
     assign port_pop[port] = port_busy[port] && port_req_grant[port];
     assign port_push[port] = port_join[port] || port_early[port] || port_late[port];
@@ -242,13 +259,22 @@ module ppk_verify_read
     // port whose last read may be granted
     // The last write goes to the free place whether or not the grant comes, so that the grant
     // steers only the data and the write pointer.
+    assign write_value = port_join[port] ? port_join_read[port] :
+                         port_early[port] ? port_early_read[port].read : port_late_read[port].read;
+
     always_ff @(posedge clk) begin
-      if (port_join[port]) begin
-        fifo_q[write_ptr[0]] <= port_join_read[port];
-      end else if (port_early[port]) begin
-        fifo_q[write_ptr[0]] <= port_early_read[port].read;
-      end else if (port_late_ready[port]) begin
-        fifo_q[write_ptr[0]] <= port_late_read[port].read;
+      if (port_join[port] || port_early[port] || port_late_ready[port]) begin
+        fifo_q[write_place] <= write_value;
+      end
+    end
+
+    // Move the oldest read on: the second place after a pop of a full port, or the new read
+    // when the port is empty or empties now
+    always_ff @(posedge clk) begin
+      if (port_full[port] && port_pop[port]) begin
+        oldest_q <= fifo_q[~read_place];
+      end else if (port_push[port] && (!port_busy[port] || port_pop[port])) begin
+        oldest_q <= write_value;
       end
     end
 
@@ -265,11 +291,14 @@ module ppk_verify_read
     end
   end
 
-  // Step the FIFO pointers, each with a wrap bit
+  // Step the FIFO pointers, each with a wrap bit, and the fill flags
+  // A full port never takes a read, and a port that pops and takes one keeps its level.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_ptr_q  <= '0;
       write_ptr_q <= '0;
+      port_busy_q <= '0;
+      port_full_q <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         if (port_pop[port]) begin
@@ -278,6 +307,9 @@ module ppk_verify_read
         if (port_push[port]) begin
           write_ptr_q[port] <= write_ptr_q[port] + 1'b1;
         end
+        port_busy_q[port] <= port_push[port] || (port_busy[port] && (port_full[port] || !port_pop[port]));
+        port_full_q[port] <= (port_full[port] && !port_pop[port]) ||
+                             (port_busy[port] && port_push[port] && !port_pop[port]);
       end
     end
   end
@@ -288,8 +320,9 @@ module ppk_verify_read
   always_comb begin
     logic [REQS-1:0] behind;
     logic [REQS*PORTS-1:0] hit;
-    logic [REQS-1:0][RANK_W-1:0] rank;
-    logic [PORTS-1:0][RANK_W-1:0] early_rank;
+    logic [REQS-1:0][16:0] rank;
+    logic [PORTS-1:0][16:0] early_rank;
+    logic [16:0] early_onehot;
     logic [RANK_W-1:0] count;
     logic [RANK_W-1:0] early_count;
     logic [REQS-1:0] below_req;
@@ -326,7 +359,7 @@ module ppk_verify_read
       for (int other = 0; other < REQS; other++) begin
         below_req[other] = (other < req);
       end
-      rank[req] = count_ones(16'(read_candidate & below_req));
+      rank[req] = count_onehot(16'(read_candidate & below_req));
     end
     count = count_ones(16'(read_candidate));
 
@@ -335,9 +368,10 @@ module ppk_verify_read
       for (int other = 0; other < PORTS; other++) begin
         below_port[other] = (other < port);
       end
-      early_rank[port] = count_ones(16'(port_free & below_port));
+      early_rank[port] = count_onehot(16'(port_free & below_port));
     end
     early_count = count_ones(16'(port_free));
+    early_onehot = count_onehot(16'(port_free));
 
     // Hand the candidates to the empty ports in rank order
     port_early = '0;
@@ -346,7 +380,7 @@ module ppk_verify_read
     read_early = '0;
     for (int port = 0; port < PORTS; port++) begin
       for (int req = 0; req < REQS; req++) begin
-        if (!port_busy[port] && read_candidate[req] && (rank[req] == early_rank[port])) begin
+        if (!port_busy[port] && read_candidate[req] && ((rank[req] & early_rank[port]) != '0)) begin
           port_early[port] = 1'b1;
           port_early_read[port] = port_early_read[port] | place_read[req];
           port_early_onehot[port] = port_early_onehot[port] | place_onehot[req];
@@ -362,7 +396,7 @@ module ppk_verify_read
     read_late_slot = '0;
     for (int slot = 0; slot < PORTS; slot++) begin
       for (int req = 0; req < REQS; req++) begin
-        if (read_candidate[req] && (rank[req] == early_count + RANK_W'(slot))) begin
+        if (read_candidate[req] && ((rank[req] & (early_onehot << slot)) != '0)) begin
           late_slot_valid[slot] = 1'b1;
           late_slot_read[slot] = late_slot_read[slot] | place_read[req];
           late_slot_onehot[slot] = late_slot_onehot[slot] | place_onehot[req];
@@ -389,7 +423,7 @@ module ppk_verify_read
   // This is the one grant-dependent part of the placement: a prefix count of the freed ports
   // and a select of the lined-up candidate.
   always_comb begin
-    logic [RANK_W-1:0] freed;
+    logic [      16:0] freed;
     logic [RANK_W-1:0] freed_all;
     logic [ PORTS-1:0] lower;
     port_late = '0;
@@ -402,12 +436,12 @@ module ppk_verify_read
       for (int other = 0; other < PORTS; other++) begin
         lower[other] = (other < port);
       end
-      freed = count_ones(16'(port_late_free & lower));
+      freed = count_onehot(16'(port_late_free & lower));
       for (int slot = 0; slot < PORTS; slot++) begin
-        if (freed == RANK_W'(slot)) begin
-          port_late[port] = port_late_free[port] && late_slot_valid[slot];
-          port_late_read[port] = late_slot_read[slot];
-          port_late_onehot[port] = late_slot_onehot[slot];
+        if (freed[slot]) begin
+          port_late[port] = port_late[port] | (port_late_free[port] && late_slot_valid[slot]);
+          port_late_read[port] = port_late_read[port] | late_slot_read[slot];
+          port_late_onehot[port] = port_late_onehot[port] | late_slot_onehot[slot];
         end
       end
     end
