@@ -196,7 +196,7 @@ module ppk_verify_read_check
     end
   end
 
-`ifndef PPK_OUT_OF_LIMIT_IMAGES
+`ifndef PPK_IMAGE_OUTSIDE_LIMITS
   assert property (@(posedge clk) disable iff (!rst_n) !(push && same_item_bank))
   else $error("read step item with two reads at one bank");
 `endif

@@ -1,3 +1,3 @@
 // Build for images past the ruleset limits
 
-`define PPK_OUT_OF_LIMIT_IMAGES
+`define PPK_IMAGE_OUTSIDE_LIMITS

@@ -553,7 +553,7 @@ module tb_verify_read_bench
       received[lane] = 0;
     end
     case_count = 0;
-`ifdef PPK_OUT_OF_LIMIT_IMAGES
+`ifdef PPK_IMAGE_OUTSIDE_LIMITS
     cases[case_count++] = CASE_ONE_BANK;
 `else
     cases[case_count++] = CASE_AIMED;
