@@ -19,10 +19,20 @@ TB := $(ROOT)/dv/unit/verify/tb_verify.sv
 ICARUS_LIMIT ?= 1200
 
 .PHONY: verify-verilator verify-icarus verify-sim verify-limits-sim
+
+# Each simulator runs the test twice: within the ruleset limits with every assertion on, and
+# with an image outside the limits, whose candidates have more than six hits and four words,
+# built with the define that turns off the checkers' limit assertions
+VERILATOR_FLAGS := --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style \
+                   --top-module tb_verify
+
 verify-verilator:
-	verilator --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style --top-module tb_verify \
-	  $(RTL) $(CHECK) $(TB) -Mdir verify_obj -o tb
+	@echo "verify unit: Verilator build within the limits"
+	verilator $(VERILATOR_FLAGS) $(RTL) $(CHECK) $(TB) -Mdir verify_obj -o tb
 	./verify_obj/tb +seed=$(SEED)
+	@echo "verify unit: Verilator build outside the limits"
+	verilator $(VERILATOR_FLAGS) +define+PPK_IMAGE_OUTSIDE_LIMITS $(RTL) $(CHECK) $(TB) -Mdir limits_obj -o tb
+	./limits_obj/tb +seed=$(SEED) +outside_limits
 
 # Icarus has no concurrent assertions, so the checkers stay out
 verify-icarus:
@@ -32,13 +42,15 @@ verify-icarus:
 	@echo "verify unit: Icarus run, seed $(SEED), stopped after $(ICARUS_LIMIT) s"
 	timeout $(ICARUS_LIMIT) vvp -n verify.vvp +seed=$(SEED) || \
 	  { status=$$?; [ $$status -ne 124 ] || echo "FAIL: Icarus run stopped after $(ICARUS_LIMIT) s"; exit $$status; }
+	@echo "verify unit: Icarus run outside the limits, seed $(SEED), stopped after $(ICARUS_LIMIT) s"
+	timeout $(ICARUS_LIMIT) vvp -n verify.vvp +seed=$(SEED) +outside_limits || \
+	  { status=$$?; [ $$status -ne 124 ] || echo "FAIL: Icarus run stopped after $(ICARUS_LIMIT) s"; exit $$status; }
 
 verify-sim:
 	printf '%s\n' $(RTL) $(CHECK) > verify.f
 	$(TEAM_SIM) tb_verify $(SEED) -f verify.f $(TB) +seed=$(SEED)
+	@$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/verify/unit.mk verify-limits-sim
 
-# An image outside the ruleset limits, with candidates of more than six hits and four words, and
-# the checker's limit assertions turned off
 verify-limits-sim:
 	printf '%s\n' +define+PPK_IMAGE_OUTSIDE_LIMITS $(RTL) $(CHECK) > verify_limits.f
 	$(TEAM_SIM) tb_verify $(SEED) -f verify_limits.f $(TB) +outside_limits +seed=$(SEED)
