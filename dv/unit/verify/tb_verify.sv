@@ -76,6 +76,7 @@ module tb_verify;
   int unsigned             lit_count;
   int unsigned             lit_len       [    MAX_LITS];
   logic                    lit_nocase    [    MAX_LITS];
+  logic                    lit_suffix    [    MAX_LITS];
   logic        [      7:0] lit_bytes     [    MAX_LITS] [        64];
   int unsigned             lit_rec       [    MAX_LITS];
   int unsigned             lit_cnt       [    MAX_LITS];
@@ -115,6 +116,17 @@ module tb_verify;
   logic        [TAG_W-1:0] last_tag      [       LANES];
   int                      backpressure;
   int                      lane_gap;
+  int                      event_hold;
+  logic                    plant_shared;
+  int                      shared_list   [    MAX_LITS];
+  int unsigned             shared_count;
+  int unsigned             flight_max    [       LANES];
+  int unsigned             flight_full   [       LANES];
+  int unsigned             mark_errors   [       LANES];
+  int unsigned             bank_clashes  [       LANES];
+  int unsigned             pairs_across  [       LANES];
+  int unsigned             pairs_within  [       LANES];
+  int unsigned             pairs_straddle[       LANES];
   int unsigned             passed;
   int unsigned             failed;
   int unsigned             seed;
@@ -265,14 +277,18 @@ module tb_verify;
     end
   endtask
 
-  // Share a word with a nearby 4- to 7-byte literal when a granule is free, as packing does
-  task automatic share_word(input int lit, output int word, output int offset);
+  // Share a word with a nearby 4- to 7-byte literal when a granule is free, as packing does,
+  // trying the preferred literal first
+  task automatic share_word(input int lit, input int preferred, output int word,
+                            output int offset);
     logic clash;
     int   candidate;
+    int   other;
     word = -1;
     offset = 0;
-    for (int other = 0; other < lit && word < 0; other++) begin
-      if (lit_placed[other] && (lit_class[other] == LEN_CLASS_MID) &&
+    for (int step = -1; step < lit && word < 0; step++) begin
+      other = (step < 0) ? preferred : step;
+      if ((other >= 0) && lit_placed[other] && (lit_class[other] == LEN_CLASS_MID) &&
           rows_near(LEN_CLASS_MID, lit_row[other], lit_row[lit])) begin
         candidate = lit_word[other];
         clash = 1'b0;
@@ -352,6 +368,7 @@ module tb_verify;
       for (int member = 0; member < 8; member++) begin
         length = 9 + member;
         lit_len[lit_count] = length;
+        lit_suffix[lit_count] = 1'b0;
         lit_class[lit_count] = LEN_CLASS_LONG;
         lit_nocase[lit_count] = 1'b0;
         for (int position = 0; position < 64; position++) begin
@@ -381,6 +398,7 @@ module tb_verify;
       end
       seed = seed + 1;
       lit_len[lit_count] = length;
+      lit_suffix[lit_count] = suffix;
       lit_class[lit_count] = (length == 2) ? LEN_CLASS_2 : (length == 3) ? LEN_CLASS_3 :
                              (length < 8) ? LEN_CLASS_MID : LEN_CLASS_LONG;
       lit_nocase[lit_count] = suffix ? lit_nocase[lit_count-1] : (($urandom % 3) == 0);
@@ -445,8 +463,8 @@ module tb_verify;
         offset = $urandom % (((96 - length) / 8 < 4) ? (96 - length) / 8 + 1 : 4);
         count = (8 * offset + length + 31) / 32;
         word = -1;
-        if ((lit_class[lit] == LEN_CLASS_MID) && ($urandom % 4 != 0)) begin
-          share_word(lit, word, offset);
+        if ((lit_class[lit] == LEN_CLASS_MID) && (lit_suffix[lit] || ($urandom % 4 != 0))) begin
+          share_word(lit, lit_suffix[lit] ? lit - 1 : -1, word, offset);
           count = 1;
           if (word >= 0) begin
             shared_words++;
@@ -519,6 +537,22 @@ module tb_verify;
             lit_region[row_word(length_class, row_index)*32+entry_index*8+position] =
                 index_rows[length_class][row_index][entry_index][8*position+:8];
           end
+        end
+      end
+    end
+  endtask
+
+  // List the longer literal of every pair that shares a literal word and can end at one position
+  task automatic find_shared_pairs();
+    int longer;
+    shared_count = 0;
+    for (int lit = 0; lit < lit_count; lit++) begin
+      for (int other = 0; other < lit; other++) begin
+        if (lit_placed[lit] && lit_placed[other] && (lit_words[lit] > 0) &&
+            (lit_words[other] > 0) && (lit_word[lit] == lit_word[other]) && co_match(lit, other)) begin
+          longer = (lit_len[lit] >= lit_len[other]) ? lit : other;
+          shared_list[shared_count] = longer;
+          shared_count++;
         end
       end
     end
@@ -623,7 +657,11 @@ module tb_verify;
         payload[lane][index] = letter(8);
       end
       for (int plant = 0; plant < 40; plant++) begin
-        lit   = (outside_limits && ($urandom % 2 == 0)) ? $urandom % 8 : $urandom % lit_count;
+        if (plant_shared && (shared_count > 0)) begin
+          lit = shared_list[$urandom%shared_count];
+        end else begin
+          lit = (outside_limits && ($urandom % 2 == 0)) ? $urandom % 8 : $urandom % lit_count;
+        end
         start = $urandom % (PAYLOAD - lit_len[lit]);
         for (int position = 0; position < lit_len[lit]; position++) begin
           payload[lane][start+position] = lit_bytes[lit][position];
@@ -641,7 +679,7 @@ module tb_verify;
       item.tag = tag;
       item.slot = SLOT_W'(2);
       item.pos = POS_W'(pos);
-      if (extras && ($urandom % 7 == 0)) begin
+      if ((extras == 2) || (extras && ($urandom % 7 == 0))) begin
         if ($urandom % 2) begin
           item.kind = CAND_ONE_BYTE;
         end else begin
@@ -666,6 +704,8 @@ module tb_verify;
         item.buckets = 16'h1111 << ($urandom % 4);
       end else if (class_mode == 2) begin
         item.buckets = 16'h1111;
+      end else if (class_mode == 3) begin
+        item.buckets = '0;
       end else begin
         item.buckets = 16'($urandom) & 16'h8421;
       end
@@ -724,7 +764,7 @@ module tb_verify;
         cand_valid[lane] <= (item_next[lane] + ((cand_valid[lane] && cand_ready[lane]) ? 1 : 0) <
                              item_count[lane]) && (($urandom % 100) >= lane_gap);
       end
-      event_ready[lane] <= ($urandom % 100) >= backpressure;
+      event_ready[lane] <= (event_hold == 0) && (($urandom % 100) >= backpressure);
     end
 
     // Score events as they are taken
@@ -757,6 +797,154 @@ module tb_verify;
             received_count[lane]++;
           end
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (event_hold > 0) begin
+      event_hold <= event_hold - 1;
+    end
+  end
+
+  // Rule store banks of a literal's records at the fanout
+  function automatic logic [STORE_BANKS-1:0] record_banks(input logic [RULE_ADDR_W-1:0] rule_base,
+                                                          input logic [REC_W-1:0] rec,
+                                                          input logic [FANOUT_CNT_W-1:0] cnt);
+    logic [STORE_BANKS-1:0] banks;
+    logic [RULE_ADDR_W-1:0] word;
+    int                     count;
+    banks = '0;
+    count = int'(rec[0]) + ((cnt > FANOUT_CNT_W'(FANOUT_MAX)) ? FANOUT_MAX : int'(cnt));
+    for (int index = 0; 2 * index < count; index++) begin
+      word = rule_base + RULE_ADDR_W'(rec >> 1) + RULE_ADDR_W'(index);
+      banks[word[STORE_BANK_W-1:0]] = 1'b1;
+    end
+    return banks;
+  endfunction
+
+  // Watch every lane's flight queue, watermark, literal pairs and reads a step takes in
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_watch
+    logic                                                  flight_ready;
+    logic                                                  flight_valid;
+    logic             [              5:0]                  flight_count;
+    logic                                                  index_push;
+    logic             [   INDEX_REQS-1:0]                  index_valid;
+    logic             [   INDEX_REQS-1:0][STORE_BANKS-1:0] index_bank;
+    logic                                                  word_push;
+    logic             [   ITEM_WORDS-1:0]                  word_valid;
+    logic             [   ITEM_WORDS-1:0][STORE_BANKS-1:0] word_bank;
+    logic                                                  pair_push;
+    logic             [              1:0]                  pair_present;
+    ppk_verify_pick_t [              1:0]                  pair_pick;
+    logic                                                  fanout_push;
+    logic             [              1:0]                  fanout_present;
+    logic             [              1:0]                  fanout_records;
+    logic             [              1:0][      TAG_W-1:0] fanout_tag;
+    logic             [              1:0][      POS_W-1:0] fanout_pos;
+    logic             [              1:0][RULE_ADDR_W-1:0] fanout_base;
+    logic             [              1:0][      REC_W-1:0] fanout_rec;
+    logic             [              1:0][FANOUT_CNT_W-1:0] fanout_cnt;
+
+    assign flight_ready = u_dut.g_lane[lane].u_lane.flight_ready;
+    assign flight_valid = u_dut.g_lane[lane].u_lane.flight_valid;
+    assign flight_count = 6'(u_dut.g_lane[lane].u_lane.flight_count_q);
+    assign index_push = u_dut.g_lane[lane].u_lane.s4_valid_q &&
+                        u_dut.g_lane[lane].u_lane.index_in_ready;
+    assign index_valid = u_dut.g_lane[lane].u_lane.s4_req_valid_q;
+    assign index_bank = u_dut.g_lane[lane].u_lane.s4_req_bank_q;
+    assign word_push = u_dut.g_lane[lane].u_lane.fetch_valid &&
+                       u_dut.g_lane[lane].u_lane.fetch_ready;
+    assign word_valid = u_dut.g_lane[lane].u_lane.fetch_req_valid;
+    assign word_bank = u_dut.g_lane[lane].u_lane.fetch_req_bank;
+    assign pair_push = u_dut.g_lane[lane].u_lane.pair_valid &&
+                       u_dut.g_lane[lane].u_lane.compare_load;
+    assign pair_present = u_dut.g_lane[lane].u_lane.pair_present;
+    assign pair_pick = u_dut.g_lane[lane].u_lane.pair_pick;
+    assign fanout_push = u_dut.g_lane[lane].u_lane.compare_valid_q &&
+                         (u_dut.g_lane[lane].u_lane.forward != '0) &&
+                         u_dut.g_lane[lane].u_lane.fanout_in_ready;
+    assign fanout_present = u_dut.g_lane[lane].u_lane.forward;
+    assign fanout_records = u_dut.g_lane[lane].u_lane.has_records;
+    assign fanout_tag = u_dut.g_lane[lane].u_lane.fanout_tag;
+    assign fanout_pos = u_dut.g_lane[lane].u_lane.fanout_pos;
+    assign fanout_base = u_dut.g_lane[lane].u_lane.fanout_rule_base;
+    assign fanout_rec = u_dut.g_lane[lane].u_lane.fanout_rec;
+    assign fanout_cnt = u_dut.g_lane[lane].u_lane.fanout_cnt;
+
+    always @(posedge clk) begin
+      logic             [STORE_BANKS-1:0] seen;
+      logic                               clash;
+      ppk_watermark_t                     mark;
+      ppk_event_t                         first;
+      ppk_verify_head_t                   older;
+      ppk_verify_head_t                   newer;
+      logic             [STORE_BANKS-1:0] older_banks;
+      logic             [STORE_BANKS-1:0] newer_banks;
+
+      // Track the flight queue
+      if (32'(flight_count) > flight_max[lane]) begin
+        flight_max[lane] = 32'(flight_count);
+      end
+      if (!flight_ready) begin
+        flight_full[lane]++;
+      end
+
+      // Never pass an event still to be sent, and pass the lane's mark while nothing is in flight
+      mark  = track_watermark[lane];
+      first = events[lane][0];
+      if (event_valid[lane][0] && (first.tag == mark.tag) && (first.end_pos < mark.pos)) begin
+        mark_errors[lane]++;
+      end
+      if (!flight_valid && (mark != lane_watermark[lane])) begin
+        mark_errors[lane]++;
+      end
+
+      // Find two reads of one index or word item at one bank
+      seen  = '0;
+      clash = 1'b0;
+      if (index_push) begin
+        for (int req = 0; req < INDEX_REQS; req++) begin
+          if (index_valid[req]) begin
+            clash = clash || ((seen & index_bank[req]) != '0);
+            seen  = seen | index_bank[req];
+          end
+        end
+      end
+      seen = '0;
+      if (word_push) begin
+        for (int req = 0; req < ITEM_WORDS; req++) begin
+          if (word_valid[req]) begin
+            clash = clash || ((seen & word_bank[req]) != '0);
+            seen  = seen | word_bank[req];
+          end
+        end
+      end
+
+      // Count pairs across items and within one, and fanout pairs that share a bank, which only
+      // a pair over two positions may do
+      if (pair_push && (pair_present == 2'b11)) begin
+        older = pair_pick[0].head;
+        newer = pair_pick[1].head;
+        if (older == newer) begin
+          pairs_within[lane]++;
+        end else begin
+          pairs_across[lane]++;
+        end
+      end
+      if (fanout_push && (fanout_present == 2'b11) && (fanout_records == 2'b11)) begin
+        older_banks = record_banks(fanout_base[0], fanout_rec[0], fanout_cnt[0]);
+        newer_banks = record_banks(fanout_base[1], fanout_rec[1], fanout_cnt[1]);
+        if ((older_banks & newer_banks) != '0) begin
+          if ((fanout_tag[0] == fanout_tag[1]) && (fanout_pos[0] == fanout_pos[1])) begin
+            clash = 1'b1;
+          end else begin
+            pairs_straddle[lane]++;
+          end
+        end
+      end
+      if (clash) begin
+        bank_clashes[lane]++;
       end
     end
   end
@@ -810,6 +998,13 @@ module tb_verify;
       order_errors[lane] = 0;
       last_pos[lane] = '0;
       last_tag[lane] = '0;
+      flight_max[lane] = 0;
+      flight_full[lane] = 0;
+      mark_errors[lane] = 0;
+      bank_clashes[lane] = 0;
+      pairs_across[lane] = 0;
+      pairs_within[lane] = 0;
+      pairs_straddle[lane] = 0;
     end
     cycles  = 0;
     timeout = 0;
@@ -865,6 +1060,15 @@ module tb_verify;
             (received_count[lane] == expected_count[lane]));
       check($sformatf("%s lane %0d watermark at the end", name, lane),
             (mark.pos == POS_W'(BASE + PAYLOAD)) && (mark.tag == TAG_W'(8 + lane)));
+      check($sformatf("%s lane %0d watermark never passed an unsent event (%0d errors)", name,
+                      lane, mark_errors[lane]), mark_errors[lane] == 0);
+      if (!outside_limits) begin
+        check($sformatf("%s lane %0d one read per bank in every item (%0d clashes)", name, lane,
+                        bank_clashes[lane]), bank_clashes[lane] == 0);
+      end
+      $display("  %s lane %0d: %0d pairs across items, %0d within one, %0d over two positions on one bank, at most %0d in flight",
+               name, lane, pairs_across[lane], pairs_within[lane], pairs_straddle[lane],
+               flight_max[lane]);
     end
     check($sformatf("%s idle", name), idle);
   endtask
@@ -872,6 +1076,7 @@ module tb_verify;
   initial begin
     int cycles;
     int items_total;
+    int unsigned shared_before;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -897,8 +1102,11 @@ module tb_verify;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    event_hold = 0;
+    plant_shared = 1'b0;
     $display("build ruleset");
     build_ruleset(24);
+    find_shared_pairs();
     $display("  ruleset built, loading the stores");
     layout[2].active = 1'b1;
     layout[2].key = key;
@@ -917,6 +1125,9 @@ module tb_verify;
       build_lane(lane, -1, 1, 1);
     end
     run_lanes("mixed", cycles);
+    check("mixed: the compare paired literals across items and within one",
+          (pairs_across[0] + pairs_across[1] + pairs_across[2] + pairs_across[3] > 0) &&
+          (pairs_within[0] + pairs_within[1] + pairs_within[2] + pairs_within[3] > 0));
 
     $display("test: one class per candidate, job tag change mid stream");
     for (int lane = 0; lane < LANES; lane++) begin
@@ -936,6 +1147,33 @@ module tb_verify;
         "  cycles per candidate with %0d lanes on one payload: %0d.%02d (%0d candidates, %0d cycles)",
         LANES, cycles / items_total, (100 * cycles / items_total) % 100, items_total, cycles);
     check("floor: at most 4 cycles per candidate", cycles <= 4 * items_total);
+
+    $display("test: literals that share a word hit together, %0d such pairs in the ruleset",
+             shared_count);
+    backpressure = 30;
+    lane_gap = 20;
+    plant_shared = 1'b1;
+    shared_before = shared_reads;
+    for (int lane = 0; lane < LANES; lane++) begin
+      build_lane(lane, -1, 2, 0);
+    end
+    plant_shared = 1'b0;
+    run_lanes("shared words", cycles);
+    check($sformatf("shared words: lane 0 read %0d shared words once", shared_reads - shared_before),
+          shared_reads > shared_before);
+
+    $display("test: events held for 600 cycles, one-byte and approximate items at every position");
+    backpressure = 0;
+    lane_gap = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      build_lane(lane, -1, 3, 2);
+    end
+    event_hold = 600;
+    run_lanes("flight queue", cycles);
+    for (int lane = 0; lane < LANES; lane++) begin
+      check($sformatf("flight queue: lane %0d held 32 items and stopped its intake for %0d cycles",
+                      lane, flight_full[lane]), (flight_max[lane] == 32) && (flight_full[lane] > 0));
+    end
 
     $display("  lane 0: %0d walk items split past six hits, %0d gathered items split past four words",
              walk_splits, gather_splits);
