@@ -807,7 +807,7 @@ module tb_verify;
     end
   end
 
-  // Rule store banks of a literal's records at the fanout
+  // Find the rule store banks of a literal's records at the fanout
   function automatic logic [STORE_BANKS-1:0] record_banks(input logic [RULE_ADDR_W-1:0] rule_base,
                                                           input logic [REC_W-1:0] rec,
                                                           input logic [FANOUT_CNT_W-1:0] cnt);
@@ -890,7 +890,8 @@ module tb_verify;
         flight_full[lane]++;
       end
 
-      // Never pass an event still to be sent, and pass the lane's mark while nothing is in flight
+      // Count marks past an unsent event, and marks that differ from the lane's with nothing in
+      // flight
       mark  = track_watermark[lane];
       first = events[lane][0];
       if (event_valid[lane][0] && (first.tag == mark.tag) && (first.end_pos < mark.pos)) begin
