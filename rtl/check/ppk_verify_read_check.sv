@@ -148,8 +148,10 @@ module ppk_verify_read_check
   else $error("read step item left before all its reads returned");
 
   // Let items leave in the order they came
+  // The fields are compared with unknown bits matching, because a one-byte or approximate
+  // item carries history bytes that were never loaded.
   assert property (@(posedge clk) disable iff (!rst_n)
-    pop |-> (head == (ENTRIES'(1) << oldest_q)) && (out_meta == meta_q[oldest_q]))
+    pop |-> (head == (ENTRIES'(1) << oldest_q)) && (out_meta === meta_q[oldest_q]))
   else $error("read step item left out of order");
 
   // Bind no two ports to one bank, and hold at most two reads a port
