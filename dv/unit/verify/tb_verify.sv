@@ -117,6 +117,7 @@ module tb_verify;
   int                      backpressure;
   int                      lane_gap;
   int                      event_hold;
+  logic                    restart;
   logic                    plant_shared;
   int                      shared_list   [    MAX_LITS];
   int unsigned             shared_count;
@@ -742,7 +743,9 @@ module tb_verify;
     end
 
     always_ff @(posedge clk) begin
-      if (cand_valid[lane] && cand_ready[lane]) begin
+      if (restart) begin
+        item_next[lane] <= 0;
+      end else if (cand_valid[lane] && cand_ready[lane]) begin
         item_next[lane] <= item_next[lane] + 1;
       end
     end
@@ -760,7 +763,9 @@ module tb_verify;
     end
 
     always_ff @(posedge clk) begin
-      if (!cand_valid[lane] || cand_ready[lane]) begin
+      if (restart) begin
+        cand_valid[lane] <= 1'b0;
+      end else if (!cand_valid[lane] || cand_ready[lane]) begin
         cand_valid[lane] <= (item_next[lane] + ((cand_valid[lane] && cand_ready[lane]) ? 1 : 0) <
                              item_count[lane]) && (($urandom % 100) >= lane_gap);
       end
@@ -993,7 +998,6 @@ module tb_verify;
     logic           done;
     ppk_watermark_t mark;
     for (int lane = 0; lane < LANES; lane++) begin
-      item_next[lane] = 0;
       received_count[lane] = 0;
       bad_events[lane] = 0;
       order_errors[lane] = 0;
@@ -1009,6 +1013,11 @@ module tb_verify;
     end
     cycles  = 0;
     timeout = 0;
+
+    // Release the lanes between clock edges, so that no lane process reads the new items in
+    // the time step that writes them
+    @(negedge clk);
+    restart = 1'b0;
     @(posedge clk);
 
     // Keep the loop body free of locals: Icarus 13 repeats the rest of the task forever
@@ -1072,6 +1081,8 @@ module tb_verify;
                flight_max[lane]);
     end
     check($sformatf("%s idle", name), idle);
+    @(negedge clk);
+    restart = 1'b1;
   endtask
 
   initial begin
@@ -1094,10 +1105,9 @@ module tb_verify;
     lane_gap = 20;
     passed = 0;
     failed = 0;
+    restart = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       item_count[lane] = 0;
-      item_next[lane]  = 0;
-      cand_valid[lane] = 1'b0;
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
