@@ -23,6 +23,7 @@ module ppk_verify_read_check
     input logic [   REQS-1:0][STORE_BANKS-1:0] in_req_bank,
     input logic [META_W-1:0]                  out_meta,
     input logic [  PORTS-1:0]                 port_busy,
+    input logic [  PORTS-1:0]                 port_full,
     input logic [  PORTS-1:0][STORE_BANK_W-1:0] port_bank,
     input logic [  PORTS-1:0][           1:0] read_ptr,
     input logic [  PORTS-1:0][           1:0] write_ptr,
@@ -147,8 +148,10 @@ module ppk_verify_read_check
   else $error("read step item left before all its reads returned");
 
   // Let items leave in the order they came
+  // The fields are compared with unknown bits matching, because a one-byte or approximate
+  // item carries history bytes that were never loaded.
   assert property (@(posedge clk) disable iff (!rst_n)
-    pop |-> (head == (ENTRIES'(1) << oldest_q)) && (out_meta == meta_q[oldest_q]))
+    pop |-> (head == (ENTRIES'(1) << oldest_q)) && (out_meta === meta_q[oldest_q]))
   else $error("read step item left out of order");
 
   // Bind no two ports to one bank, and hold at most two reads a port
@@ -171,6 +174,11 @@ module ppk_verify_read_check
     assert property (@(posedge clk) disable iff (!rst_n) level[port] <= 2'(PORT_DEPTH))
     else $error("read step port %0d holds more than two reads", port);
 
+    // Keep the busy and full flops equal to the pointers' level
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (port_busy[port] == (level[port] != 2'd0)) && (port_full[port] == (level[port] == 2'(PORT_DEPTH))))
+    else $error("read step port %0d busy or full flag disagrees with its pointers", port);
+
     // Keep the bank while the port holds a read that is not leaving
     assert property (@(posedge clk) disable iff (!rst_n)
       (port_busy[port] && !((level[port] == 2'd1) && port_grant[port])) |=> $stable(port_bank[port]))
@@ -190,7 +198,7 @@ module ppk_verify_read_check
     end
   end
 
-`ifndef PPK_OUT_OF_LIMIT_IMAGES
+`ifndef PPK_IMAGE_OUTSIDE_LIMITS
   assert property (@(posedge clk) disable iff (!rst_n) !(push && same_item_bank))
   else $error("read step item with two reads at one bank");
 `endif
