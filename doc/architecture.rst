@@ -1066,9 +1066,10 @@ with unplaced reads, from flops:
 * a read of an unbound bank is a candidate for a new binding, ranked by its
   read index;
 * a second read of one item at one bank waits a cycle and then joins that
-  bank's port. Within the ruleset limits this happens only to a fanout pair
-  that straddles two positions, where the second read belongs to the next
-  position;
+  bank's port. Within the ruleset limits no item has two reads at one bank,
+  because the pair stage sends the second literal of a fanout pair that
+  straddles two positions a cycle later as an item of its own, so only an
+  image outside the limits reaches this path;
 * free ports take the candidates in rank order, first the ports found empty
   in flops, then the ports whose last read is granted in this cycle.
 
@@ -1195,7 +1196,9 @@ Some cases from the bound:
   bound.
 * Positions that alternate between two disjoint sets of banks, each fully
   contended: 8 cycles per two positions, with no slack, which is why the
-  rebind must have no bubble.
+  rebind must have no bubble. The read step's unit test does not reach this
+  case, because its alternating case leaves the banks below full contention
+  (1.995 cycles a position against a bound of 4).
 * A lane that changes from slot A (literal base 0, Λ = 16, word column 40)
   to slot B (base 1,064, class-3 share from column 0): its word port
   presents bank 40 row 3 and is popped first, then its index port presents
