@@ -153,8 +153,10 @@ mapfile -t runnable < <(for id in "${runnable[@]}"; do
     *-sim|*sim-team|*" team") kind=3 ;;
     *) kind=1 ;;
   esac
-  echo "$kind $(echo "$test" | grep -Eo 'track|ctx|verify|approx|lane|dispatch|rsm|dv\.mk' | head -1) $id"
-done | awk '{ print $1, index("track ctx verify approx lane dispatch rsm dv.mk", $2), $3 }' |
+  # Name a unit that is not in the list, so that the id stays the third field
+  unit=$(echo "$test" | grep -Eo 'track|ctx|verify|approx|lane|dispatch|rsm|store|dv\.mk' | head -1 || true)
+  echo "$kind ${unit:-other} $id"
+done | awk '{ print $1, index("track ctx verify approx lane dispatch rsm store dv.mk", $2), $3 }' |
   sort -n -k1,1 -k2,2 | cut -d' ' -f3)
 
 # Run the mutants side by side
