@@ -723,14 +723,17 @@ row that survives must be killed by a new test or proved equivalent
 the table.
 
 Each row names the shortest test known to kill it, and a row moved to a
-shorter test was run once against it and killed there. The lane, tracker,
-verifier and matcher rows run their unit testbench in the simulator, which
-builds a unit far sooner than Verilator does. The front, memory and result
-rows, and the context manager's row, run a short top-level test in the
-simulator. A row that a shorter test did not kill keeps the test it was
-drawn with, as the ruleset manager's row does, and so does every row that
-survives. A run that times out or fails to build gives no verdict, so it
-fails ``make mutants``.
+shorter test was run once against it and killed there. The lane, tracker
+and matcher rows run their unit testbench in the simulator, which builds a
+unit far sooner than Verilator does. The verifier rows run the verifier unit
+test in Verilator, because in the simulator that test stops at the read step
+checker's order assertion, whose compare of an item's fields meets unknown
+bits. The crossbar row, which is proved equivalent, runs the store unit test.
+The front, memory and result rows, and the context manager's row, run a short
+top-level test in the simulator. A row that a shorter test did not kill keeps
+the test it was drawn with, as the ruleset manager's row does, and so does
+every other row that survives. A run that times out or fails to build gives
+no verdict, so it fails ``make mutants``.
 
 ``mutants/planted.tsv`` holds deliberate test bugs in the same form. Each
 reverts a design fix whose directed test must catch it, and ``make planted``
