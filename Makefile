@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-summary test-all unit top model formal formal-refcount formal-interval formal-dispatch mutants synth synth-reduced synth-track pnr netlist-test netlist-reset coverage clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-summary test-all unit top model formal formal-refcount formal-interval formal-dispatch mutants synth synth-reduced synth-track synth-verify pnr netlist-test netlist-reset coverage clean
 
 all: lint elab test
 
@@ -122,6 +122,13 @@ synth-track:
 	SYNTH_TOP=ppk_track $(SYNTH_RUN) $(RTL_F) $(BUILD)/synth-track/reduced PPK_REDUCED \
 	  > $(BUILD)/synth-track/reduced/synth.log 2>&1
 	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth-track/reduced/synth.log
+
+# Synthesis of the verifier alone (one lane and both stores), reduced build
+synth-verify:
+	@mkdir -p $(BUILD)/synth-verify
+	@echo "synth-verify: verifier, reduced build, log in $(BUILD)/synth-verify/synth.log"
+	SYNTH_TOP=ppk_verify $(SYNTH_RUN) $(RTL_F) $(BUILD)/synth-verify PPK_REDUCED > $(BUILD)/synth-verify/synth.log 2>&1
+	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth-verify/synth.log
 
 DV_BUILD := $(BUILD)/test
 UNIT_BUILD := $(BUILD)/test/unit
