@@ -2090,6 +2090,45 @@ The shorter period cost 0.1% of the area. With four threads on a machine
 shared with other work, each run took 19 minutes. The full build has not
 been synthesized against the shorter period.
 
+Verifier after the index and placement change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-verify`` synthesizes ``ppk_verify`` of the reduced build alone
+(one lane, both stores and their crossbars) against the 2,450 ps build
+period and times it against 2,780 ps, with the constraint file's 700 ps
+input delay on its ports. It gave 520,123 cells (71,521 registers), a worst
+setup slack of +5.3 ps and no negative slack. The first run of the new lane
+had missed by 248 ps, on the path from a read step's pointers through the
+store grant to the late rebind. Each read port now keeps its busy flag, full
+flag and oldest read in registers of its own, so the grant logic starts at
+flops, and the rank and rebind counts are one-hot with AND-OR selects. The
+checker asserts that the flags follow the pointers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Worst slack (ps)
+   * - fanout read step
+     - +5.3, from the input ``rsm_verify_store_wr`` through the store's write hold and grant to a port's ``oldest_q``; +23.3 register to register
+   * - index read step
+     - +145
+   * - word read step
+     - +186
+   * - fanout
+     - +225
+   * - word gather
+     - +245
+   * - walk
+     - +295
+   * - pair
+     - +533
+
+In the whole chip ``rsm_verify_store_wr`` comes from the ruleset manager's
+``store_q`` register, so the worst path starts at a flop rather than at a
+port with 700 ps of input delay. The whole reduced build has not been
+synthesized since this change.
+
 Front units
 ~~~~~~~~~~~
 
