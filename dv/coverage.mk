@@ -13,10 +13,11 @@ COV_WAIVERS := $(COV_ROOT)/dv/coverage_waivers.txt
 COV_TOP ?= 0
 ifeq ($(COV_TOP),all)
 COV_TOP_TESTS ?= $(DV_ALL_VERILATOR)
+COV_TOP_REDUCED ?= $(DV_ALL_VERILATOR_REDUCED)
 else
 COV_TOP_TESTS ?= $(DV_TESTS_VERILATOR)
-endif
 COV_TOP_REDUCED ?= $(DV_TESTS_VERILATOR_REDUCED)
+endif
 
 # Unit and unit run of every unit testbench in Verilator
 COV_UNITS := dispatch:dispatch_verilator rsm:rsm_verilator ctx:ctx_verilator \

@@ -21,7 +21,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
 
 # Smoke subsets of Verilator and Icarus in make test, the longest Icarus run first; make
-# test-all runs all of DV_TESTS
+# test-all runs all of DV_TESTS and DV_TESTS_REDUCED
 DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
 DV_TESTS_VERILATOR_REDUCED := reg_reset approx_abcd
 DV_TESTS_ICARUS := approx_abcd reg_reset malformed reset_first_cycle
@@ -39,6 +39,8 @@ DV_SKIP_VERILATOR :=
 DV_SKIP_ICARUS :=
 DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
 DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
+DV_ALL_VERILATOR_REDUCED := $(DV_TESTS_REDUCED) $(filter-out $(DV_TESTS_REDUCED),$(DV_TESTS_VERILATOR_REDUCED))
+DV_ALL_ICARUS_REDUCED := $(DV_TESTS_REDUCED) $(filter-out $(DV_TESTS_REDUCED),$(DV_TESTS_ICARUS_REDUCED))
 
 # Known issues, as simulator/build/test, each with its reason:
 #   perf_scan, perf_floor in Verilator, and the four perf tests in Icarus: they meet their
@@ -94,20 +96,22 @@ top-verilator top-icarus top-team:
 	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(DV_TEAM_STATE)' DV_ONLY=$(@:top-%=%) dv-results
 	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY=$(@:top-%=%) dv-summary
 
-# Every test of DV_TESTS in Verilator and Icarus, or in the simulators named by
+# Every test of DV_TESTS and DV_TESTS_REDUCED in Verilator and Icarus, or in the simulators named by
 # DV_ALL_SIMS; results already newer than their model are kept
 DV_ALL_SIMS ?= verilator icarus
 
 top-all:
 	@$(MAKE) --no-print-directory -f $(DV_MK) -k -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
 	  DV_ONLY="$(DV_ALL_SIMS)" DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' \
-	  DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' dv-results
+	  DV_TESTS_VERILATOR_REDUCED='$(DV_ALL_VERILATOR_REDUCED)' DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' \
+	  DV_TESTS_ICARUS_REDUCED='$(DV_ALL_ICARUS_REDUCED)' dv-results
 	@for test in $(if $(filter verilator,$(DV_ALL_SIMS)),$(DV_SKIP_VERILATOR)); do \
 	  echo "skipped: verilator/full/$$test, see DV_SKIP_VERILATOR"; done
 	@for test in $(if $(filter icarus,$(DV_ALL_SIMS)),$(DV_SKIP_ICARUS)); do \
 	  echo "skipped: icarus/full/$$test, see DV_SKIP_ICARUS"; done
 	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY="$(DV_ALL_SIMS)" \
-	  DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' dv-summary
+	  DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' DV_TESTS_VERILATOR_REDUCED='$(DV_ALL_VERILATOR_REDUCED)' \
+	  DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' DV_TESTS_ICARUS_REDUCED='$(DV_ALL_ICARUS_REDUCED)' dv-summary
 
 # Result files, one per simulator, build and test
 DV_RESULTS_VERILATOR := $(DV_TESTS_VERILATOR:%=$(DV_BUILD)/verilator/full/%.result) \
