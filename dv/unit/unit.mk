@@ -23,11 +23,17 @@ UNIT_RUNS := \
   rsm_icarus:rsm:icarus \
   ram_icarus:ram:icarus \
   ram_macros_icarus:ram:icarus-macros \
+  store_verilator:store:store-verilator \
+  store_icarus:store:store-icarus \
+  verify_read_verilator:verify_read:verify-read-verilator \
+  verify_read_icarus:verify_read:verify-read-icarus \
   track_team:track:team \
   verify_team:verify:verify-sim \
   lane_team:lane:sim-team \
   approx_team:approx:approx-sim \
-  model_team:model:model-test-sim
+  model_team:model:model-test-sim \
+  store_team:store:store-sim \
+  verify_read_team:verify_read:verify-read-team
 
 # Known issues of the unit runs, each with its reason
 UNIT_KNOWN_ISSUES :=

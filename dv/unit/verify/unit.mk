@@ -3,9 +3,11 @@ ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 SEED ?= 1
 VERILATOR_COVERAGE ?=
 RTL := $(ROOT)/rtl/core/ppk_pkg.sv $(ROOT)/rtl/prim/ppk_fifo.sv $(ROOT)/rtl/prim/ppk_rr_arb.sv \
-       $(ROOT)/rtl/prim/ppk_ram_sp.sv $(ROOT)/rtl/core/ppk_store_xbar.sv \
+       $(ROOT)/rtl/prim/ppk_ram_sp.sv $(ROOT)/rtl/prim/ppk_skid.sv $(ROOT)/rtl/core/ppk_store_xbar.sv \
        $(ROOT)/rtl/core/ppk_lit_store.sv $(ROOT)/rtl/core/ppk_verify_read.sv \
-       $(ROOT)/rtl/core/ppk_fanout.sv $(ROOT)/rtl/core/ppk_verify_lane.sv \
+       $(ROOT)/rtl/core/ppk_fanout.sv $(ROOT)/rtl/core/ppk_verify_hash.sv \
+       $(ROOT)/rtl/core/ppk_verify_walk.sv $(ROOT)/rtl/core/ppk_verify_gather.sv \
+       $(ROOT)/rtl/core/ppk_verify_pair.sv $(ROOT)/rtl/core/ppk_verify_lane.sv \
        $(ROOT)/rtl/core/ppk_verify.sv
 CHECK := $(addprefix $(ROOT)/rtl/check/,ppk_handshake_check.sv ppk_fifo_check.sv ppk_prim_bind.sv \
          ppk_verify_check.sv ppk_verify_read_check.sv ppk_store_check.sv ppk_approx_check.sv \
@@ -16,7 +18,7 @@ TB := $(ROOT)/dv/unit/verify/tb_verify.sv
 # and was stopped at 300 s in its last test on two cores shared with a Verilator build.
 ICARUS_LIMIT ?= 1200
 
-.PHONY: verify-verilator verify-icarus verify-sim
+.PHONY: verify-verilator verify-icarus verify-sim verify-limits-sim
 verify-verilator:
 	verilator --binary $(VERILATOR_COVERAGE) --assert --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style --top-module tb_verify \
 	  $(RTL) $(CHECK) $(TB) -Mdir verify_obj -o tb
@@ -33,4 +35,10 @@ verify-icarus:
 
 verify-sim:
 	printf '%s\n' $(RTL) $(CHECK) > verify.f
-	$(TEAM_SIM) tb_verify $(SEED) -f verify.f $(TB)
+	$(TEAM_SIM) tb_verify $(SEED) -f verify.f $(TB) +seed=$(SEED)
+
+# An image outside the ruleset limits, with candidates of more than six hits and four words, and
+# the checker's limit assertions turned off
+verify-limits-sim:
+	printf '%s\n' +define+PPK_IMAGE_OUTSIDE_LIMITS $(RTL) $(CHECK) > verify_limits.f
+	$(TEAM_SIM) tb_verify $(SEED) -f verify_limits.f $(TB) +outside_limits +seed=$(SEED)
