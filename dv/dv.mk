@@ -133,28 +133,30 @@ DV_RESULTS := $(foreach sim,$(DV_ONLY),$(DV_RESULTS_$(shell echo $(sim) | tr a-z
 
 dv-results: $(DV_RESULTS)
 
-# File lists: the project's list where there is one, else every RTL source
+# File lists: the project's list where there is one, else every RTL source. A list is
+# replaced only when its text changes, so that an edit of this file rebuilds no model.
 $(DV_BUILD)/%/rtl.f: $(DV_RTL_DEPS) $(DV_MK)
 	@mkdir -p $(dir $@)
 	@if [ -f $(DV_ROOT)/rtl/ppk.f ]; then \
-	  sed -e 's|^\([^-+/ ][^ ]*\.s\?v\)$$|$(DV_ROOT)/\1|' $(DV_ROOT)/rtl/ppk.f > $@; \
+	  sed -e 's|^\([^-+/ ][^ ]*\.s\?v\)$$|$(DV_ROOT)/\1|' $(DV_ROOT)/rtl/ppk.f > $@.new; \
 	else \
 	  { echo $(DV_ROOT)/rtl/core/ppk_pkg.sv; ls $(DV_ROOT)/rtl/core/*_pkg.sv | grep -v '/ppk_pkg.sv'; \
-	    ls $(DV_ROOT)/rtl/prim/*.sv; ls $(DV_ROOT)/rtl/core/*.sv | grep -v '_pkg.sv'; } > $@; \
+	    ls $(DV_ROOT)/rtl/prim/*.sv; ls $(DV_ROOT)/rtl/core/*.sv | grep -v '_pkg.sv'; } > $@.new; \
 	fi
 	@if [ "$*" = "icarus" ]; then :; \
 	elif [ -f $(DV_ROOT)/rtl/ppk_check.f ]; then \
-	  sed -e 's|^\([^-+/ ][^ ]*\.s\?v\)$$|$(DV_ROOT)/\1|' $(DV_ROOT)/rtl/ppk_check.f >> $@; \
-	else ls $(DV_ROOT)/rtl/check/*.sv >> $@; fi
+	  sed -e 's|^\([^-+/ ][^ ]*\.s\?v\)$$|$(DV_ROOT)/\1|' $(DV_ROOT)/rtl/ppk_check.f >> $@.new; \
+	else ls $(DV_ROOT)/rtl/check/*.sv >> $@.new; fi
+	@if cmp -s $@.new $@; then rm -f $@.new; else mv -f $@.new $@; fi
 
 # Verilator: one model per build
-$(DV_BUILD)/verilator/full/sim: $(DV_BUILD)/verilator/rtl.f $(DV_TB_DEPS)
+$(DV_BUILD)/verilator/full/sim: $(DV_BUILD)/verilator/rtl.f $(DV_RTL_DEPS) $(DV_TB_DEPS)
 	@echo "verilator: building the full testbench"
 	@mkdir -p $(dir $@)
 	@verilator $(DV_VERILATOR_FLAGS) $(DV_DEFINES) -Mdir $(dir $@)obj -o ../sim -j $(DV_JOBS) -f $< $(DV_INCLUDES) \
 	  $(DV_TB_FILES) > $(dir $@)build.log 2>&1 || { echo "verilator: build failed, see $(dir $@)build.log"; exit 1; }
 
-$(DV_BUILD)/verilator/reduced/sim: $(DV_BUILD)/verilator/rtl.f $(DV_TB_DEPS)
+$(DV_BUILD)/verilator/reduced/sim: $(DV_BUILD)/verilator/rtl.f $(DV_RTL_DEPS) $(DV_TB_DEPS)
 	@echo "verilator: building the reduced testbench"
 	@mkdir -p $(dir $@)
 	@verilator $(DV_VERILATOR_FLAGS) $(DV_DEFINES) +define+PPK_REDUCED -Mdir $(dir $@)obj -o ../sim -j $(DV_JOBS) -f $< \
@@ -171,13 +173,13 @@ $(DV_BUILD)/verilator/%.result: $(DV_BUILD)/verilator/$$(dir $$*)sim
 	else echo FAIL > $@; echo "verilator $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
 
 # Icarus: checkers left out, since it runs no concurrent assertions
-$(DV_BUILD)/icarus/full/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_TB_DEPS)
+$(DV_BUILD)/icarus/full/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_RTL_DEPS) $(DV_TB_DEPS)
 	@echo "icarus: building the full testbench"
 	@mkdir -p $(dir $@)
 	@iverilog -g2012 $(DV_DEFINES:+define+%=-D%) -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) $(DV_TB_FILES) \
 	  > $(dir $@)build.log 2>&1 || { echo "icarus: build failed, see $(dir $@)build.log"; exit 1; }
 
-$(DV_BUILD)/icarus/reduced/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_TB_DEPS)
+$(DV_BUILD)/icarus/reduced/sim.vvp: $(DV_BUILD)/icarus/rtl.f $(DV_RTL_DEPS) $(DV_TB_DEPS)
 	@echo "icarus: building the reduced testbench"
 	@mkdir -p $(dir $@)
 	@iverilog -g2012 $(DV_DEFINES:+define+%=-D%) -DPPK_REDUCED -s ppk_tb_top -o $@ -f $< $(DV_INCLUDES:+incdir+%=-I%) \
@@ -210,7 +212,7 @@ $(DV_BUILD)/team/reduced/files.f: $(DV_BUILD)/team/rtl.f $(DV_MK)
 	@mkdir -p $(dir $@)
 	@{ $(if $(DV_DEFINES),echo $(DV_DEFINES);) echo +define+PPK_REDUCED; cat $<; echo $(DV_INCLUDES) $(DV_TB_FILES) | tr ' ' '\n'; } > $@
 
-$(DV_BUILD)/team/%.result: $(DV_BUILD)/team/$$(dir $$*)files.f $(DV_TB_DEPS)
+$(DV_BUILD)/team/%.result: $(DV_BUILD)/team/$$(dir $$*)files.f $(DV_RTL_DEPS) $(DV_TB_DEPS)
 	@test -n "$(TEAM_SIM)" || { echo "TEAM_SIM is not set"; echo FAIL > $@; exit 1; }
 	@echo "team $(*D): $(*F) running"
 	@status=0; cd $(dir $@) && $(TEAM_SIM) ppk_tb_top $(DV_SEED) -f files.f \
