@@ -63,9 +63,14 @@ test-summary:
 	@$(MAKE) --no-print-directory dv-summary DV_ONLY="unit verilator icarus team" \
 	  DV_KNOWN_ISSUES="$(DV_KNOWN_ISSUES) $(UNIT_KNOWN_ISSUES)"
 
-# Every top-level test in Verilator and Icarus, beside make test's smoke subsets
+# Every top-level test in Verilator, the reduced list in Verilator and Icarus, and the unit
+# runs of each simulator in DV_ALL_SIMS (see top-all in dv/dv.mk)
+TEST_ALL_UNITS = $(filter $(foreach sim,$(DV_ALL_SIMS),%_$(sim).result),$(UNIT_RESULTS))
+
 test-all:
-	@$(MAKE) --no-print-directory -f dv/dv.mk DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) DV_JOBS=$(JOBS) top-all
+	@$(MAKE) --no-print-directory -f dv/dv.mk DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) DV_JOBS=$(JOBS) \
+	  DV_ALL_UNITS='$(TEST_ALL_UNITS)' DV_KNOWN_ISSUES='$(DV_KNOWN_ISSUES) $(UNIT_KNOWN_ISSUES)' \
+	  DV_ALL_MAKE='$(MAKE) --no-print-directory -C $(CURDIR) BUILD=$(BUILD) SEED=$(SEED)' top-all
 
 # Proofs at small sizes, side by side; a proof that is not decided fails
 FORMAL_PROOFS := refcount interval dispatch
@@ -126,6 +131,7 @@ synth-track:
 DV_BUILD := $(BUILD)/test
 UNIT_BUILD := $(BUILD)/test/unit
 DV_SEED := $(SEED)
+DV_JOBS := $(JOBS)
 MUTANT_BUILD := $(BUILD)/mutants
 
 include dv/unit/unit.mk

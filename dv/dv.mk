@@ -21,27 +21,34 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
 
-# Smoke subsets of Verilator and Icarus in make test, the longest Icarus run first; make
-# test-all runs all of DV_TESTS and DV_TESTS_REDUCED
+# Smoke subsets of Verilator and Icarus in make test, the longest Icarus run first
 DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
 DV_TESTS_VERILATOR_REDUCED := reg_reset approx_abcd
 DV_TESTS_ICARUS := approx_abcd reg_reset malformed reset_first_cycle
 DV_TESTS_ICARUS_REDUCED := reg_reset
 
-# Tests of DV_TESTS that one simulator cannot run, left out of make test-all with the
-# reason given here
+# Tests of DV_TESTS that one simulator cannot run on the full build. Each one needs its
+# reason in DV_SKIP_REASON_<simulator>_<test>, which make test-all prints, and a name
+# without one fails there.
 DV_SKIP_VERILATOR :=
-
-# Icarus builds the same testbench with the reference model and runs every test. With
-# three runs at once on a shared 8-core machine it simulated 4 to 16 cycles per second of
-# wall time, start-up and image builds included, so the longest test (perf_scan, about
-# 126,000 cycles) needs two to nine hours. A ruleset of 4,096 rules takes the builder
-# about nine minutes.
 DV_SKIP_ICARUS :=
+
+# Tests of make test-all. Verilator runs DV_TESTS on the full build. Both Verilator and
+# Icarus run the reduced list, which is every test of the reduced build's subsets.
+DV_ALL_REDUCED := $(DV_TESTS_REDUCED) \
+                  $(filter-out $(DV_TESTS_REDUCED),$(DV_TESTS_VERILATOR_REDUCED) $(DV_TESTS_ICARUS_REDUCED))
 DV_ALL_VERILATOR := $(filter-out $(DV_SKIP_VERILATOR),$(DV_TESTS))
-DV_ALL_ICARUS := $(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS))
-DV_ALL_VERILATOR_REDUCED := $(DV_TESTS_REDUCED) $(filter-out $(DV_TESTS_REDUCED),$(DV_TESTS_VERILATOR_REDUCED))
-DV_ALL_ICARUS_REDUCED := $(DV_TESTS_REDUCED) $(filter-out $(DV_TESTS_REDUCED),$(DV_TESTS_ICARUS_REDUCED))
+DV_ALL_VERILATOR_REDUCED := $(DV_ALL_REDUCED)
+DV_ALL_ICARUS_REDUCED := $(DV_ALL_REDUCED)
+
+# Icarus runs the full build only with DV_ICARUS_FULL=1. With three runs at once on a
+# shared 8-core machine it simulated 4 to 16 cycles per second of wall time, start-up and
+# image builds included, so a whole pass (about 830,000 cycles) takes 5 to 19 hours and
+# perf_scan alone (about 126,000 cycles) two to nine. A ruleset of 4,096 rules takes the
+# builder about nine minutes.
+DV_ICARUS_FULL ?= 0
+DV_ALL_ICARUS := $(if $(filter 1,$(DV_ICARUS_FULL)),$(filter-out $(DV_SKIP_ICARUS),$(DV_TESTS)))
+DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hours, set DV_ICARUS_FULL=1 to run it
 
 # Known issues, as simulator/build/test, each with its reason:
 #   perf_scan, perf_floor in Verilator, and the four perf tests in Icarus: they meet their
@@ -104,22 +111,47 @@ top-verilator top-icarus top-team:
 	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(DV_TEAM_STATE)' DV_ONLY=$(@:top-%=%) dv-results
 	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY=$(@:top-%=%) dv-summary
 
-# Every test of DV_TESTS and DV_TESTS_REDUCED in Verilator and Icarus, or in the simulators named by
-# DV_ALL_SIMS; results already newer than their model are kept
+# Every test of make test-all in Verilator and Icarus, or in the simulators named by
+# DV_ALL_SIMS, where the team simulator runs DV_TESTS and DV_TESTS_REDUCED. Results already
+# newer than their model are kept. The models are built one at a time, since each build
+# runs DV_JOBS compile jobs of its own, and then the runs go side by side. DV_ALL_UNITS
+# adds unit results, which DV_ALL_MAKE must know how to make.
 DV_ALL_SIMS ?= verilator icarus
+DV_ALL_UNITS ?=
+DV_ALL_MAKE ?= $(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED)
+
+DV_ALL_RUNS := \
+  $(if $(filter verilator,$(DV_ALL_SIMS)),$(DV_ALL_VERILATOR:%=verilator/full/%) $(DV_ALL_VERILATOR_REDUCED:%=verilator/reduced/%)) \
+  $(if $(filter icarus,$(DV_ALL_SIMS)),$(DV_ALL_ICARUS:%=icarus/full/%) $(DV_ALL_ICARUS_REDUCED:%=icarus/reduced/%)) \
+  $(if $(filter team,$(DV_ALL_SIMS)),$(DV_TESTS:%=team/full/%) $(DV_TESTS_REDUCED:%=team/reduced/%))
+DV_ALL_RESULTS := $(DV_ALL_RUNS:%=$(DV_BUILD)/%.result)
+DV_ALL_MODELS := $(sort $(foreach run,$(filter verilator/%,$(DV_ALL_RUNS)),$(DV_BUILD)/$(dir $(run))sim) \
+                        $(foreach run,$(filter icarus/%,$(DV_ALL_RUNS)),$(DV_BUILD)/$(dir $(run))sim.vvp))
+
+# Runs left out on purpose, as simulator/build/test:reason
+DV_ALL_NOT_RUN := \
+  $(if $(filter verilator,$(DV_ALL_SIMS)),$(foreach test,$(DV_SKIP_VERILATOR),verilator/full/$(test):DV_SKIP_REASON_verilator_$(test))) \
+  $(if $(filter icarus,$(DV_ALL_SIMS)),$(if $(filter 1,$(DV_ICARUS_FULL)),\
+    $(foreach test,$(DV_SKIP_ICARUS),icarus/full/$(test):DV_SKIP_REASON_icarus_$(test)),\
+    $(foreach test,$(DV_TESTS),icarus/full/$(test):DV_ICARUS_FULL_REASON)))
+
+# Tests of the testbench that no list names, and unknown simulators, fail
+DV_TB_TESTS := $(shell sed -n 's/^ *`PPK_TEST(\([a-z0-9_]*\)).*/\1/p' $(DV_ROOT)/dv/tb/ppk_tb_top.sv)
+DV_ALL_UNLISTED := $(filter-out $(DV_TESTS),$(DV_TB_TESTS))
+DV_ALL_UNKNOWN := $(filter-out verilator icarus team,$(DV_ALL_SIMS))
+
+# Every sub-make names its goals, because with none it would take the first target
+DV_ALL_LISTS := $(foreach sim,$(filter verilator icarus team,$(DV_ALL_SIMS)),$(DV_BUILD)/$(sim)/rtl.f)
 
 top-all:
-	@$(MAKE) --no-print-directory -f $(DV_MK) -k -j$(DV_JOBS) DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) \
-	  DV_ONLY="$(DV_ALL_SIMS)" DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' \
-	  DV_TESTS_VERILATOR_REDUCED='$(DV_ALL_VERILATOR_REDUCED)' DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' \
-	  DV_TESTS_ICARUS_REDUCED='$(DV_ALL_ICARUS_REDUCED)' dv-results
-	@for test in $(if $(filter verilator,$(DV_ALL_SIMS)),$(DV_SKIP_VERILATOR)); do \
-	  echo "skipped: verilator/full/$$test, see DV_SKIP_VERILATOR"; done
-	@for test in $(if $(filter icarus,$(DV_ALL_SIMS)),$(DV_SKIP_ICARUS)); do \
-	  echo "skipped: icarus/full/$$test, see DV_SKIP_ICARUS"; done
-	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_ONLY="$(DV_ALL_SIMS)" \
-	  DV_TESTS_VERILATOR='$(DV_ALL_VERILATOR)' DV_TESTS_VERILATOR_REDUCED='$(DV_ALL_VERILATOR_REDUCED)' \
-	  DV_TESTS_ICARUS='$(DV_ALL_ICARUS)' DV_TESTS_ICARUS_REDUCED='$(DV_ALL_ICARUS_REDUCED)' dv-summary
+	@rm -f $(DV_ALL_UNITS)
+	@$(if $(DV_ALL_LISTS),$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) $(DV_ALL_LISTS),:)
+	@$(if $(DV_ALL_MODELS),$(MAKE) --no-print-directory -f $(DV_MK) -k -j1 DV_BUILD=$(DV_BUILD) DV_JOBS=$(DV_JOBS) \
+	  $(DV_ALL_MODELS) || true,:)
+	@$(if $(strip $(DV_ALL_RESULTS) $(DV_ALL_UNITS)),$(DV_ALL_MAKE) -k -j$(DV_JOBS) $(DV_ALL_RESULTS) $(DV_ALL_UNITS) || true,:)
+	@$(MAKE) --no-print-directory -f $(DV_MK) DV_BUILD=$(DV_BUILD) DV_SUMMARY_FILES='$(DV_ALL_RESULTS) $(DV_ALL_UNITS)' \
+	  DV_SUMMARY_NOT_RUN='$(DV_ALL_NOT_RUN)' DV_SUMMARY_FAILED='$(DV_ALL_UNLISTED:%=%:no_list) $(DV_ALL_UNKNOWN:%=%:no_simulator)' \
+	  dv-summary
 
 # Result files, one per simulator, build and test
 DV_RESULTS_VERILATOR := $(DV_TESTS_VERILATOR:%=$(DV_BUILD)/verilator/full/%.result) \
@@ -223,12 +255,18 @@ $(DV_BUILD)/team/%.result: $(DV_BUILD)/team/$$(dir $$*)files.f $(DV_RTL_DEPS) $(
 	  echo PASS > $@; echo "team $(*D): $(*F) passed"; \
 	else echo FAIL > $@; echo "team $(*D): $(*F) FAILED, see $(@:.result=.log)"; fi
 
-# Count the results; a known issue is reported but does not fail the make,
-# and a missing result fails
+# Count the results; a known issue is reported but does not fail the make, and a missing
+# result fails. DV_SUMMARY_NOT_RUN names runs left out, each as run:variable, where the
+# variable holds the reason, and a run without a reason fails. DV_SUMMARY_FAILED names
+# runs that cannot run, each as name:cause.
 DV_SUMMARY_FILES = $(DV_RESULTS) $(if $(filter unit,$(DV_ONLY)),$(UNIT_RESULTS))
+DV_SUMMARY_NOT_RUN ?=
+DV_SUMMARY_FAILED ?=
+DV_CAUSE_no_list := in the testbench but in no test list of dv/dv.mk
+DV_CAUSE_no_simulator := no such simulator, use verilator, icarus or team
 
 dv-summary:
-	@passed=0; failed=0; known=0; \
+	@passed=0; failed=0; known=0; skipped=0; \
 	for result in $(sort $(DV_SUMMARY_FILES)); do \
 	  name=$${result%.result}; name=$${name#$(DV_BUILD)/}; \
 	  if [ ! -f $$result ]; then failed=$$((failed + 1)); echo "failed: $$name (no result)"; \
@@ -237,9 +275,16 @@ dv-summary:
 	    known=$$((known + 1)); echo "known issue: $$name"; \
 	  else failed=$$((failed + 1)); echo "failed: $$name"; fi; \
 	done; \
-	echo "$$known known issues"; \
+	$(foreach run,$(DV_SUMMARY_NOT_RUN),$(call dv_not_run,$(word 1,$(subst :, ,$(run))),$($(word 2,$(subst :, ,$(run)))))) \
+	$(foreach run,$(DV_SUMMARY_FAILED),failed=$$((failed + 1)); \
+	  echo "failed: $(word 1,$(subst :, ,$(run))), $(DV_CAUSE_$(word 2,$(subst :, ,$(run))))";) \
+	echo "$$known known issues, $$skipped not run"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# One run left out: its reason, or a failure without one
+dv_comma := ,
+dv_not_run = $(if $(2),skipped=$$((skipped + 1)); echo "not run: $(1)$(dv_comma) $(2)";,failed=$$((failed + 1)); echo "failed: $(1)$(dv_comma) left out with no reason";)
 
 dv-clean:
 	rm -rf $(DV_BUILD)/verilator $(DV_BUILD)/icarus $(DV_BUILD)/team
