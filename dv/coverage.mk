@@ -22,10 +22,10 @@ endif
 # Unit and unit run of every unit testbench in Verilator
 COV_UNITS := dispatch:dispatch_verilator rsm:rsm_verilator ctx:ctx_verilator \
              verify:verify_verilator approx:approx_verilator track:track_verilator \
-             lane:lane_verilator
+             lane:lane_verilator store:store_verilator verify_read:verify_read_verilator
 COV_UNIT_NAMES := $(foreach unit,$(COV_UNITS),$(word 1,$(subst :, ,$(unit))))
 COV_UNIT_RUNS := $(foreach unit,$(COV_UNITS),$(word 2,$(subst :, ,$(unit))))
-COV_UNIT_DATA := $(COV_UNIT_NAMES:%=$(COV_BUILD)/unit/%/coverage.dat)
+COV_UNIT_DATA = $(wildcard $(COV_UNIT_NAMES:%=$(COV_BUILD)/unit/%/coverage*.dat))
 
 .PHONY: coverage coverage-tools coverage-units coverage-top coverage-report
 
@@ -56,7 +56,7 @@ coverage-units:
 	  if [ ! -s $(UNIT_BUILD)/$$run/coverage.dat ]; then \
 	    echo "coverage: $$name unit left no data, see $(UNIT_BUILD)/$$run/run.log"; status=1; continue; \
 	  fi; \
-	  cp $(UNIT_BUILD)/$$run/coverage.dat $(COV_BUILD)/unit/$$name/; \
+	  cp $(UNIT_BUILD)/$$run/coverage*.dat $(COV_BUILD)/unit/$$name/; \
 	  cp $(UNIT_BUILD)/$$run.result $(COV_BUILD)/unit/$$name/test.result; \
 	  find $(UNIT_BUILD)/$$run -name '*__ver.d' -exec cp {} $(COV_BUILD)/unit/$$name/ \; ; \
 	  if grep -q PASS $(UNIT_BUILD)/$$run.result; then echo "coverage: $$name unit done"; \

@@ -40,7 +40,8 @@ UNIT_KNOWN_ISSUES :=
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 
-# Verilator runs keep line, branch and cover point data, which the coverage step reuses
+# Verilator runs keep line, branch and cover point data in coverage*.dat, which the coverage
+# step reuses
 UNIT_COVERAGE := --coverage-line --coverage-user
 
 unit: $(UNIT_RESULTS)
@@ -58,7 +59,7 @@ $(UNIT_BUILD)/%.result:
 	else fragment=$(UNIT_ROOT)/dv/unit/$$unit/unit.mk; fi; \
 	echo "unit $*: running"; \
 	case $* in *_verilator) coverage='$(UNIT_COVERAGE)';; *) coverage=;; esac; \
-	if cd $(UNIT_BUILD)/$* && rm -f coverage.dat && $(MAKE) --no-print-directory -f $$fragment $$target \
+	if cd $(UNIT_BUILD)/$* && rm -f coverage*.dat && $(MAKE) --no-print-directory -f $$fragment $$target \
 	     BUILD=$(UNIT_BUILD)/$* MODEL_BUILD=$(UNIT_BUILD)/$* SEED=$(SEED) DISPATCH_SEED=$(SEED) \
 	     VERILATOR_COVERAGE="$$coverage" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 > run.log 2>&1 \
 	   && ! grep -qE '^(ERROR|FAIL)|%Error' run.log \

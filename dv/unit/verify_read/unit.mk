@@ -12,7 +12,7 @@ TB := $(UNIT_DIR)/tb_verify_read_bench.sv $(UNIT_DIR)/tb_verify_read.sv
 
 # Each simulator runs the test twice: once within the ruleset limits with every assertion on,
 # and once with every read of an item at one bank, built with the define that turns off the
-# one assertion such images break
+# one assertion such images break. The second Verilator run keeps its coverage data apart.
 PAST_LIMITS := $(UNIT_DIR)/past_limits.sv
 
 # Loops are kept rolled, because unrolled the twelve steps and the benches take minutes to compile
@@ -28,7 +28,8 @@ verify-read-verilator:
 	@echo "read step unit: Verilator build past the limits"
 	verilator $(VERILATOR_FLAGS) $(PAST_LIMITS) $(RTL) $(CHECK) $(TB) -Mdir past_obj -o tb \
 	  > verilator_past_build.log 2>&1 || (tail -40 verilator_past_build.log; exit 1)
-	./past_obj/tb +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	./past_obj/tb +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+coverage_past.dat
 
 # Icarus has no concurrent assertions, so the checkers stay out. It runs every case with half
 # the items, because the full run takes about ten minutes there, and a hung run is stopped.
