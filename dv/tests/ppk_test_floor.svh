@@ -352,9 +352,11 @@
     return rs;
   endfunction
 
-  // Slot, payload and job length of each lane's jobs in a run
+  // Slot, payload and job length of each lane's jobs in a run. The payloads take two entries
+  // at least, because Icarus leaves a one-entry array of class handles unresolved, and then
+  // no test of the reduced build can load.
   int       floor_slot [LANES];
-  ppk_bytes floor_payload [LANES];
+  ppk_bytes floor_payload [LANES > 1 ? LANES : 2];
   int       floor_job_bytes;
   int       floor_jobs_per_lane;
   bit       floor_scanning;
