@@ -197,8 +197,9 @@ $(DV_BUILD)/verilator/reduced/sim: $(DV_BUILD)/verilator/rtl.f $(DV_RTL_DEPS) $(
 
 $(DV_BUILD)/verilator/%.result: $(DV_BUILD)/verilator/$$(dir $$*)sim
 	@echo "verilator $(*D): $(*F) running"
-	@status=0; cd $(dir $@) && ./sim +TEST=$(*F) +SEED=$(DV_SEED) $(DV_VERILATOR_RUN) \
+	@status=0; start=$$(date +%s); cd $(dir $@) && ./sim +TEST=$(*F) +SEED=$(DV_SEED) $(DV_VERILATOR_RUN) \
 	  > $(@:.result=.log) 2>&1 || status=$$?; \
+	echo "wall time: $$(( $$(date +%s) - start )) s" >> $(@:.result=.log); \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED: $(*F)$$" $(@:.result=.log) \
 	   && ! grep -qE '^ERROR|%Error' $(@:.result=.log); then \
 	  echo PASS > $@; echo "verilator $(*D): $(*F) passed"; \
@@ -247,9 +248,10 @@ $(DV_BUILD)/team/reduced/files.f: $(DV_BUILD)/team/rtl.f $(DV_MK)
 $(DV_BUILD)/team/%.result: $(DV_BUILD)/team/$$(dir $$*)files.f $(DV_RTL_DEPS) $(DV_TB_DEPS)
 	@test -n "$(TEAM_SIM)" || { echo "TEAM_SIM is not set"; echo FAIL > $@; exit 1; }
 	@echo "team $(*D): $(*F) running"
-	@status=0; cd $(dir $@) && $(TEAM_SIM) ppk_tb_top $(DV_SEED) -f files.f \
+	@status=0; start=$$(date +%s); cd $(dir $@) && $(TEAM_SIM) ppk_tb_top $(DV_SEED) -f files.f \
 	  $(DV_TEAM_STATE) +TEST=$(*F) +SEED=$(DV_SEED) > $(@:.result=.log) 2>&1 \
 	  || status=$$?; \
+	echo "wall time: $$(( $$(date +%s) - start )) s" >> $(@:.result=.log); \
 	if [ $$status -eq 0 ] && grep -q "^TEST PASSED: $(*F)$$" $(@:.result=.log) \
 	   && ! grep -qE '^ERROR|%Error' $(@:.result=.log); then \
 	  echo PASS > $@; echo "team $(*D): $(*F) passed"; \
