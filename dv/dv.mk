@@ -5,6 +5,13 @@ DV_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
 DV_BUILD ?= $(DV_ROOT)/build/test/top
 DV_SEED ?= 1
 DV_JOBS ?= $(shell nproc)
+
+# Take the simulator commands when make reads this file alone, since without them every team
+# simulator run fails and the rest start from unknown state
+ifeq ($(origin TEAM_SIM_RANDOM_STATE),undefined)
+SEED ?= $(DV_SEED)
+include $(DV_ROOT)/tools/tools.mk
+endif
 DV_TEAM_STATE ?= $(TEAM_SIM_RANDOM_STATE)
 
 # Tests of the full build in the team simulator
