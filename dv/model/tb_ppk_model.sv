@@ -494,10 +494,13 @@ module tb;
     int accepted;
     int violations;
     string first_violation;
+    int seed_state;
     accepted = 0;
     violations = 0;
     first_violation = "";
-    void'($urandom(91));
+    // Seed through a variable, because Icarus takes no constant seed
+    seed_state = 91;
+    void'($urandom(seed_state));
     for (int trial = 0; trial < 60; trial++) begin
       set = new($urandom);
       for (int id = 0; id < 10 + $urandom_range(50); id++) begin
@@ -507,7 +510,7 @@ module tb;
           for (int j = 0; j < ($urandom_range(9) == 0 ? 1 : 2 + $urandom_range(12)); j++)
             text = $sformatf("%s%c", text, 8'h61 + $urandom_range(trial % 3 == 0 ? 3 : 12));
           if (k > 0 && $urandom_range(15) == 0 && text.len() >= 4) c = new(LIT_APPROX, text, 0, 8);
-          else c = new($urandom_range(3) == 0 ? LIT_NOCASE : LIT_EXACT, text, 0, k == 0 ? 0 : 8);
+          else c = new(ppk_lit_kind_e'($urandom_range(3) == 0 ? LIT_NOCASE : LIT_EXACT), text, 0, k == 0 ? 0 : 8);
           r.add(c);
         end
         set.add(r);
