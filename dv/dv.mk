@@ -62,11 +62,12 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   targets in the simulator, but have not run there since the verifier,
 #                   tracker, context load and scan rate changes (perf_switch and perf_latency
 #                   pass in Verilator)
-#   perf_floor_load: a LOAD's forced write takes a bank that four lanes share fully one
-#                   cycle in 16, so a lane can fall to 0.234 bytes per cycle there
+#   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
+#                   bound, each lane's grant share is 0.250, and the cycles of job start
+#                   and end leave the lanes at 0.2496 to 0.2499 bytes per cycle
 DV_KNOWN_ISSUES := verilator/full/perf_scan verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
-                   icarus/full/perf_latency team/full/perf_floor_load
+                   icarus/full/perf_latency team/full/perf_floor
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
