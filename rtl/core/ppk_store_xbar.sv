@@ -52,6 +52,8 @@ module ppk_store_xbar
   logic [ PORTS-1:0][BANK_W-1:0] grant_bank_q;
   logic [WAIT_W-1:0]             write_wait_q;
   logic                          write_force;
+  logic                          write_force_next;
+  logic [ BANKS-1:0]             write_held_q;
 
   // Split every address into bank and row
   always_comb begin
@@ -129,6 +131,21 @@ module ppk_store_xbar
 
   assign write_force = (write_wait_q == WAIT_W'(WRITE_WAIT - 1));
 
+  // Decode the forced write's bank a cycle ahead
+  // A waiting write keeps its address, so the bank it will hold is known in the cycle
+  // before, and the write address stays off the path from the bank requests to the grants.
+  assign write_force_next = write_valid && !write_ready && (write_wait_q == WAIT_W'(WRITE_WAIT - 2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_held_q <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        write_held_q[bank] <= write_force_next && (write_bank == BANK_W'(bank));
+      end
+    end
+  end
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic [    PORTS-1:0]            port_here;
     logic [    LANES-1:0]            request;
@@ -143,7 +160,7 @@ module ppk_store_xbar
     logic                            enable;
     logic [    ROW_W-1:0]            row;
 
-    assign held = write_force && (write_bank == BANK_W'(bank));
+    assign held = write_held_q[bank];
 
     // Form each lane's request and presented row
     for (genvar port = 0; port < PORTS; port++) begin : g_port
