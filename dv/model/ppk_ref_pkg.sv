@@ -505,6 +505,7 @@ package ppk_ref_pkg;
     int count;
     int mismatches;
     bit restarted;
+    bit stopped;
     bit [15:0] expected;
     bit [15:0] dont_care;
 
@@ -598,8 +599,10 @@ package ppk_ref_pkg;
     count = scanned < available ? scanned : available;
     result.aborted = count < available;
 
-    // A short scan may stop before the trimmed bytes were read and compared
-    if (result.aborted) dont_care[FLAG_OVERLAP_MISMATCH] = 1;
+    // Let a stopped job leave out differing trimmed bytes that it never read. A job wholly
+    // inside the overlap shows its stop only by a scanned count below all ones.
+    stopped = result.aborted || (available == 0 && scanned != 32'hFFFF_FFFF);
+    if (stopped && mismatches > 0) dont_care[FLAG_OVERLAP_MISMATCH] = 1;
     history.append(payload, trimmed, count);
     result.scan_lo = int'(scan_lo);
     result.scan_hi = int'(scan_lo + count);

@@ -1041,6 +1041,22 @@ module tb;
     result = ppk_ref_run_job(set, flow, 34, bytes_of("cd"), 0, 0, 1, 6, 32'hFFFF_FFFF, 0);
     check(result.num_matches() == 0, "a component before the reset point does not count");
 
+    // Check a job wholly inside the overlap that a payload error stopped
+    flow = new();
+    result = ppk_ref_run_job(set, flow, 0, bytes_of("xxabcdef"), 1, 0, 1, 6, 32'hFFFF_FFFF, 0);
+    result = ppk_ref_run_job(set, flow, 2, bytes_of("abXd"), 0, 0, 1, 6, 0, 0);
+    check(expects(result, FLAG_OVERLAP) && ignores(result, FLAG_OVERLAP_MISMATCH) && ignores(result, FLAG_DMA_ERROR),
+          "stopped job in the overlap may leave its mismatch unread",
+          $sformatf("flags %h don't care %h", result.expected_flags, result.dont_care_flags));
+    result = ppk_ref_run_job(set, flow, 2, bytes_of("abcd"), 0, 0, 1, 6, 0, 0);
+    check(!expects(result, FLAG_OVERLAP_MISMATCH) && !ignores(result, FLAG_OVERLAP_MISMATCH),
+          "stopped job with equal overlap bytes sets no mismatch",
+          $sformatf("flags %h don't care %h", result.expected_flags, result.dont_care_flags));
+    result = ppk_ref_run_job(set, flow, 2, bytes_of("abXd"), 0, 0, 1, 6, 32'hFFFF_FFFF, 0);
+    check(result.expected_flags == 16'h0018 && !ignores(result, FLAG_OVERLAP_MISMATCH) && flow.next_offset == 8,
+          "whole job in the overlap compares every byte",
+          $sformatf("flags %h don't care %h", result.expected_flags, result.dont_care_flags));
+
     // Check loss tracking on a single-component rule, which makes no tracker entry
     set = new();
     rule = new(21);
