@@ -2125,9 +2125,33 @@ checker asserts that the flags follow the pointers.
      - +533
 
 In the whole chip ``rsm_verify_store_wr`` comes from the ruleset manager's
-``store_q`` register, so the worst path starts at a flop rather than at a
-port with 700 ps of input delay. The whole reduced build has not been
-synthesized since this change.
+``store_q`` register. Its address bit drives 70 loads, and in the first run
+of ``make synth-reduced`` after this change the path from it through the
+forced write's bank compare to the index step's ``oldest_q`` missed by
+71.2 ps. The crossbar now decodes the forced write's bank a cycle ahead into
+a register per bank, since a waiting write keeps its address, and the write
+address no longer reaches the grants. ``make synth-reduced`` at commit
+88e72ad then gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Reduced build after the verifier change
+   * - Worst setup slack at 2,780 ps (built against 2,450 ps)
+     - +100.7 ps, the lane candidate stream's watermark from the
+       approximate matcher's ``b_beat_q``
+   * - Total negative slack
+     - 0
+   * - Cells (registers)
+     - 1,272,892 (204,051)
+   * - Area
+     - 520,123
+   * - Tightest units
+     - lane candidate stream +100.7, tracker stages +109.3, tracker table
+       +112.7, tracker scheduler +258.2, dispatcher +278.1, verifier walk
+       +430.4, fanout read step +445.1, index read step +456.3, word read
+       step +539.9
 
 Front units
 ~~~~~~~~~~~
