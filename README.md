@@ -163,10 +163,10 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
 | Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +258 ps with 32 entries (220,975 cells) and +27 ps with 128 entries (490,626 cells, a restore path from the context port, which carries the constraints' input delay only when the tracker is synthesized alone), after stage C took over stage D's limits, built against the constraints' period before the shorter synthesis period below | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, first because the run ran out of the machine's memory beside other work and then for lack of a time with the machine idle | `make synth` |
-| Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +183.9 ps (the tracker scheduler), total negative slack 0, 1,144,171 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`). Built against 2,780 ps itself the same RTL gave −204.6 ps, because the synthesis gives the time its own estimate leaves over to area | `make synth-reduced` |
+| Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +100.7 ps (the lane candidate stream's watermark), total negative slack 0, 1,272,892 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), on this release's RTL (commit 88e72ad). The verifier's read steps are at +445 ps or more | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
 | Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on an earlier RTL; no routing. Not run on this release's RTL (see the known issues) | `make pnr` |
-| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (107 s on a loaded machine) and no output is unknown in the 32 cycles after reset, on the netlist of `make synth-reduced` of this release's RTL built against 2,450 ps | `make netlist-test`, `make netlist-reset` |
+| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (16 s) and no output is unknown in the 32 cycles after reset, on the netlist of `make synth-reduced` above | `make netlist-test`, `make netlist-reset` |
 
 Per-unit cells, flops, slack and the worst paths are in the implementation
 section of [doc/architecture.rst](doc/architecture.rst).
@@ -175,7 +175,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 
 | Issue | Reason |
 |---|---|
-| The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+183.9 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
+| The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+100.7 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2496 to 0.2499 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,558 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 196 in the end state and 7,317 held by the verifier, 8,013 cycles for 1,993 reads that take 7,972 at four cycles each. That is 0.04% to 0.16% below the floor |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
