@@ -182,3 +182,6 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Most top-level tests have not run in Verilator or Icarus on this release's RTL, and `make coverage COV_TOP=all` has not been rerun | Verilator runs the full design at a few hundred cycles a second and Icarus at a few, and `make test-all` was not run for this release. The smoke subsets of `make test` and every unit test run in both. `perf_scan` and `perf_floor` in Verilator and the four perf tests in Icarus are listed as known issues (`dv/dv.mk`) |
 | CI took 118 minutes on 2 cores, above the aim of 90 (`.ci/run` on commit 87860e0), and has not been run since the testbench and mutant changes below | `make test` alone took 5,588 s of the 7,059 s, and its top-level tests in the simulator took most of that. The simulator compiles the design again for each test, because the tests start from a random state (see `tools/README.rst`). The testbench now runs the completion collector, the ring setup of `tb_init` and the ruleset loads in one process each, where Verilator had copied the collector's fork and these tasks into each caller. Built alone with `DV_JOBS=2` on a shared machine, the reduced model's C++ fell from 205 MB to 73 MB and its build from 364 s to 162 s of processor time, and the full model's from 382 MB to 250 MB and from 624 s to 378 s (`make $(BUILD)/test/verilator/reduced/sim` and `full/sim`, against 1,082 s and 1,753 s in the CI run). M06, M07 and M08, which took 330 to 422 s each against `literal`, were killed by `job_smoke` in 68 s of processor time for the three (`make mutants MUTANT_IDS="M06 M07 M08"`). Scaled from the CI run's processor times, the 2-core run should take about 98 minutes and the 8-core run about 27 |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
+| The top-level scoreboard does not compare the count of trimmed bytes that differed (`overlap_mismatch`) with the model | Only the lane unit test checks that count. Found by reading the scoreboard while a failure of `dma_error` was traced to the model, and not yet added |
+| No top-level test gives a payload burst an error on a later beat only | The DMA passes the burst's earlier OKAY beats to the lane, while the specification says the scan stops before the failed 256-byte chunk. Found by reading the DMA path; the memory model's per-beat errors are used for descriptor fetches only, so this possible disagreement is untested |
+| The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
