@@ -11,7 +11,7 @@ RTL_REDUCED_F := rtl/ppk_reduced.f
 CHECK_F := rtl/ppk_check.f
 LINT_WAIVERS := rtl/lint.vlt
 
-.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-summary test-all unit top model formal formal-refcount formal-interval formal-dispatch mutants synth synth-reduced synth-track pnr netlist-test netlist-reset coverage clean
+.PHONY: all ci lint lint-full lint-reduced lint-slang elab test test-summary test-all unit top model formal formal-refcount formal-interval formal-dispatch mutants synth synth-reduced synth-track synth-verify pnr netlist-test netlist-reset coverage clean
 
 all: lint elab test
 
@@ -63,9 +63,14 @@ test-summary:
 	@$(MAKE) --no-print-directory dv-summary DV_ONLY="unit verilator icarus team" \
 	  DV_KNOWN_ISSUES="$(DV_KNOWN_ISSUES) $(UNIT_KNOWN_ISSUES)"
 
-# Every top-level test in Verilator and Icarus, beside make test's smoke subsets
+# Every top-level test in Verilator, the reduced list in Verilator and Icarus, and the unit
+# runs of each simulator in DV_ALL_SIMS (see top-all in dv/dv.mk)
+TEST_ALL_UNITS = $(filter $(foreach sim,$(DV_ALL_SIMS),%_$(sim).result),$(UNIT_RESULTS))
+
 test-all:
-	@$(MAKE) --no-print-directory -f dv/dv.mk DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) DV_JOBS=$(JOBS) top-all
+	@$(MAKE) --no-print-directory -f dv/dv.mk DV_BUILD=$(DV_BUILD) DV_SEED=$(DV_SEED) DV_JOBS=$(JOBS) \
+	  DV_ALL_UNITS='$(TEST_ALL_UNITS)' DV_KNOWN_ISSUES='$(DV_KNOWN_ISSUES) $(UNIT_KNOWN_ISSUES)' \
+	  DV_ALL_MAKE='$(MAKE) --no-print-directory -C $(CURDIR) BUILD=$(BUILD) SEED=$(SEED)' top-all
 
 # Proofs at small sizes, side by side; a proof that is not decided fails
 FORMAL_PROOFS := refcount interval dispatch
@@ -123,9 +128,17 @@ synth-track:
 	  > $(BUILD)/synth-track/reduced/synth.log 2>&1
 	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth-track/reduced/synth.log
 
+# Synthesis of the verifier alone (one lane and both stores), reduced build
+synth-verify:
+	@mkdir -p $(BUILD)/synth-verify
+	@echo "synth-verify: verifier, reduced build, log in $(BUILD)/synth-verify/synth.log"
+	SYNTH_TOP=ppk_verify $(SYNTH_RUN) $(RTL_F) $(BUILD)/synth-verify PPK_REDUCED > $(BUILD)/synth-verify/synth.log 2>&1
+	@grep -E "^(wns|tns|worst slack)" $(BUILD)/synth-verify/synth.log
+
 DV_BUILD := $(BUILD)/test
 UNIT_BUILD := $(BUILD)/test/unit
 DV_SEED := $(SEED)
+DV_JOBS := $(JOBS)
 MUTANT_BUILD := $(BUILD)/mutants
 
 include dv/unit/unit.mk

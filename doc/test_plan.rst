@@ -59,6 +59,18 @@ so a valid that is lowered and raised again at one edge stays low.
        context assembly and the approximate matcher, whose hits are compared
        with every distance-one match and checked for order against the other
        items and the watermark
+   * - store
+     - ``tb_ppk_store``
+     - ``ppk_store_xbar`` at both store sizes, with its checker
+   * - verify_read
+     - ``tb_verify_read``
+     - ``ppk_verify_read`` at the index, word and fanout step sizes
+   * - model
+     - ``tb`` in ``dv/model``
+     - the reference model, the scoreboard and the image builder, no RTL
+
+The model's fragment is ``dv/model/model.mk``, and ``make test`` runs it as
+``model_verilator``, ``model_icarus`` and ``model_team``.
 
 Top-level tests are run by ``make top``. The simulator runs every test of
 ``DV_TESTS`` in ``dv/dv.mk`` on the full build and a smoke subset on the
@@ -70,6 +82,14 @@ Verilator and in Icarus, less the tests listed with their reason in
 stopped after ``DV_ICARUS_LIMIT`` seconds (six hours) and then fails. A whole
 Icarus pass simulates about 830,000 cycles, which takes 5 to 19 hours of wall
 time with three runs at once.
+
+Every image that the testbench builds goes through the image builder's
+placement check, and a violation fails the test. A refused ruleset fails the
+test with the builder's message in the log, unless the test expects that
+refusal. The testbench places each literal and rule region at a base that is
+not a multiple of 64, so that region word w and store word w sit in
+different banks. An image too large for such a base takes the first free
+word, and the log says so.
 
 The simulator starts the design from a random two-state state drawn from
 ``SEED``. The engine's internal reset can then start asserted, and the fall
@@ -118,6 +138,10 @@ Features
    * - Exact literals and case folding
      - verify, lane
      - ``literal``, ``nocase``
+   * - Index length classes, fingerprints, read queues and bank placement
+     - verify, verify_read, store, model
+     - ``php_ruleset``, ``slot_change``, ``approx_one_byte``, ``perf_floor``,
+       ``perf_floor_load``
    * - Literal split across jobs at each lane alignment
      - verify
      - ``split_align``
@@ -211,29 +235,70 @@ read of every counter register at the same delay after the handshake.
      - 768 jobs of 1,500 bytes over 256 flows on 16 rings, a ruleset of
        1,024 rules of two 8-byte literals (2,048 literals), one match in
        every other job, reads at 180 cycles. Bytes scanned over cycles from
-       the doorbells to the last completion record's write address, at
-       least 14. The test also fails when the start (doorbells to the first
-       payload beat) and the drain (last payload beat to the last record)
-       take 2 % or more of that time, or when there is more than one match
-       per KiB.
+       the handshake of the first doorbell write to the last completion
+       record's write address, at least 14. The test also fails when the
+       start (that handshake to the first payload beat) and the drain (last
+       payload beat to the last record) take 2 % or more of that time, or
+       when there is more than one match per KiB.
    * - ``perf_floor``
-     - Five cases, each with two jobs of 1,000 bytes per lane queued at
-       once, so that every lane scans, each job on one of four alternating
-       pairs of letters: the candidate stream (every length class fires at
-       every position), verifier index reads (each class reads a full row
-       and the next), literal word reads (eight 64-byte literals are examined
-       at each position, every one starting a word that the image key places
-       in bank 0, so the first word reads of all lanes collide in one bank),
-       fanout reads (12 records at each position, starting at odd records)
-       and component events (12 events at each position, each adding an end
-       to a live bitmap or interval entry). The literal word read case takes
-       the placement of the design package and fails unless the built image
-       starts all 64 of its long literals in bank 0. Each lane's bytes are
-       the bytes scanned shared out by its scan cycles, and its rate is
-       those bytes over its cycles in the scan, replay, end, verifier and
-       tracker states, at least 0.25. A lane that scans nothing fails the
-       case. The test runs in ``make test`` and is a known issue while a
-       lane stays below 0.25. The figures of each case are given with DR-14.
+     - Before the cases, a ruleset one past each per-position limit must be
+       refused with the limit's name. Then thirteen cases run, each with
+       every job queued before the doorbells so that all four lanes scan at
+       once. Before each case, short jobs of the case's slots fill every
+       lane's table banks, because the lanes take bank fills of about 320
+       cycles in turn and lane 3 would otherwise start some 900 cycles after
+       lane 0.
+
+       Eight cases run two jobs of 1,000 bytes per lane on one slot, each
+       lane on its own pair of alternating letters, and each drives one
+       per-position limit to its bound: the candidate stream (every length
+       class fires at every position), index reads (each class fires with a
+       target and four decoys tied to its row under every key, so each
+       lookup reads its row and the next, which the test checks from the
+       image), literals examined (6), verifier items (3), literal words (a
+       64-byte and a 40-byte literal that share a fingerprint, 13 granules
+       in four words), rule words (6), component events (12), and the rule
+       word case with one payload on all four lanes. The aimed word case
+       places its region so that the column holding most of its 32-byte
+       literals lands on bank 40.
+
+       Three cases run one job of 2,000 bytes per lane, each lane on a slot
+       of its own. The one-bank case loads four rulesets of one 9-byte
+       literal each (``q``, ``w``, ``j`` or ``v`` repeated), with bases that
+       put each literal's word and record on bank 40 of their stores, and
+       runs each lane on its own letter, so that every position of every
+       lane reads bank 40. Two cases load one ruleset into four slots whose
+       literal and rule bases are equal mod 64: ``abc``, ``bca`` and ``cab``
+       with ``abcabc...`` on every lane, probed at the bank of the index row
+       of ``abc``, and ``z``, ``zz``, ``zzz``, ``zzzz``, ``zzzzz`` and
+       ``zzzzzzzz`` with all-``z`` payload, probed at the bank of the word of
+       ``zzzzzzzz``. In these three cases the test fails when a lane does
+       not read exactly one word at the probed bank or two lanes read the
+       same word there, so each lane must read a row of its own. The last
+       case runs sixteen 64-byte jobs per lane that alternate between two
+       slots, with slot B's index row on slot A's word column at bank 40,
+       and prints its loss against 0.25 and each lane's waits for payload,
+       context and table banks per job.
+
+       Each lane's bytes are the bytes scanned shared out by its scan
+       cycles, and its rate is those bytes over its cycles in the scan,
+       replay, end, verifier and tracker states, at least 0.25 in every
+       case. A lane that scans nothing fails the case. The test prints
+       every lane's rate and each case's lowest, and for every case probed
+       at a bank each lane's share of that bank's grants and the words it
+       read there. Such a case also fails when the bank grants two rows in
+       one cycle. The share is read from the literal store's grant bits,
+       which ``DV_LIT_GRANT`` in ``dv/dv.mk`` names
+       (``u_dut.u_verify.u_store.lit_bank_grant``), and the rows and load
+       writes from the store's ports, which ``DV_LIT_STORE`` names. Without
+       them those cases fail.
+   * - ``perf_floor_load``
+     - The one-bank case of ``perf_floor``, one job of 2,000 bytes per lane,
+       while slot 7 is loaded again and again with a ruleset of 2,048 spread
+       8-byte literals, so that the loads write bank 40 for most of the run.
+       Every lane is held to 0.25. The test prints the literal and rule
+       store writes that took bank 40 while the lanes scanned, and fails
+       when there were none.
    * - ``perf_switch``
      - ``PERF[11]`` after 160 jobs of 8 flows on four lanes, every job
        leaving tracker entries live, at most 8. ``PERF[11]`` is cleared and
@@ -396,6 +461,48 @@ below. A row whose case has no test yet says so, with the reason.
    * - DR-52
      - none
      - ``dr52``
+   * - DR-53
+     - model
+     - ``php_ruleset``
+   * - DR-54
+     - store
+     - the rule word case of ``perf_floor`` with one payload on four lanes
+   * - DR-55
+     - store, verify_read
+     - the cases of ``perf_floor`` probed at a bank
+   * - DR-56
+     - none
+     - the component event case of ``perf_floor``
+   * - DR-71, DR-82
+     - store
+     - ``slot_change``
+   * - DR-72, DR-73, DR-74, DR-81, DR-83
+     - model
+     - none
+   * - DR-75, DR-76
+     - none
+     - the four-slot cases of ``perf_floor``
+   * - DR-77
+     - model
+     - the placement check of every image the testbench builds
+   * - DR-78, DR-87
+     - none
+     - ``perf_floor_load``
+   * - DR-79
+     - none
+     - synthesis flop count only
+   * - DR-80
+     - none
+     - every top-level test, whose regions start off a multiple of 64
+   * - DR-84
+     - model
+     - ``approx_one_byte``
+   * - DR-85
+     - none
+     - the alternating case of ``perf_floor``
+   * - DR-86
+     - none
+     - none
 
 ``malformed_stream`` holds tags 0 to 14 with malformed jobs behind a closed
 write address channel, so that a lane job of 4,096 bytes on ring 15 takes tag
@@ -526,6 +633,101 @@ their tag's write response in the second round, and in each round two next
 jobs read their payload before the held record's address was presented,
 because the engine had taken those records while the channel was closed.
 
+Verifier tests
+--------------
+
+The store unit test (``tb_ppk_store``) runs the crossbar at the literal and
+the rule store size with every port driven from queues, and checks every
+returned word against a model of the banks. Case (a) has every port of
+every lane ask one bank, first alone and then with load writes, and checks
+each lane's share of the bank, a wait of at most 4 cycles for a lane, or 5
+with a forced write, and that the writes were forced. Case (b) has every
+lane read three banks at every position with rows of its own and requires
+at least one position every four cycles on every lane. Case (c) puts a
+lane's word port and index port on one bank while the other lanes ask the
+bank every cycle. The word port is left empty for one cycle after a grant
+and then given two more reads, and both ports are held to 4 cycles from
+their presentation (DR-82). Case (d) has two lanes read the same rows and requires grants by a
+shared row, and case (e) runs random reads and writes over every bank.
+
+The read step unit test (``tb_verify_read``) runs the index, word and
+fanout step sizes, four lanes each, in front of a round-robin model of the
+store banks, and checks every word of every item in order. Its cases are one
+bank shared by every lane, three banks shared by every lane, two disjoint
+sets of banks in turn, and for the fanout step three items a position on
+shared banks, each held to four cycles a position, then four fanout items a
+position, which is past the limits and reported without a bound, random
+reads with backpressure, and a reset in traffic after which every step
+must be empty. A cycle in which one lane asks one bank on two ports, or a
+port asks a bank other than its read's, fails the test. A second build
+with images outside the limits sends every read of an item to one bank and
+requires all of them in order. Icarus runs half the items of each case.
+
+Besides the reference model's own cases, the model unit test checks the
+builder's hash, fingerprint and tie classes against the design package and
+against rows under many keys, and then builds rulesets that it must accept
+or refuse:
+
+* accepted: 256 ``.php`` paths of 9 to 40 bytes, the three URIs (3
+  examined, 2 words), the eight short ``.php`` names (4 examined, 2
+  words), both slots of ``php_ruleset``, ten padding literals, the
+  ``perf_scan`` mix at 8,192 literals in 64 lines, the mixed rulesets of
+  the Store regions examples, 4,096 rules of four components, eight
+  ``.php`` and four ``/php`` names on adjacent rows, six examined literals
+  and twelve component events at one position;
+* refused, one past each limit, with the whole message: 7 examined above 6
+  (also the whole ``.php`` set), 4 verifier items above 3, 5 literal store
+  words at one position above 4, 7 rule store words at one position above
+  6, 9 literals tied to one row above 8, 13 and 16 on two adjacent rows
+  above 12, 16,385 rule store words of an image above 16,384, 4,160
+  literal store words of an image above 4,096, index rows of a present
+  class at 2^12, a hash that needs a third row, and a rule placement that
+  no key can fix.
+
+It then breaks built images on purpose (records of two co-matching
+literals on one bank, a read set on one bank, overlapping shares, class-2
+and class-3 words on one column), and the placement check must name each
+fault. Random small rulesets that the builder accepts must pass the
+placement check. ``make test`` runs the model test in Verilator, Icarus and
+the simulator.
+
+``php_ruleset`` first builds the whole ``.php`` ruleset: 256 paths of 9 to
+40 bytes ending in ``.php`` with distinct last eight bytes, the names
+``.php``, ``x.php``, ``up.php``, ``sh.php``, ``c99.php``, ``r57.php``,
+``wso.php`` and ``cmd.php``, and the URIs ``/admin/index.php``,
+``/wp-admin/index.php`` and ``/phpmyadmin/index.php``. By the count of the
+Ruleset limits the eight names give a bound of 4 examined literals and the
+three URIs share one fingerprint, so a position ending in ``ndex.php``
+counts 7, and the builder must refuse the set with ``literals examined at
+one position: 7 above 6``. The test then loads the 256 paths with the eight
+names into slot 0 and the 256 paths with the three URIs into slot 1, and
+runs 24 jobs of 200 to 1,200 bytes on each slot at once. The payload is
+made of the set's literals back to back, near misses with one byte
+changed, ``.phq``, ``index.ph`` and a little filler, and every job is
+checked against the model.
+
+``slot_change`` builds two rulesets of six 8-byte literals and reads from
+the images the word column of each literal of slot A and the index column of
+each literal of slot B. It places slot A at literal word 5 and slot B so
+that one of its literals' index rows falls on the bank of one of slot A's
+literal words, and fails when the chosen bank is not on slot B's index
+columns. Eight flows run six jobs each, alternating between the slots, so
+that consecutive jobs of a lane change slot. A job begins with the rest of a
+literal whose first 1 to 7 bytes ended the flow's previous job on the other
+slot, continues with its own slot's target back to back, and ends with three
+sparse matches of that target 9 bytes apart, one old word read between two
+others. The lanes in the middle of a job therefore keep the shared bank busy
+while another lane changes slot. Every job is checked against the model, which sets STATE_RESET on
+each slot change of a flow.
+
+``approx_one_byte`` runs the approximate literal ``abcd`` and the one-byte
+literal ``x``, three rules each, over 40 jobs of ``abcx`` repeated with
+``abcdx``, ``abxd`` and ``ax`` mixed in, checked against the model, and
+requires the first six jobs to match cleanly. Every approximate literal
+co-matches every one-byte literal, so the test first requires the builder
+to refuse the pair with 7 and 5 records by the rule store words limit. Its
+12 events are within their limit, so only the co-match gives the refusal.
+
 Cover points
 ------------
 
@@ -582,6 +784,12 @@ directly instead.
 * A ruleset retired while a flow's context holds its epoch
   (``retire_saved``).
 * An AXI error in mid-job while other lanes scan (``dma_error``).
+* A lane whose word read of one slot and index read of the next slot meet
+  at one bank (``slot_change``). The test places the two slots from their
+  images so that such reads share a bank, but it cannot see them meet.
+* A bank read by all four lanes at every position (the cases of
+  ``perf_floor`` probed at a bank, which print each lane's grant share).
+* A forced load write on a bank that four lanes share (``perf_floor_load``).
 
 Coverage
 --------
@@ -644,14 +852,15 @@ row that survives must be killed by a new test or proved equivalent
 the table.
 
 Each row names the shortest test known to kill it, and a row moved to a
-shorter test was run once against it and killed there. The lane, tracker,
-verifier and matcher rows run their unit testbench in the simulator, which
-builds a unit far sooner than Verilator does. The front, memory and result
-rows, and the context manager's row, run a short top-level test in the
-simulator. A row that a shorter test did not kill keeps the test it was
-drawn with, as the ruleset manager's row does, and so does every row that
-survives. A run that times out or fails to build gives no verdict, so it
-fails ``make mutants``.
+shorter test was run once against it and killed there. The lane, tracker
+and matcher rows run their unit testbench in the simulator, which builds a
+unit far sooner than Verilator does. The verifier rows run the verifier unit
+test in Verilator. The crossbar row, which is proved equivalent, runs the store unit test.
+The front, memory and result rows, and the context manager's row, run a short
+top-level test in the simulator. A row that a shorter test did not kill keeps
+the test it was drawn with, as the ruleset manager's row does, and so does
+every other row that survives. A run that times out or fails to build gives
+no verdict, so it fails ``make mutants``.
 
 ``mutants/planted.tsv`` holds deliberate test bugs in the same form. Each
 reverts a design fix whose directed test must catch it, and ``make planted``

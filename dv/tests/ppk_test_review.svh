@@ -319,11 +319,11 @@
       rule.add(tb_spread_literal(2 * r + 1, 16));
       big.add(rule);
     end
-    text = big.build();
+    text = tb_build(big, "largest ruleset");
     if (text != "") tb_error($sformatf("builder refused the largest ruleset: %s", text));
     tb_note($sformatf("image %0d bytes, %0d literal words, %0d rule words", big.image_size(),
-                      big.lit_words, big.rule_words));
-    tb_load_regions(0, big, 0, 4096, 0, 8192, LOAD_OK, 1);
+                      big.lit_words(), big.rule_words()));
+    tb_load_regions(0, big, 0, 4096, 5, 8192, LOAD_OK, 1);
     for (int i = 0; i < 8; i++) begin
       tb_random_payload(400, "abcdefgh");
       tb_plant_spread(2 * i * 97, 100);
@@ -334,7 +334,7 @@
 
     tb_note("loads that must be refused");
     little = tb_signature_set(4, 32'hD213_0002);
-    text = little.build();
+    text = tb_build(little, "little ruleset");
     tb_load_regions(1, little, 4000, 64, 8192, 64, LOAD_REGION_OVERLAP, 1);
     tb_load_regions(1, little, 100, 64, 100, 64, LOAD_REGION_OVERLAP, 1);
     tb_load_regions(0, little, 0, 64, 8192, 64, LOAD_BUSY, 1);
@@ -347,7 +347,7 @@
     tb_load_bad_image(1, little);
 
     tb_note("the region the largest ruleset left, then traffic");
-    tb_load_regions(1, little, 4000, 64, 8192, 64, LOAD_OK, 1);
+    tb_load_regions(1, little, 4000, 64, 8197, 64, LOAD_OK, 1);
     for (int i = 0; i < 4; i++) begin
       tb_random_payload(200, "abcdefgh");
       tb_plant(tb_signature(i), 50);
@@ -687,7 +687,7 @@
     ppk_rule rule;
     rs = new(32'hD213_1000 + 32'(set));
     hitless_pick(set, rs.key);
-    rs.index_rows_log2 = 10;
+    rs.set_rows_log2(3, 10);
     for (int r = 0; r < 4096; r++) begin
       rule = new(r);
       for (int k = 0; k < 4; k++) rule.add(hitless_literal(set, (r + k) % 4096, (k == 0) ? 0 : 16));
@@ -727,15 +727,15 @@
     for (int s = 0; s < 2; s++) begin
       tb_note($sformatf("building set %0d: 4,096 rules of four components", s));
       rs = hitless_set(s);
-      text = rs.build();
+      text = tb_build(rs, $sformatf("set %0d", s));
       if (text != "") tb_error($sformatf("builder refused set %0d: %s", s, text));
-      tb_note($sformatf("set %0d: %0d literal words, %0d rule words", s, rs.lit_words,
-                        rs.rule_words));
-      if (rs.rule_words != 8192)
+      tb_note($sformatf("set %0d: %0d literal words, %0d rule words", s, rs.lit_words(),
+                        rs.rule_words()));
+      if (rs.rule_words() != 8192)
         tb_error($sformatf("set %0d needs %0d rule words, not the 8,192 of its region", s,
-                           rs.rule_words));
+                           rs.rule_words()));
       sets[s] = rs;
-      set_words[s] = rs.lit_words;
+      set_words[s] = rs.lit_words();
     end
     lit_words = set_words[0];
     if (set_words[1] != lit_words || 2 * lit_words > ppk_pkg::LIT_STORE_WORDS)

@@ -39,10 +39,10 @@ module ppk_verify
     output logic                  verify_csr_idle
 );
 
-  localparam int unsigned INDEX_PORTS = 3;
-  localparam int unsigned WORD_PORTS = 2;
-  localparam int unsigned LANE_LIT_PORTS = INDEX_PORTS + WORD_PORTS;
-  localparam int unsigned LANE_RULE_PORTS = 3;
+  localparam int unsigned INDEX_PORTS = INDEX_REQS;
+  localparam int unsigned WORD_PORTS = ITEM_WORDS;
+  localparam int unsigned LANE_LIT_PORTS = WORD_PORTS + INDEX_PORTS;
+  localparam int unsigned LANE_RULE_PORTS = FANOUT_WORDS;
   localparam int unsigned LIT_PORTS = LANES * LANE_LIT_PORTS;
   localparam int unsigned RULE_PORTS = LANES * LANE_RULE_PORTS;
 
@@ -60,9 +60,9 @@ module ppk_verify
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Bank activity is read by the bound checker only
-  logic [STORE_BANKS-1:0][      LIT_PORTS-1:0]                  lit_bank_grant;
+  logic [STORE_BANKS-1:0][          LANES-1:0]                  lit_bank_grant;
   logic [STORE_BANKS-1:0]                                       lit_bank_write;
-  logic [STORE_BANKS-1:0][     RULE_PORTS-1:0]                  rule_bank_grant;
+  logic [STORE_BANKS-1:0][          LANES-1:0]                  rule_bank_grant;
   logic [STORE_BANKS-1:0]                                       rule_bank_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
