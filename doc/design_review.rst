@@ -125,8 +125,10 @@ and their findings start at DR-23.
      - serious
      - Index hash and bank placement are keyed by the image key. The
        residual exposure to an attacker who knows the key is a known
-       weakness.
-     - top-level test ``perf_floor`` fails (in the simulator, ``make test``,
+       weakness. Superseded by DR-55: placement is by column, every read of
+       one lane at one position has a bank of its own, and the key takes no
+       part in placement.
+     - before DR-55, top-level test ``perf_floor`` failed (in the simulator, ``make test``,
        seed 1). Its literal word read case examines eight 64-byte literals
        at each position on all four lanes, each starting in a word that the
        image key places in bank 0, and scans 0.03 bytes per cycle against

@@ -77,11 +77,13 @@ Top-level tests are run by ``make top``. The simulator runs every test of
 reduced build. In ``make test`` Verilator and Icarus run smoke subsets,
 because Verilator simulates the full build at a few hundred cycles a second
 and Icarus at 4 to 16. ``make test-all`` runs every test of ``DV_TESTS`` in
-Verilator and in Icarus, less the tests listed with their reason in
-``DV_SKIP_VERILATOR`` and ``DV_SKIP_ICARUS`` (both empty). Each Icarus run is
-stopped after ``DV_ICARUS_LIMIT`` seconds (six hours) and then fails. A whole
-Icarus pass simulates about 830,000 cycles, which takes 5 to 19 hours of wall
-time with three runs at once.
+Verilator, less the tests listed with their reason in ``DV_SKIP_VERILATOR``
+(empty), and in Icarus the reduced build's list and every unit test. It
+names each run it leaves out with its reason. Icarus runs the full build's
+tests only with ``DV_ICARUS_FULL=1``, because a whole Icarus pass simulates
+about 830,000 cycles, which takes 5 to 19 hours of wall time with three runs
+at once. Each Icarus run is stopped after ``DV_ICARUS_LIMIT`` seconds (six
+hours) and then fails.
 
 Every image that the testbench builds goes through the image builder's
 placement check, and a violation fails the test. A refused ruleset fails the
