@@ -7,8 +7,9 @@ DV_SEED ?= 1
 DV_JOBS ?= $(shell nproc)
 
 # Take the simulator commands when make reads this file alone, since without them every team
-# simulator run fails and the rest start from unknown state
-ifeq ($(origin TEAM_SIM_RANDOM_STATE),undefined)
+# simulator run fails and the rest start from unknown state. The mutant runs give them on the
+# command line from a copy of rtl/ and dv/ alone, which has no tools/.
+ifeq ($(origin TEAM_SIM),undefined)
 SEED ?= $(DV_SEED)
 include $(DV_ROOT)/tools/tools.mk
 endif
