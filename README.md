@@ -98,17 +98,24 @@ at -O0, because at -O1 their C++ builds took most of the run while each test
 runs for seconds. The proofs and the mutants also run at most `nproc` jobs at
 once.
 
-On 2 cores (`taskset -c 6,7 .ci/run` on a clean clone of commit 87860e0, with
-an empty HOME, while other work loaded the other six cores), `.ci/run` took
-7,059 s and passed. `make -k -j2 lint elab test` took 5,588 s (9,975 s of
-processor time, 93 passed, 0 failed), coverage 8 s, the proofs 399 s (500 s),
-the mutants 1,006 s (1,669 s) and the deliberate test bugs 58 s (73 s). That
-is above the aim of 90 minutes (see the known issues). The 8-core run has not
-been repeated since these changes. From the 2-core processor times of 12,223 s
-it should take about 33 minutes, against the aim of half an hour. The order
-of `make test` was changed after the measured commit, so that the models are
-built first and their runs are listed after the unit runs, and that change
-has not been measured.
+On 2 cores (`taskset -c 0,1 .ci/run` on a clean clone of commit 1a4615d,
+with an empty HOME, while a Verilator run of `make test-all` loaded the
+other six cores), `.ci/run` took 2,425 s (40 minutes) and passed. `make -k
+-j2 lint elab test` took 1,983 s (3,954 s of processor time, 103 passed, 0
+failed), coverage 4 s, the proofs 118 s (221 s), the mutants 310 s (615 s)
+and the deliberate test bugs 10 s (19 s). On 8 cores, on a clean clone of
+commit af9323c with the machine otherwise nearly idle, `.ci/run` took 1,158 s
+(19 minutes), of which `make test` took 837 s. That run failed its mutant
+and deliberate-bug steps, because `dv/dv.mk` then read the simulator commands
+from a `tools/` folder that the mutants' copies of the RTL lack, so 13 rows
+and the planted bug were not built. Commit 1a4615d fixes it. Its mutant and
+deliberate-bug steps then took 3.6 minutes together on six cores (`make
+mutants planted`), beside the 2-core run, so the 8-core run takes about 20
+minutes. The 8-core run was not repeated on commit 1a4615d. Most of the time
+saved since the earlier figures of 118 minutes on 2 cores comes from the
+testbench: its completion collector, ruleset loads and ring setup now run in
+one process each, so Verilator no longer copies them into every test that
+calls them. M06, M07 and M08 now run against the short `job_smoke`.
 
 Outside CI, `make test-all` runs every top-level test in Verilator, and in
 Icarus the reduced build's list and every unit test (the full build's
@@ -181,7 +188,6 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | The all-`z` case of `perf_floor` runs at the bound, 0.2496 to 0.2499 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,558 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 196 in the end state and 7,317 held by the verifier, 8,013 cycles for 1,993 reads that take 7,972 at four cycles each. That is 0.04% to 0.16% below the floor |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | `make test-all` and `make coverage COV_TOP=all` did not complete on this release's final RTL | The Verilator pass ran on an earlier commit of this release's work and 26 of its full-build tests were not reached (named in the results above); Verilator runs the full design at about 90 cycles per processor second. `perf_scan` and `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
-| CI took 118 minutes on 2 cores, above the aim of 90 (`.ci/run` on commit 87860e0), and has not been run since the testbench and mutant changes below | `make test` alone took 5,588 s of the 7,059 s, and its top-level tests in the simulator took most of that. The simulator compiles the design again for each test, because the tests start from a random state (see `tools/README.rst`). The testbench now runs the completion collector, the ring setup of `tb_init` and the ruleset loads in one process each, where Verilator had copied the collector's fork and these tasks into each caller. Built alone with `DV_JOBS=2` on a shared machine, the reduced model's C++ fell from 205 MB to 73 MB and its build from 364 s to 162 s of processor time, and the full model's from 382 MB to 250 MB and from 624 s to 378 s (`make $(BUILD)/test/verilator/reduced/sim` and `full/sim`, against 1,082 s and 1,753 s in the CI run). M06, M07 and M08, which took 330 to 422 s each against `literal`, were killed by `job_smoke` in 68 s of processor time for the three (`make mutants MUTANT_IDS="M06 M07 M08"`). Scaled from the CI run's processor times, the 2-core run should take about 98 minutes and the 8-core run about 27 |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | The top-level scoreboard does not compare the count of trimmed bytes that differed (`overlap_mismatch`) with the model | Only the lane unit test checks that count. Found by reading the scoreboard while a failure of `dma_error` was traced to the model, and not yet added |
 | No top-level test gives a payload burst an error on a later beat only | The DMA passes the burst's earlier OKAY beats to the lane, while the specification says the scan stops before the failed 256-byte chunk. Found by reading the DMA path; the memory model's per-beat errors are used for descriptor fetches only, so this possible disagreement is untested |
