@@ -59,10 +59,12 @@ DV_ALL_ICARUS := $(if $(filter 1,$(DV_ICARUS_FULL)),$(filter-out $(DV_SKIP_ICARU
 DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hours, set DV_ICARUS_FULL=1 to run it
 
 # Known issues, as simulator/build/test, each with its reason:
-#   perf_scan, perf_floor in Verilator, and the four perf tests in Icarus: they meet their
-#                   targets in the simulator, but have not run there since the verifier,
-#                   tracker, context load and scan rate changes (perf_switch and perf_latency
-#                   pass in Verilator)
+#   perf_scan in Verilator: it passed at 14.99 bytes per cycle on this release's RTL, and
+#                   stays listed until it has passed in make test-all once more
+#   perf_floor in Verilator: the all-z case at the bound, as in the simulator (0.2498)
+#   the four perf tests in Icarus: they meet their targets in the simulator, but have not
+#                   run in Icarus since the verifier, tracker, context load and scan rate
+#                   changes
 #   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
 #                   bound, each lane's grant share is 0.250, and the cycles of job start
 #                   and end leave the lanes at 0.2496 to 0.2499 bytes per cycle

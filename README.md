@@ -161,9 +161,9 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean; 40 worst in Verilator on the RTL before the verifier change | `make test`, `make test-all` |
 | Unit and top-level runs | all pass | `make test` on this release's RTL (commit 88e72ad): 103 passed, 0 failed, with `perf_floor` in the simulator on the known-issue list (its all-`z` case, see below). Every top-level test passes in the simulator, and every unit test in Verilator, Icarus and the simulator | `make test` |
-| Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | not complete on this release's RTL. On an earlier commit of this release's work (585118f, before the read steps' registered port flags, the crossbar's registered write hold and the model's overlap fix), Verilator gave 32 passed, 2 failed and 26 not run of the full build's tests, 5 of 5 of the reduced list and 10 of 10 unit runs. `perf_floor` and `perf_floor_load` failed there only because the grant probe was not yet named in that commit (lowest lanes 0.261 and 0.263). Not run, for lack of time: `job_smoke`, `load_while_scan`, `retire_saved`, `dr01`, `dr02`, `dr03`, `dr04`, `dr09`, `dr13`, `perf_scan`, `perf_switch`, `perf_latency`, `hang`, `ctx_no_victim`, `restart_prefix`, `split_class`, `hitless_replace`, `release_pair`, `malformed_stream`, `dr23`, `dr24`, `dr27`, `result_error_formed`, `release_order`, `desc_error`, `dr52`. Icarus passed `reg_reset` of the reduced list and failed the other four (see the known issues), and passed 11 of 12 unit runs (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL) | `make test-all` |
-| Line and branch coverage of the RTL | 90% | 97.6% lines and 94.9% branches with the unit runs and the Verilator smoke tests on the RTL before this release's verifier change; 98.9% lines and 97.3% branches with the Verilator tests that finished in the run above (34 of the full build, 5 reduced) and 9 unit runs, on commit 585118f. Below 90% in branches there: `ppk_track_alloc` 75%, `ppk_irq` 78.6%, `ppk_desc_check` 80%, `ppk_ctx_pick` 83.3%, `ppk_track` 88.2%, `ppk_ring_fetch` 89.1%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=all COV_REUSE=1` |
-| Cover points | all hit | 27 of 28 in the same run on commit 585118f; `cover_status_overlap_mismatch` was missed, because `gap_overlap`, which the test plan names for it, passes without a mismatched overlap | `make coverage COV_TOP=all COV_REUSE=1` |
+| Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan` at 14.99 bytes per cycle). Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
+| Line and branch coverage of the RTL | 90% | 99.1% lines and 97.8% branches with every Verilator test and unit run above, on commit 1a4615d. Below 90% in branches: `ppk_track_alloc` 75.0%, `ppk_irq` 78.6%, `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_track` 88.2%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=all COV_REUSE=1` |
+| Cover points | all hit | 28 of 28 in the same run | `make coverage COV_TOP=all COV_REUSE=1` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21, proved again on this release's crossbar; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M20, with its reason in the table). M33's line left the verifier lane in its rewrite, and M36 was drawn from the verifier's walk in its place, with the project's drawing script. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator, each run once against its test | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
@@ -187,11 +187,10 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2496 to 0.2499 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,558 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 196 in the end state and 7,317 held by the verifier, 8,013 cycles for 1,993 reads that take 7,972 at four cycles each. That is 0.04% to 0.16% below the floor |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
-| `make test-all` and `make coverage COV_TOP=all` did not complete on this release's final RTL | The Verilator pass ran on an earlier commit of this release's work and 26 of its full-build tests were not reached (named in the results above); Verilator runs the full design at about 90 cycles per processor second. `perf_scan` and `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
+| Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | The top-level scoreboard does not compare the count of trimmed bytes that differed (`overlap_mismatch`) with the model | Only the lane unit test checks that count. Found by reading the scoreboard while a failure of `dma_error` was traced to the model, and not yet added |
 | No top-level test gives a payload burst an error on a later beat only | The DMA passes the burst's earlier OKAY beats to the lane, while the specification says the scan stops before the failed 256-byte chunk. Found by reading the DMA path; the memory model's per-beat errors are used for descriptor fetches only, so this possible disagreement is untested |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
-| No test produces a mismatched overlap, so the cover point `cover_status_overlap_mismatch` is missed | `gap_overlap` passes without one. The lane unit test checks the mismatch count |
