@@ -59,8 +59,6 @@ DV_ALL_ICARUS := $(if $(filter 1,$(DV_ICARUS_FULL)),$(filter-out $(DV_SKIP_ICARU
 DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hours, set DV_ICARUS_FULL=1 to run it
 
 # Known issues, as simulator/build/test, each with its reason:
-#   perf_scan in Verilator: it passed at 14.99 bytes per cycle on this release's RTL, and
-#                   stays listed until it has passed in make test-all once more
 #   perf_floor in Verilator: the all-z case at the bound, as in the simulator (0.2498)
 #   the four perf tests in Icarus: they meet their targets in the simulator, but have not
 #                   run in Icarus since the verifier, tracker, context load and scan rate
@@ -68,7 +66,7 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
 #                   bound, each lane's grant share is 0.250, and the cycles of job start
 #                   and end leave the lanes at 0.2496 to 0.2499 bytes per cycle
-DV_KNOWN_ISSUES := verilator/full/perf_scan verilator/full/perf_floor \
+DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor
 
