@@ -206,6 +206,11 @@ finished job's watermark can stay visible until the lane starts its next job,
 so a receiver ignores a tag's watermark after that job ends until the value
 changes.
 
+A byte's position is ``POS_W`` (32) bits wide. A position one past a byte,
+such as a watermark, a job's end or the next expected offset, is ``MARK_W``
+(33) bits wide, because it is 2^32 after a job whose last byte is at
+2^32 − 1.
+
 A lane sends the verifier one ``ppk_cand_t`` per cycle at most, in
 non-decreasing position order within a job: prefilter candidates with their
 bucket mask, one-byte literal hits with their decoder fanout, and

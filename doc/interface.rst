@@ -721,6 +721,11 @@ The first 32 bytes are the header, which software may read:
      - valid
    * - [1]
      - loss_valid: an earlier job lost state at loss_offset
+   * - [2]
+     - next_offset_top: bit 32 of the next expected stream offset, set after
+       a job whose last byte is at 2^32 − 1. Every later job of the flow then
+       lies wholly before the next expected offset, so it scans no byte and
+       sets OVERLAP until the flow restarts.
    * - [10:8]
      - slot of the ruleset that the state belongs to
    * - [23:16]
@@ -730,7 +735,7 @@ The first 32 bytes are the header, which software may read:
    * - [63:32]
      - generation
    * - [95:64]
-     - next expected stream offset
+     - next expected stream offset, bits 31:0
    * - [127:96]
      - loss_offset
    * - [159:128]

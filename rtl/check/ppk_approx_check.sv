@@ -103,7 +103,7 @@ module ppk_approx_check
   else $error("hit position went back");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (cand_valid && (cand.tag == watermark.tag)) |-> (cand.pos >= watermark.pos))
+    (cand_valid && (cand.tag == watermark.tag)) |-> ({1'b0, cand.pos} >= watermark.pos))
   else $error("approximate watermark passed a hit");
 
   // Let the early mark restart in the cycle after a new job takes the tag it shows
@@ -124,7 +124,8 @@ module ppk_approx_check
   else $error("early approximate mark went back within a job");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (cand_valid && (cand.tag == early_watermark.tag)) |-> (cand.pos >= early_watermark.pos))
+    (cand_valid && (cand.tag == early_watermark.tag)) |->
+        ({1'b0, cand.pos} >= early_watermark.pos))
   else $error("early approximate mark passed a hit");
 
 endmodule

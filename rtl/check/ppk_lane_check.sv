@@ -28,8 +28,8 @@ module ppk_lane_check
   logic           [POS_W-1:0] cand_pos_q;
   logic                       class_seen_q;
   logic           [TAG_W-1:0] class_tag_q;
-  logic           [POS_W-1:0] class_next_q;
-  logic           [POS_W-1:0] class_end;
+  logic          [MARK_W-1:0] class_next_q;
+  logic          [MARK_W-1:0] class_end;
   logic                       job_take;
   ppk_watermark_t             mark_last_q;
   logic                       mark_restart_q;
@@ -40,10 +40,10 @@ module ppk_lane_check
 
   // Remember the last item of each stream
   always_comb begin
-    class_end = class_beat.pos;
+    class_end = {1'b0, class_beat.pos};
     for (int position = 0; position < LANE_BYTES; position++) begin
       if (class_beat.valid[position]) begin
-        class_end = class_beat.pos + POS_W'(position) + 1'b1;
+        class_end = {1'b0, class_beat.pos} + MARK_W'(position) + 1'b1;
       end
     end
   end
@@ -83,7 +83,7 @@ module ppk_lane_check
   // Class beats strictly after the previous beat of the job
   assert property (@(posedge clk) disable iff (!rst_n)
     (class_valid && class_seen_q && (class_beat.tag == class_tag_q) && (class_beat.valid != '0)) |->
-    (class_beat.pos >= class_next_q))
+    ({1'b0, class_beat.pos} >= class_next_q))
   else $error("class position not increasing within a job");
 
   // Class bytes contiguous from byte 0
@@ -115,7 +115,7 @@ module ppk_lane_check
 
   // Every item sent is at or above the watermark shown with it
   assert property (@(posedge clk) disable iff (!rst_n)
-    (cand_valid && (cand.tag == watermark.tag)) |-> (cand.pos >= watermark.pos))
+    (cand_valid && (cand.tag == watermark.tag)) |-> ({1'b0, cand.pos} >= watermark.pos))
   else $error("candidate below the watermark");
 
 endmodule

@@ -139,7 +139,7 @@ module ppk_verify_check
   // Never pass an event still to be sent
   assert property (@(posedge clk) disable iff (!rst_n)
     ((event_valid != '0) && (first_event.tag == watermark.tag)) |->
-        (first_event.end_pos >= watermark.pos))
+        ({1'b0, first_event.end_pos} >= watermark.pos))
   else $error("watermark passed an unsent event");
 
   // Let the watermark restart once the lane starts a new job of the tag it shows

@@ -119,7 +119,7 @@ module ppk_approx
   logic                                                   b_valid_q;
   logic                                                   b_hit;
   beat_t                                                  b_beat_q;
-  logic             [           POS_W-1:0]                b_end_q;
+  logic             [          MARK_W-1:0]                b_end_q;
 
   // Hit queue and serializer
   logic                                                   queue_in_valid;
@@ -160,7 +160,7 @@ module ppk_approx
 
   // Progress
   logic             [           TAG_W-1:0]                last_tag_q;
-  logic             [           POS_W-1:0]                last_end_q;
+  logic             [          MARK_W-1:0]                last_end_q;
   ppk_watermark_t                                         watermark_q;
 
   // Accept pattern and info beats, forget literals of an earlier fill
@@ -394,7 +394,7 @@ module ppk_approx
       if (a_valid_q) begin
         state_q <= state_next;
         last_tag_q <= a_tag_q;
-        last_end_q <= a_pos_q + POS_W'($countones(a_byte_valid_q));
+        last_end_q <= {1'b0, a_pos_q} + MARK_W'($countones(a_byte_valid_q));
       end
     end
   end
@@ -412,7 +412,7 @@ module ppk_approx
       b_beat_q.pos <= a_pos_q;
       b_beat_q.bank <= a_bank_q;
       b_beat_q.masks <= masks;
-      b_end_q <= a_pos_q + POS_W'($countones(a_byte_valid_q));
+      b_end_q <= {1'b0, a_pos_q} + MARK_W'($countones(a_byte_valid_q));
     end
   end
 
@@ -512,13 +512,13 @@ module ppk_approx
     if (!rst_n) begin
       watermark_q <= '0;
     end else if (out_valid_q) begin
-      watermark_q <= {out_cand_q.tag, out_cand_q.pos};
+      watermark_q <= {out_cand_q.tag, 1'b0, out_cand_q.pos};
     end else if (queue_out_valid) begin
-      watermark_q <= {queue_head.tag, queue_head.pos};
+      watermark_q <= {queue_head.tag, 1'b0, queue_head.pos};
     end else if (b_valid_q && b_hit) begin
-      watermark_q <= {b_beat_q.tag, b_beat_q.pos};
+      watermark_q <= {b_beat_q.tag, 1'b0, b_beat_q.pos};
     end else if (a_valid_q) begin
-      watermark_q <= {a_tag_q, a_pos_q};
+      watermark_q <= {a_tag_q, 1'b0, a_pos_q};
     end else if (b_valid_q) begin
       watermark_q <= {b_beat_q.tag, b_end_q};
     end else begin
@@ -535,9 +535,9 @@ module ppk_approx
     if (out_valid_q || queue_out_valid) begin
       approx_early_watermark = watermark_q;
     end else if (b_valid_q && b_hit) begin
-      approx_early_watermark = {b_beat_q.tag, b_beat_q.pos};
+      approx_early_watermark = {b_beat_q.tag, 1'b0, b_beat_q.pos};
     end else if (a_valid_q) begin
-      approx_early_watermark = {a_tag_q, a_pos_q};
+      approx_early_watermark = {a_tag_q, 1'b0, a_pos_q};
     end else if (b_valid_q) begin
       approx_early_watermark = {b_beat_q.tag, b_end_q};
     end else begin

@@ -17,7 +17,7 @@ module ppk_desc_check
 
   localparam int unsigned TOTAL_W = 18;
   localparam logic [TOTAL_W-1:0] MAX_LENGTH = TOTAL_W'(MAX_JOB_BYTES);
-  localparam logic [32:0] OFFSET_LIMIT = 33'h1_0000_0000;
+  localparam logic [MARK_W-1:0] OFFSET_LIMIT = {1'b1, {POS_W{1'b0}}};
 
   // First stage
   logic                                  structure_valid_q;
@@ -32,7 +32,7 @@ module ppk_desc_check
   logic             [ TOTAL_W-1:0]       total;
 
   // Second stage
-  logic             [        32:0]       offset_end;
+  logic             [  MARK_W-1:0]       offset_end;
   logic                                  offset_bad;
   logic             [  SLOT_W-1:0]       slot_index;
   ppk_slot_status_t                      slot_status;
@@ -85,7 +85,7 @@ module ppk_desc_check
   end
 
   // Check offset, slot and epoch
-  assign offset_end = {1'b0, structure_desc_q.stream_offset} + 33'(total_q);
+  assign offset_end = {1'b0, structure_desc_q.stream_offset} + MARK_W'(total_q);
   assign offset_bad = (offset_end > OFFSET_LIMIT);
   assign slot_index = structure_desc_q.slot[SLOT_W-1:0];
   assign slot_status = rsm_all_slot_status[slot_index];

@@ -19,7 +19,7 @@ module ppk_history
     input  logic [           2:0]      write_count,
     input  logic [LANE_BYTES-1:0][7:0] write_bytes,
     input  logic [LANE_BYTES-1:0][7:0] write_folded,
-    input  logic [     POS_W-1:0]      write_scan_from,
+    input  logic [    MARK_W-1:0]      write_scan_from,
     input  logic [           7:0]      write_tail_len,
     input  logic [TAIL_BYTES-1:0][7:0] write_tail_bytes,
     input  logic [TAIL_BYTES-1:0][7:0] write_tail_folded,
@@ -40,7 +40,7 @@ module ppk_history
     /* verilator lint_off UNUSEDSIGNAL */
     // Protection works on window indices, the low position bits are enough
     input  logic [       POS_W-1:0] hold_pos,
-    input  logic [       POS_W-1:0] mark_pos
+    input  logic [      MARK_W-1:0] mark_pos
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -57,11 +57,11 @@ module ppk_history
   logic [HISTORY_BYTES*8-1:0]                     raw_q;
   logic [HISTORY_BYTES*8-1:0]                     folded_q;
   logic [        INDEX_W-1:0]                     verify_delta;
-  logic [          POS_W-1:0]                     verify_restart;
+  logic [         MARK_W-1:0]                     verify_restart;
   logic [        INDEX_W-1:0]                     write_index_q;
   logic [                1:0]                     entry_active_q;
   logic [                1:0][       INDEX_W-1:0] delta_q;
-  logic [                1:0][         POS_W-1:0] restart_pos_q;
+  logic [                1:0][        MARK_W-1:0] restart_pos_q;
   logic [        INDEX_W-1:0]                     keep_from_q;
 
   logic                                           tail_write;
@@ -69,7 +69,7 @@ module ppk_history
   logic [        INDEX_W-1:0]                     write_end;
   logic [        INDEX_W-1:0]                     next_write_index;
   logic [        INDEX_W-1:0]                     first_delta;
-  logic [          POS_W-1:0]                     first_restart;
+  logic [         MARK_W-1:0]                     first_restart;
   logic                                           scan_write;
 
   logic [     TAIL_BYTES-1:0][               7:0] capture_q;
@@ -86,7 +86,7 @@ module ppk_history
   logic [        SHIFT_W-1:0]                     read_shift_q;
   logic [        COUNT_W-1:0]                     read_count_q;
   logic [        COUNT_W-1:0]                     read_count;
-  logic [          POS_W-1:0]                     read_span;
+  logic [         MARK_W-1:0]                     read_span;
 
   logic [        INDEX_W-1:0]                     hold_index;
   logic [        INDEX_W-1:0]                     mark_index;
@@ -114,7 +114,7 @@ module ppk_history
   always_comb begin
     if (write_tail_len != '0) begin
       first_delta   = tail_index + INDEX_W'(TAIL_BYTES) - write_scan_from[INDEX_W-1:0];
-      first_restart = write_scan_from - POS_W'(write_tail_len);
+      first_restart = write_scan_from - MARK_W'(write_tail_len);
     end else begin
       first_delta   = write_index_q - write_scan_from[INDEX_W-1:0];
       first_restart = write_scan_from;
@@ -242,12 +242,12 @@ module ppk_history
   // Read the words under the window
   assign read_end   = hist_pos[BYTE_W-1:0] + verify_delta[BYTE_W-1:0];
   assign read_start = read_end - BYTE_W'(TAIL_BYTES - 1);
-  assign read_span  = hist_pos - verify_restart;
+  assign read_span  = {1'b0, hist_pos} - verify_restart;
 
   always_comb begin
-    if (hist_pos < verify_restart) begin
+    if ({1'b0, hist_pos} < verify_restart) begin
       read_count = '0;
-    end else if (read_span >= POS_W'(TAIL_BYTES - 1)) begin
+    end else if (read_span >= MARK_W'(TAIL_BYTES - 1)) begin
       read_count = COUNT_W'(TAIL_BYTES);
     end else begin
       read_count = COUNT_W'(read_span) + 1'b1;

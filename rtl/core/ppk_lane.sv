@@ -123,7 +123,7 @@ module ppk_lane
 
   // Context decisions
   logic           [           1:0]                        ctx_ready;
-  logic           [           1:0][       POS_W-1:0]      ctx_scan_from;
+  logic           [           1:0][      MARK_W-1:0]      ctx_scan_from;
   logic           [           1:0][             7:0]      ctx_tail_len;
   logic           [           1:0]                        ctx_track_clear;
   logic           [           1:0][    STATUS_W-1:0]      ctx_status;
@@ -146,12 +146,12 @@ module ppk_lane
   logic           [    SLOT_W-1:0]                        start_slot;
   logic                                                   start_bank;
   logic           [     POS_W-1:0]                        start_offset;
-  logic           [     POS_W-1:0]                        start_scan_from;
+  logic           [    MARK_W-1:0]                        start_scan_from;
   logic           [           7:0]                        start_tail_len;
   logic                                                   end_valid;
   logic                                                   end_entry;
   logic           [          31:0]                        end_bytes;
-  logic           [     POS_W-1:0]                        end_pos;
+  logic           [    MARK_W-1:0]                        end_pos;
   logic                                                   end_overlap;
   logic           [          15:0]                        end_mismatch;
   logic                                                   end_error;
@@ -238,7 +238,7 @@ module ppk_lane
   logic           [LANE_BYTES-1:0][FANOUT_CNT_W-1:0]      item_fanout_cnt;
   logic                                                   progress_valid;
   logic                                                   progress_entry;
-  logic           [     POS_W-1:0]                        progress_end;
+  logic           [    MARK_W-1:0]                        progress_end;
   logic                                                   progress_last;
   logic                                                   pipe_busy;
   logic                                                   merge_busy;
@@ -252,7 +252,7 @@ module ppk_lane
   logic           [   EPOCH_W-1:0]                        save_epoch;
   ppk_save_kind_e                                         save_kind;
   logic           [  STATUS_W-1:0]                        save_status;
-  logic           [     POS_W-1:0]                        save_next_offset;
+  logic           [    MARK_W-1:0]                        save_next_offset;
   logic           [     POS_W-1:0]                        save_last_offset;
   logic                                                   save_loss_valid;
   logic           [     POS_W-1:0]                        save_loss_offset;

@@ -9,7 +9,7 @@ module ppk_lane_cand
     // Job start
     input logic                        start_valid,
     input logic                        start_entry,
-    input logic [POS_W-1:0]            start_scan_from,
+    input logic [MARK_W-1:0]           start_scan_from,
     input logic [      1:0][TAG_W-1:0] entry_tag,
 
     // Entry whose items go out now
@@ -29,10 +29,10 @@ module ppk_lane_cand
     input  logic [LANE_BYTES-1:0][FANOUT_CNT_W-1:0] item_fanout_cnt,
 
     // Scan progress
-    input logic             progress_valid,
-    input logic             progress_entry,
-    input logic [POS_W-1:0] progress_end,
-    input logic             progress_last,
+    input logic              progress_valid,
+    input logic              progress_entry,
+    input logic [MARK_W-1:0] progress_end,
+    input logic              progress_last,
 
     // Approximate matcher
     input  logic           approx_take_valid,
@@ -72,8 +72,8 @@ module ppk_lane_cand
 
   // A bound is a position or, once the source has finished the job, open
   typedef struct packed {
-    logic             open;
-    logic [POS_W-1:0] pos;
+    logic              open;
+    logic [MARK_W-1:0] pos;
   } ppk_bound_t;
 
   ppk_cand_group_t                                    group_in;
@@ -96,9 +96,9 @@ module ppk_lane_cand
   logic                                               scan_entry_q;
   ppk_cand_t                                          scan_item_q;
 
-  logic            [           1:0][       POS_W-1:0] scan_pos_q;
+  logic            [           1:0][      MARK_W-1:0] scan_pos_q;
   logic            [           1:0]                   scan_done_q;
-  logic            [           1:0][       POS_W-1:0] scan_from_q;
+  logic            [           1:0][      MARK_W-1:0] scan_from_q;
   logic            [           1:0]                   approx_seen_q;
   logic            [           1:0]                   approx_fed_q;
   logic            [           1:0]                   approx_scan_q;
@@ -119,7 +119,7 @@ module ppk_lane_cand
   logic                                               approx_go;
   logic                                               take_scan;
   logic                                               load;
-  logic            [     POS_W-1:0]                   mark;
+  logic            [    MARK_W-1:0]                   mark;
   logic                                               finished;
 
   logic                                               cand_entry_q;
@@ -234,9 +234,9 @@ module ppk_lane_cand
     scan_bound.open = !scan_head && !group_head && scan_done_q[entry];
     scan_bound.pos = scan_pos_q[entry];
     if (scan_head) begin
-      scan_bound.pos = scan_item_q.pos;
+      scan_bound.pos = {1'b0, scan_item_q.pos};
     end else if (group_head) begin
-      scan_bound.pos = group.pos;
+      scan_bound.pos = {1'b0, group.pos};
     end
 
     approx_bound.open = 1'b0;
@@ -244,8 +244,8 @@ module ppk_lane_cand
     early_bound.open = 1'b0;
     early_bound.pos = scan_from_q[entry];
     if (approx_head) begin
-      approx_bound.pos = approx_cand.pos;
-      early_bound.pos = approx_cand.pos;
+      approx_bound.pos = {1'b0, approx_cand.pos};
+      early_bound.pos = {1'b0, approx_cand.pos};
     end else if (approx_done_q[entry]) begin
       approx_bound.open = 1'b1;
       early_bound.open = 1'b1;
@@ -260,14 +260,14 @@ module ppk_lane_cand
     end
 
     out_bound.open = !(cand_valid && (cand_entry_q == entry));
-    out_bound.pos  = cand.pos;
+    out_bound.pos  = {1'b0, cand.pos};
   end
 
   // Send the lowest item that no source can still undercut
   assign scan_go = verify_active && scan_head &&
-                   (approx_bound.open || (scan_item_q.pos <= approx_bound.pos));
+                   (approx_bound.open || ({1'b0, scan_item_q.pos} <= approx_bound.pos));
   assign approx_go = verify_active && approx_head &&
-                     (scan_bound.open || (approx_cand.pos <= scan_bound.pos));
+                     (scan_bound.open || ({1'b0, approx_cand.pos} <= scan_bound.pos));
   assign take_scan = scan_go && (!approx_go || (scan_item_q.pos <= approx_cand.pos));
   assign load = (!cand_valid || cand_ready) && (scan_go || approx_go);
   assign scan_take = load && take_scan;

@@ -41,7 +41,7 @@ module ppk_lane_ctrl
 
     // Context decisions
     input logic [1:0]               ctx_ready,
-    input logic [1:0][   POS_W-1:0] ctx_scan_from,
+    input logic [1:0][  MARK_W-1:0] ctx_scan_from,
     input logic [1:0][         7:0] ctx_tail_len,
     input logic [1:0]               ctx_track_clear,
     input logic [1:0][STATUS_W-1:0] ctx_status,
@@ -57,32 +57,32 @@ module ppk_lane_ctrl
     output logic [SLOT_W-1:0] start_slot,
     output logic              start_bank,
     output logic [ POS_W-1:0] start_offset,
-    output logic [ POS_W-1:0] start_scan_from,
+    output logic [MARK_W-1:0] start_scan_from,
     output logic [       7:0] start_tail_len,
 
     // Scan end
-    input logic             end_valid,
-    input logic             end_entry,
-    input logic [     31:0] end_bytes,
-    input logic [POS_W-1:0] end_pos,
-    input logic             end_overlap,
-    input logic [     15:0] end_mismatch,
-    input logic             end_error,
-    input logic             end_budget,
-    input logic             payload_waiting,
-    input logic [      2:0] perf_bytes,
-    input logic             perf_first_byte,
-    input logic             perf_scan,
-    input logic             perf_replay,
-    input logic             perf_running,
-    input logic             perf_staged,
-    input logic             perf_held,
-    input logic             perf_hold_verifier,
-    input logic             perf_hold_history,
-    input logic             perf_hold_tracker,
+    input logic              end_valid,
+    input logic              end_entry,
+    input logic [      31:0] end_bytes,
+    input logic [MARK_W-1:0] end_pos,
+    input logic              end_overlap,
+    input logic [      15:0] end_mismatch,
+    input logic              end_error,
+    input logic              end_budget,
+    input logic              payload_waiting,
+    input logic [       2:0] perf_bytes,
+    input logic              perf_first_byte,
+    input logic              perf_scan,
+    input logic              perf_replay,
+    input logic              perf_running,
+    input logic              perf_staged,
+    input logic              perf_held,
+    input logic              perf_hold_verifier,
+    input logic              perf_hold_history,
+    input logic              perf_hold_tracker,
     // Registered at the tracker and the verifier, so a cycle behind the others
-    input logic             perf_mark_wait,
-    input logic             perf_event_wait,
+    input logic              perf_mark_wait,
+    input logic              perf_event_wait,
 
     // Tracker job and done
     output logic            track_job_valid,
@@ -110,7 +110,7 @@ module ppk_lane_ctrl
     output logic           [ EPOCH_W-1:0] save_epoch,
     output ppk_save_kind_e                save_kind,
     output logic           [STATUS_W-1:0] save_status,
-    output logic           [   POS_W-1:0] save_next_offset,
+    output logic           [  MARK_W-1:0] save_next_offset,
     output logic           [   POS_W-1:0] save_last_offset,
     output logic                          save_loss_valid,
     output logic           [   POS_W-1:0] save_loss_offset,
@@ -141,12 +141,12 @@ module ppk_lane_ctrl
   } ppk_lane_job_t;
 
   typedef struct packed {
-    logic [31:0]      bytes;
-    logic [POS_W-1:0] next_offset;
-    logic             overlap;
-    logic [15:0]      mismatch;
-    logic             error;
-    logic             budget;
+    logic [31:0]       bytes;
+    logic [MARK_W-1:0] next_offset;
+    logic              overlap;
+    logic [15:0]       mismatch;
+    logic              error;
+    logic              budget;
   } ppk_scan_result_t;
 
   // Queue

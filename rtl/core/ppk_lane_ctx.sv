@@ -50,7 +50,7 @@ module ppk_lane_ctx
 
     // Decisions per entry
     output logic [1:0]                      ctx_ready,
-    output logic [1:0][     POS_W-1:0]      ctx_scan_from,
+    output logic [1:0][    MARK_W-1:0]      ctx_scan_from,
     output logic [1:0][           7:0]      ctx_tail_len,
     output logic [1:0]                      ctx_track_clear,
     output logic [1:0][  STATUS_W-1:0]      ctx_status,
@@ -65,7 +65,7 @@ module ppk_lane_ctx
   localparam int unsigned BEAT_BYTES = WORD_W / 8;
   localparam int unsigned FOLD_STEPS = TAIL_BYTES / LANE_BYTES;
   localparam int unsigned FOLD_STEP_W = $clog2(FOLD_STEPS);
-  localparam logic [POS_W:0] RULE_SPAN = (POS_W + 1)'(MAX_RULE_SPAN);
+  localparam logic [MARK_W-1:0] RULE_SPAN = MARK_W'(MAX_RULE_SPAN);
   localparam int unsigned HALF_STEPS = FOLD_STEPS / 2;
 
   logic         [             1:0] header_q;
@@ -113,7 +113,8 @@ module ppk_lane_ctx
   logic                            gap;
   logic                            reset_state;
   logic                            loss;
-  logic         [         POS_W:0] loss_end;
+  logic         [      MARK_W-1:0] loss_end;
+  logic         [      MARK_W-1:0] next_offset;
   logic         [    STATUS_W-1:0] header_status;
   logic         [             7:0] header_tail_len;
 
@@ -188,7 +189,8 @@ module ppk_lane_ctx
   always_comb begin
     continuing = header.valid && !load_beat.error && !entry_flow_start[match_entry] &&
                  (header.generation == generation);
-    gap = continuing && (entry_offset[match_entry] > header.next_offset);
+    next_offset = {header.next_offset_top, header.next_offset};
+    gap = continuing && ({1'b0, entry_offset[match_entry]} > next_offset);
     reset_state = continuing && ((header.slot != entry_slot[match_entry]) ||
                                  (header.epoch != entry_epoch[match_entry]));
     loss_end = {1'b0, header.loss_offset} + RULE_SPAN;
@@ -269,8 +271,8 @@ module ppk_lane_ctx
           end
           if (load_beat.index == CTX_BEAT_W'(CTX_HDR_BEAT)) begin
             header_q[index] <= 1'b1;
-            ctx_scan_from[index] <= (continuing && !gap) ? header.next_offset :
-                                                           entry_offset[match_entry];
+            ctx_scan_from[index] <= (continuing && !gap) ? next_offset :
+                                                           {1'b0, entry_offset[match_entry]};
             ctx_tail_len[index] <= header_tail_len;
             ctx_track_clear[index] <= !continuing || gap || reset_state;
             ctx_status[index] <= header_status;

@@ -24,7 +24,7 @@ module ppk_lane_input
     input  logic [    SLOT_W-1:0]      start_slot,
     input  logic                       start_bank,
     input  logic [     POS_W-1:0]      start_offset,
-    input  logic [     POS_W-1:0]      start_scan_from,
+    input  logic [    MARK_W-1:0]      start_scan_from,
     input  logic [           7:0]      start_tail_len,
     input  logic [1:0][          5:0]  bank_replay,
     output logic                       run_entry,
@@ -49,14 +49,14 @@ module ppk_lane_input
     output logic                       beat_last,
 
     // Job end, with the beat that carries last
-    output logic             end_valid,
-    output logic             end_entry,
-    output logic [     31:0] end_bytes,
-    output logic [POS_W-1:0] end_pos,
-    output logic             end_overlap,
-    output logic [     15:0] end_mismatch,
-    output logic             end_error,
-    output logic             end_budget,
+    output logic              end_valid,
+    output logic              end_entry,
+    output logic [      31:0] end_bytes,
+    output logic [MARK_W-1:0] end_pos,
+    output logic              end_overlap,
+    output logic [      15:0] end_mismatch,
+    output logic              end_error,
+    output logic              end_budget,
 
     // Performance
     output logic [2:0] perf_bytes,
@@ -121,8 +121,8 @@ module ppk_lane_input
   logic           [       TAG_W-1:0]      tag_q;
   logic           [      SLOT_W-1:0]      slot_q;
   logic                                   bank_q;
-  logic           [       POS_W-1:0]      pos_q;
-  logic           [       POS_W-1:0]      scan_from_q;
+  logic           [      MARK_W-1:0]      pos_q;
+  logic           [      MARK_W-1:0]      scan_from_q;
   logic           [             7:0]      tail_len_q;
   logic           [             5:0]      replay_left_q;
   logic           [TAIL_INDEX_W-1:0]      replay_index_q;
@@ -144,19 +144,22 @@ module ppk_lane_input
   logic                                   emit;
   logic           [             2:0]      emit_count;
   logic           [  LANE_BYTES-1:0][7:0] emit_bytes;
-  logic           [       POS_W-1:0]      emit_pos;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only an empty last beat sits at 2^32, and it carries no byte
+  logic           [      MARK_W-1:0]      emit_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                   emit_replay;
   logic                                   emit_last;
   logic           [             1:0]      pop_count;
   logic           [    CURSOR_W-1:0]      cur_take;
   logic           [    CURSOR_W-1:0]      next_take;
-  logic           [       POS_W-1:0]      pos_advance;
+  logic           [      MARK_W-1:0]      pos_advance;
   logic                                   trim_seen;
   logic                                   trim_step;
   logic           [             2:0]      trim_mismatch;
   logic                                   popped_last;
   logic                                   popped_error;
-  logic           [       POS_W-1:0]      pos_after;
+  logic           [      MARK_W-1:0]      pos_after;
   logic           [            15:0]      mismatch_next;
 
   logic           [  AXI_DATA_W-1:0]      cur_data;
@@ -165,7 +168,7 @@ module ppk_lane_input
   logic           [      BYTE_W-1:0]      next_start;
   logic           [    CURSOR_W-1:0]      cur_left;
   logic           [    CURSOR_W-1:0]      next_left;
-  logic           [       POS_W-1:0]      scan_gap;
+  logic           [      MARK_W-1:0]      scan_gap;
   logic                                   trimming;
   logic                                   in_tail;
   logic           [             5:0]      replay_limit;
@@ -253,7 +256,7 @@ module ppk_lane_input
 
   assign trimming = (pos_q < scan_from_q);
   assign scan_gap = scan_from_q - pos_q;
-  assign in_tail = (scan_gap <= POS_W'(tail_len_q));
+  assign in_tail = (scan_gap <= MARK_W'(tail_len_q));
   assign load_ok = !beat_valid || beat_ready;
 
   // Choose this cycle's step
@@ -283,7 +286,7 @@ module ppk_lane_input
           emit = 1'b1;
           emit_replay = 1'b1;
           emit_count = (replay_left_q > 6'd4) ? 3'd4 : 3'(replay_left_q);
-          emit_pos = scan_from_q - POS_W'(replay_left_q);
+          emit_pos = scan_from_q - MARK_W'(replay_left_q);
           for (int offset = 0; offset < LANE_BYTES; offset++) begin
             emit_bytes[offset] = run_tail[replay_index_q+TAIL_INDEX_W'(offset)];
           end
@@ -342,7 +345,7 @@ module ppk_lane_input
           end
         end
         if (emit) begin
-          pos_advance = POS_W'(emit_count);
+          pos_advance = MARK_W'(emit_count);
           emit_pos = trimming ? scan_from_q : pos_q;
           for (int offset = 0; offset < LANE_BYTES; offset++) begin
             if (CURSOR_W'(offset) < cur_left) begin
@@ -389,27 +392,27 @@ module ppk_lane_input
       trim_seen = 1'b1;
       if (!in_tail) begin
         // Skip bytes older than the restored tail, a beat at a time
-        if ((scan_gap - POS_W'(tail_len_q)) < POS_W'(cur_left)) begin
-          cur_take = CURSOR_W'(scan_gap - POS_W'(tail_len_q));
+        if ((scan_gap - MARK_W'(tail_len_q)) < MARK_W'(cur_left)) begin
+          cur_take = CURSOR_W'(scan_gap - MARK_W'(tail_len_q));
         end else begin
           cur_take = cur_left;
         end
       end else begin
         // Compare overlap bytes with the tail
         cur_take = (cur_left > CURSOR_W'(LANE_BYTES)) ? CURSOR_W'(LANE_BYTES) : cur_left;
-        if (scan_gap < POS_W'(cur_take)) begin
+        if (scan_gap < MARK_W'(cur_take)) begin
           cur_take = CURSOR_W'(scan_gap);
         end
         for (int offset = 0; offset < LANE_BYTES; offset++) begin
           if (CURSOR_W'(offset) < cur_take) begin
             if (cur_data[8*BYTE_W'(cur_start+CURSOR_W'(offset))+:8] !=
-                run_tail[TAIL_INDEX_W'(TAIL_BYTES - scan_gap + POS_W'(offset))]) begin
+                run_tail[TAIL_INDEX_W'(TAIL_BYTES - scan_gap + MARK_W'(offset))]) begin
               trim_mismatch = trim_mismatch + 1'b1;
             end
           end
         end
       end
-      pos_advance = POS_W'(cur_take);
+      pos_advance = MARK_W'(cur_take);
       if ((cur_take == cur_left) && !cur_q.last) begin
         pop_count = 2'd1;
       end
@@ -502,7 +505,7 @@ module ppk_lane_input
         tag_q <= start_tag;
         slot_q <= start_slot;
         bank_q <= start_bank;
-        pos_q <= start_offset;
+        pos_q <= {1'b0, start_offset};
         scan_from_q <= start_scan_from;
         tail_len_q <= start_tail_len;
         replay_left_q <= replay_count;
@@ -596,7 +599,7 @@ module ppk_lane_input
         beat_tag <= tag_q;
         beat_slot <= slot_q;
         beat_bank <= bank_q;
-        beat_pos <= emit_pos;
+        beat_pos <= POS_W'(emit_pos);
         beat_count <= emit_count;
         beat_bytes <= emit_bytes;
         beat_first <= first_pending_q;

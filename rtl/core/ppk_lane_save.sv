@@ -16,7 +16,7 @@ module ppk_lane_save
     input  logic           [   EPOCH_W-1:0]      job_epoch,
     input  ppk_save_kind_e                       job_kind,
     input  logic           [  STATUS_W-1:0]      job_status,
-    input  logic           [     POS_W-1:0]      job_next_offset,
+    input  logic           [    MARK_W-1:0]      job_next_offset,
     input  logic           [     POS_W-1:0]      job_last_offset,
     input  logic                                 job_loss_valid,
     input  logic           [     POS_W-1:0]      job_loss_offset,
@@ -83,7 +83,7 @@ module ppk_lane_save
     logic [EPOCH_W-1:0]         epoch;
     ppk_save_kind_e             kind;
     logic [STATUS_W-1:0]        status;
-    logic [POS_W-1:0]           next_offset;
+    logic [MARK_W-1:0]          next_offset;
     logic [POS_W-1:0]           last_offset;
     logic                       loss_valid;
     logic [POS_W-1:0]           loss_offset;
@@ -130,7 +130,8 @@ module ppk_lane_save
     header.epoch = job_q.epoch;
     header.entry_count = count_q;
     header.generation = generation;
-    header.next_offset = job_q.next_offset;
+    header.next_offset_top = job_q.next_offset[POS_W];
+    header.next_offset = job_q.next_offset[POS_W-1:0];
     header.loss_offset = loss ? job_q.last_offset : job_q.loss_offset;
     header.flow_id = 32'(job_q.flow_id);
     header.tail_len = job_q.tail_len;

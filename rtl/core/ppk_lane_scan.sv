@@ -76,10 +76,10 @@ module ppk_lane_scan
     output logic [LANE_BYTES-1:0][FANOUT_CNT_W-1:0] item_fanout_cnt,
 
     // Scan progress past the prefilter
-    output logic             progress_valid,
-    output logic             progress_entry,
-    output logic [POS_W-1:0] progress_end,
-    output logic             progress_last,
+    output logic              progress_valid,
+    output logic              progress_entry,
+    output logic [MARK_W-1:0] progress_end,
+    output logic              progress_last,
 
     output logic pipe_busy,
 
@@ -435,7 +435,7 @@ module ppk_lane_scan
   // Progress of the shift stage
   assign progress_valid = advance && shift_valid_q && !shift_q.replay;
   assign progress_entry = shift_q.entry;
-  assign progress_end = shift_q.pos + POS_W'(shift_q.count);
+  assign progress_end = {1'b0, shift_q.pos} + MARK_W'(shift_q.count);
   assign progress_last = shift_q.last;
 
   assign pipe_busy = decode_valid_q || shift_valid_q || class_out_valid || approx_out_valid;

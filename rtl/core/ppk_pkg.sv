@@ -46,6 +46,8 @@ package ppk_pkg;
 
   // Stream and flow
   localparam int unsigned POS_W = 32;
+  // Job ends, marks and the next expected offset lie one past a byte and reach 2^32
+  localparam int unsigned MARK_W = POS_W + 1;
   localparam int unsigned FLOW_W = 20;
   localparam int unsigned EPOCH_W = 8;
   localparam int unsigned LEN_W = 17;
@@ -365,7 +367,8 @@ package ppk_pkg;
     logic [7:0] epoch;
     logic [4:0] reserved_slot;
     logic [2:0] slot;
-    logic [5:0] reserved_flags;
+    logic [4:0] reserved_flags;
+    logic next_offset_top;
     logic loss_valid;
     logic valid;
   } ppk_ctx_hdr_t;
@@ -678,7 +681,7 @@ package ppk_pkg;
   // Internal: progress mark, every item of the job below pos has been sent
   typedef struct packed {
     logic [TAG_W-1:0] tag;
-    logic [POS_W-1:0] pos;
+    logic [MARK_W-1:0] pos;
   } ppk_watermark_t;
 
   // Internal: job start for a lane's tracker
@@ -690,7 +693,7 @@ package ppk_pkg;
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [SLOT_W-1:0] slot;
-    logic [POS_W-1:0] start_pos;
+    logic [MARK_W-1:0] start_pos;
     ppk_track_start_e start;
   } ppk_track_job_t;
 

@@ -58,7 +58,7 @@ module ppk_track
   logic               [        TAG_W-1:0]                                prev_tag_q;
   logic                                                                  prev_valid_q;
   logic               [        POS_W-1:0]                                cur_base_q;
-  logic               [          POS_W:0]                                cur_next_q;
+  logic               [       MARK_W-1:0]                                cur_next_q;
   logic                                                                  last_seen_q;
   logic                                                                  retrigger_q;
   logic                                                                  overflow_q;
@@ -77,7 +77,7 @@ module ppk_track
   logic                                                                  event_current;
   logic                                                                  advance_valid;
   logic               [        POS_W-1:0]                                advance_pos;
-  logic               [          POS_W:0]                                advance_next;
+  logic               [       MARK_W-1:0]                                advance_next;
   logic                                                                  beat_finished;
   logic                                                                  beat_last;
   ppk_track_advance_t                                                    applied_advance;
@@ -491,8 +491,8 @@ module ppk_track
       if (job_take) begin
         job_active_q <= 1'b1;
         cur_tag_q <= lane_track_job.tag;
-        cur_base_q <= lane_track_job.start_pos - POS_W'(1);
-        cur_next_q <= {1'b0, lane_track_job.start_pos};
+        cur_base_q <= POS_W'(lane_track_job.start_pos - MARK_W'(1));
+        cur_next_q <= lane_track_job.start_pos;
         last_seen_q <= 1'b0;
         retrigger_q <= 1'b0;
         overflow_q <= load_lost_q[lane_track_job.tag] && (lane_track_job.start == TRACK_KEEP);

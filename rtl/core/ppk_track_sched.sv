@@ -22,7 +22,7 @@ module ppk_track_sched
     input  logic                                                      job_active,
     input  logic               [           TAG_W-1:0]                 cur_tag,
     input  logic               [           POS_W-1:0]                 cur_base,
-    input  logic               [             POS_W:0]                 cur_next,
+    input  logic               [          MARK_W-1:0]                 cur_next,
     input  logic                                                      done_valid,
     input  logic                                                      done_take,
     input  logic                                                      match_room,
@@ -36,7 +36,7 @@ module ppk_track_sched
     // Advance, now and as applied a cycle later
     output logic                                                      advance_valid,
     output logic               [           POS_W-1:0]                 advance_pos,
-    output logic               [             POS_W:0]                 advance_next,
+    output logic               [          MARK_W-1:0]                 advance_next,
     output logic                                                      beat_finished,
     output logic                                                      beat_last,
     output ppk_track_advance_t                                        applied_advance,
@@ -49,9 +49,9 @@ module ppk_track_sched
   localparam int unsigned EVENTS = EVENTS_PER_CYCLE;
   localparam int unsigned EVENT_BEAT_W = EVENTS * (1 + $bits(ppk_event_t));
   localparam int unsigned CLASS_BEAT_W = $bits(ppk_class_beat_t);
-  localparam int unsigned CLASS_POS_W = (LANE_BYTES + 1) * (POS_W + 1);
+  localparam int unsigned CLASS_POS_W = (LANE_BYTES + 1) * MARK_W;
   localparam int unsigned EVENT_BEATS = 16;
-  localparam logic [POS_W:0] NO_LIMIT = {1'b1, {POS_W{1'b0}}};
+  localparam logic [MARK_W-1:0] NO_LIMIT = {1'b1, {POS_W{1'b0}}};
 
   // --------------------------------------------------------------------------
   // Inputs
@@ -75,8 +75,8 @@ module ppk_track_sched
   logic                                            class_fifo_valid;
   logic                                            class_fifo_ready;
   logic            [CLASS_BEAT_W-1:0]              class_fifo_data;
-  logic            [  LANE_BYTES:0][POS_W:0]       class_in_pos;
-  logic            [  LANE_BYTES:0][POS_W:0]       head_pos;
+  logic            [  LANE_BYTES:0][MARK_W-1:0]    class_in_pos;
+  logic            [  LANE_BYTES:0][MARK_W-1:0]    head_pos;
   // Whole-record copy, since the FIFO keeps the byte positions
   /* verilator lint_off UNUSEDSIGNAL */
   ppk_class_beat_t                                 class_head;
@@ -108,7 +108,7 @@ module ppk_track_sched
   // since a job at offset 0 starts below the first byte.
   always_comb begin
     for (int index = 0; index <= LANE_BYTES; index++) begin
-      class_in_pos[index] = {1'b0, lane_track_class.pos} + (POS_W + 1)'(index);
+      class_in_pos[index] = {1'b0, lane_track_class.pos} + MARK_W'(index);
     end
   end
 
@@ -167,7 +167,7 @@ module ppk_track_sched
       slot_current[slot] = job_active && (item.tag == cur_tag);
       slot_due[slot] = {1'b0, item.end_pos} < cur_next;
       for (int index = 0; index < LANE_BYTES; index++) begin
-        near_row[index] = head_pos[index] <= {1'b0, item.end_pos} + (POS_W + 1)'(AHEAD);
+        near_row[index] = head_pos[index] <= {1'b0, item.end_pos} + MARK_W'(AHEAD);
       end
       for (int source = 0; source < EVENTS; source++) begin
         other = head_event[source];
@@ -204,11 +204,11 @@ module ppk_track_sched
   // Watermarks, latched per tag so a verifier running ahead is not lost
 
   ppk_watermark_t                                                        mark_last_q;
-  logic               [     JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_q;
+  logic               [     JOB_TAGS-1:0][       MARK_W-1:0]             mark_pos_q;
   logic               [     JOB_TAGS-1:0]                                mark_passed_q;
   logic               [     JOB_TAGS-1:0]                                mark_stale_q;
   logic                                                                  mark_change;
-  logic               [     JOB_TAGS-1:0][        POS_W-1:0]             mark_pos_d;
+  logic               [     JOB_TAGS-1:0][       MARK_W-1:0]             mark_pos_d;
   logic                                                                  event_mark_valid_q;
   logic                                                                  event_mark_new_q;
   logic               [        TAG_W-1:0]                                event_mark_tag_q;
@@ -228,7 +228,7 @@ module ppk_track_sched
   ppk_track_advance_t                                                    advance_q;
   logic               [      CLASSES-1:0][   LANE_BYTES-1:0]             advance_fail_q;
   logic               [        POS_W-1:0]                                track_pos_q;
-  logic               [          POS_W:0]                                mark_limit;
+  logic               [       MARK_W-1:0]                                mark_limit;
 
   // ==========================================================================
   // Watermark table
@@ -267,14 +267,14 @@ module ppk_track_sched
   // Take the higher of the two marks for a tag, and clear it when its job ends
   always_comb begin
     mark_pos_d = mark_pos_q;
-    if (event_mark_new_q && (event_mark_pos_q > mark_pos_q[event_mark_tag_q])) begin
-      mark_pos_d[event_mark_tag_q] = event_mark_pos_q;
+    if (event_mark_new_q && ({1'b0, event_mark_pos_q} > mark_pos_q[event_mark_tag_q])) begin
+      mark_pos_d[event_mark_tag_q] = {1'b0, event_mark_pos_q};
     end
     if (mark_change) begin
       mark_pos_d[verify_track_watermark.tag] = verify_track_watermark.pos;
       if (event_mark_valid_q && (event_mark_tag_q == verify_track_watermark.tag) &&
-          (event_mark_pos_q > verify_track_watermark.pos)) begin
-        mark_pos_d[verify_track_watermark.tag] = event_mark_pos_q;
+          ({1'b0, event_mark_pos_q} > verify_track_watermark.pos)) begin
+        mark_pos_d[verify_track_watermark.tag] = {1'b0, event_mark_pos_q};
       end
     end
     if (done_take) begin
@@ -308,7 +308,7 @@ module ppk_track_sched
     end
   end
 
-  assign mark_limit = mark_passed_q[cur_tag] ? NO_LIMIT : {1'b0, mark_pos_q[cur_tag]};
+  assign mark_limit = mark_passed_q[cur_tag] ? NO_LIMIT : mark_pos_q[cur_tag];
 
   // ==========================================================================
   // Scheduler: class failures up to a few positions past the oldest event, events once
@@ -370,8 +370,8 @@ module ppk_track_sched
 
   // Select the new position among the bytes' own, as a one-hot mux off the apply chain
   always_comb begin
-    logic [POS_W:0] pos_row;
-    logic [POS_W:0] next_row;
+    logic [MARK_W-1:0] pos_row;
+    logic [MARK_W-1:0] next_row;
     pos_row = '0;
     next_row = '0;
     for (int index = 0; index < LANE_BYTES; index++) begin
@@ -388,7 +388,7 @@ module ppk_track_sched
 
   // Tell the lane when the head beat waits for the verifier's mark and nothing else
   always_comb begin
-    logic [POS_W:0] wait_pos;
+    logic [MARK_W-1:0] wait_pos;
     logic           wait_found;
     mark_wait_next = 1'b0;
     wait_found = 1'b0;
@@ -422,7 +422,7 @@ module ppk_track_sched
     logic [   CLASSES-1:0][POSM_W-1:0] fail_first;
     // Only the low bits of a position give the step
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [           POS_W:0]             byte_pos;
+    logic [        MARK_W-1:0]             byte_pos;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [               2:0]             delta_pos;
     advance_fail = '0;

@@ -593,7 +593,7 @@ module ppk_verify_lane
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      flight_q[flight_tail_q] <= {lane_verify_cand.tag, lane_verify_cand.pos};
+      flight_q[flight_tail_q] <= {lane_verify_cand.tag, 1'b0, lane_verify_cand.pos};
     end
   end
 

@@ -97,6 +97,7 @@ module tb_approx;
   logic              busy_seen;
   int unsigned       refill_cycle;
   int unsigned       cycle;
+  logic        [POS_W-1:0] text_base;
 
   // Stop a run that hangs on a beat or replay the matcher never takes; a whole run is about
   // 4,000 cycles
@@ -222,7 +223,7 @@ module tb_approx;
             hit = '0;
             hit.tag = tag;
             hit.slot = SLOT_W'(5);
-            hit.pos = POS_W'(BASE + index);
+            hit.pos = text_base + POS_W'(index);
             hit.kind = CAND_APPROX;
             hit.fanout_rec = REC_W'(fanout_base + 8 * lit);
             hit.fanout_cnt = FANOUT_CNT_W'(1 + lit % 8);
@@ -342,7 +343,7 @@ module tb_approx;
       in_valid <= 1'b1;
       in_tag <= tag;
       in_slot <= SLOT_W'(5);
-      in_pos <= POS_W'(BASE + index);
+      in_pos <= text_base + POS_W'(index);
       in_restart <= (index == 0) || (text_start[index] == index);
       in_replay <= text_replay[index];
       for (int step = 0; step < LANE_BYTES; step++) begin
@@ -367,7 +368,7 @@ module tb_approx;
       @(negedge clk);
       received_count = received_total - received_first;
       if ((received_count == expected_count) && !cand_valid &&
-          (watermark.pos == POS_W'(BASE + text_len))) begin
+          (watermark.pos == {1'b0, text_base} + MARK_W'(text_len))) begin
         break;
       end
     end
@@ -395,12 +396,13 @@ module tb_approx;
       $display("  FAIL  %s: %0d hits expected, %0d received, %0d differ", name, expected_count,
                received_count, errors);
     end
-    if ((watermark.pos == POS_W'(BASE + text_len)) && (watermark.tag == tag)) begin
+    if ((watermark.pos == {1'b0, text_base} + MARK_W'(text_len)) && (watermark.tag == tag)) begin
       passed++;
       $display("  pass  %s watermark at the end", name);
     end else begin
       failed++;
-      $display("  FAIL  %s watermark %0d, want %0d", name, watermark.pos, BASE + text_len);
+      $display("  FAIL  %s watermark %0d, want %0d", name, watermark.pos,
+               {1'b0, text_base} + MARK_W'(text_len));
     end
   endtask
 
@@ -455,6 +457,7 @@ module tb_approx;
     stale_tag = -1;
     backpressure = 0;
     fanout_base = 100;
+    text_base = POS_W'(BASE);
     feed_done = 1'b0;
     passed = 0;
     failed = 0;
@@ -602,6 +605,13 @@ module tb_approx;
       failed++;
       $display("  FAIL  %0d replays released, want 2", releases - release_first);
     end
+
+    $display("test: a job whose last byte is at stream offset 2^32 - 1");
+    text_base = '1 - POS_W'(11);
+    set_text("zzabxdzzabcd");
+    build_expected(TAG_W'(5));
+    run_text(TAG_W'(5), "'abcd' over 'zzabxdzzabcd' up to the last stream offset");
+    text_base = POS_W'(BASE);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -5,17 +5,19 @@
 module tb_lane;
   import ppk_pkg::*;
 
-  localparam int JOBS = 66;
+  localparam int JOBS = 68;
   localparam int SPARSE_SLOT = 3;
   localparam int SPARSE_APPROX_SLOT = 4;
   localparam int QUIET_SLOT = 5;
-  localparam int FIRST_SPARSE = 48;
-  localparam int FIRST_RATE = 60;
-  localparam int FLOWS = 4;
+  localparam int FIRST_SPARSE = 50;
+  localparam int FIRST_RATE = 62;
+  localparam int FLOWS = 5;
+  localparam int RANDOM_FLOWS = 4;
+  localparam int TOP_FLOW = 4;
   localparam int MAX_LEN = 640;
   localparam int STREAM = 65536;
   localparam int CLEAN_SPAN = 66560;
-  localparam int FIRST_RANDOM = 15;
+  localparam int FIRST_RANDOM = 17;
   localparam int AX_LITS = 6;
   localparam int AX_SLOTS = 3;
 
@@ -191,6 +193,7 @@ module tb_lane;
   logic         flow_loss               [   FLOWS];
   int           flow_loss_at            [   FLOWS];
   int           flow_busy               [   FLOWS];
+  longint       flow_base               [   FLOWS];
 
   // Context store of the testbench cache, as saved by the lane
   logic         store_valid             [   FLOWS];
@@ -642,7 +645,7 @@ module tb_lane;
       job.epoch <= EPOCH_W'(job_epoch[j]);
       job.flow_start <= job_start[j];
       job.flow_end <= job_end[j];
-      job.stream_offset <= 32'(job_offset[j]);
+      job.stream_offset <= 32'(flow_base[f] + job_offset[j]);
       job.length <= LEN_W'(job_len[j]);
       job_valid <= 1'b1;
       @(posedge clk);
@@ -886,8 +889,10 @@ module tb_lane;
       if (cand_valid && cand_ready) begin
         int j;
         int i;
+        int p;
         j = tag_job[cand.tag];
-        i = int'(cand.pos) - exp_scan_from[j];
+        p = int'(longint'(cand.pos) - flow_base[job_flow[j]]);
+        i = p - exp_scan_from[j];
         cand_count++;
         if ((i < 0) || (i >= MAX_LEN)) begin
           fail($sformatf("candidate of job %0d at %0d out of range", j, cand.pos));
@@ -911,7 +916,7 @@ module tb_lane;
           end
         end else if (cand.kind == CAND_ONE_BYTE) begin
           logic [63:0] entry;
-          entry = decode_table[job_slot[j]][job_bytes[j][int'(cand.pos)-job_offset[j]]];
+          entry = decode_table[job_slot[j]][job_bytes[j][p-job_offset[j]]];
           got_ob[j][i]++;
           if ((cand.fanout_rec != entry[47:32]) || (cand.fanout_cnt != entry[51:48]) ||
               (cand.lit_len != 7'd1) || (cand.len_mask != 3'b010)) begin
@@ -920,18 +925,18 @@ module tb_lane;
         end
         if (cand.tag != mark.tag) fail("candidate of a job other than the watermark's");
         // Items of one job leave in position order, approximate hits included
-        if ((j == last_cand_job) && (int'(cand.pos) < last_cand_pos)) begin
+        if ((j == last_cand_job) && (p < last_cand_pos)) begin
           fail($sformatf("candidate at %0d after one at %0d, kind %0d", cand.pos, last_cand_pos,
                          cand.kind));
         end
         last_cand_job = j;
-        last_cand_pos = int'(cand.pos);
+        last_cand_pos = p;
         // The watermark promised that no item of the job comes below it
         if (longint'(cand.pos) < mark_seen[j]) begin
           fail($sformatf("candidate of job %0d at %0d below its earlier watermark %0d", j,
                          cand.pos, mark_seen[j]));
         end
-        vq_pos.push_back(int'(cand.pos));
+        vq_pos.push_back(p);
         vq_job.push_back(j);
       end
 
@@ -989,7 +994,7 @@ module tb_lane;
       read_live[0] <= 1'b0;
       if ((vq_pos.size() != 0) && (pick(8) != 0)) begin
         hist_valid <= 1'b1;
-        hist_pos <= 32'(vq_pos[0]);
+        hist_pos <= 32'(flow_base[job_flow[vq_job[0]]] + vq_pos[0]);
         read_live[0] <= 1'b1;
         read_job[0] <= vq_job[0];
         read_pos[0] <= vq_pos[0];
@@ -1003,7 +1008,8 @@ module tb_lane;
         mark_seen[tag_job[mark.tag]] = longint'(mark.pos);
       end
       hold_valid <= (vq_pos.size() != 0);
-      hold_pos   <= (vq_pos.size() != 0) ? 32'(vq_pos[0]) : 32'd0;
+      hold_pos   <= (vq_pos.size() != 0) ? 32'(flow_base[job_flow[vq_job[0]]] + vq_pos[0]) :
+                                           32'd0;
       cand_ready <= (pick(8) != 0);
       event_wait <= !strict_tracker && (pick(8) == 0);
     end
@@ -1043,7 +1049,7 @@ module tb_lane;
                          tsave_job));
         end
         got_tjob[j] = 1'b1;
-        got_tjob_pos[j] = int'(tjob.start_pos);
+        got_tjob_pos[j] = int'(longint'(tjob.start_pos) - flow_base[job_flow[j]]);
         got_tjob_start[j] = int'(tjob.start == TRACK_CLEAR);
         track_order.push_back(j);
         last_tjob = j;
@@ -1054,7 +1060,7 @@ module tb_lane;
         ppk_class_beat_t head;
         head = ppk_class_beat_t'(strict_fifo[0]);
         if ((strict_mark.tag == head.tag) &&
-            (int'(strict_mark.pos) >= int'(head.pos) + $countones(head.valid))) begin
+            (longint'(strict_mark.pos) >= longint'(head.pos) + $countones(head.valid))) begin
           void'(strict_fifo.pop_front());
           strict_popped = 1'b1;
         end
@@ -1069,7 +1075,7 @@ module tb_lane;
         for (int b = 0; b < 4; b++) begin
           if (class_valid_bits[b]) begin
             int i;
-            i = int'(class_beat.pos) + b - exp_scan_from[j];
+            i = int'(longint'(class_beat.pos) - flow_base[job_flow[j]]) + b - exp_scan_from[j];
             if ((i < 0) || (i >= MAX_LEN)) begin
               fail($sformatf("class position %0d of job %0d out of range", class_beat.pos + b, j));
             end else begin
@@ -1080,7 +1086,8 @@ module tb_lane;
         end
         if (class_beat.last) begin
           got_class_last[j] = 1'b1;
-          got_class_end[j]  = int'(class_beat.pos) + $countones(class_beat.valid);
+          got_class_end[j]  = int'(longint'(class_beat.pos) - flow_base[job_flow[j]]) +
+                              $countones(class_beat.valid);
         end
       end
       if (tctx_valid && tctx_ready) got_tctx[tag_job[tctx.tag]]++;
@@ -1090,7 +1097,8 @@ module tb_lane;
         int j;
         j = track_order[0];
         if (got_class_last[j] && (mark.tag == TAG_W'(job_tag_of[j])) &&
-            (int'(mark.pos) >= got_class_end[j]) && (vq_pos.size() == 0) && !read_live[0] &&
+            (longint'(mark.pos) - flow_base[job_flow[j]] >= longint'(got_class_end[j])) &&
+            (vq_pos.size() == 0) && !read_live[0] &&
             !read_live[1] && (strict_fifo.size() == 0)) begin
           track_wait++;
           if (track_wait > 3) begin
@@ -1215,8 +1223,9 @@ module tb_lane;
     if (!job_ctx_error[j] && !job_end[j]) begin
       ppk_ctx_hdr_t field;
       field = store_header[f];
-      if (int'(field.next_offset) != flow_next[f]) begin
-        fail($sformatf("saved next offset %0d, expected %0d", field.next_offset, flow_next[f]));
+      if (longint'({field.next_offset_top, field.next_offset}) != flow_base[f] + flow_next[f]) begin
+        fail($sformatf("saved next offset %0d, expected %0d",
+                       {field.next_offset_top, field.next_offset}, flow_base[f] + flow_next[f]));
       end
       if (int'(field.tail_len) != ((flow_next[f] - flow_restart[f]) > 64 ? 64 :
                                    flow_next[f] - flow_restart[f])) begin
@@ -1465,6 +1474,7 @@ module tb_lane;
       flow_loss[f] = 1'b0;
       flow_loss_at[f] = 0;
       flow_busy[f] = 0;
+      flow_base[f] = 0;
       store_valid[f] = 1'b0;
       store_header[f] = '0;
       store_tail[f] = '0;
@@ -1513,6 +1523,11 @@ module tb_lane;
     job_end[13] = 1'b1;
     make_job(14, 3, 2, 1, 1'b0, 940, 100);
 
+    // A flow whose stream ends at 2^32, then a job of it that lies wholly before that end
+    flow_base[TOP_FLOW] = 64'h1_0000_0000 - STREAM;
+    make_job(15, TOP_FLOW, 0, 1, 1'b1, STREAM - 300, 300);
+    make_job(16, TOP_FLOW, 0, 1, 1'b0, STREAM - 100, 100);
+
     // The overlap of job 4 repeats job 2's bytes with three of them changed
     for (int i = 0; i < 50; i++) job_bytes[4][i] = job_bytes[2][200+i];
     for (int c = 0; c < 3; c++) job_bytes[4][49-3*c] = ~job_bytes[4][49-3*c];
@@ -1520,7 +1535,7 @@ module tb_lane;
     // Random jobs, continuing, overlapping or leaving gaps
     for (int j = FIRST_RANDOM; j < FIRST_SPARSE; j++) begin
       int f;
-      f = pick(FLOWS);
+      f = pick(RANDOM_FLOWS);
       // Some jobs scan a ruleset whose approximate hits rarely meet a prefilter item
       make_job(j, f, (pick(4) == 0) ? SPARSE_APPROX_SLOT : f % 3, 2, (pick(9) == 0), 0,
                1 + pick(MAX_LEN));
@@ -1535,12 +1550,12 @@ module tb_lane;
 
     // Jobs on a ruleset with few candidates, for the flow switch time
     for (int j = FIRST_SPARSE; j < JOBS; j++) begin
-      make_job(j, j % FLOWS, SPARSE_SLOT, 1, 1'b0, 0, 200 + pick(200));
+      make_job(j, j % RANDOM_FLOWS, SPARSE_SLOT, 1, 1'b0, 0, 200 + pick(200));
     end
 
     // Jobs on a ruleset with no candidate at all, for the scan rate behind the tracker
     for (int j = FIRST_RATE; j < JOBS; j++) begin
-      make_job(j, j % FLOWS, QUIET_SLOT, 1, 1'b0, 0, MAX_LEN - pick(64));
+      make_job(j, j % RANDOM_FLOWS, QUIET_SLOT, 1, 1'b0, 0, MAX_LEN - pick(64));
     end
 
     // Reset

@@ -755,10 +755,10 @@ module tb_verify;
       next_item = items[lane][item_next[lane]];
       if (item_next[lane] < item_count[lane]) begin
         cand[lane] = next_item;
-        lane_watermark[lane] = {next_item.tag, next_item.pos};
+        lane_watermark[lane] = {next_item.tag, 1'b0, next_item.pos};
       end else begin
         cand[lane] = '0;
-        lane_watermark[lane] = {TAG_W'(8 + lane), POS_W'(BASE + PAYLOAD)};
+        lane_watermark[lane] = {TAG_W'(8 + lane), MARK_W'(BASE + PAYLOAD)};
       end
     end
 
