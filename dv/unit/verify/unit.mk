@@ -16,7 +16,7 @@ TB := $(ROOT)/dv/unit/verify/tb_verify.sv
 
 # Stop a hung Icarus run. The run takes about 60 s on an idle core, most of it in the verifier,
 # and was stopped at 300 s in its last test on two cores shared with a Verilator build.
-ICARUS_LIMIT ?= 1200
+ICARUS_LIMIT ?= 3600
 
 .PHONY: verify-verilator verify-icarus verify-sim verify-limits-sim
 
