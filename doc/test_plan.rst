@@ -39,7 +39,8 @@ so a valid that is lowered and raised again at one edge stays low.
      - ``ppk_dispatch``, ``ppk_dispatch_window`` and the arbiters
    * - rsm
      - ``tb_ppk_rsm``
-     - ``ppk_rsm`` with its slots, image load and table fill
+     - ``ppk_rsm`` with its slots, image load and table fill, and in the
+       simulator also in the reduced build
    * - ctx
      - ``tb_ppk_ctx_mgr``
      - ``ppk_ctx_mgr`` with the cache banks, fill, write-back, load and save

@@ -33,7 +33,9 @@ UNIT_RUNS := \
   approx_team:approx:approx-sim \
   model_team:model:model-test-sim \
   store_team:store:store-sim \
-  verify_read_team:verify_read:verify-read-team
+  verify_read_team:verify_read:verify-read-team \
+  rsm_team:rsm:team \
+  rsm_reduced_team:rsm:team-reduced
 
 # Known issues of the unit runs, each with its reason
 UNIT_KNOWN_ISSUES :=

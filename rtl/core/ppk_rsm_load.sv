@@ -64,7 +64,9 @@ module ppk_rsm_load
   localparam int unsigned BEATS_W = $clog2(IMAGE_MAX_BEATS + 1);
   localparam int unsigned BUFFER_W = $clog2(BUFFER_BEATS);
   localparam int unsigned CREDIT_W = $clog2(BUFFER_BEATS + 1);
-  localparam int unsigned OFFSET_W = $clog2(TABLE_WORDS);
+  // The approximate table's end can equal TABLE_WORDS (256 in the reduced build), so the offset
+  // has room for it
+  localparam int unsigned OFFSET_W = $clog2(TABLE_WORDS + 1);
   localparam int unsigned REGION_W = 17;
   localparam int unsigned COLUMN_W = STORE_BANK_W + 3;
   localparam int unsigned LINE_WORDS = STORE_BANKS;

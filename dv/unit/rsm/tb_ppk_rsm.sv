@@ -10,6 +10,8 @@ module tb_ppk_rsm;
   localparam int unsigned LATENCY = 12;
   localparam int unsigned REQ_SLOTS = 64;
   localparam int unsigned LOG_DEPTH = 1024;
+  localparam int unsigned TABLE_WORDS = IMG_DECODE_BEATS + IMG_PREFILTER_BEATS +
+                                        APPROX_LITS * IMG_APPROX_BEATS_PER_LIT;
 
   logic                              clk;
   logic                              rst_n;
@@ -251,6 +253,22 @@ module tb_ppk_rsm;
     check(waited < 20000, $sformatf("slot %0d load finishes", slot));
   endtask
 
+  // Wait for a load to leave LOADING, which it must do only after its last image read
+  task automatic wait_loaded(input int slot, input int unsigned first_beat,
+                             input int unsigned beats);
+    int unsigned waited;
+    waited = 0;
+    @(negedge clk);
+    while ((rsm_all_slot_status[slot].state == SLOT_LOADING) && (waited < 20000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    #1;
+    check(returned_beats - first_beat == beats,
+          $sformatf("slot %0d left loading after %0d of %0d image beats", slot,
+                    returned_beats - first_beat, beats));
+  endtask
+
   function automatic logic [WORD_W-1:0] pattern(input int unsigned image, input int unsigned beat);
     return {8{image[7:0], 8'h5A, 16'(beat)}};
   endfunction
@@ -415,17 +433,18 @@ module tb_ppk_rsm;
     @(negedge clk);
     lane_rsm_fill_req_valid[lane] = 1'b0;
     waited = 0;
-    while ((table_count - first < 320) && (waited < 1000)) begin
+    while ((table_count - first < TABLE_WORDS) && (waited < 1000)) begin
       @(negedge clk);
       waited++;
     end
-    check(table_count - first == 320, $sformatf("fill of slot %0d sends 320 beats", slot));
+    check(table_count - first == TABLE_WORDS,
+          $sformatf("fill of slot %0d sends %0d beats", slot, TABLE_WORDS));
     bad = 0;
-    for (int unsigned offset = 0; offset < 320; offset++) begin
+    for (int unsigned offset = 0; offset < TABLE_WORDS; offset++) begin
       beat = table_log[(first+offset)%LOG_DEPTH];
       expected = ((offset < 192) || (offset - 192 < 2 * approx)) ? pattern(image, offset + 1) : '0;
       if ((table_lane[(first + offset) % LOG_DEPTH] != lane) || (beat.bank != bank) ||
-          (beat.data != expected) || (beat.last != (offset == 319))) begin
+          (beat.data != expected) || (beat.last != (offset == TABLE_WORDS - 1))) begin
         bad++;
       end else if (offset < 64) begin
         if ((beat.table_id != TABLE_DECODE) || (beat.addr != 8'(offset))) bad++;
@@ -440,6 +459,7 @@ module tb_ppk_rsm;
 
   initial begin
     int unsigned                            first_log;
+    int unsigned                            first_beat;
     ppk_image_hdr_t                         header;
     ppk_index_class_hdr_t [LEN_CLASSES-1:0] layout;
     passed = 0;
@@ -608,6 +628,8 @@ module tb_ppk_rsm;
     count_case(image_header(32'h3, 0, 4096, 4, layout), "a share past column 63");
     layout = small_layout();
     count_case(image_header(32'h3, 0, 7, 4, layout), "a last row on the eighth of seven words");
+    count_case(image_header(32'h3, APPROX_LITS + 1, 8, 4, layout),
+               "one approximate literal more than the build holds");
 
     $display("read error");
     build_image(1200, 4, 32'h00000004, 1, 8, 4, IMAGE_MAGIC);
@@ -672,7 +694,7 @@ module tb_ppk_rsm;
     check(store_count - first_log == 192, "slot 6 sent 192 store words");
     check_stores(first_log, 6, 0, 1000, 128, 3001, 64);
     check(layout_matches(6, 32'h5EED0006, 1000, 3001, layout), "slot 6 layout");
-    fill_and_check(1, 6, 1'b0, 6, 0);
+    fill_and_check(1 % LANES, 6, 1'b0, 6, 0);
 
     $display("image without literal words");
     layout = '0;
@@ -706,6 +728,26 @@ module tb_ppk_rsm;
         rsm_all_slot_status[2].error
         ));
     check_stores(first_log, 8, 0, 0, 0, 3110, 1);
+
+    $display("full approximate table, %0d literals", APPROX_LITS);
+    build_image(2600, 9, 32'h5EED0009, APPROX_LITS, 8, 4, IMAGE_MAGIC);
+    first_log = store_count;
+    first_beat = returned_beats;
+    command(3, SLOT_CMD_LOAD, MEM_BASE + 64'd2600 * WORD_BYTES, image_bytes(APPROX_LITS, 8, 4),
+            region(500, 16), region(300, 8));
+    wait_loaded(3, first_beat, 1 + TABLE_WORDS + 8 + 4);
+    wait_settled(3);
+    check(
+        (rsm_all_slot_status[3].state == SLOT_ACTIVE) && (rsm_all_slot_status[3].error == LOAD_OK),
+        $sformatf(
+        "image with every approximate literal loaded (state %0d error %0d)",
+        rsm_all_slot_status[3].state,
+        rsm_all_slot_status[3].error
+        ));
+    check(store_count - first_log == 12, "slot 3 sent 12 store words");
+    check_stores(first_log, 9, APPROX_LITS, 500, 8, 300, 4);
+    check(layout_matches(3, 32'h5EED0009, 500, 300, small_layout()), "slot 3 layout");
+    fill_and_check(0, 3, 1'b1, 9, APPROX_LITS);
 
     repeat (10) @(negedge clk);
     check(rsm_csr_idle, "idle at the end");
