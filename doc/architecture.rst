@@ -347,7 +347,8 @@ requests when that length is not zero and the ring is enabled, not stopped,
 not draining and not being cleared.
 
 ``ppk_wrr_arb`` chooses among the requesting rings, staying on a ring for as
-many grants in a row as its ``JR_CTRL`` weight. A burst is selected at most
+many grants in a row as its ``JR_CTRL`` weight while the ring still requests.
+A burst is selected at most
 every other cycle, so the plan has always seen the previous selection, and
 only while fewer than 16 bursts are open. The selection is registered
 together with the ring's ``JR_BASE`` and turned into a read request on the
@@ -1613,8 +1614,12 @@ Primitives
 is not reset. ``ppk_skid`` is a two-entry skid buffer with registered valid
 and ready. ``ppk_rr_arb`` is a round-robin arbiter whose pointer moves past
 the winner on ``advance``, and ``ppk_wrr_arb`` holds a requester for as many
-grants as its weight (0 counts as 1). ``ppk_ram_sp`` is a single-port RAM
-with a registered read and no read-through on a write. ``ppk_ram_1r1w`` has
+grants in a row as its weight (0 counts as 1). The hold lasts through cycles
+without a grant and ends early only when another requester is granted while
+the holder does not request. The round-robin pointer moves past each
+requester as its run starts, so a requester that keeps requesting waits at
+most as many grants as the other weights add up to. ``ppk_ram_sp`` is a
+single-port RAM with a registered read and no read-through on a write. ``ppk_ram_1r1w`` has
 one read and one write port, and a read of the address being written
 returns the old data. ``ppk_reset_sync`` asserts at once and releases after
 two clock edges.

@@ -450,7 +450,9 @@ and has no descriptor outstanding. Such a write sets ``JR_HEAD`` and
 
 The engine fetches from enabled rings by weighted round-robin, up to four
 descriptors per burst, and advances ``JR_HEAD`` once the descriptors have
-been read. It fetches only while ``STATUS.ENABLED`` is set and ``CTRL.STOP``
+been read. A ring is given as many bursts in a row as its weight while it has
+descriptors to fetch, and the dispatcher takes jobs from the rings by the same
+weights. It fetches only while ``STATUS.ENABLED`` is set and ``CTRL.STOP``
 is clear, and only into free places of the ring's eight-entry look-ahead
 window. A doorbell written while a burst is in flight is seen by the next
 fetch.

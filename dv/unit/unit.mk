@@ -35,7 +35,8 @@ UNIT_RUNS := \
   store_team:store:store-sim \
   verify_read_team:verify_read:verify-read-team \
   rsm_team:rsm:team \
-  rsm_reduced_team:rsm:team-reduced
+  rsm_reduced_team:rsm:team-reduced \
+  dispatch_team:dispatch:dispatch-unit-team
 
 # Known issues of the unit runs, each with its reason
 UNIT_KNOWN_ISSUES :=

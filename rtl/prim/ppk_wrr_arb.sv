@@ -16,12 +16,16 @@ module ppk_wrr_arb #(
   logic [N-1:0]               hold_q;
   logic [WEIGHT_W-1:0]        used_q;
   logic [WEIGHT_W-1:0]        limit;
+  logic [WEIGHT_W-1:0]        used_next;
   logic                       holding;
+  logic                       take;
+  logic                       run_done;
   logic                       rr_advance;
 
-  // Stay on the current winner until its weight is used
+  // Stay on the holder while it requests
   assign holding = ((hold_q & request) != '0);
   assign grant = holding ? hold_q : rr_grant;
+  assign take = advance && (grant != '0);
 
   always_comb begin
     limit = '0;
@@ -32,7 +36,11 @@ module ppk_wrr_arb #(
     end
   end
 
-  assign rr_advance = advance && (grant != '0) && ((used_q + 1'b1) >= limit);
+  // Count the grant in the holder's run, or start a new run at one. The pointer moves past
+  // every new winner, so a holder that stops requesting hands over in round-robin order.
+  assign used_next = holding ? (used_q + 1'b1) : WEIGHT_W'(1);
+  assign run_done = (used_next >= limit);
+  assign rr_advance = take && !holding;
 
   ppk_rr_arb #(
     .N(N)
@@ -44,22 +52,19 @@ module ppk_wrr_arb #(
     .grant  (rr_grant)
   );
 
-  // Count grants of the held requester
+  // Keep the run through cycles without a grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= '0;
       used_q <= '0;
-    end else if (advance && (grant != '0)) begin
-      if (rr_advance) begin
+    end else if (take) begin
+      if (run_done) begin
         hold_q <= '0;
         used_q <= '0;
       end else begin
         hold_q <= grant;
-        used_q <= used_q + 1'b1;
+        used_q <= used_next;
       end
-    end else if (!holding) begin
-      hold_q <= '0;
-      used_q <= '0;
     end
   end
 

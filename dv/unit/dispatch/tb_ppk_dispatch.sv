@@ -93,6 +93,21 @@ module tb_ppk_dispatch;
   int unsigned                 released_total;
   int unsigned                 dispatched_total;
 
+  // Arbiter tested alone
+  localparam int unsigned ARB_N = 4;
+  logic            [ARB_N-1:0]      arb_request;
+  logic            [ARB_N-1:0][7:0] arb_weight;
+  logic                             arb_advance;
+  logic            [ARB_N-1:0]      arb_grant;
+  int unsigned                      arb_got            [16];
+  int unsigned                      arb_expected       [16];
+
+  // Resubmission on completion and the pick log of the share tests
+  logic                        resubmit;
+  int unsigned                 pick_count;
+  int unsigned                 pick_ring          [MAX_JOBS];
+  logic            [RINGS-1:0] pick_request       [MAX_JOBS];
+
   ppk_dispatch u_dut (
       .clk                          (clk),
       .rst_n                        (rst_n),
@@ -116,6 +131,18 @@ module tb_ppk_dispatch;
       .result_dispatch_release_valid(release_valid),
       .result_dispatch_release_tag  (release_tag),
       .dispatch_csr_idle            (idle)
+  );
+
+  ppk_wrr_arb #(
+      .N       (ARB_N),
+      .WEIGHT_W(8)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(arb_request),
+      .weight (arb_weight),
+      .advance(arb_advance),
+      .grant  (arb_grant)
   );
 
   // Assemble the configuration; each lane holds slot equal to its index in bank 0
@@ -198,6 +225,11 @@ module tb_ppk_dispatch;
     consume_percent = 100;
     lanes_blocked = 1'b0;
     consume_stopped = 1'b0;
+    resubmit = 1'b0;
+    pick_count = 0;
+    arb_request = '0;
+    arb_weight = '0;
+    arb_advance = 1'b0;
     for (int ring = 0; ring < RINGS; ring++) begin
       ring_weight[ring] = 8'd1;
       ring_size[ring] = 5'd4;
@@ -335,6 +367,17 @@ module tb_ppk_dispatch;
         driving = 1'b0;
       end
 
+      // Log each pick with the rings that requested it
+      if (u_dut.pick && (pick_count < MAX_JOBS)) begin
+        for (int ring = 0; ring < RINGS; ring++) begin
+          if (u_dut.grant[ring]) begin
+            pick_ring[pick_count] = ring;
+          end
+        end
+        pick_request[pick_count] = u_dut.request;
+        pick_count++;
+      end
+
       for (int ring = 0; ring < RINGS; ring++) begin
         if (window_pop[ring]) begin
           credit[ring]++;
@@ -412,6 +455,10 @@ module tb_ppk_dispatch;
           tag_used[tag] = 1'b0;
           ring_written[job_ring[id]]++;
           released_total++;
+          if (resubmit) begin
+            int unsigned next;
+            submit(job_ring[id], job_flow[id], 1'b0, next);
+          end
         end
       end
     end
@@ -577,14 +624,277 @@ module tb_ppk_dispatch;
     finish_test("weights");
   endtask
 
+  // Two rings that always have work share the picks by weight: 16 flows each, one short job
+  // per flow at a time, the next one submitted when it completes
+  task automatic test_weight_shares(input int unsigned first_weight,
+                                    input int unsigned second_weight);
+    int unsigned id;
+    int unsigned weights[2];
+    int unsigned picks[2];
+    int unsigned passed_over[2];
+    int unsigned longest[2];
+    int unsigned total;
+    int unsigned first;
+    reset_dut();
+    $display("test weight shares of two busy rings, weights %0d and %0d", first_weight,
+             second_weight);
+    weights[0] = (first_weight == 0) ? 1 : first_weight;
+    weights[1] = (second_weight == 0) ? 1 : second_weight;
+    ring_weight[0] = 8'(first_weight);
+    ring_weight[1] = 8'(second_weight);
+    ring_size[0] = 5'd8;
+    ring_size[1] = 5'd8;
+    lane_time_min = 8;
+    lane_time_max = 10;
+    release_time_min = 1;
+    release_time_max = 4;
+    resubmit = 1'b1;
+    for (int flow = 0; flow < 16; flow++) begin
+      submit(0, flow, 1'b0, id);
+      submit(1, 16 + flow, 1'b0, id);
+    end
+    total = 96;
+    first = MAX_JOBS;
+    while ((first == MAX_JOBS) || (pick_count < first + total)) begin
+      @(posedge clk);
+      if ((first == MAX_JOBS) && (pick_count != 0) &&
+          (pick_request[pick_count-1][1:0] == 2'b11)) begin
+        first = pick_count - 1;
+      end
+    end
+    resubmit = 1'b0;
+
+    // Count the shares from the first pick that both rings requested, and how many picks in a
+    // row passed over a requesting ring
+    for (int ring = 0; ring < 2; ring++) begin
+      picks[ring] = 0;
+      passed_over[ring] = 0;
+      longest[ring] = 0;
+    end
+    for (int pick = first; pick < first + total; pick++) begin
+      picks[pick_ring[pick]]++;
+      for (int ring = 0; ring < 2; ring++) begin
+        if (pick_ring[pick] == ring) begin
+          passed_over[ring] = 0;
+        end else if (pick_request[pick][ring]) begin
+          passed_over[ring]++;
+          if (passed_over[ring] > longest[ring]) begin
+            longest[ring] = passed_over[ring];
+          end
+        end else begin
+          passed_over[ring] = 0;
+        end
+      end
+    end
+    $display("  ring 0 took %0d and ring 1 %0d of %0d picks from pick %0d", picks[0], picks[1],
+             total, first);
+    $display("  passed over at most %0d and %0d picks in a row", longest[0], longest[1]);
+    check((picks[1] * (weights[0] + weights[1]) * 100 >= total * weights[1] * 85) &&
+          (picks[1] * (weights[0] + weights[1]) * 100 <= total * weights[1] * 115),
+          "pick shares do not follow the weights");
+    check(longest[0] <= weights[1], "ring 0 passed over past ring 1's weight");
+    check(longest[1] <= weights[0], "ring 1 passed over past ring 0's weight");
+    run_to_end(20000);
+    finish_test($sformatf("weight_shares_%0d_%0d", first_weight, second_weight));
+  endtask
+
+  // Drive the arbiter alone for one cycle and return the grant taken, or -1
+  task automatic arbiter_cycle(input logic [ARB_N-1:0] request, input logic advance,
+                               output int taken);
+    @(negedge clk);
+    arb_request = request;
+    arb_advance = advance;
+    #1;
+    taken = -1;
+    if (advance) begin
+      for (int index = 0; index < ARB_N; index++) begin
+        if (arb_grant[index]) begin
+          taken = index;
+        end
+      end
+    end
+  endtask
+
+  // Compare the grants of an arbiter case with the expected order
+  task automatic arbiter_order(input string name, input int unsigned count);
+    string text;
+    logic  same;
+    text = "";
+    same = 1'b1;
+    for (int index = 0; index < count; index++) begin
+      text = $sformatf("%s %0d", text, arb_got[index]);
+      if (arb_got[index] != arb_expected[index]) begin
+        same = 1'b0;
+      end
+    end
+    $display("  %s grants:%s", name, text);
+    check(same, $sformatf("%s grants out of weight order", name));
+  endtask
+
+  // A requester taking over from one that stopped requesting in that cycle gets its weight
+  // in a row: three requesters, weights 3, 3 and 1, two grants wanted each, a grant every
+  // other cycle and each request seen one cycle late, as in the ring fetch
+  task automatic test_arbiter_handover();
+    int unsigned left[ARB_N];
+    int          last_grant[ARB_N];
+    int unsigned count;
+    int          taken;
+    logic [ARB_N-1:0] request;
+    reset_dut();
+    $display("test arbiter handover, weights 3, 3 and 1");
+    arb_weight[0] = 8'd3;
+    arb_weight[1] = 8'd3;
+    arb_weight[2] = 8'd1;
+    for (int index = 0; index < ARB_N; index++) begin
+      left[index] = (index < 3) ? 2 : 0;
+      last_grant[index] = -10;
+    end
+    for (int index = 0; index < 16; index++) begin
+      arb_got[index] = 0;
+      arb_expected[index] = (index < 6) ? index / 2 : 0;
+    end
+    count = 0;
+    for (int step = 0; step < 40; step++) begin
+      for (int index = 0; index < ARB_N; index++) begin
+        request[index] = (left[index] != 0) || (last_grant[index] == step - 1);
+      end
+      arbiter_cycle(request, step % 2 == 0, taken);
+      if (taken >= 0) begin
+        check(left[taken] != 0, $sformatf("grant to requester %0d with nothing left", taken));
+        if ((left[taken] != 0) && (count < 16)) begin
+          left[taken]--;
+          last_grant[taken] = step;
+          arb_got[count] = taken;
+          count++;
+        end
+      end
+    end
+    check(count == 6, $sformatf("%0d grants of 6", count));
+    arbiter_order("handover", 6);
+    finish_test("arbiter_handover");
+  endtask
+
+  // A holder whose request drops for one cycle after each grant keeps its run but no more:
+  // weights 2 and 1, a grant every other cycle
+  task automatic test_arbiter_gap();
+    int          last_grant[ARB_N];
+    int unsigned count;
+    int          taken;
+    logic [ARB_N-1:0] request;
+    reset_dut();
+    $display("test arbiter with requests that drop after each grant, weights 2 and 1");
+    arb_weight[0] = 8'd2;
+    arb_weight[1] = 8'd1;
+    for (int index = 0; index < ARB_N; index++) begin
+      last_grant[index] = -10;
+    end
+    for (int index = 0; index < 16; index++) begin
+      arb_got[index] = 0;
+      arb_expected[index] = ((index % 3) == 2) ? 1 : 0;
+    end
+    count = 0;
+    for (int step = 0; (step < 100) && (count < 16); step++) begin
+      for (int index = 0; index < ARB_N; index++) begin
+        request[index] = (index < 2) && (last_grant[index] != step - 1);
+      end
+      arbiter_cycle(request, step % 2 == 0, taken);
+      if (taken >= 0) begin
+        last_grant[taken] = step;
+        arb_got[count] = taken;
+        count++;
+      end
+    end
+    arbiter_order("gap", 16);
+    finish_test("arbiter_gap");
+  endtask
+
+  // Random requests, weights and advances: a holder that still requests keeps the grant until
+  // its weight is used, and a requester is passed over at most the others' weights in a row
+  task automatic test_arbiter_random(input int unsigned steps);
+    int unsigned weights[ARB_N];
+    int unsigned waits[ARB_N];
+    int unsigned bound[ARB_N];
+    int          owner;
+    int unsigned run;
+    int          taken;
+    int unsigned takes;
+    logic [ARB_N-1:0] request;
+    reset_dut();
+    $display("test arbiter with random requests and weights 0 to 3");
+    owner = -1;
+    run = 0;
+    takes = 0;
+    for (int step = 0; step < steps; step++) begin
+      // New weights now and then, between runs
+      if ((step % 500) == 0) begin
+        @(negedge clk);
+        arb_request = '0;
+        arb_advance = 1'b0;
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+        owner = -1;
+        run = 0;
+        for (int index = 0; index < ARB_N; index++) begin
+          arb_weight[index] = 8'(random_range(0, 3));
+          weights[index] = (arb_weight[index] == '0) ? 1 : int'(arb_weight[index]);
+          waits[index] = 0;
+        end
+        for (int index = 0; index < ARB_N; index++) begin
+          bound[index] = 0;
+          for (int other = 0; other < ARB_N; other++) begin
+            if (other != index) begin
+              bound[index] += weights[other];
+            end
+          end
+        end
+      end
+      for (int index = 0; index < ARB_N; index++) begin
+        request[index] = chance(70);
+      end
+      arbiter_cycle(request, chance(60), taken);
+      check((arb_grant & ~request) == '0, "grant without a request");
+      check((request == '0) || (arb_grant != '0), "no grant with a request");
+      if (taken >= 0) begin
+        takes++;
+        if ((owner >= 0) && request[owner] && (run < weights[owner])) begin
+          check(taken == owner, $sformatf("requester %0d lost its run after %0d of %0d grants",
+                                          owner, run, weights[owner]));
+        end
+        if ((taken == owner) && (run < weights[owner])) begin
+          run++;
+        end else begin
+          owner = taken;
+          run = 1;
+        end
+        for (int index = 0; index < ARB_N; index++) begin
+          if ((index == taken) || !request[index]) begin
+            waits[index] = 0;
+          end else begin
+            waits[index]++;
+            check(waits[index] <= bound[index],
+                  $sformatf("requester %0d passed over %0d times in a row", index, waits[index]));
+          end
+        end
+      end
+    end
+    $display("  %0d grants in %0d cycles", takes, steps);
+    finish_test("arbiter_random");
+  endtask
+
   // One job per cycle: every window full of jobs of distinct flows, then every port opened
-  task automatic test_rate();
+  task automatic test_rate(input logic weighted);
     int unsigned id;
     int unsigned first;
     int unsigned last;
     int unsigned jobs;
     reset_dut();
-    $display("test one job per cycle from full windows");
+    $display("test one job per cycle from full windows%s", weighted ? ", weights 0 to 3" : "");
+    if (weighted) begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        ring_weight[ring] = 8'(random_range(0, 3));
+      end
+    end
     jobs = RINGS * WINDOW;
     port_ready_percent = 0;
     for (int index = 0; index < jobs; index++) begin
@@ -604,7 +914,7 @@ module tb_ppk_dispatch;
     $display("  %0d jobs in %0d cycles", jobs, last - first + 1);
     check(last - first + 1 <= jobs + jobs / 8, "fewer than one job per cycle");
     run_to_end(20000);
-    finish_test("rate");
+    finish_test(weighted ? "rate_weighted" : "rate");
   endtask
 
   initial begin
@@ -616,9 +926,15 @@ module tb_ppk_dispatch;
     test_flow_on_two_rings();
     test_cring_full();
     test_weights();
+    test_arbiter_handover();
+    test_arbiter_gap();
+    test_arbiter_random(20000);
+    test_weight_shares(2, 1);
+    test_weight_shares(1, 3);
     test_random(1500, 48);
     test_random(1500, 6);
-    test_rate();
+    test_rate(1'b0);
+    test_rate(1'b1);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("dispatcher unit test failed");

@@ -5,6 +5,7 @@ DISPATCH_UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 DISPATCH_ROOT := $(abspath $(DISPATCH_UNIT_DIR)/../../..)
 DISPATCH_SEED ?= 1
 VERILATOR_COVERAGE ?=
+TEAM_SIM ?= $(DISPATCH_ROOT)/tools/team_sim.sh
 
 DISPATCH_RTL := \
 	$(DISPATCH_ROOT)/rtl/core/ppk_pkg.sv \
@@ -25,7 +26,7 @@ DISPATCH_CHECKS := \
 
 DISPATCH_TB := $(DISPATCH_UNIT_DIR)/tb_ppk_dispatch.sv
 
-.PHONY: dispatch-unit dispatch-unit-verilator dispatch-unit-icarus
+.PHONY: dispatch-unit dispatch-unit-verilator dispatch-unit-icarus dispatch-unit-team
 
 dispatch-unit: dispatch-unit-verilator dispatch-unit-icarus
 
@@ -41,3 +42,9 @@ dispatch-unit-icarus:
 	iverilog -g2012 -o dispatch_icarus.vvp -s tb_ppk_dispatch $(DISPATCH_RTL) $(DISPATCH_TB)
 	vvp -n dispatch_icarus.vvp | tee dispatch_icarus.log
 	grep -q '^[0-9]* passed, 0 failed$$' dispatch_icarus.log
+
+# The simulator, with the checkers bound in
+dispatch-unit-team:
+	$(TEAM_SIM) tb_ppk_dispatch $(DISPATCH_SEED) $(DISPATCH_RTL) $(DISPATCH_CHECKS) $(DISPATCH_TB) \
+		| tee dispatch_team.log
+	grep -q '^[0-9]* passed, 0 failed$$' dispatch_team.log
