@@ -37,9 +37,10 @@ module ppk_wrr_arb #(
   end
 
   // Count the grant in the holder's run, or start a new run at one. The pointer moves past
-  // every new winner, so a holder that stops requesting hands over in round-robin order.
+  // every new winner, so a holder that stops requesting hands over in round-robin order. The
+  // end is found from the count before the grant, so a full count cannot wrap past it.
   assign used_next = holding ? (used_q + 1'b1) : WEIGHT_W'(1);
-  assign run_done = (used_next >= limit);
+  assign run_done = holding ? (used_q >= (limit - 1'b1)) : (limit == WEIGHT_W'(1));
   assign rr_advance = take && !holding;
 
   ppk_rr_arb #(
