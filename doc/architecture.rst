@@ -2493,3 +2493,13 @@ bound to the units for every simulation. The proofs are in ``formal``:
 the slot reference counts, and ``formal/interval`` the interval merge, each
 at small sizes. The simulator, synthesis and their commands are described
 in ``tools/README.rst``.
+
+The dispatcher's proofs run at two rings, four-entry windows, four job tags
+and three flows. Its progress proof assumes every port ready, releases
+within two cycles of dispatch and completion records consumed at once. It
+shows that an eligible job is dispatched within 24 cycles while every ring
+weight is 0 or 1, and within 40 cycles while the weights are anything from 0
+to 3. Both bounds are 2 × (1 + (rings − 1) × w) × window + 8 cycles for
+weights up to w. The dispatcher's ordering checker asserts that formula at
+full size (264 and 744 cycles) in every simulation, counting only while the
+same conditions hold. Weights above 3 are under no proof or check.

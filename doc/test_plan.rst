@@ -121,7 +121,8 @@ Features
      - none
      - ``malformed``
    * - Job rings, weighted round-robin and interrupts
-     - none
+     - dispatch (the arbiter alone and two busy rings with weights 2 and 1,
+       and 1 and 3)
      - ``wrr_rings``
    * - Dispatch to four lanes with the flow-busy table
      - dispatch

@@ -5,19 +5,25 @@
 # dispatch, no job lost or duplicated, completion entries below the ring size. Unbounded,
 # by k-induction of depth 3.
 # progress: an eligible job leaves within PROGRESS_BOUND (24 cycles) while every port is ready,
-# releases come within 2 cycles and completion records are consumed at once. Unbounded, by
-# k-induction of depth 26.
+# releases come within 2 cycles, completion records are consumed at once and every ring weight
+# is 0 or 1. Unbounded, by k-induction of depth 13.
+# weighted: the same with ring weights of 0 to 3, which may change in any cycle, within
+# 40 cycles. Unbounded, by k-induction of depth 14.
+# The helper invariants make both progress tasks inductive in 10 and 11 steps, so their depth
+# can stay below the bound.
 # Run from this folder with the work folders outside the repository:
 #   sby -f dispatch.sby --prefix <build>/dispatch
 
 [tasks]
 prove
 progress
+weighted
 
 [options]
 mode prove
 prove: depth 3
-progress: depth 26
+progress: depth 13
+weighted: depth 14
 
 [engines]
 smtbmc bitwuzla
@@ -25,6 +31,7 @@ smtbmc bitwuzla
 [script]
 prove: read_slang -DPPK_FORMAL ppk_pkg.sv ppk_rr_arb.sv ppk_wrr_arb.sv ppk_ram_1r1w.sv ppk_skid.sv ppk_dispatch_window.sv ppk_dispatch.sv ppk_dispatch_formal.sv --top ppk_dispatch_formal
 progress: read_slang -DPPK_FORMAL -DPPK_PROGRESS ppk_pkg.sv ppk_rr_arb.sv ppk_wrr_arb.sv ppk_ram_1r1w.sv ppk_skid.sv ppk_dispatch_window.sv ppk_dispatch.sv ppk_dispatch_formal.sv --top ppk_dispatch_formal
+weighted: read_slang -DPPK_FORMAL -DPPK_PROGRESS -DPPK_WEIGHTED ppk_pkg.sv ppk_rr_arb.sv ppk_wrr_arb.sv ppk_ram_1r1w.sv ppk_skid.sv ppk_dispatch_window.sv ppk_dispatch.sv ppk_dispatch_formal.sv --top ppk_dispatch_formal
 prep -top ppk_dispatch_formal
 flatten
 memory_map

@@ -5,7 +5,12 @@ module ppk_dispatch_formal
 #(
     parameter int unsigned FLOWS = 3,
     parameter int unsigned PROMPT = 2,
-    parameter int unsigned PROGRESS_BOUND = 2 * RINGS * WINDOW + 8,
+`ifdef PPK_WEIGHTED
+    parameter int unsigned WEIGHT_MAX = 3,
+`else
+    parameter int unsigned WEIGHT_MAX = 1,
+`endif
+    parameter int unsigned PROGRESS_BOUND = 2 * (1 + (RINGS - 1) * WEIGHT_MAX) * WINDOW + 8,
     localparam int unsigned FLOW_INDEX_W = (FLOWS > 1) ? $clog2(FLOWS) : 1
 ) (
     input logic                                 clk,
@@ -212,7 +217,7 @@ module ppk_dispatch_formal
     assume (dma_ready && ctx_ready && result_ready);
     assume (consume == '1);
     for (int ring = 0; ring < RINGS; ring++) begin
-      assume (weight[ring] <= 8'd1);
+      assume (weight[ring] <= 8'(WEIGHT_MAX));
       assume (cring_size_log2[ring] == 2'd3);
     end
     for (int tag = 0; tag < JOB_TAGS; tag++) begin
@@ -475,15 +480,15 @@ module ppk_dispatch_formal
       end
 
 `ifdef PPK_PROGRESS
-      // Weights of one leave the arbiter nothing to hold
-      assert (u_dut.u_arb.hold_q == '0);
-      assert (u_dut.u_arb.used_q == '0);
+      // A run never counts up to the largest weight, so weights of one leave nothing to hold
+      assert (u_dut.u_arb.used_q < 8'(WEIGHT_MAX));
 `endif
 
       // The pick of the last cycle
       `PPK_LEMMA (taken_valid == (window_pop != '0));
       `PPK_LEMMA ((window_pop & (window_pop - 1'b1)) == '0);
       `PPK_LEMMA ((u_dut.u_arb.hold_q & (u_dut.u_arb.hold_q - 1'b1)) == '0);
+      `PPK_LEMMA ((u_dut.u_arb.hold_q == '0) == (u_dut.u_arb.used_q == '0));
       if (taken_valid) begin
         `PPK_LEMMA (read_valid && (taken_flow == read_job.flow_id));
       end

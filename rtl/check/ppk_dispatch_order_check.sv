@@ -4,7 +4,9 @@ module ppk_dispatch_order_check
   import ppk_pkg::*;
 #(
     parameter int unsigned PROMPT = 2,
-    parameter int unsigned PROGRESS_BOUND = 2 * RINGS * WINDOW + 8
+    parameter int unsigned PROGRESS_BOUND = 2 * RINGS * WINDOW + 8,
+    parameter int unsigned WEIGHT_MAX = 3,
+    parameter int unsigned WEIGHTED_BOUND = 2 * (1 + (RINGS - 1) * WEIGHT_MAX) * WINDOW + 8
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -33,12 +35,14 @@ module ppk_dispatch_order_check
   localparam int unsigned COUNT_W = $clog2(SHADOW + 1) + 1;
   localparam int unsigned RESERVE_W = RING_SIZE_LOG2_MAX + 2;
   localparam int unsigned AGE_W = $clog2(PROMPT + 2);
-  localparam int unsigned WAIT_W = $clog2(PROGRESS_BOUND + 1);
+  localparam int unsigned WAIT_W = $clog2(((WEIGHTED_BOUND > PROGRESS_BOUND) ? WEIGHTED_BOUND :
+                                           PROGRESS_BOUND) + 1);
 
   // Jobs accepted and not dispatched, oldest first
   ppk_job_t [RINGS-1:0][SHADOW-1:0]                shadow_job_q;
   logic     [RINGS-1:0][SHADOW-1:0][       31:0]   shadow_stamp_q;
   logic     [RINGS-1:0][SHADOW-1:0][ WAIT_W-1:0]   shadow_wait_q;
+  logic     [RINGS-1:0][SHADOW-1:0][ WAIT_W-1:0]   shadow_weighted_wait_q;
   logic     [RINGS-1:0][COUNT_W-1:0]               shadow_count_q;
   logic     [RINGS-1:0][       31:0]               stamp_q;
   logic     [RINGS-1:0]                            pending_past_q;
@@ -66,6 +70,7 @@ module ppk_dispatch_order_check
   logic                                            job_ring_flow_live;
   logic                                            release_oldest;
   logic                                            open;
+  logic                                            open_weighted;
   logic     [RINGS-1:0][SHADOW-1:0]                waiting;
 
   // Tag and lane are given at dispatch, so they are left out of the compare
@@ -129,20 +134,29 @@ module ppk_dispatch_order_check
     end
   end
 
-  // Decide whether the environment lets the dispatcher run freely
+  // Decide whether the environment lets the dispatcher run freely, with weights of at most one
+  // or at most WEIGHT_MAX
   always_comb begin
-    open = (lane_dispatch_job_ready == '1) && dma_dispatch_job_ready &&
+    open_weighted = (lane_dispatch_job_ready == '1) && dma_dispatch_job_ready &&
         ctx_dispatch_load_ready && result_dispatch_job_ready;
+    open = 1'b1;
     for (int ring = 0; ring < RINGS; ring++) begin
-      if ((csr_ring_jring_cfg[ring].weight > 8'd1) || (reserved_q[ring] >= ring_capacity[ring])) begin
+      if (reserved_q[ring] >= ring_capacity[ring]) begin
+        open_weighted = 1'b0;
+      end
+      if (csr_ring_jring_cfg[ring].weight > 8'(WEIGHT_MAX)) begin
+        open_weighted = 1'b0;
+      end
+      if (csr_ring_jring_cfg[ring].weight > 8'd1) begin
         open = 1'b0;
       end
     end
     for (int tag = 0; tag < JOB_TAGS; tag++) begin
       if (live_q[tag] && (live_age_q[tag] > AGE_W'(PROMPT))) begin
-        open = 1'b0;
+        open_weighted = 1'b0;
       end
     end
+    open = open && open_weighted;
   end
 
   // Mark the jobs the checker sees as eligible
@@ -174,6 +188,7 @@ module ppk_dispatch_order_check
     if (!rst_n) begin
       shadow_stamp_q <= '0;
       shadow_wait_q <= '0;
+      shadow_weighted_wait_q <= '0;
       shadow_count_q <= '0;
       stamp_q <= '0;
       pending_past_q <= '0;
@@ -189,11 +204,13 @@ module ppk_dispatch_order_check
         ppk_job_t [SHADOW-1:0]             jobs;
         logic     [SHADOW-1:0][  31:0]     stamps;
         logic     [SHADOW-1:0][WAIT_W-1:0] waits;
+        logic     [SHADOW-1:0][WAIT_W-1:0] weighted_waits;
         logic     [COUNT_W-1:0]            count;
         logic     [RESERVE_W-1:0]          consumed;
         jobs = shadow_job_q[ring];
         stamps = shadow_stamp_q[ring];
         waits = shadow_wait_q[ring];
+        weighted_waits = shadow_weighted_wait_q[ring];
         count = shadow_count_q[ring];
 
         // Count the waits, then take out the dispatched job and add the accepted one
@@ -205,6 +222,13 @@ module ppk_dispatch_order_check
           end else begin
             waits[position] = '0;
           end
+          if (waiting[ring][position] && open_weighted) begin
+            if (weighted_waits[position] != WAIT_W'(WEIGHTED_BOUND)) begin
+              weighted_waits[position] = weighted_waits[position] + 1'b1;
+            end
+          end else begin
+            weighted_waits[position] = '0;
+          end
         end
         if (dispatch_result_job_valid && job_found && (job_ring == RING_W'(ring))) begin
           for (int position = 0; position < SHADOW - 1; position++) begin
@@ -212,6 +236,7 @@ module ppk_dispatch_order_check
               jobs[position] = jobs[position+1];
               stamps[position] = stamps[position+1];
               waits[position] = waits[position+1];
+              weighted_waits[position] = weighted_waits[position+1];
             end
           end
           count = count - 1'b1;
@@ -220,12 +245,14 @@ module ppk_dispatch_order_check
           jobs[count] = ring_dispatch_desc;
           stamps[count] = stamp_q[ring];
           waits[count] = '0;
+          weighted_waits[count] = '0;
           count = count + 1'b1;
           stamp_q[ring] <= stamp_q[ring] + 1'b1;
         end
         shadow_job_q[ring] <= jobs;
         shadow_stamp_q[ring] <= stamps;
         shadow_wait_q[ring] <= waits;
+        shadow_weighted_wait_q[ring] <= weighted_waits;
         shadow_count_q[ring] <= count;
         pending_past_q[ring] <= (shadow_count_q[ring] != '0);
 
@@ -310,6 +337,11 @@ module ppk_dispatch_order_check
       assert property (@(posedge clk) disable iff (!rst_n)
         shadow_wait_q[ring][position] < WAIT_W'(PROGRESS_BOUND))
       else $error("ring %0d job at %0d waited %0d cycles", ring, position, PROGRESS_BOUND);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_weighted_wait_q[ring][position] < WAIT_W'(WEIGHTED_BOUND))
+      else $error("ring %0d job at %0d waited %0d cycles with weights up to %0d", ring,
+                  position, WEIGHTED_BOUND, WEIGHT_MAX);
     end
   end
 

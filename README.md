@@ -166,7 +166,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cover points | all hit | 28 of 28 in the same run | `make coverage COV_TOP=all COV_REUSE=1` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21, proved again on this release's crossbar; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M20, with its reason in the table). M33's line left the verifier lane in its rewrite, and M36 was drawn from the verifier's walk in its place, with the project's drawing script. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator, each run once against its test | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
-| Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
+| Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
 | Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +258 ps with 32 entries (220,975 cells) and +27 ps with 128 entries (490,626 cells, a restore path from the context port, which carries the constraints' input delay only when the tracker is synthesized alone), after stage C took over stage D's limits, built against the constraints' period before the shorter synthesis period below | `make synth-track` |
