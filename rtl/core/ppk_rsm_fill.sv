@@ -91,7 +91,7 @@ module ppk_rsm_fill
     end
   end
 
-  // Walk the slot's 320 table words
+  // Walk the slot's table words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
