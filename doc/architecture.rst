@@ -352,7 +352,8 @@ requests when that length is not zero and the ring is enabled, not stopped,
 not draining and not being cleared.
 
 ``ppk_wrr_arb`` chooses among the requesting rings, staying on a ring for as
-many grants in a row as its ``JR_CTRL`` weight. A burst is selected at most
+many grants in a row as its ``JR_CTRL`` weight while the ring still requests.
+A burst is selected at most
 every other cycle, so the plan has always seen the previous selection, and
 only while fewer than 16 bursts are open. The selection is registered
 together with the ring's ``JR_BASE`` and turned into a read request on the
@@ -1618,8 +1619,12 @@ Primitives
 is not reset. ``ppk_skid`` is a two-entry skid buffer with registered valid
 and ready. ``ppk_rr_arb`` is a round-robin arbiter whose pointer moves past
 the winner on ``advance``, and ``ppk_wrr_arb`` holds a requester for as many
-grants as its weight (0 counts as 1). ``ppk_ram_sp`` is a single-port RAM
-with a registered read and no read-through on a write. ``ppk_ram_1r1w`` has
+grants in a row as its weight (0 counts as 1). The hold lasts through cycles
+without a grant and ends early only when another requester is granted while
+the holder does not request. The round-robin pointer moves past each
+requester as its run starts, so a requester that keeps requesting waits at
+most as many grants as the other weights add up to. ``ppk_ram_sp`` is a
+single-port RAM with a registered read and no read-through on a write. ``ppk_ram_1r1w`` has
 one read and one write port, and a read of the address being written
 returns the old data. ``ppk_reset_sync`` asserts at once and releases after
 two clock edges.
@@ -2493,3 +2498,13 @@ bound to the units for every simulation. The proofs are in ``formal``:
 the slot reference counts, and ``formal/interval`` the interval merge, each
 at small sizes. The simulator, synthesis and their commands are described
 in ``tools/README.rst``.
+
+The dispatcher's proofs run at two rings, four-entry windows, four job tags
+and three flows. Its progress proof assumes every port ready, releases
+within two cycles of dispatch and completion records consumed at once. It
+shows that an eligible job is dispatched within 24 cycles while every ring
+weight is 0 or 1, and within 40 cycles while the weights are anything from 0
+to 3. Both bounds are 2 × (1 + (rings − 1) × w) × window + 8 cycles for
+weights up to w. The dispatcher's ordering checker asserts that formula at
+full size (264 and 744 cycles) in every simulation, counting only while the
+same conditions hold. Weights above 3 are under no proof or check.
