@@ -361,6 +361,7 @@
   int       floor_jobs_per_lane;
   bit       floor_scanning;
   longint unsigned floor_total_bytes;
+  int       floor_capacity = 16;
 
   function automatic void floor_report(input string name, input real value, input string target);
     $display("PERF %s: %0.4f bytes per cycle (target %s)", name, value, target);
@@ -377,7 +378,7 @@
       for (int i = 0; i < job_bytes; i++) tb_payload[i] = pattern.get(i % pattern.size());
       js_segments = 1;
       tb_submit(j % LANES, 32'(first_flow + j), floor_slot[j % LANES], tb_slot_epoch[floor_slot[j % LANES]], 3,
-                32'd0, 16, job);
+                32'd0, floor_capacity, job);
       tb_job_defaults();
     end
     tb_hold_doorbell = 0;
@@ -806,6 +807,86 @@
     floor_retire(0, 2, name);
   endtask
 
+  // Six one-component rules, z to zzzzzz, so that every byte of an all-z payload ends six
+  // rule matches
+  function automatic ppk_ruleset floor_z_matches();
+    ppk_ruleset rs;
+    string texts [6];
+    rs = new(32'hFE00_0001);
+    texts = '{"z", "zz", "zzz", "zzzz", "zzzzz", "zzzzzz"};
+    for (int i = 0; i < 6; i++) floor_rule1(rs, i, tb_bytes_of(texts[i]));
+    return rs;
+  endfunction
+
+  localparam int FLOOR_MATCH_BYTES = 1200;
+
+  // Six rule matches at every byte and none written: one job of 1,200 bytes per lane with
+  // a result capacity of 0. Each lane has a slot of its own, 16 banks from the next, so
+  // that no lane waits on another's bank. With one job a lane, each lane's bytes are its
+  // job's, and the rate is taken exactly as the specification counts it.
+  task automatic floor_case_matches();
+    string name;
+    string message;
+    ppk_ruleset rs;
+    bit loaded;
+    real lowest;
+    real rate;
+    longint unsigned busy;
+    int job;
+    name = "six rule matches at every byte, capacity 0";
+    rs = floor_z_matches();
+    message = tb_build(rs, {"lane floor, ", name});
+    if (message != "") begin
+      tb_error($sformatf("lane floor, %s: image builder refused the ruleset: %s", name, message));
+      return;
+    end
+    for (int s = 0; s < LANES; s++) begin
+      tb_load_regions(s, rs, 5 + 1040 * s, rs.lit_words(), 7 + 4112 * s, rs.rule_words(), LOAD_OK, 1);
+      floor_slot[s] = s;
+      floor_payload[s] = tb_bytes_of("z");
+    end
+    tb_note($sformatf("lane floor, %s: slots 0 to 3 at literal words 5 + 1,040 s and rule words 7 + 4,112 s, %0d literal and %0d rule words",
+                      name, rs.lit_words(), rs.rule_words()));
+    floor_loaded(0, LANES, name, loaded);
+    if (!loaded) return;
+    floor_job_bytes = FLOOR_MATCH_BYTES;
+    floor_jobs_per_lane = 1;
+    floor_capacity = 0;
+    floor_run(name, -1, 0, lowest);
+    floor_capacity = 16;
+
+    // Check that each job found its matches and wrote none, then divide each lane's bytes
+    // by its counted cycles
+    for (int k = 0; k < LANES; k++) begin
+      job = int'((tb_job_serial - LANES + k) % JOBS);
+      if (job_scanned[job] != FLOOR_MATCH_BYTES || job_match_count[job] != 6 * FLOOR_MATCH_BYTES - 15
+          || job_written[job] != 0)
+        tb_error($sformatf("lane floor, %s: job %0d scanned %0d bytes, found %0d matches and wrote %0d, expected %0d, %0d and 0",
+                           name, k, job_scanned[job], job_match_count[job], job_written[job], FLOOR_MATCH_BYTES,
+                           6 * FLOOR_MATCH_BYTES - 15));
+    end
+    lowest = 1.0e9;
+    for (int lane = 0; lane < LANES; lane++) begin
+      busy = lane_state_cycles(lane, LS_SCAN) + lane_state_cycles(lane, LS_REPLAY)
+             + lane_state_cycles(lane, LS_END) + lane_state_cycles(lane, LS_VERIFIER)
+             + lane_state_cycles(lane, LS_TRACKER);
+      if (lane_state_cycles(lane, LS_SCAN) == 0 || busy == 0) begin
+        tb_error($sformatf("lane floor, %s: lane %0d scanned nothing, so the jobs were not one a lane", name, lane));
+        lowest = 0.0;
+        continue;
+      end
+      rate = real'(FLOOR_MATCH_BYTES) / real'(busy);
+      if (rate < lowest) lowest = rate;
+      $display("PERF lane floor, %s, lane %0d: %0.4f bytes per cycle, %0d counted cycles, %0d held by the tracker (target at least 0.25)",
+               name, lane, rate, busy, lane_state_cycles(lane, LS_TRACKER));
+      if (rate < 0.25)
+        tb_error($sformatf("lane floor, %s: lane %0d at %0.4f bytes per cycle, below 0.25", name, lane, rate));
+    end
+    floor_report($sformatf("lane floor, %s, lowest lane by its own bytes", name), lowest, "at least 0.25");
+    if (lowest < floor_lowest) floor_lowest = lowest;
+    floor_retire(0, LANES, name);
+  endtask
+
   // Every lane on payload that drives one limit to its bound
   task automatic test_perf_floor();
     ppk_ruleset index_set;
@@ -835,6 +916,7 @@
     floor_case_four_slots("abc, bca and cab in four slots", floor_rotations(), tb_bytes_of("abc"), tb_bytes_of("abc"));
     floor_case_four_slots("all-z payload in four slots", floor_all_z(), tb_bytes_of("z"), tb_bytes_of("zzzzzzzz"));
     floor_case_alternating();
+    floor_case_matches();
     floor_report("lane floor, lowest lane of every case", floor_lowest, "at least 0.25");
   endtask
 

@@ -526,6 +526,62 @@
     end
     perf_report("uncached flow switch, worst of 8", real'(worst), "cycles", "at most 230");
     if (worst > 230) tb_error($sformatf("uncached flow switch of %0d cycles, above 230", worst));
+
+    switch_matches();
+  endtask
+
+  // Cached switches between two flows a lane whose jobs end in a run of n bytes, each byte
+  // ending six rule matches that are dropped at a result capacity of 0
+  task automatic switch_matches();
+    ppk_ruleset rs;
+    string texts [6];
+    int runs [4];
+    logic [31:0] cached;
+    int first;
+    int job;
+    tb_memory_fixed(20);
+    u_mem.set_latency(20, 40, 20, 40);
+    rs = new(32'h5A17_0003);
+    texts = '{"z", "zz", "zzz", "zzzz", "zzzzz", "zzzzzz"};
+    for (int i = 0; i < 6; i++) tb_rule1(rs, 300 + i, LIT_EXACT, texts[i]);
+    tb_load(2, rs);
+    tb_note("cached switches among 8 flows whose jobs end in six rule matches a byte, capacity 0");
+    for (int i = 0; i < 8; i++) begin
+      tb_payload_len = 64;
+      for (int b = 0; b < 64; b++) tb_payload[b] = ".";
+      submit_next(i % 4, 2560 + i, 2, 1, 0);
+    end
+    tb_drain(200000, "first jobs of the match run flows");
+    runs = '{8, 24, 40, 64};
+    foreach (runs[r]) begin
+      reg_write(perf_reg(PERF_SWITCH_MAX), 32'h0);
+      perf_counters_clear();
+      first = int'(tb_job_serial % JOBS);
+      tb_hold_doorbell = 1;
+      for (int i = 0; i < 64; i++) begin
+        tb_payload_len = 300 + runs[r];
+        for (int b = 0; b < 300; b++) tb_payload[b] = ".";
+        for (int b = 300; b < 300 + runs[r]; b++) tb_payload[b] = "z";
+        submit_next(i % 4, 2560 + i % 8, 2, 0, 0);
+      end
+      tb_hold_doorbell = 0;
+      tb_doorbells();
+      tb_drain(2000000, "match run switch jobs");
+      perf_counters_read($sformatf("cached switches, runs of %0d z", runs[r]));
+      for (int j = first; j < first + 64; j++) begin
+        job = j % JOBS;
+        if (job_match_count[job] != 6 * runs[r] - 15 || job_written[job] != 0)
+          tb_error($sformatf("run of %0d z: job %0d found %0d matches and wrote %0d, expected %0d and 0", runs[r],
+                             job, job_match_count[job], job_written[job], 6 * runs[r] - 15));
+      end
+      tb_perf(PERF_SWITCH_MAX, cached);
+      perf_report($sformatf("cached flow switch, jobs ending in %0d bytes of six matches each, PERF[11]", runs[r]),
+                  real'(cached), "cycles", "at most 8");
+      if (cached > 8)
+        tb_error($sformatf("cached flow switch of %0d cycles with jobs ending in %0d bytes of six matches each, above 8",
+                           cached, runs[r]));
+    end
+    tb_memory_fixed(20);
   endtask
 
   // Last payload beat to completion record, one job at a time, for the job sets of seeds

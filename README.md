@@ -186,6 +186,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+100.7 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2496 to 0.2499 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,558 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 196 in the end state and 7,317 held by the verifier, 8,013 cycles for 1,993 reads that take 7,972 at four cycles each. That is 0.04% to 0.16% below the floor |
+| Six rule matches at every byte leave the lanes below the floor and the cached switch above 8 cycles (`perf_floor`, `perf_switch`, `make test`) | Each lane's tracker passes one rule match a cycle to the result writer, while the ruleset limits allow 12 component events at one position, all of which can be rule matches. With `z` to `zzzzzz` and a result capacity of 0, the lanes ran at 0.1660 bytes per cycle, and jobs ending in 40 and 64 bytes of `z` gave `PERF[11]` 19 and 40 cycles |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
