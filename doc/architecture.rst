@@ -1266,6 +1266,16 @@ different rows.
      - four events per cycle
      - e over four, rounded up, at most 3
      - the same
+   * - matches to the result writer
+     - four per cycle when dropped, one per cycle when written
+     - e over four, rounded up, at most 3, when dropped
+     - the same
+
+Every event can be the last component of its rule, so a position can end 12
+rule matches. The lane writes one result record a cycle, and the manager
+port takes one 32-byte beat (four records) a cycle for all lanes, so the
+budget holds only for matches that are dropped at the job's capacity or
+match limit.
 
 Because the compare pairs literals across items, a position never brings
 more than three fanout pairs, and the six-place fanout step holds two
@@ -1538,11 +1548,14 @@ longer.
 Matches
 ~~~~~~~
 
-Matches go through a 24-entry FIFO in end order. A group is issued only
-when the FIFO has room for the last components of the groups in stages B to
-D and four more. ``track_lane_done`` is raised after the job's last class
-beat once the registered advance is applied, no event is in flight and the
-FIFO is empty. A match enters the FIFO four cycles after its group is
+The matches of a group leave stage D together as one ``ppk_match_group_t``
+(tag, end position, a valid bit and a rule per event slot) and go through an
+eight-entry FIFO of groups in end order. One group enters and one leaves per
+cycle, so the tracker passes up to four matches a cycle, as many as it
+issues events. A group is issued only when the FIFO has room for every group
+in stages B to D that holds a last component, and for one more.
+``track_lane_done`` is raised after the job's last class beat once the
+registered advance is applied, no event is in flight and the FIFO is empty. A match enters the FIFO four cycles after its group is
 issued, two more than with a single update stage, and an event reaches
 issue one cycle later through the head register, so the job end, the
 completion record, the save and the start of the tracker's next job come up
@@ -1554,10 +1567,13 @@ Result writer
 ``ppk_result`` keeps per tag, in flops, the job's ring, cookie, flow,
 reason, result address and limit (the lower of the capacity and
 ``MATCH_LIMIT``). Malformed jobs wait in a 16-entry FIFO. Each lane has a
-``ppk_result_lane`` that takes one match per cycle, places four records per
-beat in an eight-beat buffer with write strobes for a partial beat, closes a
-burst at eight beats or a 256-byte boundary, and counts matches past the
-limit without writing them. It queues bursts and completions in a
+``ppk_result_lane`` that takes one group of matches at a time. While the
+job has written fewer records than its limit, it takes the group's lowest
+match left each cycle and writes it. Once the limit is reached, it counts
+every match left in the group in one cycle and writes none, so a job whose
+capacity or limit is used up takes a group a cycle. It places four records
+per beat in an eight-beat buffer with write strobes for a partial beat and
+closes a burst at eight beats or a 256-byte boundary. It queues bursts and completions in a
 four-entry FIFO, and a job end waits for the job's last match.
 
 The writer grants the four lanes and the malformed FIFO by round-robin. The

@@ -1526,6 +1526,13 @@ Performance targets
        record's write address, at 180 cycles' latency, with no verifier
        backlog
 
+The lane floor and the cached switch hold for rule matches that are dropped
+because the job's result capacity or ``MATCH_LIMIT`` is reached. Result
+records are written at one a cycle per lane and four a cycle for all lanes
+(one beat of the manager port), so a payload that writes more records than
+that runs below the floor, and a job whose last bytes write many records
+takes longer to switch.
+
 Three cases are measured beside the lane floor:
 
 * While a load runs, the ruleset manager writes the image words one at a

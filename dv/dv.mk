@@ -65,13 +65,12 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   changes
 #   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
 #                   bound, each lane's grant share is 0.250, and the cycles of job start
-#                   and end leave the lanes at 0.2496 to 0.2499 bytes per cycle. The case of
-#                   six rule matches at every byte runs at 0.166, because the tracker passes
-#                   one match a cycle to the result writer
+#                   and end leave the lanes at 0.2496 to 0.2499 bytes per cycle
 #   perf_switch in the simulator and Verilator: jobs that end in runs of 40 and 64 bytes
-#                   of six rule matches each leave the lane waiting for the tracker's
-#                   matches, 19 and 40 cycles in the simulator; not run in Verilator, where
-#                   the RTL is the same
+#                   of six rule matches each fill the lane's candidate FIFO, which the
+#                   verifier drains at three cycles a position, and the next job's first
+#                   byte waits behind it, 18 and 36 cycles in the simulator; not run in
+#                   Verilator, where the RTL is the same
 DV_KNOWN_ISSUES := verilator/full/perf_floor verilator/full/perf_switch \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor team/full/perf_switch

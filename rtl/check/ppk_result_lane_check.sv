@@ -18,7 +18,9 @@ module ppk_result_lane_check
     input logic           [     31:0] limit_q,
     input logic           [PTR_W-1:0] closed_beats,
     input logic                       track_result_match_valid,
-    input ppk_match_t                 track_result_match,
+    input ppk_match_group_t           track_result_match,
+    input logic [EVENTS_PER_CYCLE-1:0] taken,
+    input logic                       keep,
     input logic                       done_valid_q,
     input ppk_lane_done_t             done_q,
     input logic                       done_post
@@ -49,6 +51,11 @@ module ppk_result_lane_check
     (record_step && last_valid_q && (match_q.tag == last_tag_q)) |->
     (match_q.end_pos >= last_pos_q))
   else $error("match of tag %0d out of end-offset order", match_q.tag);
+
+  // A cycle takes several matches of a group only to drop them
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (record_step && ($countones(taken) > 1)) |-> !keep)
+  else $error("tag %0d took %0d matches in a cycle below its limit", match_q.tag, $countones(taken));
 
   // Never more records than the limit
   assert property (@(posedge clk) disable iff (!rst_n) active_q |-> (written_q <= limit_q))

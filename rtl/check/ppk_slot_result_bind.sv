@@ -121,13 +121,15 @@ bind ppk_result_lane ppk_result_lane_check #(
     .closed_beats            (closed_beats),
     .track_result_match_valid(track_result_match_valid),
     .track_result_match      (track_result_match),
+    .taken                   (taken),
+    .keep                    (keep),
     .done_valid_q            (done_valid_q),
     .done_q                  (done_q),
     .done_post               (done_post)
 );
 
 bind ppk_result_lane ppk_handshake_check #(
-    .WIDTH($bits(ppk_pkg::ppk_match_t))
+    .WIDTH($bits(ppk_pkg::ppk_match_group_t))
 ) u_match_check (
     .clk  (clk),
     .rst_n(rst_n),

@@ -43,7 +43,7 @@ bind ppk_track ppk_track_check u_track_check (
 );
 
 bind ppk_track ppk_handshake_check #(
-    .WIDTH($bits(ppk_pkg::ppk_match_t))
+    .WIDTH($bits(ppk_pkg::ppk_match_group_t))
 ) u_match_check (
     .clk  (clk),
     .rst_n(rst_n),

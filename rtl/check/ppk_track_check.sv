@@ -10,7 +10,7 @@ module ppk_track_check
     input logic                                                            rst_n,
     input logic                                                            track_result_match_valid,
     input logic                                                            result_track_match_ready,
-    input ppk_match_t                                                      track_result_match,
+    input ppk_match_group_t                                                track_result_match,
     input logic                                                            track_lane_done_valid,
     input logic                                                            lane_track_done_ready,
     input logic                                                            job_active_q,
@@ -86,6 +86,10 @@ module ppk_track_check
   assert property (@(posedge clk) disable iff (!rst_n)
     track_result_match_valid |-> (track_result_match.tag == cur_tag_q))
   else $error("match of another job");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_result_match_valid |-> (track_result_match.valid != '0))
+  else $error("match group without a match");
 
   // Positions advance strictly, four at most, and only below the watermark
   assert property (@(posedge clk) disable iff (!rst_n)

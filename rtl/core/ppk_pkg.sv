@@ -712,6 +712,14 @@ package ppk_pkg;
     logic [POS_W-1:0] end_pos;
   } ppk_match_t;
 
+  // Internal: rule matches of one tracker group, all of one job and one end position
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [POS_W-1:0] end_pos;
+    logic [EVENTS_PER_CYCLE-1:0] valid;
+    logic [EVENTS_PER_CYCLE-1:0][RULE_W-1:0] rule;
+  } ppk_match_group_t;
+
   // Internal: end of a lane job for the result writer
   typedef struct packed {
     logic [TAG_W-1:0] tag;

@@ -26,7 +26,7 @@ module ppk_result
     // Matches and job ends per lane
     input  logic           [LANES-1:0] track_result_match_valid,
     output logic           [LANES-1:0] result_track_match_ready,
-    input  ppk_match_t     [LANES-1:0] track_result_match,
+    input  ppk_match_group_t [LANES-1:0] track_result_match,
     input  logic           [LANES-1:0] lane_result_done_valid,
     output logic           [LANES-1:0] result_lane_done_ready,
     input  ppk_lane_done_t [LANES-1:0] lane_result_done,

@@ -14,7 +14,7 @@ module ppk_result_lane
     // Matches and job ends from the lane
     input  logic           track_result_match_valid,
     output logic           result_track_match_ready,
-    input  ppk_match_t     track_result_match,
+    input  ppk_match_group_t track_result_match,
     input  logic           lane_result_done_valid,
     output logic           result_lane_done_ready,
     input  ppk_lane_done_t lane_result_done,
@@ -74,6 +74,15 @@ module ppk_result_lane
 
   // Input registers
   logic                                                          match_valid_q;
+  // The group's mask is followed in left_q
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppk_match_group_t                                              group_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [         EVENTS_PER_CYCLE-1:0]                left_q;
+  logic           [         EVENTS_PER_CYCLE-1:0]                pick;
+  logic           [         EVENTS_PER_CYCLE-1:0]                taken;
+  logic           [                      2:0]                    taken_count;
+  logic                                                          group_last;
   ppk_match_t                                                    match_q;
   logic           [                     63:0]                    match_addr_q;
   logic           [                     31:0]                    match_limit_q;
@@ -136,7 +145,7 @@ module ppk_result_lane
   assign closed_beats = write_ptr_q - read_ptr_q;
   assign buffer_room = (closed_beats < PTR_W'(BUFFER_BEATS));
 
-  // Take a match and look up its job
+  // Take a group of matches and look up its job
   assign result_track_match_ready = !match_valid_q || match_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -149,11 +158,49 @@ module ppk_result_lane
 
   always_ff @(posedge clk) begin
     if (result_track_match_ready && track_result_match_valid) begin
-      match_q <= track_result_match;
+      group_q <= track_result_match;
       match_addr_q <= table_pack_result_addr[track_result_match.tag];
       match_limit_q <= table_pack_limit[track_result_match.tag];
     end
   end
+
+  // Keep the matches of the group not yet taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_q <= '0;
+    end else if (result_track_match_ready) begin
+      left_q <= track_result_match_valid ? track_result_match.valid : '0;
+    end else if (record_step) begin
+      left_q <= left_q & ~taken;
+    end
+  end
+
+  // Offer the lowest match left. Below the limit it is written alone, and past the limit
+  // every match left is dropped at once, because none of them can be written.
+  assign pick = left_q & (~left_q + 1'b1);
+
+  always_comb begin
+    match_q = '0;
+    match_q.tag = group_q.tag;
+    match_q.end_pos = group_q.end_pos;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      if (pick[slot]) begin
+        match_q.rule = group_q.rule[slot];
+      end
+    end
+    taken_count = '0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      taken_count = taken_count + 3'(left_q[slot]);
+    end
+    if (keep) begin
+      taken = pick;
+      taken_count = 3'd1;
+    end else begin
+      taken = left_q;
+    end
+  end
+
+  assign group_last = (left_q == taken);
 
   // Hold one job end
   assign result_lane_done_ready = !done_valid_q;
@@ -185,7 +232,7 @@ module ppk_result_lane
   assign leave = done_leave || match_leave;
   assign record_step = !done_leave && !done_post && match_valid_q &&
                        !(active_q && (tag_q != match_q.tag)) && queue_in_ready && buffer_room;
-  assign match_take = record_step;
+  assign match_take = record_step && group_last;
 
   // Start a job at its first record
   always_comb begin
@@ -298,7 +345,7 @@ module ppk_result_lane
       active_q <= 1'b1;
       tag_q <= match_q.tag;
       limit_q <= join_limit;
-      count_q <= join_count + 1'b1;
+      count_q <= join_count + 32'(taken_count);
       if (!active_q) begin
         limit_hit_q <= 1'b0;
       end

@@ -225,7 +225,7 @@ module ppk_top
   // Results
   logic              [LANES-1:0]     track_result_match_valid;
   logic              [LANES-1:0]     result_track_match_ready;
-  ppk_match_t        [LANES-1:0]     track_result_match;
+  ppk_match_group_t  [LANES-1:0]     track_result_match;
   logic              [LANES-1:0]     lane_result_done_valid;
   logic              [LANES-1:0]     result_lane_done_ready;
   ppk_lane_done_t    [LANES-1:0]     lane_result_done;

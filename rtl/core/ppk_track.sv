@@ -41,14 +41,15 @@ module ppk_track
     input  ppk_watermark_t                         verify_track_watermark,
     output logic                                   track_result_match_valid,
     input  logic                                   result_track_match_ready,
-    output ppk_match_t                             track_result_match,
+    output ppk_match_group_t                       track_result_match,
     output logic                                   track_csr_idle
 );
 
   localparam int unsigned EVENTS = EVENTS_PER_CYCLE;
-  localparam int unsigned MATCH_DEPTH = 24;
-  localparam int unsigned MATCH_PTR_W = $clog2(MATCH_DEPTH);
-  localparam int unsigned MATCH_CNT_W = $clog2(MATCH_DEPTH + 1);
+  localparam int unsigned MATCH_GROUPS = 8;
+  localparam int unsigned GROUP_PTR_W = $clog2(MATCH_GROUPS);
+  localparam int unsigned GROUP_CNT_W = $clog2(MATCH_GROUPS + 1);
+  localparam int unsigned LAST_CNT_W = $clog2(EVENTS + 1);
 
   // --------------------------------------------------------------------------
   // Job state
@@ -88,12 +89,15 @@ module ppk_track
   logic                                                                  group_b;
   logic                                                                  group_c;
   logic                                                                  group_d;
-  logic               [  MATCH_CNT_W-1:0]                                last_b;
-  logic               [  MATCH_CNT_W-1:0]                                last_c;
-  logic               [  MATCH_CNT_W-1:0]                                last_d;
+  logic               [   LAST_CNT_W-1:0]                                last_b;
+  logic               [   LAST_CNT_W-1:0]                                last_c;
+  logic               [   LAST_CNT_W-1:0]                                last_d;
   ppk_track_slot_t    [       EVENTS-1:0]                                slot_d;
   logic               [       EVENTS-1:0]                                want_match;
+  // Every slot of a group has the group's end age
+  /* verilator lint_off UNUSEDSIGNAL */
   logic               [       EVENTS-1:0][        AGE_W-1:0]             end_age;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                  alloc_denied;
   ppk_track_insert_t  [       EVENTS-1:0]                                insert;
 
@@ -146,12 +150,13 @@ module ppk_track
   logic             [       WORD_W-1:0]                    save_data;
   logic                                                    save_busy;
   logic                                                    save_allowed;
-  ppk_match_t       [  MATCH_DEPTH-1:0]                    match_q;
-  logic             [  MATCH_PTR_W-1:0]                    match_write_q;
-  logic             [  MATCH_PTR_W-1:0]                    match_read_q;
-  logic             [  MATCH_CNT_W-1:0]                    match_count_q;
-  logic             [  MATCH_CNT_W-1:0]                    match_pushes;
+  ppk_match_group_t [ MATCH_GROUPS-1:0]                    match_q;
+  logic             [  GROUP_PTR_W-1:0]                    match_write_q;
+  logic             [  GROUP_PTR_W-1:0]                    match_read_q;
+  logic             [  GROUP_CNT_W-1:0]                    match_count_q;
+  logic                                                    match_push;
   logic                                                    match_pop;
+  ppk_match_group_t                                        match_group;
 
   // ==========================================================================
   // Inputs and scheduler
@@ -189,16 +194,17 @@ module ppk_track
       .mark_wait               (track_lane_mark_wait)
   );
 
-  // Keep room for every last component in flight and a whole new group
-  assign match_room = (MATCH_CNT_W + 2)'(match_count_q) + (MATCH_CNT_W + 2)'(last_b) +
-      (MATCH_CNT_W + 2)'(last_c) + (MATCH_CNT_W + 2)'(last_d) +
-      (MATCH_CNT_W + 2)'(EVENTS) <= (MATCH_CNT_W + 2)'(MATCH_DEPTH);
+  // Keep room for every group in flight with a last component and a new group
+  assign match_room = (GROUP_CNT_W + 1)'(match_count_q) + (GROUP_CNT_W + 1)'(last_b != '0) +
+      (GROUP_CNT_W + 1)'(last_c != '0) + (GROUP_CNT_W + 1)'(last_d != '0) +
+      (GROUP_CNT_W + 1)'(1) <= (GROUP_CNT_W + 1)'(MATCH_GROUPS);
 
   // ==========================================================================
   // Group stages: look up, read, test, update
 
+  // Size the stages' counts of last components for one group
   ppk_track_stages #(
-      .MATCH_DEPTH(MATCH_DEPTH)
+      .MATCH_DEPTH(EVENTS)
   ) u_stages (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -406,27 +412,25 @@ module ppk_track
   );
 
   // ==========================================================================
-  // Matches, in end order
+  // Matches, one group a cycle in end order
 
   always_comb begin
-    match_pushes = '0;
+    // Whole-record copy, so only the rule is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    match_group = '0;
+    match_group.tag = cur_tag_q;
+    match_group.end_pos = track_pos - POS_W'(end_age[0]);
+    match_group.valid = want_match;
     for (int slot = 0; slot < EVENTS; slot++) begin
-      match_pushes = match_pushes + MATCH_CNT_W'(want_match[slot]);
+      one = slot_d[slot];
+      match_group.rule[slot] = one.rule;
     end
   end
 
+  assign match_push = (want_match != '0);
   assign match_pop = track_result_match_valid && result_track_match_ready;
-
-  // Step a FIFO pointer, which wraps at a depth that is not a power of two
-  function automatic logic [MATCH_PTR_W-1:0] match_step(input logic [MATCH_PTR_W-1:0] pointer,
-                                                        input logic [MATCH_CNT_W-1:0] count);
-    logic [MATCH_PTR_W:0] sum;
-    sum = (MATCH_PTR_W + 1)'(pointer) + (MATCH_PTR_W + 1)'(count);
-    if (sum >= (MATCH_PTR_W + 1)'(MATCH_DEPTH)) begin
-      sum = sum - (MATCH_PTR_W + 1)'(MATCH_DEPTH);
-    end
-    return MATCH_PTR_W'(sum);
-  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,36 +438,26 @@ module ppk_track
       match_read_q  <= '0;
       match_count_q <= '0;
     end else begin
-      match_write_q <= match_step(match_write_q, match_pushes);
-      match_read_q  <= match_step(match_read_q, MATCH_CNT_W'(match_pop));
-      match_count_q <= match_count_q + match_pushes - MATCH_CNT_W'(match_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic            [MATCH_PTR_W-1:0] place;
-    // Whole-record copy, so only some fields are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    ppk_track_slot_t                   one;
-    /* verilator lint_on UNUSEDSIGNAL */
-    ppk_match_t                        found;
-    place = match_write_q;
-    for (int slot = 0; slot < EVENTS; slot++) begin
-      one = slot_d[slot];
-      found.tag = cur_tag_q;
-      found.rule = one.rule;
-      found.end_pos = track_pos - POS_W'(end_age[slot]);
-      if (want_match[slot]) begin
-        match_q[place] <= found;
-        place = match_step(place, MATCH_CNT_W'(1));
+      if (match_push) begin
+        match_write_q <= match_write_q + 1'b1;
+      end
+      if (match_pop) begin
+        match_read_q <= match_read_q + 1'b1;
+      end
+      if (match_push != match_pop) begin
+        match_count_q <= match_push ? match_count_q + 1'b1 : match_count_q - 1'b1;
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (match_push) begin
+      match_q[match_write_q] <= match_group;
+    end
+  end
+
   assign track_result_match_valid = (match_count_q != '0);
-  // Guard the read past the last entry, which the wrapping pointer never reaches
-  assign track_result_match = (match_read_q < MATCH_PTR_W'(MATCH_DEPTH)) ? match_q[match_read_q] :
-      '0;
+  assign track_result_match = match_q[match_read_q];
 
   // ==========================================================================
   // Job start and end

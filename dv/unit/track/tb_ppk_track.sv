@@ -49,7 +49,7 @@ module tb_ppk_track;
   ppk_watermark_t                         verify_track_watermark;
   logic                                   track_result_match_valid;
   logic                                   result_track_match_ready;
-  ppk_match_t                             track_result_match;
+  ppk_match_group_t                       track_result_match;
   logic                                   track_csr_idle;
 
   // Rules
@@ -464,14 +464,22 @@ module tb_ppk_track;
     result_track_match_ready <= ($urandom_range(99) < match_ready_pct);
   end
 
+  // Unpack each group in slot order; a group without a match counts as out of order
   always @(posedge clk) begin
     if (rst_n && track_result_match_valid && result_track_match_ready) begin
-      if (got_total > 0 && track_result_match.end_pos < POS_W'(got_end[got_total-1])) begin
+      if (track_result_match.valid == '0) begin
         got_order_bad++;
       end
-      got_rule[got_total] = int'(track_result_match.rule);
-      got_end[got_total]  = int'(track_result_match.end_pos);
-      got_total++;
+      for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+        if (track_result_match.valid[slot]) begin
+          if (got_total > 0 && track_result_match.end_pos < POS_W'(got_end[got_total-1])) begin
+            got_order_bad++;
+          end
+          got_rule[got_total] = int'(track_result_match.rule[slot]);
+          got_end[got_total]  = int'(track_result_match.end_pos);
+          got_total++;
+        end
+      end
     end
   end
 
