@@ -886,9 +886,14 @@ saved tail.
 Candidate stream
 ~~~~~~~~~~~~~~~~
 
-``ppk_lane_cand`` queues candidate groups in an eight-entry FIFO and
+``ppk_lane_cand`` queues candidate groups in an 11-entry FIFO and
 serializes them into an item register, one item per cycle, at each position
-the prefilter item before the one-byte item. It merges the registered item
+the prefilter item before the one-byte item. A group takes one of the last
+three places only when its job's last beat is at the scan input, in the
+decoder or in the group's own stage. A job that ends while the verifier
+holds the lane therefore leaves the scan pipeline at once, and the next
+job's bytes are scanned while the verifier drains the FIFO, so the cached
+switch does not wait for that backlog. It merges the registered item
 with the approximate hits by position and sends an item only when neither
 source can still produce a lower position, using the scan progress and the
 matcher's registered watermark as bounds. While the item register is empty,

@@ -66,14 +66,9 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
 #                   bound, each lane's grant share is 0.250, and the cycles of job start
 #                   and end leave the lanes at 0.2496 to 0.2499 bytes per cycle
-#   perf_switch in the simulator and Verilator: jobs that end in runs of 40 and 64 bytes
-#                   of six rule matches each fill the lane's candidate FIFO, which the
-#                   verifier drains at three cycles a position, and the next job's first
-#                   byte waits behind it, 18 and 36 cycles in the simulator; not run in
-#                   Verilator, where the RTL is the same
-DV_KNOWN_ISSUES := verilator/full/perf_floor verilator/full/perf_switch \
+DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
-                   icarus/full/perf_latency team/full/perf_floor team/full/perf_switch
+                   icarus/full/perf_latency team/full/perf_floor
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

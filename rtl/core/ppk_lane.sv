@@ -228,6 +228,7 @@ module ppk_lane
   // Candidate groups and progress
   logic                                                   item_valid;
   logic                                                   item_ready;
+  logic                                                   item_tail;
   logic                                                   item_entry;
   logic           [     TAG_W-1:0]                        item_tag;
   logic           [    SLOT_W-1:0]                        item_slot;
@@ -509,6 +510,7 @@ module ppk_lane
       .approx_take_last  (approx_take_last),
       .item_valid        (item_valid),
       .item_ready        (item_ready),
+      .item_tail         (item_tail),
       .item_entry        (item_entry),
       .item_tag          (item_tag),
       .item_slot         (item_slot),
@@ -603,6 +605,7 @@ module ppk_lane
       .verify_active    (verify_active),
       .item_valid       (item_valid),
       .item_ready       (item_ready),
+      .item_tail        (item_tail),
       .item_entry       (item_entry),
       .item_tag         (item_tag),
       .item_slot        (item_slot),

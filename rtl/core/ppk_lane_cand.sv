@@ -19,6 +19,7 @@ module ppk_lane_cand
     // Candidate groups from the prefilter stage
     input  logic                                    item_valid,
     output logic                                    item_ready,
+    input  logic                                    item_tail,
     input  logic                                    item_entry,
     input  logic [     TAG_W-1:0]                   item_tag,
     input  logic [    SLOT_W-1:0]                   item_slot,
@@ -56,6 +57,8 @@ module ppk_lane_cand
 );
 
   localparam int unsigned GROUP_FIFO_DEPTH = 8;
+  localparam int unsigned TAIL_PLACES = 3;
+  localparam int unsigned GROUP_CNT_W = $clog2(GROUP_FIFO_DEPTH + TAIL_PLACES + 1);
   localparam int unsigned ITEMS = 2 * LANE_BYTES;
   localparam int unsigned ITEM_W = $clog2(ITEMS);
 
@@ -77,6 +80,8 @@ module ppk_lane_cand
   } ppk_bound_t;
 
   ppk_cand_group_t                                    group_in;
+  logic                                               group_in_ready;
+  logic            [   GROUP_CNT_W-1:0]               group_count;
   ppk_cand_group_t                                    group;
   logic                                               group_valid;
   logic                                               group_pop;
@@ -138,23 +143,26 @@ module ppk_lane_cand
     group_in.fanout_cnt = item_fanout_cnt;
   end
 
+  // Keep three places for a job's last three beats. A job that ends while the verifier holds
+  // the lane then leaves the scan pipeline, and the next job's first bytes are scanned while
+  // the verifier drains the FIFO.
   ppk_fifo #(
       .WIDTH($bits(ppk_cand_group_t)),
-      .DEPTH(GROUP_FIFO_DEPTH)
+      .DEPTH(GROUP_FIFO_DEPTH + TAIL_PLACES)
   ) u_group_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (item_valid),
-      .in_ready (item_ready),
+      .in_ready (group_in_ready),
       .in_data  (group_in),
       .out_valid(group_valid),
       .out_ready(group_pop),
       .out_data (group),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Occupancy is not needed, the ready is enough
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (group_count)
   );
+
+  assign item_ready = group_in_ready &&
+                      (item_tail || (group_count < GROUP_CNT_W'(GROUP_FIFO_DEPTH)));
 
   assign group_fire = group.fire;
   assign group_one_byte = group.one_byte;

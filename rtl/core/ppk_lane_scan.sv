@@ -66,6 +66,7 @@ module ppk_lane_scan
     // Candidate groups, one per beat with an item
     output logic                                    item_valid,
     input  logic                                    item_ready,
+    output logic                                    item_tail,
     output logic                                    item_entry,
     output logic [     TAG_W-1:0]                   item_tag,
     output logic [    SLOT_W-1:0]                   item_slot,
@@ -423,6 +424,10 @@ module ppk_lane_scan
 
   // Candidate group of the shift stage
   assign item_valid = shift_valid_q && shift_has_item && advance;
+
+  // Mark the job's last three beats, which the beat at the input, in the decoder or this one
+  // ends
+  assign item_tail = shift_q.last || (decode_valid_q && decode_q.last) || (beat_valid && beat_in.last);
   assign item_entry = shift_q.entry;
   assign item_tag = shift_q.tag;
   assign item_slot = shift_q.slot;
