@@ -1272,15 +1272,15 @@ different rows.
      - e over four, rounded up, at most 3
      - the same
    * - matches to the result writer
-     - four per cycle when dropped, one per cycle when written
+     - a group per cycle when dropped, the records that fit in the open
+       beat when written
      - e over four, rounded up, at most 3, when dropped
      - the same
 
 Every event can be the last component of its rule, so a position can end 12
-rule matches. The lane writes one result record a cycle, and the manager
-port takes one 32-byte beat (four records) a cycle for all lanes, so the
-budget holds only for matches that are dropped at the job's capacity or
-match limit.
+rule matches. The manager port takes one 32-byte beat (four records) a
+cycle for all lanes, so the budget holds only for matches that are dropped
+at the job's capacity or match limit.
 
 Because the compare pairs literals across items, a position never brings
 more than three fanout pairs, and the six-place fanout step holds two
@@ -1573,12 +1573,13 @@ Result writer
 reason, result address and limit (the lower of the capacity and
 ``MATCH_LIMIT``). Malformed jobs wait in a 16-entry FIFO. Each lane has a
 ``ppk_result_lane`` that takes one group of matches at a time. While the
-job has written fewer records than its limit, it takes the group's lowest
-match left each cycle and writes it. Once the limit is reached, it counts
-every match left in the group in one cycle and writes none, so a job whose
-capacity or limit is used up takes a group a cycle. It places four records
-per beat in an eight-beat buffer with write strobes for a partial beat and
-closes a burst at eight beats or a 256-byte boundary. It queues bursts and completions in a
+job has written fewer records than its limit, it writes in each cycle as
+many of the group's matches as fit in the open beat and under the limit,
+lowest event slot first. Once the limit is reached, it counts every match
+left in the group in one cycle and writes none, so a job whose capacity or
+limit is used up takes a group a cycle. It places four records per beat in
+an eight-beat buffer with write strobes for a partial beat and closes a
+burst at eight beats or a 256-byte boundary. It queues bursts and completions in a
 four-entry FIFO, and a job end waits for the job's last match.
 
 The writer grants the four lanes and the malformed FIFO by round-robin. The

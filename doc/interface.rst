@@ -1526,12 +1526,14 @@ Performance targets
        record's write address, at 180 cycles' latency, with no verifier
        backlog
 
-The lane floor and the cached switch hold for rule matches that are dropped
-because the job's result capacity or ``MATCH_LIMIT`` is reached. Result
-records are written at one a cycle per lane and four a cycle for all lanes
-(one beat of the manager port), so a payload that writes more records than
-that runs below the floor, and a job whose last bytes write many records
-takes longer to switch.
+The lane floor and the cached switch apply to rule matches that are dropped
+because the job's result capacity or ``MATCH_LIMIT`` is reached. Written
+result records share the manager port's write beats, four records a beat and
+one beat a cycle for all lanes, so a payload that writes records faster than
+that runs below the floor. With 'z' to 'zzzzzz' on all-'z' jobs, four
+lanes at once measured 0.3295 bytes per cycle with nothing written and
+0.1662 with every match written (``perf_floor``, target
+``team/full/perf_floor.result`` of ``dv/dv.mk``).
 
 Three cases are measured beside the lane floor:
 

@@ -439,11 +439,11 @@
       end
       rate = real'(total_bytes) * real'(lane_state_cycles(lane, LS_SCAN)) / real'(total_scan) / real'(busy);
       if (rate < lowest) lowest = rate;
-      floor_report($sformatf("lane floor, %s, lane %0d", name, lane), rate, "at least 0.25");
+      floor_report($sformatf("lane floor, %s, lane %0d", name, lane), rate, against_floor ? "at least 0.25" : "none");
       if (against_floor && rate < 0.25)
         tb_error($sformatf("lane floor, %s: lane %0d at %0.4f bytes per cycle, below 0.25", name, lane, rate));
     end
-    floor_report($sformatf("lane floor, %s, lowest lane", name), lowest, "at least 0.25");
+    floor_report($sformatf("lane floor, %s, lowest lane", name), lowest, against_floor ? "at least 0.25" : "none");
 
     // Grant share of the aimed literal store bank
     if (aimed_bank >= 0) begin
@@ -820,20 +820,19 @@
 
   localparam int FLOOR_MATCH_BYTES = 1200;
 
-  // Six rule matches at every byte and none written: one job of 1,200 bytes per lane with
-  // a result capacity of 0. Each lane has a slot of its own, 16 banks from the next, so
-  // that no lane waits on another's bank. With one job a lane, each lane's bytes are its
-  // job's, and the rate is taken exactly as the specification counts it.
+  // Six rule matches at every byte: one job of 1,200 bytes per lane. Each lane has a slot of
+  // its own, 16 banks from the next, so that no lane waits on another's bank. With one job a
+  // lane, each lane's bytes are its job's, and the rate is taken exactly as the
+  // specification counts it. At a result capacity of 0 no record is written and the floor
+  // applies. With every match written, the four lanes share the manager port's four records
+  // a cycle, and the rate is only reported.
   task automatic floor_case_matches();
     string name;
     string message;
     ppk_ruleset rs;
     bit loaded;
     real lowest;
-    real rate;
-    longint unsigned busy;
-    int job;
-    name = "six rule matches at every byte, capacity 0";
+    name = "six rule matches at every byte";
     rs = floor_z_matches();
     message = tb_build(rs, {"lane floor, ", name});
     if (message != "") begin
@@ -851,19 +850,31 @@
     if (!loaded) return;
     floor_job_bytes = FLOOR_MATCH_BYTES;
     floor_jobs_per_lane = 1;
-    floor_capacity = 0;
-    floor_run(name, -1, 0, lowest);
+    floor_match_run({name, ", capacity 0"}, 0, lowest);
+    if (lowest < floor_lowest) floor_lowest = lowest;
+    floor_match_run({name, ", every match written"}, 8192, lowest);
     floor_capacity = 16;
+    floor_retire(0, LANES, name);
+  endtask
 
-    // Check that each job found its matches and wrote none, then divide each lane's bytes
-    // by its counted cycles
+  // Run one job a lane at the given capacity, check its counts and divide each lane's bytes
+  // by its counted cycles. Only the run that writes nothing is held to the floor.
+  task automatic floor_match_run(input string name, input int capacity, output real lowest);
+    real rate;
+    longint unsigned busy;
+    int job;
+    int found;
+    int written;
+    floor_capacity = capacity;
+    floor_run(name, -1, 0, lowest);
+    found = 6 * FLOOR_MATCH_BYTES - 15;
+    written = (capacity < found) ? capacity : found;
     for (int k = 0; k < LANES; k++) begin
       job = int'((tb_job_serial - LANES + k) % JOBS);
-      if (job_scanned[job] != FLOOR_MATCH_BYTES || job_match_count[job] != 6 * FLOOR_MATCH_BYTES - 15
-          || job_written[job] != 0)
-        tb_error($sformatf("lane floor, %s: job %0d scanned %0d bytes, found %0d matches and wrote %0d, expected %0d, %0d and 0",
+      if (job_scanned[job] != FLOOR_MATCH_BYTES || job_match_count[job] != found || job_written[job] != written)
+        tb_error($sformatf("lane floor, %s: job %0d scanned %0d bytes, found %0d matches and wrote %0d, expected %0d, %0d and %0d",
                            name, k, job_scanned[job], job_match_count[job], job_written[job], FLOOR_MATCH_BYTES,
-                           6 * FLOOR_MATCH_BYTES - 15));
+                           found, written));
     end
     lowest = 1.0e9;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -877,14 +888,15 @@
       end
       rate = real'(FLOOR_MATCH_BYTES) / real'(busy);
       if (rate < lowest) lowest = rate;
-      $display("PERF lane floor, %s, lane %0d: %0.4f bytes per cycle, %0d counted cycles, %0d held by the tracker (target at least 0.25)",
-               name, lane, rate, busy, lane_state_cycles(lane, LS_TRACKER));
-      if (rate < 0.25)
+      $display("PERF lane floor, %s, lane %0d: %0.4f bytes per cycle, %0d counted cycles, %0d held by the tracker (target %s)",
+               name, lane, rate, busy, lane_state_cycles(lane, LS_TRACKER),
+               (capacity == 0) ? "at least 0.25" : "none, records written");
+      if (capacity == 0 && rate < 0.25)
         tb_error($sformatf("lane floor, %s: lane %0d at %0.4f bytes per cycle, below 0.25", name, lane, rate));
     end
-    floor_report($sformatf("lane floor, %s, lowest lane by its own bytes", name), lowest, "at least 0.25");
-    if (lowest < floor_lowest) floor_lowest = lowest;
-    floor_retire(0, LANES, name);
+    $display("PERF lane floor, %s, result beats written: %0d", name, chan_count[5]);
+    floor_report($sformatf("lane floor, %s, lowest lane by its own bytes", name), lowest,
+                 (capacity == 0) ? "at least 0.25" : "none, records written");
   endtask
 
   // Every lane on payload that drives one limit to its bound

@@ -531,11 +531,15 @@
   endtask
 
   // Cached switches between two flows a lane whose jobs end in a run of n bytes, each byte
-  // ending six rule matches that are dropped at a result capacity of 0
+  // ending six rule matches. At a result capacity of 0 the matches are dropped and the
+  // switch is held to its target. The last run writes every match, and its switch is only
+  // reported, because the lane then waits for its records.
   task automatic switch_matches();
     ppk_ruleset rs;
     string texts [6];
-    int runs [4];
+    int runs [5];
+    int capacities [5];
+    int written;
     logic [31:0] cached;
     int first;
     int job;
@@ -545,14 +549,15 @@
     texts = '{"z", "zz", "zzz", "zzzz", "zzzzz", "zzzzzz"};
     for (int i = 0; i < 6; i++) tb_rule1(rs, 300 + i, LIT_EXACT, texts[i]);
     tb_load(2, rs);
-    tb_note("cached switches among 8 flows whose jobs end in six rule matches a byte, capacity 0");
+    tb_note("cached switches among 8 flows whose jobs end in six rule matches a byte");
     for (int i = 0; i < 8; i++) begin
       tb_payload_len = 64;
       for (int b = 0; b < 64; b++) tb_payload[b] = ".";
       submit_next(i % 4, 2560 + i, 2, 1, 0);
     end
     tb_drain(200000, "first jobs of the match run flows");
-    runs = '{8, 24, 40, 64};
+    runs = '{8, 24, 40, 64, 64};
+    capacities = '{0, 0, 0, 0, 512};
     foreach (runs[r]) begin
       reg_write(perf_reg(PERF_SWITCH_MAX), 32'h0);
       perf_counters_clear();
@@ -562,19 +567,25 @@
         tb_payload_len = 300 + runs[r];
         for (int b = 0; b < 300; b++) tb_payload[b] = ".";
         for (int b = 300; b < 300 + runs[r]; b++) tb_payload[b] = "z";
-        submit_next(i % 4, 2560 + i % 8, 2, 0, 0);
+        submit_next(i % 4, 2560 + i % 8, 2, 0, capacities[r]);
       end
       tb_hold_doorbell = 0;
       tb_doorbells();
       tb_drain(2000000, "match run switch jobs");
-      perf_counters_read($sformatf("cached switches, runs of %0d z", runs[r]));
+      perf_counters_read($sformatf("cached switches, runs of %0d z, capacity %0d", runs[r], capacities[r]));
+      written = (capacities[r] < 6 * runs[r] - 15) ? capacities[r] : 6 * runs[r] - 15;
       for (int j = first; j < first + 64; j++) begin
         job = j % JOBS;
-        if (job_match_count[job] != 6 * runs[r] - 15 || job_written[job] != 0)
-          tb_error($sformatf("run of %0d z: job %0d found %0d matches and wrote %0d, expected %0d and 0", runs[r],
-                             job, job_match_count[job], job_written[job], 6 * runs[r] - 15));
+        if (job_match_count[job] != 6 * runs[r] - 15 || job_written[job] != written)
+          tb_error($sformatf("run of %0d z: job %0d found %0d matches and wrote %0d, expected %0d and %0d", runs[r],
+                             job, job_match_count[job], job_written[job], 6 * runs[r] - 15, written));
       end
       tb_perf(PERF_SWITCH_MAX, cached);
+      if (capacities[r] != 0) begin
+        perf_report($sformatf("cached flow switch, jobs ending in %0d bytes of six matches each, all %0d written, PERF[11]",
+                              runs[r], written), real'(cached), "cycles", "none, records written");
+        continue;
+      end
       perf_report($sformatf("cached flow switch, jobs ending in %0d bytes of six matches each, PERF[11]", runs[r]),
                   real'(cached), "cycles", "at most 8");
       if (cached > 8)

@@ -19,7 +19,8 @@ module ppk_result_lane_check
     input logic           [PTR_W-1:0] closed_beats,
     input logic                       track_result_match_valid,
     input ppk_match_group_t           track_result_match,
-    input logic [EVENTS_PER_CYCLE-1:0] taken,
+    input logic           [      1:0] record_index,
+    input logic           [      2:0] write_count,
     input logic                       keep,
     input logic                       done_valid_q,
     input ppk_lane_done_t             done_q,
@@ -52,10 +53,10 @@ module ppk_result_lane_check
     (match_q.end_pos >= last_pos_q))
   else $error("match of tag %0d out of end-offset order", match_q.tag);
 
-  // A cycle takes several matches of a group only to drop them
+  // A cycle below the limit writes at least one record, and no more than fit in the open beat
   assert property (@(posedge clk) disable iff (!rst_n)
-    (record_step && ($countones(taken) > 1)) |-> !keep)
-  else $error("tag %0d took %0d matches in a cycle below its limit", match_q.tag, $countones(taken));
+    (record_step && keep) |-> ((write_count != '0) && ((3'(record_index) + write_count) <= 3'd4)))
+  else $error("tag %0d wrote %0d records from record %0d of a beat", match_q.tag, write_count, record_index);
 
   // Never more records than the limit
   assert property (@(posedge clk) disable iff (!rst_n) active_q |-> (written_q <= limit_q))

@@ -145,7 +145,7 @@ module ppk_result
   logic         [             LANES-1:0][       WORD_W-1:0] beat_data;
   logic         [             LANES-1:0][      RECORDS-1:0] beat_mask;
   logic         [             LANES-1:0]                    beat_pop;
-  logic         [             LANES-1:0]                    lane_record;
+  logic         [             LANES-1:0][              2:0] lane_records;
 
   // Completion rings
   logic         [             RINGS-1:0][             15:0] ring_tail_q;
@@ -358,7 +358,7 @@ module ppk_result
         .pack_writer_beat_data       (beat_data[lane]),
         .pack_writer_beat_mask       (beat_mask[lane]),
         .writer_pack_beat_pop        (beat_pop[lane]),
-        .pack_csr_record             (lane_record[lane])
+        .pack_csr_records            (lane_records[lane])
     );
   end
 
@@ -834,7 +834,7 @@ module ppk_result
   always_comb begin
     result_csr_matches = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      result_csr_matches = result_csr_matches + 8'(lane_record[lane]);
+      result_csr_matches = result_csr_matches + 8'(lane_records[lane]);
     end
   end
 

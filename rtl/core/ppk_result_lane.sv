@@ -52,7 +52,7 @@ module ppk_result_lane
     output logic [RECORDS-1:0] pack_writer_beat_mask,
     input  logic               writer_pack_beat_pop,
 
-    output logic pack_csr_record
+    output logic [2:0] pack_csr_records
 );
 
   localparam int unsigned PTR_W = $clog2(BUFFER_BEATS) + 1;
@@ -79,11 +79,18 @@ module ppk_result_lane
   ppk_match_group_t                                              group_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [         EVENTS_PER_CYCLE-1:0]                left_q;
-  logic           [         EVENTS_PER_CYCLE-1:0]                pick;
+  logic           [         EVENTS_PER_CYCLE-1:0][          2:0] rank;
+  logic           [                      2:0]                    left_count;
+  logic           [                      2:0]                    write_count;
   logic           [         EVENTS_PER_CYCLE-1:0]                taken;
   logic           [                      2:0]                    taken_count;
+  logic           [              RECORDS-1:0]                    record_write;
+  logic           [              RECORDS-1:0][   RULE_W-1:0]     record_rule;
   logic                                                          group_last;
+  // Only the tag and end position of the group are read from it
+  /* verilator lint_off UNUSEDSIGNAL */
   ppk_match_t                                                    match_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [                     63:0]                    match_addr_q;
   logic           [                     31:0]                    match_limit_q;
   logic                                                          match_take;
@@ -94,7 +101,7 @@ module ppk_result_lane
   logic                                                          active_q;
   logic           [                TAG_W-1:0]                    tag_q;
   logic           [                     63:0]                    addr_q;
-  logic           [                     31:0]                    limit_q;
+  logic           [                     31:0]                    room_q;
   logic           [                     31:0]                    count_q;
   logic           [                     31:0]                    written_q;
   logic                                                          limit_hit_q;
@@ -130,7 +137,9 @@ module ppk_result_lane
 
   // Values of the job a record joins
   logic           [                     63:0]                    join_addr;
-  logic           [                     31:0]                    join_limit;
+  logic           [                     31:0]                    join_room;
+  logic           [                      2:0]                    room_cap;
+  logic           [                      2:0]                    beat_fit;
   logic           [                     31:0]                    join_count;
   logic           [                     31:0]                    join_written;
   logic                                                          join_open;
@@ -175,28 +184,47 @@ module ppk_result_lane
     end
   end
 
-  // Offer the lowest match left. Below the limit it is written alone, and past the limit
-  // every match left is dropped at once, because none of them can be written.
-  assign pick = left_q & (~left_q + 1'b1);
-
+  // Write as many of the group's matches as fit in the open beat and under the limit, lowest
+  // slot first. Past the limit every match left is dropped at once, because none of them can
+  // be written.
   always_comb begin
     match_q = '0;
     match_q.tag = group_q.tag;
     match_q.end_pos = group_q.end_pos;
+  end
+
+  always_comb begin
+    left_count = '0;
     for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
-      if (pick[slot]) begin
-        match_q.rule = group_q.rule[slot];
+      rank[slot] = left_count;
+      left_count = left_count + 3'(left_q[slot]);
+    end
+    room_cap = (join_room[31:2] != '0) ? 3'd4 : join_room[2:0];
+    beat_fit = 3'(RECORDS) - 3'(record_index);
+    write_count = left_count;
+    if (beat_fit < write_count) begin
+      write_count = beat_fit;
+    end
+    if (room_cap < write_count) begin
+      write_count = room_cap;
+    end
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      taken[slot] = left_q[slot] && (!keep || (rank[slot] < write_count));
+    end
+    taken_count = keep ? write_count : left_count;
+  end
+
+  // Route each written match to its record of the beat
+  always_comb begin
+    record_write = '0;
+    record_rule = '0;
+    for (int index = 0; index < RECORDS; index++) begin
+      for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+        if (keep && taken[slot] && ((3'(record_index) + rank[slot]) == 3'(index))) begin
+          record_write[index] = 1'b1;
+          record_rule[index] = group_q.rule[slot];
+        end
       end
-    end
-    taken_count = '0;
-    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
-      taken_count = taken_count + 3'(left_q[slot]);
-    end
-    if (keep) begin
-      taken = pick;
-      taken_count = 3'd1;
-    end else begin
-      taken = left_q;
     end
   end
 
@@ -238,23 +266,23 @@ module ppk_result_lane
   always_comb begin
     if (active_q) begin
       join_addr = addr_q;
-      join_limit = limit_q;
+      join_room = room_q;
       join_count = count_q;
       join_written = written_q;
       join_open = beat_open_q;
       join_beats = burst_beats_q;
     end else begin
       join_addr = match_addr_q;
-      join_limit = match_limit_q;
+      join_room = match_limit_q;
       join_count = '0;
       join_written = '0;
       join_open = 1'b0;
       join_beats = '0;
     end
     join_burst_addr = (!join_open && (join_beats == '0)) ? join_addr[63:5] : burst_addr_q;
-    keep = (join_written < join_limit);
+    keep = (join_room != '0);
     record_index = join_addr[4:3];
-    beat_full = (record_index == 2'(RECORDS - 1));
+    beat_full = (write_count == beat_fit);
     burst_full = beat_full && (join_addr[7:5] == 3'd7);
   end
 
@@ -326,7 +354,7 @@ module ppk_result_lane
       active_q <= 1'b0;
       tag_q <= '0;
       addr_q <= '0;
-      limit_q <= '0;
+      room_q <= '0;
       count_q <= '0;
       written_q <= '0;
       limit_hit_q <= 1'b0;
@@ -344,14 +372,14 @@ module ppk_result_lane
     end else if (record_step) begin
       active_q <= 1'b1;
       tag_q <= match_q.tag;
-      limit_q <= join_limit;
+      room_q <= join_room - 32'(write_count);
       count_q <= join_count + 32'(taken_count);
       if (!active_q) begin
         limit_hit_q <= 1'b0;
       end
       if (keep) begin
-        addr_q <= join_addr + 64'd8;
-        written_q <= join_written + 1'b1;
+        addr_q <= join_addr + {58'd0, write_count, 3'd0};
+        written_q <= join_written + 32'(write_count);
         burst_addr_q <= join_burst_addr;
         if (beat_full) begin
           write_ptr_q   <= write_ptr_q + 1'b1;
@@ -379,8 +407,8 @@ module ppk_result_lane
 
     for (genvar index = 0; index < RECORDS; index++) begin : g_record
       always_ff @(posedge clk) begin
-        if (entry_write && (record_index == 2'(index))) begin
-          records_q[entry][index] <= {16'd0, 16'(match_q.rule), match_q.end_pos};
+        if (entry_write && record_write[index]) begin
+          records_q[entry][index] <= {16'd0, 16'(record_rule[index]), match_q.end_pos};
         end
       end
 
@@ -388,7 +416,7 @@ module ppk_result_lane
         if (!rst_n) begin
           mask_q[entry][index] <= 1'b0;
         end else if (entry_write) begin
-          if (record_index == 2'(index)) begin
+          if (record_write[index]) begin
             mask_q[entry][index] <= 1'b1;
           end else if (!join_open) begin
             mask_q[entry][index] <= 1'b0;
@@ -409,6 +437,6 @@ module ppk_result_lane
 
   assign pack_writer_beat_data = records_q[read_ptr_q[PTR_W-2:0]];
   assign pack_writer_beat_mask = mask_q[read_ptr_q[PTR_W-2:0]];
-  assign pack_csr_record = record_step && keep;
+  assign pack_csr_records = (record_step && keep) ? write_count : 3'd0;
 
 endmodule

@@ -154,12 +154,12 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Lane floor, aimed word reads (`perf_floor`), once the case aimed with the image key and now an ordinary case, lanes 0 and 1 reading bank 40 | at least 0.25 bytes per cycle per lane | 0.3638 on the lowest lane | `make test` |
 | Lane floor, four lanes at one bank (`perf_floor`) | at least 0.25 bytes per cycle per lane | four payloads aimed at bank 40: 0.2516 to 0.2519, each lane 0.250 of the bank's 7,968 grants in 8,498 cycles. `abc`, `bca` and `cab` in four slots: 0.2512, each lane 0.250 of bank 6. All-`z` payload in four slots: 0.2496 to 0.2499, each lane 0.250 of bank 16's 7,972 grants in 8,558 cycles, below the target (see the known issues) | `make test` |
 | Lane floor on 64-byte jobs alternating between two slots (`perf_floor`) | at least 0.25 bytes per cycle per lane | 1.4587 on the lowest lane; 0.269 when its waits for payload, context and table banks are counted, about 190 cycles a job at 180 cycles' memory latency | `make test` |
-| Lane floor with six rule matches at every byte (`perf_floor`), `z` to `zzzzzz` on all-`z` jobs of 1,200 bytes, one a lane, result capacity 0 | at least 0.25 bytes per cycle per lane | 0.3295 on every lane, each lane's own bytes over its counted cycles, none of them held by the tracker (0.1660 with one match a cycle to the result writer) | `make -f dv/dv.mk`, target `team/full/perf_floor.result` |
+| Lane floor with six rule matches at every byte (`perf_floor`), `z` to `zzzzzz` on all-`z` jobs of 1,200 bytes, one a lane, result capacity 0 | at least 0.25 bytes per cycle per lane | 0.3295 on every lane, each lane's own bytes over its counted cycles, none of them held by the tracker (0.1660 with one match a cycle to the result writer). With every match written, reported without a target: 0.1662 on the lowest lane, the manager port's bound of four records a cycle for the four lanes | `make -f dv/dv.mk`, target `team/full/perf_floor.result` |
 | Lane floor with loads running (test `perf_floor_load`), four lanes at one bank while a 2,048-literal ruleset is loaded again and again | at least 0.25 bytes per cycle per lane, reported beside the floor | 0.2508 on the lowest lane; 32 literal store writes and 3 rule store writes took bank 40 in 8,598 cycles | `make test` |
 | Image builder (model unit test `model_verilator`, `model_icarus`, `model_team`) | accepts rulesets within the limits, refuses one past each limit with a message naming it | 141 checks, 0 failures in each simulator. Accepts 256 `.php` paths of 9 to 40 bytes, the three URIs (3 examined, 2 words), the eight short `.php` names (4 examined, 2 words) and the `perf_scan` mix at 8,192 literals; refuses one past each limit; its placement check, run on every build, finds each broken image of the test | `make test` |
 | Both `.php` rulesets under traffic (test `php_ruleset`) | every job matches the model | passes with 432 scoreboard checks. The combined set is refused with 7 literals examined above 6, so the test runs it as two rulesets | `make test` |
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles; 4 on a slot of 32-byte approximate literals | `make test` |
-| Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64; 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
+| Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean; 40 worst in Verilator on the RTL before the verifier change | `make test`, `make test-all` |
 | Unit and top-level runs | all pass | `make test` on this release's RTL (commit 88e72ad): 103 passed, 0 failed, with `perf_floor` in the simulator on the known-issue list (its all-`z` case, see below). Every top-level test passes in the simulator, and every unit test in Verilator, Icarus and the simulator | `make test` |
