@@ -1030,3 +1030,77 @@ The built change was then checked against the interface specification
        ruleset is loaded again and again, 0.2508 bytes per cycle on the
        lowest lane, with 32 literal and 3 rule store writes taking bank 40
        in 8,598 cycles (passes, ``make test``)
+
+Match path
+----------
+
+The change that passes a tracker group's matches to the result writer
+together was reviewed from its plan by a reviewer who had no part in it
+(DR-88 to DR-92). Figures are from single runs of the named tests in the
+simulator on the full build, seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-88
+     - Written matches stay at one a cycle per lane, although a beat holds
+       four records. One lane alone with 'z' to 'zzzzzz' on 1,200 'z' and
+       every match written runs at 6 cycles a byte while the manager port
+       could take four records a cycle.
+     - serious
+     - The result lane writes as many of a group's matches as fit in the
+       open beat and under the limit in one cycle. The interface
+       specification states that the floor and the cached switch apply to
+       matches that are dropped, because the port takes four records a
+       cycle for all lanes.
+     - ``perf_floor`` case of six matches at every byte with every match
+       written: 0.1662 bytes per cycle on the lowest of four lanes, the
+       port's bound (7,192 result beats). One lane alone, in a trial run
+       not kept in the test, reached 0.2233 (1.34 records a cycle), because
+       a group that crosses a beat takes two cycles
+   * - DR-89
+     - MATCH_LIMIT at a group boundary: a group that exactly fills the
+       capacity must leave the flag clear, one that crosses it must set it,
+       and a job without a match at capacity 0 must leave it clear.
+     - moderate
+     - Below the limit the lane writes at most the records left under it,
+       and only a later match past the limit sets the flag.
+     - ``match_limit`` case of 'abcd', 'bcd', 'cd' and 'd' at capacities
+       0, 3, 4 and 5, a job without a match at 0, and 'dxabcd' at 2 and 4,
+       each checked for written, match_count and MATCH_LIMIT (passes). The
+       verifier gave that position groups of two and three matches there,
+       not one of four, and no result writer unit test exists
+   * - DR-90
+     - With records written, completion still waits for the group FIFO,
+       so a job ending in 64 'z' could switch far above 8 cycles.
+     - moderate
+     - The specification limits the switch target to dropped matches.
+       The next job starts while the tracker drains, so the measured
+       switch stayed low.
+     - ``perf_switch`` case of runs of 64 'z' with all 369 matches written,
+       reported without a target: 3 cycles
+   * - DR-91
+     - Mutant rows M11, M12 and M15 name lines of the result lane that the
+       change could remove, and the table must keep its live rows.
+     - moderate
+     - The three lines are kept, so the rows stay with new line numbers,
+       and all three were run again.
+     - ``make mutants MUTANT_IDS="M11 M12 M15"`` on the final result lane,
+       and M31 on the tracker change: all killed
+   * - DR-92
+     - The group FIFO's room must come from registers, and nothing checks
+       that it never overflows.
+     - minor
+     - The room is formed from the FIFO count and the stages' counts of
+       last components, all registers. The tracker checker asserts that
+       no group is pushed into a full FIFO and that no group leaves
+       without a match.
+     - the assertions, active in every top-level test and the tracker
+       unit test
+

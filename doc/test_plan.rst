@@ -244,7 +244,7 @@ read of every counter register at the same delay after the handshake.
        when there is more than one match per KiB.
    * - ``perf_floor``
      - Before the cases, a ruleset one past each per-position limit must be
-       refused with the limit's name. Then thirteen cases run, each with
+       refused with the limit's name. Then fourteen cases run, each with
        every job queued before the doorbells so that all four lanes scan at
        once. Before each case, short jobs of the case's slots fill every
        lane's table banks, because the lanes take bank fills of about 320
@@ -282,6 +282,13 @@ read of every counter register at the same delay after the handshake.
        and prints its loss against 0.25 and each lane's waits for payload,
        context and table banks per job.
 
+       The match case loads ``z`` to ``zzzzzz`` as one-component rules into
+       four slots 16 banks apart and runs one all-``z`` job of 1,200 bytes
+       per lane, so that every byte ends six rule matches. Each lane's rate is
+       its own job's bytes over its counted cycles, held to 0.25 at a result
+       capacity of 0, and only printed when every match is written. Both
+       runs fail when a job's match count or written count is wrong.
+
        Each lane's bytes are the bytes scanned shared out by its scan
        cycles, and its rate is those bytes over its cycles in the scan,
        replay, end, verifier and tracker states, at least 0.25 in every
@@ -316,7 +323,11 @@ read of every counter register at the same delay after the handshake.
        and replay states, at most 230. Last, ``PERF[11]`` after 160 jobs of
        8 flows on a bank of eight 32-byte approximate literals, each literal
        split across two jobs of its flow with one byte inserted after the
-       split, at most 8.
+       split, at most 8. Then ``PERF[11]`` after 64 jobs of 8 flows on
+       ``z`` to ``zzzzzz``, each job 300 ``.`` and a run of n ``z`` at a
+       result capacity of 0 with reads at 20 to 40 cycles, at most 8 for
+       n = 8, 24, 40 and 64, and printed for n = 64 with every match
+       written.
    * - ``perf_latency``
      - 12 jobs of 1,500 bytes, one at a time, reads at 180 cycles, for each
        of the job sets of seeds 1 to 8 in one run. The random draws of the

@@ -286,8 +286,16 @@
 
   task automatic test_match_limit();
     ppk_ruleset rs;
+    ppk_ruleset group_rs;
     int limits [4];
     int capacities [4];
+    string texts [7];
+    int group_capacity [7];
+    int group_written [7];
+    int group_count [7];
+    bit group_limited [7];
+    int first;
+    int job;
     tb_cycle_limit = 2000000;
     tb_memory_stress();
     tb_init(2, 5);
@@ -309,6 +317,36 @@
       tb_drain(500000, "match limit jobs");
     end
     tb_set_match_limit(32'hFFFF_FFFF);
+
+    // Four rules that all end at the last byte of abcd, so that one tracker group carries
+    // four matches, against limits that fall on, inside and before that group
+    tb_note("four matches of one group against capacities of 0, 3, 4 and 5");
+    group_rs = new(32'h3A7C_0002);
+    tb_rule1(group_rs, 11, LIT_EXACT, "abcd");
+    tb_rule1(group_rs, 12, LIT_EXACT, "bcd");
+    tb_rule1(group_rs, 13, LIT_EXACT, "cd");
+    tb_rule1(group_rs, 14, LIT_EXACT, "d");
+    tb_load(1, group_rs);
+    texts = '{"xyabcd", "xyabcd", "xyabcd", "xyabcd", "xyxyxy", "dxabcd", "dxabcdzz"};
+    group_capacity = '{0, 3, 4, 5, 0, 4, 2};
+    group_written = '{0, 3, 4, 4, 0, 4, 2};
+    group_count = '{4, 4, 4, 4, 0, 5, 5};
+    group_limited = '{1, 1, 0, 0, 0, 1, 1};
+    first = int'(tb_job_serial % JOBS);
+    for (int i = 0; i < 7; i++) begin
+      tb_set_payload(texts[i]);
+      submit_next(i % 2, 970 + i, 1, 1, group_capacity[i]);
+    end
+    tb_drain(500000, "group limit jobs");
+    for (int i = 0; i < 7; i++) begin
+      job = (first + i) % JOBS;
+      if (job_written[job] != group_written[i] || job_match_count[job] != group_count[i]
+          || job_status[job][ST_MATCH_LIMIT] != group_limited[i])
+        tb_error($sformatf("%s at capacity %0d: %0d written, %0d matches, MATCH_LIMIT %0d, expected %0d, %0d and %0d",
+                           texts[i], group_capacity[i], job_written[job], job_match_count[job],
+                           job_status[job][ST_MATCH_LIMIT], group_written[i], group_count[i],
+                           group_limited[i]));
+    end
   endtask
 
   task automatic test_cycle_budget();

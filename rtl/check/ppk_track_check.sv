@@ -11,6 +11,9 @@ module ppk_track_check
     input logic                                                            track_result_match_valid,
     input logic                                                            result_track_match_ready,
     input ppk_match_group_t                                                track_result_match,
+    input logic                                                            match_push,
+    input logic                                                            match_pop,
+    input logic               [                 3:0]                       match_count_q,
     input logic                                                            track_lane_done_valid,
     input logic                                                            lane_track_done_ready,
     input logic                                                            job_active_q,
@@ -90,6 +93,11 @@ module ppk_track_check
   assert property (@(posedge clk) disable iff (!rst_n)
     track_result_match_valid |-> (track_result_match.valid != '0))
   else $error("match group without a match");
+
+  // The group FIFO never takes a group while full
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (match_push && !match_pop) |-> (match_count_q < 4'd8))
+  else $error("match group FIFO overrun");
 
   // Positions advance strictly, four at most, and only below the watermark
   assert property (@(posedge clk) disable iff (!rst_n)
