@@ -1560,8 +1560,9 @@ cycle, so the tracker passes up to four matches a cycle, as many as it
 issues events. A group is issued only when the FIFO has room for every group
 in stages B to D that holds a last component, and for one more.
 ``track_lane_done`` is raised after the job's last class beat once the
-registered advance is applied, no event is in flight and the FIFO is empty. A match enters the FIFO four cycles after its group is
-issued, two more than with a single update stage, and an event reaches
+registered advance is applied, no event is in flight and the FIFO is empty.
+A match enters the FIFO four cycles after its group is issued, two more
+than with a single update stage, and an event reaches
 issue one cycle later through the head register, so the job end, the
 completion record, the save and the start of the tracker's next job come up
 to three cycles later.
@@ -1579,8 +1580,9 @@ lowest event slot first. Once the limit is reached, it counts every match
 left in the group in one cycle and writes none, so a job whose capacity or
 limit is used up takes a group a cycle. It places four records per beat in
 an eight-beat buffer with write strobes for a partial beat and closes a
-burst at eight beats or a 256-byte boundary. It queues bursts and completions in a
-four-entry FIFO, and a job end waits for the job's last match.
+burst at eight beats or a 256-byte boundary. It queues bursts and
+completions in a four-entry FIFO, and a job end waits for the job's last
+match.
 
 The writer grants the four lanes and the malformed FIFO by round-robin. The
 next stage reserves the completion ring entry and its phase and takes the

@@ -1061,9 +1061,12 @@ simulator on the full build, seed 1.
        cycle for all lanes.
      - ``perf_floor`` case of six matches at every byte with every match
        written: 0.1662 bytes per cycle on the lowest of four lanes, the
-       port's bound (7,192 result beats). One lane alone, in a trial run
-       not kept in the test, reached 0.2233 (1.34 records a cycle), because
-       a group that crosses a beat takes two cycles
+       port's bound (7,192 result beats). One lane alone, in two trial runs
+       not kept in the test, reached 0.2233 and 0.2612. The verifier sends
+       that position's matches mostly in groups of two, a group that crosses a
+       beat takes two cycles, so the result buffer's alignment decides
+       between the two figures, and in the faster run the lane's beat
+       buffer was full in 1,175 of 4,595 cycles, waiting for the writer
    * - DR-89
      - MATCH_LIMIT at a group boundary: a group that exactly fills the
        capacity must leave the flag clear, one that crosses it must set it,
