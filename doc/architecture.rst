@@ -892,9 +892,14 @@ saved tail.
 Candidate stream
 ~~~~~~~~~~~~~~~~
 
-``ppk_lane_cand`` queues candidate groups in an eight-entry FIFO and
+``ppk_lane_cand`` queues candidate groups in an 11-entry FIFO and
 serializes them into an item register, one item per cycle, at each position
-the prefilter item before the one-byte item. It merges the registered item
+the prefilter item before the one-byte item. A group takes one of the last
+three places only when its job's last beat is at the scan input, in the
+decoder or in the group's own stage. A job that ends while the verifier
+holds the lane therefore leaves the scan pipeline at once, and the next
+job's bytes are scanned while the verifier drains the FIFO, so the cached
+switch does not wait for that backlog. It merges the registered item
 with the approximate hits by position and sends an item only when neither
 source can still produce a lower position, using the scan progress and the
 matcher's registered watermark as bounds. While the item register is empty,
@@ -1272,6 +1277,16 @@ different rows.
      - four events per cycle
      - e over four, rounded up, at most 3
      - the same
+   * - matches to the result writer
+     - a group per cycle when dropped, the records that fit in the open
+       beat when written
+     - e over four, rounded up, at most 3, when dropped
+     - the same
+
+Every event can be the last component of its rule, so a position can end 12
+rule matches. The manager port takes one 32-byte beat (four records) a
+cycle for all lanes, so the budget holds only for matches that are dropped
+at the job's capacity or match limit.
 
 Because the compare pairs literals across items, a position never brings
 more than three fanout pairs, and the six-place fanout step holds two
@@ -1544,12 +1559,16 @@ longer.
 Matches
 ~~~~~~~
 
-Matches go through a 24-entry FIFO in end order. A group is issued only
-when the FIFO has room for the last components of the groups in stages B to
-D and four more. ``track_lane_done`` is raised after the job's last class
-beat once the registered advance is applied, no event is in flight and the
-FIFO is empty. A match enters the FIFO four cycles after its group is
-issued, two more than with a single update stage, and an event reaches
+The matches of a group leave stage D together as one ``ppk_match_group_t``
+(tag, end position, a valid bit and a rule per event slot) and go through an
+eight-entry FIFO of groups in end order. One group enters and one leaves per
+cycle, so the tracker passes up to four matches a cycle, as many as it
+issues events. A group is issued only when the FIFO has room for every group
+in stages B to D that holds a last component, and for one more.
+``track_lane_done`` is raised after the job's last class beat once the
+registered advance is applied, no event is in flight and the FIFO is empty.
+A match enters the FIFO four cycles after its group is issued, two more
+than with a single update stage, and an event reaches
 issue one cycle later through the head register, so the job end, the
 completion record, the save and the start of the tracker's next job come up
 to three cycles later.
@@ -1560,11 +1579,16 @@ Result writer
 ``ppk_result`` keeps per tag, in flops, the job's ring, cookie, flow,
 reason, result address and limit (the lower of the capacity and
 ``MATCH_LIMIT``). Malformed jobs wait in a 16-entry FIFO. Each lane has a
-``ppk_result_lane`` that takes one match per cycle, places four records per
-beat in an eight-beat buffer with write strobes for a partial beat, closes a
-burst at eight beats or a 256-byte boundary, and counts matches past the
-limit without writing them. It queues bursts and completions in a
-four-entry FIFO, and a job end waits for the job's last match.
+``ppk_result_lane`` that takes one group of matches at a time. While the
+job has written fewer records than its limit, it writes in each cycle as
+many of the group's matches as fit in the open beat and under the limit,
+lowest event slot first. Once the limit is reached, it counts every match
+left in the group in one cycle and writes none, so a job whose capacity or
+limit is used up takes a group a cycle. It places four records per beat in
+an eight-beat buffer with write strobes for a partial beat and closes a
+burst at eight beats or a 256-byte boundary. It queues bursts and
+completions in a four-entry FIFO, and a job end waits for the job's last
+match.
 
 The writer grants the four lanes and the malformed FIFO by round-robin. The
 next stage reserves the completion ring entry and its phase and takes the

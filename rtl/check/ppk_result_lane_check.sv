@@ -18,7 +18,10 @@ module ppk_result_lane_check
     input logic           [     31:0] limit_q,
     input logic           [PTR_W-1:0] closed_beats,
     input logic                       track_result_match_valid,
-    input ppk_match_t                 track_result_match,
+    input ppk_match_group_t           track_result_match,
+    input logic           [      1:0] record_index,
+    input logic           [      2:0] write_count,
+    input logic                       keep,
     input logic                       done_valid_q,
     input ppk_lane_done_t             done_q,
     input logic                       done_post
@@ -49,6 +52,11 @@ module ppk_result_lane_check
     (record_step && last_valid_q && (match_q.tag == last_tag_q)) |->
     (match_q.end_pos >= last_pos_q))
   else $error("match of tag %0d out of end-offset order", match_q.tag);
+
+  // A cycle below the limit writes at least one record, and no more than fit in the open beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (record_step && keep) |-> ((write_count != '0) && ((3'(record_index) + write_count) <= 3'd4)))
+  else $error("tag %0d wrote %0d records from record %0d of a beat", match_q.tag, write_count, record_index);
 
   // Never more records than the limit
   assert property (@(posedge clk) disable iff (!rst_n) active_q |-> (written_q <= limit_q))

@@ -117,17 +117,20 @@ bind ppk_result_lane ppk_result_lane_check #(
     .active_q                (active_q),
     .tag_q                   (tag_q),
     .written_q               (written_q),
-    .limit_q                 (limit_q),
+    .limit_q                 (table_pack_limit[tag_q]),
     .closed_beats            (closed_beats),
     .track_result_match_valid(track_result_match_valid),
     .track_result_match      (track_result_match),
+    .record_index            (record_index),
+    .write_count             (write_count),
+    .keep                    (keep),
     .done_valid_q            (done_valid_q),
     .done_q                  (done_q),
     .done_post               (done_post)
 );
 
 bind ppk_result_lane ppk_handshake_check #(
-    .WIDTH($bits(ppk_pkg::ppk_match_t))
+    .WIDTH($bits(ppk_pkg::ppk_match_group_t))
 ) u_match_check (
     .clk  (clk),
     .rst_n(rst_n),

@@ -6,6 +6,9 @@ bind ppk_track ppk_track_check u_track_check (
     .track_result_match_valid(track_result_match_valid),
     .result_track_match_ready(result_track_match_ready),
     .track_result_match      (track_result_match),
+    .match_push              (match_push),
+    .match_pop               (match_pop),
+    .match_count_q           (match_count_q),
     .track_lane_done_valid   (track_lane_done_valid),
     .lane_track_done_ready   (lane_track_done_ready),
     .job_active_q            (job_active_q),
@@ -43,7 +46,7 @@ bind ppk_track ppk_track_check u_track_check (
 );
 
 bind ppk_track ppk_handshake_check #(
-    .WIDTH($bits(ppk_pkg::ppk_match_t))
+    .WIDTH($bits(ppk_pkg::ppk_match_group_t))
 ) u_match_check (
     .clk  (clk),
     .rst_n(rst_n),
