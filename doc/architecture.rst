@@ -1494,10 +1494,15 @@ positions, and so within the history the stages search. A write in the
 same cycle keeps the entry.
 
 ``ppk_track_class`` keeps 128 positions of failures per class, restored
-from the context. At the end of each job it keeps the job's tag, its last
-applied position and the 76 most recent positions of every class for the
-save, in two sets used in turn, because the next job of the lane can finish
-while the save still streams.
+from the context. The next flow's class beats are collected beside the
+history and loaded at its job start, together with a beat of that job that
+arrives in the start cycle. A beat of the current job is shifted by the
+positions applied since its start and added to the history, so it keeps its
+place when it arrives with or after an advance. At the end of each job it
+keeps the job's tag, its last applied position and the 76 most recent
+positions of every class, with a beat arriving in that cycle, for the save,
+in two sets used in turn, because the next job of the lane can finish while
+the save still streams.
 
 Save and restore
 ~~~~~~~~~~~~~~~~

@@ -33,6 +33,7 @@ module ppk_track_class
 );
 
   localparam int unsigned CLASSES_PER_BEAT = WORD_W / SAVE_HIST_W;
+  localparam int unsigned SHIFT_W = $clog2(HIST_W + 1);
 
   logic [CLASSES-1:0][     HIST_W-1:0] hist_q;
   logic [CLASSES-1:0][     HIST_W-1:0] hist_d;
@@ -47,6 +48,11 @@ module ppk_track_class
   logic                                         capture_set_q;
   logic [CLASSES-1:0][SAVE_HIST_W-1:0] restore_word;
   logic [CLASSES-1:0]                  restore_mask;
+  logic [CLASSES-1:0][     HIST_W-1:0] restore_placed;
+  logic                                restore_start;
+  logic [  SHIFT_W-1:0]                shift_q;
+  logic [  SHIFT_W-1:0]                shift_d;
+  logic [  SHIFT_W-1:0]                restore_shift;
 
   // Context order runs oldest first, the history newest first
   function automatic logic [SAVE_HIST_W-1:0] flip(input logic [SAVE_HIST_W-1:0] value);
@@ -59,6 +65,7 @@ module ppk_track_class
 
   assign hist = hist_q;
   assign next_use = next_valid_q && (next_tag_q == start_tag);
+  assign restore_start = start_valid && restore_valid && (restore_tag == start_tag);
 
   // Spread a restored beat over its four classes
   always_comb begin
@@ -73,31 +80,72 @@ module ppk_track_class
     end
   end
 
-  // Shift in new failures, or load a flow at its job start
+  // Count the positions applied since the job start, up to the whole history
+  always_comb begin
+    logic [SHIFT_W:0] sum;
+    sum = (SHIFT_W + 1)'(shift_q) + (SHIFT_W + 1)'(advance_delta);
+    shift_d = (sum > (SHIFT_W + 1)'(HIST_W)) ? SHIFT_W'(HIST_W) : SHIFT_W'(sum);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_q <= '0;
+    end else if (start_valid) begin
+      shift_q <= '0;
+    end else if (advance_valid) begin
+      shift_q <= shift_d;
+    end
+  end
+
+  // Place a beat of the current job at its ages, behind the positions applied since the start,
+  // so that a beat that meets or follows an advance keeps its place. One shifter serves each
+  // class of a beat.
+  assign restore_shift = advance_valid ? shift_d : shift_q;
+
+  always_comb begin
+    logic [CLASSES_PER_BEAT-1:0][HIST_W-1:0] lane_placed;
+    for (int lane = 0; lane < CLASSES_PER_BEAT; lane++) begin
+      lane_placed[lane] = (restore_shift >= SHIFT_W'(HIST_W)) ? '0 :
+          (HIST_W'(flip(restore_data[lane*SAVE_HIST_W+:SAVE_HIST_W])) << restore_shift);
+    end
+    for (int class_index = 0; class_index < CLASSES; class_index++) begin
+      restore_placed[class_index] = restore_mask[class_index] ?
+          lane_placed[class_index%CLASSES_PER_BEAT] : '0;
+    end
+  end
+
+  // Shift in new failures, or load a flow at its job start with a beat of its own that arrives
+  // in that cycle, and add a beat of the current job
   always_comb begin
     hist_d = hist_q;
     if (start_valid) begin
       for (int class_index = 0; class_index < CLASSES; class_index++) begin
-        hist_d[class_index] = next_use ? HIST_W'(flip(next_q[class_index])) : '0;
-      end
-    end else if (advance_valid) begin
-      for (int class_index = 0; class_index < CLASSES; class_index++) begin
-        hist_d[class_index] = (hist_q[class_index] << advance_delta) |
-            HIST_W'(advance_fail[class_index]);
-      end
-    end else if (restore_valid && restore_current) begin
-      for (int class_index = 0; class_index < CLASSES; class_index++) begin
-        if (restore_mask[class_index]) begin
+        if (restore_start && restore_mask[class_index]) begin
           hist_d[class_index] = HIST_W'(flip(restore_word[class_index]));
+        end else begin
+          hist_d[class_index] = next_use ? HIST_W'(flip(next_q[class_index])) : '0;
+        end
+      end
+    end else begin
+      if (advance_valid) begin
+        for (int class_index = 0; class_index < CLASSES; class_index++) begin
+          hist_d[class_index] = (hist_q[class_index] << advance_delta) |
+              HIST_W'(advance_fail[class_index]);
+        end
+      end
+      if (restore_valid && restore_current) begin
+        for (int class_index = 0; class_index < CLASSES; class_index++) begin
+          hist_d[class_index] = hist_d[class_index] | restore_placed[class_index];
         end
       end
     end
   end
 
-  // Collect the next flow's failures
+  // Collect the next flow's failures; a beat of the job starting in this cycle goes to its
+  // history instead
   always_comb begin
     next_d = next_q;
-    if (restore_valid && !restore_current) begin
+    if (restore_valid && !restore_current && !restore_start) begin
       if (!next_valid_q || (next_tag_q != restore_tag)) begin
         next_d = '0;
       end
@@ -113,7 +161,7 @@ module ppk_track_class
     if (!rst_n) begin
       next_valid_q <= 1'b0;
       next_tag_q   <= '0;
-    end else if (restore_valid && !restore_current) begin
+    end else if (restore_valid && !restore_current && !restore_start) begin
       next_valid_q <= 1'b1;
       next_tag_q   <= restore_tag;
     end else if (start_valid && next_use) begin
@@ -130,7 +178,7 @@ module ppk_track_class
   end
 
   always_ff @(posedge clk) begin
-    if (restore_valid && !restore_current) begin
+    if (restore_valid && !restore_current && !restore_start) begin
       next_q <= next_d;
     end
   end
@@ -152,8 +200,9 @@ module ppk_track_class
     end
   end
 
-  // Keep the finished job's history, position and tag for its save, in two sets used in turn,
-  // because the next job can finish while the save still streams
+  // Keep the finished job's history, with a beat restored in the same cycle, its position and
+  // tag for its save, in two sets used in turn, because the next job can finish while the save
+  // still streams
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_set_q <= 1'b0;
@@ -172,13 +221,13 @@ module ppk_track_class
     if (capture_valid && capture_set_q) begin
       saved_pos_q[1] <= capture_pos;
       for (int class_index = 0; class_index < CLASSES; class_index++) begin
-        saved_q[1][class_index] <= CAP_AGES'(hist_q[class_index]);
+        saved_q[1][class_index] <= CAP_AGES'(hist_d[class_index]);
       end
     end
     if (capture_valid && !capture_set_q) begin
       saved_pos_q[0] <= capture_pos;
       for (int class_index = 0; class_index < CLASSES; class_index++) begin
-        saved_q[0][class_index] <= CAP_AGES'(hist_q[class_index]);
+        saved_q[0][class_index] <= CAP_AGES'(hist_d[class_index]);
       end
     end
   end

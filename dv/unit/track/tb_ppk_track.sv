@@ -97,6 +97,11 @@ module tb_ppk_track;
   int                                     saved_count;
   bit                                     saved_dropped;
 
+  // Context beat offered in the cycle that the next job is taken
+  bit                                     start_beat_valid;
+  ppk_ctx_beat_t                          start_beat;
+  bit                                     start_beat_met;
+
   ppk_track_done_t                        done_seen;
   int                                     passed;
   int                                     failed;
@@ -488,11 +493,26 @@ module tb_ppk_track;
     lane_track_job.slot = '0;
     lane_track_job.start_pos = POS_W'(flow_base[flow] + first);
     lane_track_job.start = ppk_track_start_e'(start);
+    if (start_beat_valid) begin
+      while (!track_lane_job_ready) @(negedge clk);
+      lane_track_ctx = start_beat;
+      lane_track_ctx_valid = 1'b1;
+      #1;
+      start_beat_met = dut.u_class.restore_valid;
+    end
     lane_track_job_valid = 1'b1;
+    if (start_beat_valid) begin
+      #1;
+      start_beat_met = start_beat_met && dut.u_class.start_valid;
+    end
     @(posedge clk);
     while (!track_lane_job_ready) @(posedge clk);
     @(negedge clk);
     lane_track_job_valid = 1'b0;
+    if (start_beat_valid) begin
+      lane_track_ctx_valid = 1'b0;
+      start_beat_valid = 1'b0;
+    end
     fork
       send_classes(tag, flow, first, last, $urandom_range(3) == 0);
       send_events(tag, flow, last);
@@ -572,6 +592,56 @@ module tb_ppk_track;
       @(negedge clk);
       lane_track_ctx_valid = 1'b0;
     end
+  endtask
+
+  // Restore every saved beat but one, under another tag
+  task automatic restore_except(input int tag, input int skip);
+    for (int i = 0; i < saved_total; i++) begin
+      if (i == skip) continue;
+      lane_track_ctx = saved_beat[i];
+      lane_track_ctx.tag = TAG_W'(tag);
+      lane_track_ctx_valid = 1'b1;
+      @(posedge clk);
+      while (!track_lane_ctx_ready) @(posedge clk);
+      @(negedge clk);
+      lane_track_ctx_valid = 1'b0;
+    end
+  endtask
+
+  // Offer one saved beat in the cycle of the job's nth advance
+  task automatic restore_at_advance(input int tag, input int index, input int nth, output bit met);
+    int seen;
+    seen = 0;
+    while (seen < nth) begin
+      @(negedge clk);
+      if (dut.u_class.advance_valid) seen++;
+    end
+    lane_track_ctx = saved_beat[index];
+    lane_track_ctx.tag = TAG_W'(tag);
+    lane_track_ctx_valid = 1'b1;
+    #1;
+    met = dut.u_class.restore_valid && dut.u_class.restore_current;
+    @(negedge clk);
+    lane_track_ctx_valid = 1'b0;
+  endtask
+
+  // Compare the saved class failure beats with the flow's bytes before the job end
+  task automatic check_saved_fail(input string name, input int flow, input int last);
+    bit            ok;
+    bit            want;
+    int            index;
+    ppk_ctx_beat_t beat;
+    ok = (saved_total >= 4);
+    for (int class_id = 0; class_id < 16 && ok; class_id++) begin
+      beat = saved_beat[class_id/4];
+      if (beat.index != CTX_BEAT_W'(CTX_FAIL_BEAT + class_id / 4)) ok = 0;
+      for (int bit_index = 0; bit_index < 64; bit_index++) begin
+        index = last + 1 - 64 + bit_index;
+        want = (index >= 0) && !has_class(flow, index, class_id);
+        if (beat.data[64*(class_id%4)+bit_index] != want) ok = 0;
+      end
+    end
+    check(name, ok);
   endtask
 
   // Save with the output held for a number of cycles after the request is taken
@@ -1304,6 +1374,70 @@ module tb_ppk_track;
     save_job(30);
   endtask
 
+  // Class failure beats restored in the cycle of the job start and in cycles of an advance,
+  // then a fresh job on the same tag, which must start from no failures
+  task automatic test_restore_collisions();
+    string text_a;
+    string text_b;
+    int    split;
+    int    saved_stall;
+    bit    met;
+    saved_stall = stall_pct;
+    stall_pct = 0;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_NOT_Y);
+    rule_add(2);
+    comp_set(0, "ef", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "gh", 0, 0, 40, int'(FORM_INTERVAL), 1, CLASS_NOT_Y);
+    rule_add(2);
+    comp_set(0, "ij", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "kl", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_NOT_W);
+    text_a = "ab.y.ef.y.ij.w.";
+    text_b = "............cd..gh..kl..";
+    split  = text_a.len();
+    set_flow(0, 7000, {text_a, text_b});
+    set_flow(1, 7200, "ab..cd..ef");
+
+    // Beat of classes 8 to 11 in the start cycle
+    run_job("before a restore at the job start", 41, TRACK_CLEAR, 0, 0, split - 1, 1, 0, 0);
+    save_job(41);
+    restore_except(43, 2);
+    start_beat = saved_beat[2];
+    start_beat.tag = TAG_W'(43);
+    start_beat_valid = 1'b1;
+    run_job("class failures restored at the job start", 43, TRACK_KEEP, 0, split,
+            flow_len[0] - 1, 1, 0, 0);
+    check("restore beat taken in the job's start cycle", start_beat_met);
+    save_job(43);
+    check_saved_fail("history saved after a restore at the job start", 0, flow_len[0] - 1);
+
+    // Fresh job on the same tag, with nothing restored
+    run_job("fresh job on the tag of that restore", 43, TRACK_CLEAR, 1, 0, flow_len[1] - 1, 1, 0,
+            0);
+    save_job(43);
+    check_saved_fail("history of the fresh job", 1, flow_len[1] - 1);
+
+    // Beat of classes 8 to 11 in the cycle of the first or second advance
+    for (int nth = 1; nth <= 2; nth++) begin
+      run_job($sformatf("before a restore at advance %0d", nth), 45, TRACK_CLEAR, 0, 0, split - 1,
+              1, 0, 0);
+      save_job(45);
+      restore_except(47, 2);
+      fork
+        run_job($sformatf("class failures restored at advance %0d", nth), 47, TRACK_KEEP, 0,
+                split, flow_len[0] - 1, 1, 0, 0);
+        restore_at_advance(47, 2, nth, met);
+      join
+      check($sformatf("restore beat taken in the cycle of advance %0d", nth), met);
+      save_job(47);
+      check_saved_fail($sformatf("history saved after a restore at advance %0d", nth), 0,
+                       flow_len[0] - 1);
+    end
+    stall_pct = saved_stall;
+  endtask
+
   task automatic test_random(input int rounds);
     string text;
     int    comps;
@@ -1355,6 +1489,8 @@ module tb_ppk_track;
     match_ready_pct = 70;
     stall_pct = 20;
     mark_lag = 0;
+    start_beat_valid = 0;
+    start_beat_met = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("Tracker unit test, seed %0d", seed);
     void'($urandom(seed));
@@ -1397,6 +1533,7 @@ module tb_ppk_track;
     test_save_held();
     test_capped_free();
     test_capped_save();
+    test_restore_collisions();
     test_fail_leaves_history();
     test_random(20);
     repeat (20) @(negedge clk);
