@@ -1512,15 +1512,23 @@ under the job's tag, so the next flow's entries load while the current one
 scans. A restored bitmap, which the context holds from the job's last
 position, is moved to its newest end, its lowest set bit. A beat that finds
 no free entry is dropped and sets OVERFLOW on that job. A new entry is
-allocated only while at least 34 entries are free (25 for a restore and
-nine for the events in flight), otherwise OVERFLOW is set. At a job start,
-entries of tags other than the new job and the one before it are dropped.
+allocated only while the current job and the job before it hold fewer than
+94 entries (15 in the reduced build), otherwise OVERFLOW is set.
+``ppk_track_alloc`` counts their entries by tag a cycle late, with a restore
+of their tags in that cycle, and stage D adds the allocations of the last
+cycle and of the slots ahead of each one. The next flow's restored entries
+are not counted, so they never reduce the job's 94, and the other 34 (17)
+entries stay free for them. At a job start, entries of tags other than the
+new job and the one before it are dropped.
 
 The save takes the set of kept history of its own tag at the request,
-streams the four class failure beats and up to 25 entries and then frees
-the job's entries. It picks the lowest counted entry still to send into a
-register a beat ahead, and there caps the open runs and places the bitmap
-at the job's last position from the kept set, so a saved entry beat has the
+streams the four class failure beats and up to 25 entries (16 in the
+reduced build) and then frees the job's entries. The reduced build keeps 16,
+one less than its reserve, because the highest free entry is always picked
+for a restore and never given to an allocation. The save picks the lowest
+counted entry still to send into a register a beat ahead, and there caps
+the open runs and places the bitmap at the job's last position from the
+kept set, so a saved entry beat has the
 layout that the interface specification gives for the context: the body in
 bits [175:0], the newest end in [189:176] and the link-out key in
 [235:190], with the rest zero.
@@ -1536,8 +1544,8 @@ positions before it, because a start in the next job lies at most 63
 positions before its end. The context holds only 64 positions of class
 history, so the next job would never free such an entry at its failing
 byte, and the entry would hold a table entry and a place in each later save
-until its horizon. Only more than 25 counted entries set OVERFLOW. The last
-class failure beat waits for the count, which makes the save one cycle
+until its horizon. Only more than 25 (16) counted entries set OVERFLOW. The
+last class failure beat waits for the count, which makes the save one cycle
 longer.
 
 Matches

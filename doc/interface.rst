@@ -726,7 +726,7 @@ The first 32 bytes are the header, which software may read:
    * - [23:16]
      - epoch of that ruleset
    * - [31:24]
-     - number of tracker entries saved, at most 25
+     - number of tracker entries saved, at most 25 (16 in the reduced build)
    * - [63:32]
      - generation
    * - [95:64]
@@ -778,8 +778,9 @@ can use is not live and is left out: one whose newest end lies the link's
 horizon (gap maximum plus longest match of the next component) or more
 before the job's last byte, and one with a byte after its newest end that
 fails the link's class and lies 63 or more bytes before the job's last
-byte. Live entries beyond 25 are dropped and OVERFLOW is set on the job
-that dropped them. After a DMA_ERROR or BUDGET abort the next expected
+byte. Live entries beyond 25 (16 in the reduced build, so that they fit in
+the entries the tracker keeps free for them) are dropped and OVERFLOW is set
+on the job that dropped them. After a DMA_ERROR or BUDGET abort the next expected
 offset is the offset after the last scanned byte. When the job has
 FLOW_END, the context is invalidated instead and its slot reference released.
 When a job sets RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET, the saved
@@ -1238,8 +1239,9 @@ position or later is added. Either way the result is the definition above.
 
 Each lane's tracker table has 128 entries (32 in the reduced build). It
 keeps 34 of them (17 in the reduced build) free for the next flow's restored
-entries, so a job that needs an entry while fewer than that are free sets
-OVERFLOW. An overflowing or re-triggered job is not clean, and its later
+entries, so the current job can use the other 94 (15), which it shares with
+the lane's job before it until that job's save frees them. A job that needs
+an entry beyond those sets OVERFLOW. An overflowing or re-triggered job is not clean, and its later
 jobs carry STATE_LOSS as described under Flow contexts.
 
 The reduced build also holds 32 approximate literals per ruleset instead of

@@ -125,7 +125,9 @@ module ppk_track
   logic             [       EVENTS-1:0][TRACK_ENTRIES-1:0] cand_row;
   logic                                                    load_cand_valid;
   logic             [TRACK_ENTRIES-1:0]                    load_cand_row;
-  logic             [  ENTRY_CNT_W-1:0]                    free_count;
+  logic             [TRACK_ENTRIES-1:0]                    entry_held;
+  logic                                                    load_held;
+  logic             [  ENTRY_CNT_W-1:0]                    held_count;
   logic                                                    load_valid;
   ppk_track_entry_t                                        load_entry;
   logic                                                    load_drop;
@@ -216,7 +218,7 @@ module ppk_track
       .entry_valid     (entry_valid),
       .cand_valid      (cand_valid),
       .cand_row        (cand_row),
-      .free_count      (free_count),
+      .held_count      (held_count),
       .load_valid      (load_valid),
       .load_cand_row   (load_cand_row),
       .group_b         (group_b),
@@ -325,16 +327,34 @@ module ppk_track
     end
   end
 
+  // Mark the entries of the current job and the job before it, which share the usable entries
+  always_comb begin
+    // Whole-record copy, so only some fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_entry_t held;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      held = entries[index];
+      entry_held[index] = held.valid && ((held.tag == cur_tag_q) ||
+          (prev_valid_q && (held.tag == prev_tag_q)));
+    end
+  end
+
+  assign load_held = load_valid && ((load_tag == cur_tag_q) ||
+      (prev_valid_q && (load_tag == prev_tag_q)));
+
   // Pick free entries for the next cycle
   ppk_track_alloc u_alloc (
       .clk            (clk),
       .rst_n          (rst_n),
       .entry_valid    (entry_valid),
+      .entry_held     (entry_held),
+      .load_held      (load_held),
       .cand_valid     (cand_valid),
       .cand_row       (cand_row),
       .load_cand_valid(load_cand_valid),
       .load_cand_row  (load_cand_row),
-      .free_entries   (free_count)
+      .held_entries   (held_count)
   );
 
   // ==========================================================================

@@ -7,11 +7,13 @@ module ppk_track_alloc
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  logic [TRACK_ENTRIES-1:0]                       entry_valid,
+    input  logic [TRACK_ENTRIES-1:0]                       entry_held,
+    input  logic                                           load_held,
     output logic [EVENTS_PER_CYCLE-1:0]                    cand_valid,
     output logic [EVENTS_PER_CYCLE-1:0][TRACK_ENTRIES-1:0] cand_row,
     output logic                                           load_cand_valid,
     output logic [TRACK_ENTRIES-1:0]                       load_cand_row,
-    output logic [ENTRY_CNT_W-1:0]                         free_entries
+    output logic [ENTRY_CNT_W-1:0]                         held_entries
 );
 
   localparam int unsigned EVENTS = EVENTS_PER_CYCLE;
@@ -26,11 +28,12 @@ module ppk_track_alloc
   logic [       EVENTS-1:0][TRACK_ENTRIES-1:0] pick_row;
   logic                                        load_pick_found;
   logic [TRACK_ENTRIES-1:0]                    load_pick_row;
-  logic [  ENTRY_CNT_W-1:0]                    free_count_q;
+  logic [  ENTRY_CNT_W-1:0]                    held_count_q;
+  logic                                        load_held_q;
 
   // Pick free entries for the next cycle, skipping this cycle's picks: the highest for a
   // restore and the four lowest of the rest for allocations, found in log steps. A restore
-  // goes first, because allocations wait for 34 free entries anyway.
+  // goes first, because the jobs that allocate leave the reserved entries free anyway.
   always_comb begin
     logic [TRACK_ENTRIES-1:0]      avail;
     logic [TRACK_ENTRIES-1:0][2:0] below;
@@ -68,21 +71,31 @@ module ppk_track_alloc
     end
   end
 
+  // Count the entries of the current job and the job before it, and a restore into them,
+  // which the count of the next cycle does not hold yet
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [ENTRY_CNT_W-1:0] free_count;
+    logic [ENTRY_CNT_W-1:0] held_count;
+    if (!rst_n) begin
+      held_count_q <= '0;
+      load_held_q <= 1'b0;
+    end else begin
+      held_count = '0;
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        held_count = held_count + ENTRY_CNT_W'(entry_held[index]);
+      end
+      held_count_q <= held_count;
+      load_held_q <= load_held;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_q <= '0;
       cand_row_q <= '0;
       load_cand_valid_q <= 1'b0;
       load_cand_row_q <= '0;
       cand_mask_q <= '0;
-      free_count_q <= '0;
     end else begin
-      free_count = '0;
-      for (int index = 0; index < TRACK_ENTRIES; index++) begin
-        free_count = free_count + ENTRY_CNT_W'(!entry_valid[index]);
-      end
-      free_count_q <= free_count;
       cand_mask_q  <= pick_mask;
       for (int slot = 0; slot < EVENTS; slot++) begin
         cand_valid_q[slot] <= 1'b0;
@@ -102,6 +115,6 @@ module ppk_track_alloc
   assign cand_row = cand_row_q;
   assign load_cand_valid = load_cand_valid_q;
   assign load_cand_row = load_cand_row_q;
-  assign free_entries = free_count_q;
+  assign held_entries = held_count_q + ENTRY_CNT_W'(load_held_q);
 
 endmodule

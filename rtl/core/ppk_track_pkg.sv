@@ -34,10 +34,18 @@ package ppk_track_pkg;
   // advance moves it by up to four
   localparam int unsigned CAP_AGES = REACH + SLACK + 1 + LANE_BYTES;
 
-  // Entries kept free for the next flow's restore
+  // Entries kept free for the next flow's restore, and those left to the current job and the
+  // job before it
   localparam int unsigned LOAD_RESERVE = (TRACK_ENTRIES >= 4 * CTX_MAX_ENTRIES) ?
       CTX_MAX_ENTRIES : TRACK_ENTRIES / 4;
   localparam int unsigned EVENT_RESERVE = LOAD_RESERVE + 2 * EVENTS_PER_CYCLE + 1;
+  localparam int unsigned USABLE_ENTRIES = TRACK_ENTRIES - EVENT_RESERVE;
+
+  // Keep no more entries in a save than a restore can take beside a job that holds all of its
+  // own. The highest free entry is picked for a restore and never goes to an allocation, so one
+  // reserved entry can be out of the job's reach.
+  localparam int unsigned SAVE_ENTRIES = (CTX_MAX_ENTRIES < EVENT_RESERVE - 1) ?
+      CTX_MAX_ENTRIES : EVENT_RESERVE - 1;
 
   // One merged run of ends, with the first failing byte of the link class after it
   typedef struct packed {

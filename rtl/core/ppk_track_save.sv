@@ -395,9 +395,9 @@ module ppk_track_save
         sent_q <= sent_q + 8'd1;
       end
       if (scan_q[SCAN_STEPS-1]) begin
-        count_q <= (live_total > ENTRY_CNT_W'(CTX_MAX_ENTRIES)) ?
-            8'(CTX_MAX_ENTRIES) : 8'(live_total);
-        dropped_q <= (live_total > ENTRY_CNT_W'(CTX_MAX_ENTRIES));
+        count_q <= (live_total > ENTRY_CNT_W'(SAVE_ENTRIES)) ?
+            8'(SAVE_ENTRIES) : 8'(live_total);
+        dropped_q <= (live_total > ENTRY_CNT_W'(SAVE_ENTRIES));
       end
     end
   end

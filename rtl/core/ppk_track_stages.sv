@@ -31,7 +31,7 @@ module ppk_track_stages
     input  logic               [TRACK_ENTRIES-1:0]                       entry_valid,
     input  logic               [EVENTS_PER_CYCLE-1:0]                    cand_valid,
     input  logic               [EVENTS_PER_CYCLE-1:0][TRACK_ENTRIES-1:0] cand_row,
-    input  logic               [ENTRY_CNT_W-1:0]                         free_count,
+    input  logic               [ENTRY_CNT_W-1:0]                         held_count,
     input  logic                                                         load_valid,
     input  logic               [TRACK_ENTRIES-1:0]                       load_cand_row,
 
@@ -146,6 +146,7 @@ module ppk_track_stages
   logic               [        AGE_W-1:0]                                group_age_d;
   logic               [       EVENTS-1:0]                                slot_retrigger;
   logic               [       EVENTS-1:0]                                slot_overflow;
+  logic               [       EVENTS-1:0]                                alloc_room;
 
   // Point a one-hot at an entry allocated last cycle under the key
   function automatic logic [TRACK_ENTRIES-1:0] take_alloc(
@@ -732,6 +733,19 @@ module ppk_track_stages
     end
   end
 
+  // Leave the reserved entries to the next flow's restore. The held count misses the entries
+  // allocated last cycle, and each slot's rank adds those allocated before it in this one.
+  always_comb begin
+    logic [ENTRY_CNT_W+1:0] used;
+    used = (ENTRY_CNT_W + 2)'(held_count);
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      used = used + (ENTRY_CNT_W + 2)'(alloc_made_q[slot]);
+    end
+    for (int rank = 0; rank < EVENTS; rank++) begin
+      alloc_room[rank] = (used + (ENTRY_CNT_W + 2)'(rank)) < (ENTRY_CNT_W + 2)'(USABLE_ENTRIES);
+    end
+  end
+
   // Give new entries the free candidates in slot order
   always_comb begin
     int                rank;
@@ -750,8 +764,7 @@ module ppk_track_stages
       alloc_ok[slot] = 1'b0;
       alloc_pick[slot] = cand_row[rank[EVENT_W-1:0]];
       if (want_alloc[slot]) begin
-        alloc_ok[slot] = cand_valid[rank[EVENT_W-1:0]] &&
-            (free_count >= ENTRY_CNT_W'(EVENT_RESERVE));
+        alloc_ok[slot] = cand_valid[rank[EVENT_W-1:0]] && alloc_room[rank[EVENT_W-1:0]];
         alloc_denied = alloc_denied || !alloc_ok[slot];
         rank = rank + 1;
       end

@@ -1438,6 +1438,64 @@ module tb_ppk_track;
     stall_pct = saved_stall;
   endtask
 
+  // The next flow's entries are restored while the current job fills its usable entries,
+  // which must not be taken from it
+  task automatic test_restore_beside_job();
+    string upper;
+    string lower;
+    string text_a;
+    string text_b1;
+    string text_b2;
+    int    flow_b_rules;
+    int    flow_a_rules;
+    int    saved_stall;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    lower = "abcdefghijklmnopqrstuvwxyz";
+    flow_b_rules = 10;
+    flow_a_rules = TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE;
+    saved_stall = stall_pct;
+    stall_pct = 0;
+    rules_clear();
+    for (int rule = 0; rule < flow_b_rules + flow_a_rules; rule++) begin
+      rule_add(2);
+      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, {(rule < flow_b_rules) ? "z" : "y", lower.substr(rule, rule)}, 0, 0, 3000,
+               int'(FORM_INTERVAL), 0, 0);
+    end
+    text_b1 = "";
+    text_b2 = "";
+    for (int rule = 0; rule < flow_b_rules; rule++) begin
+      text_b1 = {text_b1, upper.substr(rule, rule), "."};
+      text_b2 = {text_b2, "z", lower.substr(rule, rule), "."};
+    end
+    text_a = "";
+    for (int i = 0; i < 40; i++) text_a = {text_a, "."};
+    for (int rule = flow_b_rules; rule < flow_b_rules + flow_a_rules; rule++) begin
+      text_a = {text_a, upper.substr(rule, rule), "."};
+    end
+    for (int i = 0; i < 20; i++) text_a = {text_a, "."};
+    set_flow(0, 8000, text_a);
+    set_flow(1, 9000, {text_b1, text_b2});
+    run_job("flow B before the other flow's job", 49, TRACK_CLEAR, 1, 0, text_b1.len() - 1, 1, 0,
+            0);
+    save_job(49);
+    check($sformatf("save of flow B: %0d entries", saved_count),
+          saved_count == flow_b_rules && !saved_dropped);
+    fork
+      run_job($sformatf("%0d entries while flow B's are restored", flow_a_rules), 50, TRACK_CLEAR,
+              0, 0, flow_len[0] - 1, 1, 0, 0);
+      begin
+        repeat (4) @(negedge clk);
+        restore_job(51);
+      end
+    join
+    save_job(50);
+    run_job("flow B after the other flow's job", 51, TRACK_KEEP, 1, text_b1.len(),
+            flow_len[1] - 1, 1, 0, 0);
+    save_job(51);
+    stall_pct = saved_stall;
+  endtask
+
   task automatic test_random(input int rounds);
     string text;
     int    comps;
@@ -1534,6 +1592,7 @@ module tb_ppk_track;
     test_capped_free();
     test_capped_save();
     test_restore_collisions();
+    test_restore_beside_job();
     test_fail_leaves_history();
     test_random(20);
     repeat (20) @(negedge clk);
