@@ -1475,6 +1475,11 @@ up to date only where an entry is read:
        positions old, or whose cap is more than 71 positions old, are
        dropped before the merge. Both are judged from the position of the
        job's last advance, as if the entry had been expired at each advance.
+       A run whose cap lies before its first allowed start holds no start
+       and is dropped too. The record gives no gap minimum of the link out,
+       so the least one that the key allows is taken: the horizon less the
+       merge width and 64, or none when the merge width is limited to
+       1,023.
 
 ``ppk_track_interval`` merges a new end into the four runs. Because an
 insert trails the applied position, a run can already carry a failing byte

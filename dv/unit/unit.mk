@@ -27,6 +27,7 @@ UNIT_RUNS := \
   store_icarus:store:store-icarus \
   verify_read_verilator:verify_read:verify-read-verilator \
   verify_read_icarus:verify_read:verify-read-icarus \
+  track_small_gap_team:track:team-small-gap \
   track_team:track:team \
   verify_team:verify:verify-sim \
   lane_team:lane:sim-team \
@@ -35,8 +36,12 @@ UNIT_RUNS := \
   store_team:store:store-sim \
   verify_read_team:verify_read:verify-read-team
 
-# Known issues of the unit runs, each with its reason
-UNIT_KNOWN_ISSUES :=
+# Known issues of the unit runs, each with its reason:
+#   track_small_gap_team: an interval or counter end clipped to nothing by a failing byte still
+#                   counts toward OVERFLOW and RETRIGGER when the link's gap minimum is below
+#                   its horizon less its gap width and 64, because the component record gives
+#                   the tracker no gap minimum of the link out
+UNIT_KNOWN_ISSUES := unit/track_small_gap_team
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

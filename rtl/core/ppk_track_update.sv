@@ -33,6 +33,7 @@ module ppk_track_update
   logic            [BITMAP_W-1:0] bitmap_live;
   logic            [  POSM_W-1:0] bitmap_shift;
   logic                           merge_overflow;
+  logic            [  POSM_W-1:0] start_floor;
   logic                           counter_live;
   logic            [  POSM_W-1:0] counter_age;
   logic            [  POSM_W-1:0] counter_cap_age;
@@ -41,23 +42,35 @@ module ppk_track_update
   ppk_track_span_t                counter_run;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Take the least gap minimum of the link out that the horizon and merge width allow, since
+  // the record carries none: the horizon less the merge width and the longest literal, or none
+  // once the merge width is limited
+  always_comb begin
+    logic [HORIZON_W:0] floor;
+    floor = (HORIZON_W + 1)'(key.horizon) - (HORIZON_W + 1)'(key.merge_width) -
+        (HORIZON_W + 1)'(MAX_LIT_LEN);
+    start_floor = (floor[HORIZON_W] || (key.merge_width == '1)) ? '0 : POSM_W'(floor);
+  end
+
   // Drop the runs that no event in flight can use, from a copy whose open runs are capped up
   // to this position. Expiry is judged from the position of the last advance, as the entries
   // did at each advance, so that the counter and overflow tests below see the same runs. The
-  // limits come with the age since that advance already added, from stage C.
+  // limits come with the age since that advance already added, from stage C. A run capped
+  // before its first allowed start holds no start at all.
   always_comb begin
     ppk_track_span_t run;
     run = '0;
     span_base = stored_body;
-    if (expire_valid) begin
-      for (int index = 0; index < SPANS; index++) begin
-        run = span_base[index];
-        if ((pos_diff(cur_pos, run.last) > expire_horizon) ||
-            (run.cap_valid && (pos_diff(cur_pos, run.cap) > expire_reach))) begin
-          run.valid = 1'b0;
-        end
-        span_base[index] = run;
+    for (int index = 0; index < SPANS; index++) begin
+      run = span_base[index];
+      if (expire_valid && ((pos_diff(cur_pos, run.last) > expire_horizon) ||
+          (run.cap_valid && (pos_diff(cur_pos, run.cap) > expire_reach)))) begin
+        run.valid = 1'b0;
       end
+      if (run.cap_valid && (pos_diff(run.cap, run.first) <= start_floor)) begin
+        run.valid = 1'b0;
+      end
+      span_base[index] = run;
     end
   end
 

@@ -1496,6 +1496,26 @@ module tb_ppk_track;
     stall_pct = saved_stall;
   endtask
 
+  // Ends whose allowed starts a failing byte right after them clips to nothing, before one end
+  // that matches, in the counter and interval forms
+  task automatic test_clipped_runs(input int gap_min, input string name);
+    string text;
+    for (int form = 0; form < 3; form += 2) begin
+      rules_clear();
+      rule_add(2);
+      comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "cd", 0, gap_min, 200, form, 1, CLASS_LOWER);
+      text = "";
+      for (int i = 0; i < 8; i++) text = {text, "ab."};
+      text = {text, "ab"};
+      for (int i = 0; i < gap_min + 20; i++) text = {text, "x"};
+      text = {text, "cd"};
+      set_flow(0, 9400 + 512 * form + gap_min, text);
+      run_job($sformatf("%s, gap %0d to 200, form %0d", name, gap_min, form), 53, TRACK_CLEAR, 0,
+              0, flow_len[0] - 1, 1, 0, 0);
+    end
+  endtask
+
   task automatic test_random(input int rounds);
     string text;
     int    comps;
@@ -1569,6 +1589,14 @@ module tb_ppk_track;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    // Run the known issue of a small gap minimum alone
+    if ($test$plusargs("small_gap_min")) begin
+      test_clipped_runs(20, "ends clipped to nothing with a small gap minimum");
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+
     test_paper();
     test_classes();
     test_bitmap_limit();
@@ -1593,6 +1621,7 @@ module tb_ppk_track;
     test_capped_save();
     test_restore_collisions();
     test_restore_beside_job();
+    test_clipped_runs(100, "ends clipped to nothing");
     test_fail_leaves_history();
     test_random(20);
     repeat (20) @(negedge clk);

@@ -1,5 +1,5 @@
 # Tracker unit test, run from a build folder
-#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|team|lint] [SEED=n]
+#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|team|team-small-gap|lint] [SEED=n]
 
 ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(abspath $(ROOT)/../build/track)
@@ -7,6 +7,7 @@ SEED  ?= 1
 VERILATOR_COVERAGE ?=
 DEFS  ?= -DPPK_REDUCED
 TEAM_SIM ?= $(ROOT)/tools/team_sim.sh
+TEAM_PLUSARGS ?=
 
 RTL := $(ROOT)/rtl/core/ppk_pkg.sv \
        $(ROOT)/rtl/core/ppk_track_pkg.sv \
@@ -28,7 +29,7 @@ CHECK := $(ROOT)/rtl/check/ppk_handshake_check.sv \
 
 TB := $(ROOT)/dv/unit/track/tb_ppk_track.sv
 
-.PHONY: all lint verilator icarus team clean
+.PHONY: all lint verilator icarus team team-small-gap clean
 
 all: lint verilator icarus
 
@@ -58,9 +59,13 @@ team:
 	mkdir -p $(BUILD)
 	printf '%s\n' $(RTL) $(CHECK) > $(BUILD)/track.f
 	cd $(BUILD) && $(TEAM_SIM) tb_ppk_track $(SEED) $(DEFS) -f track.f $(TB) +seed=$(SEED) \
-	  | tee $(BUILD)/team.log
+	  $(TEAM_PLUSARGS) | tee $(BUILD)/team.log
 	@grep -q " 0 failed" $(BUILD)/team.log
 	@! grep -q "^ERROR" $(BUILD)/team.log
+
+# Run only the intervals clipped to nothing with a small gap minimum, a known issue
+team-small-gap:
+	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+small_gap_min
 
 clean:
 	rm -rf $(BUILD)/obj_dir $(BUILD)/tb.vvp $(BUILD)/*.log

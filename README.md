@@ -193,4 +193,5 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | No top-level test gives a payload burst an error on a later beat only | The DMA passes the burst's earlier OKAY beats to the lane, while the specification says the scan stops before the failed 256-byte chunk. Found by reading the DMA path; the memory model's per-beat errors are used for descriptor fetches only, so this possible disagreement is untested |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
+| An interval or counter end whose allowed starts a failing byte clips to nothing still counts toward OVERFLOW and RETRIGGER when the link's gap minimum is small (unit run `track_small_gap_team`, on the known-issue list: gap 20 to 200, OVERFLOW and RETRIGGER) | The component record gives the tracker the link's horizon and gap width but no gap minimum, so the tracker drops such an end only where the horizon less the gap width and 64 already exceeds the distance from the end to its failing byte (gap 100 to 200 passes in `track_team`). Mending the rest needs the gap minimum of the link out in the record |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
