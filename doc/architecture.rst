@@ -1519,11 +1519,13 @@ position, is moved to its newest end, its lowest set bit. A beat that finds
 no free entry is dropped and sets OVERFLOW on that job. A new entry is
 allocated only while the current job and the job before it hold fewer than
 94 entries (15 in the reduced build), otherwise OVERFLOW is set.
-``ppk_track_alloc`` counts their entries by tag a cycle late, with a restore
-of their tags in that cycle, and stage D adds the allocations of the last
-cycle and of the slots ahead of each one. The next flow's restored entries
-are not counted, so they never reduce the job's 94, and the other 34 (17)
-entries stay free for them. At a job start, entries of tags other than the
+``ppk_track_alloc`` counts their entries a cycle late, with a restore for
+the current job in that cycle, and stage D adds the allocations of the last
+cycle and of the slots ahead of each one. Entries restored for a job that
+has not started carry a flag and are not counted, so the next flow's
+entries never reduce the job's 94, and the other 34 (17) entries stay free
+for them. A flag, and not the tag, marks them because the next job can
+take the tag of the job before. At a job start, entries of tags other than the
 new job and the one before it are dropped.
 
 The save takes the set of kept history of its own tag at the request,

@@ -125,6 +125,7 @@ module ppk_track
   logic             [       EVENTS-1:0][TRACK_ENTRIES-1:0] cand_row;
   logic                                                    load_cand_valid;
   logic             [TRACK_ENTRIES-1:0]                    load_cand_row;
+  logic             [TRACK_ENTRIES-1:0]                    next_entry_q;
   logic             [TRACK_ENTRIES-1:0]                    entry_held;
   logic                                                    load_held;
   logic             [  ENTRY_CNT_W-1:0]                    held_count;
@@ -327,21 +328,27 @@ module ppk_track
     end
   end
 
-  // Mark the entries of the current job and the job before it, which share the usable entries
-  always_comb begin
-    // Whole-record copy, so only some fields are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    ppk_track_entry_t held;
-    /* verilator lint_on UNUSEDSIGNAL */
-    for (int index = 0; index < TRACK_ENTRIES; index++) begin
-      held = entries[index];
-      entry_held[index] = held.valid && ((held.tag == cur_tag_q) ||
-          (prev_valid_q && (held.tag == prev_tag_q)));
+  // Mark the entries restored for a job that has not started. Every other entry belongs to the
+  // current job or the job before it, because the job start sweeps all other tags. A flag and
+  // not the tag tells them apart, since the next job can take the tag of the job before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_entry_q <= '0;
+    end else begin
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        if (entry_load[index]) begin
+          next_entry_q[index] <= job_take ? (load_tag != lane_track_job.tag) :
+              (!job_active_q || (load_tag != cur_tag_q));
+        end else if (job_take) begin
+          next_entry_q[index] <= 1'b0;
+        end
+      end
     end
   end
 
-  assign load_held = load_valid && ((load_tag == cur_tag_q) ||
-      (prev_valid_q && (load_tag == prev_tag_q)));
+  assign entry_held = entry_valid & ~next_entry_q;
+  assign load_held = load_valid && (job_take ? (load_tag == lane_track_job.tag) :
+      (job_active_q && (load_tag == cur_tag_q)));
 
   // Pick free entries for the next cycle
   ppk_track_alloc u_alloc (

@@ -1449,6 +1449,7 @@ module tb_ppk_track;
     int    flow_b_rules;
     int    flow_a_rules;
     int    saved_stall;
+    int    tag_b2;
     upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
     lower = "abcdefghijklmnopqrstuvwxyz";
     flow_b_rules = 10;
@@ -1476,23 +1477,28 @@ module tb_ppk_track;
     for (int i = 0; i < 20; i++) text_a = {text_a, "."};
     set_flow(0, 8000, text_a);
     set_flow(1, 9000, {text_b1, text_b2});
-    run_job("flow B before the other flow's job", 49, TRACK_CLEAR, 1, 0, text_b1.len() - 1, 1, 0,
-            0);
-    save_job(49);
-    check($sformatf("save of flow B: %0d entries", saved_count),
-          saved_count == flow_b_rules && !saved_dropped);
-    fork
-      run_job($sformatf("%0d entries while flow B's are restored", flow_a_rules), 50, TRACK_CLEAR,
-              0, 0, flow_len[0] - 1, 1, 0, 0);
-      begin
-        repeat (4) @(negedge clk);
-        restore_job(51);
-      end
-    join
-    save_job(50);
-    run_job("flow B after the other flow's job", 51, TRACK_KEEP, 1, text_b1.len(),
-            flow_len[1] - 1, 1, 0, 0);
-    save_job(51);
+
+    // Flow B's next job on a tag of its own, and on the tag of its job before
+    for (int round = 0; round < 2; round++) begin
+      tag_b2 = (round == 0) ? 51 : 49;
+      run_job("flow B before the other flow's job", 49, TRACK_CLEAR, 1, 0, text_b1.len() - 1, 1, 0,
+              0);
+      save_job(49);
+      check($sformatf("save of flow B: %0d entries", saved_count),
+            saved_count == flow_b_rules && !saved_dropped);
+      fork
+        run_job($sformatf("%0d entries while flow B's are restored under tag %0d", flow_a_rules,
+                          tag_b2 % JOB_TAGS), 50, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+        begin
+          repeat (4) @(negedge clk);
+          restore_job(tag_b2);
+        end
+      join
+      save_job(50);
+      run_job("flow B after the other flow's job", tag_b2, TRACK_KEEP, 1, text_b1.len(),
+              flow_len[1] - 1, 1, 0, 0);
+      save_job(tag_b2);
+    end
     stall_pct = saved_stall;
   endtask
 
