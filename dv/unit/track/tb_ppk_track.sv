@@ -625,6 +625,20 @@ module tb_ppk_track;
     lane_track_ctx_valid = 1'b0;
   endtask
 
+  // Offer one saved beat once the job has applied a number of positions after its start
+  task automatic restore_after_positions(input int tag, input int index, input int start_pos,
+                                         input int positions, output int shift, output bit met);
+    do @(negedge clk); while (int'(dut.track_pos) - start_pos + 1 < positions);
+    lane_track_ctx = saved_beat[index];
+    lane_track_ctx.tag = TAG_W'(tag);
+    lane_track_ctx_valid = 1'b1;
+    #1;
+    shift = int'(dut.track_pos) - start_pos + 1;
+    met = dut.u_class.restore_valid && dut.u_class.restore_current;
+    @(negedge clk);
+    lane_track_ctx_valid = 1'b0;
+  endtask
+
   // Compare the saved class failure beats with the flow's bytes before the job end
   task automatic check_saved_fail(input string name, input int flow, input int last);
     bit            ok;
@@ -1435,7 +1449,112 @@ module tb_ppk_track;
       check_saved_fail($sformatf("history saved after a restore at advance %0d", nth), 0,
                        flow_len[0] - 1);
     end
+
+    // Beat of classes 8 to 11 once 60 to 128 positions have been applied, up to the whole
+    // history, four at a time as the class beats come
+    text_b = "";
+    for (int i = 0; i < 140; i++) text_b = {text_b, (i % 9 == 4) ? "y" : "q"};
+    set_flow(0, 7400, {text_a, text_b});
+    for (int positions = 60; positions <= 128; positions += (positions == 64) ? 60 : 4) begin
+      int shift;
+      run_job($sformatf("before a restore after %0d positions", positions), 45, TRACK_CLEAR, 0, 0,
+              split - 1, 1, 0, 0);
+      save_job(45);
+      restore_except(47, 2);
+      fork
+        run_job($sformatf("class failures restored after %0d positions", positions), 47,
+                TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
+        restore_after_positions(47, 2, flow_base[0] + split, positions, shift, met);
+      join
+      check($sformatf("restore beat taken after %0d positions, at %0d", positions, shift),
+            met && (shift >= positions));
+      save_job(47);
+      check_saved_fail($sformatf("history saved after a restore after %0d positions", positions),
+                       0, flow_len[0] - 1);
+    end
     stall_pct = saved_stall;
+  endtask
+
+  // A context of 16 or 17 live entries, more than a job of the reduced build can allocate,
+  // built from the saves of two jobs and restored into a third
+  task automatic test_save_limit();
+    string         upper;
+    string         lower;
+    string         text;
+    ppk_ctx_beat_t first_save[32];
+    int            first_total;
+    int            combined;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    lower = "abcdefghijklmnopqrstuvwxyz";
+    rules_clear();
+    for (int rule = 0; rule < 17; rule++) begin
+      rule_add(2);
+      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, {"z", lower.substr(rule, rule)}, 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    text = "";
+    for (int rule = 0; rule < 17; rule++) text = {text, upper.substr(rule, rule), "."};
+    text = {text, "........za"};
+    set_flow(0, 10200, text);
+    for (int kept = 16; kept <= 17; kept++) begin
+      run_job("first ten entries of a combined context", 55, TRACK_CLEAR, 0, 0, 19, 1, 0, 0);
+      save_job(55);
+      first_total = saved_total;
+      for (int i = 0; i < saved_total; i++) first_save[i] = saved_beat[i];
+      run_job($sformatf("last %0d entries of a combined context", kept - 10), 57, TRACK_CLEAR, 0,
+              20, 33, 1, 0, 0);
+      save_job(57);
+
+      // Keep the second save's history and put every entry behind it
+      combined = 4 + (kept - 10);
+      for (int i = 4; i < first_total; i++) begin
+        saved_beat[combined] = first_save[i];
+        saved_beat[combined].index = CTX_BEAT_W'(CTX_ENTRY_BEAT + combined - 4);
+        combined++;
+      end
+      for (int i = 0; i < combined; i++) saved_beat[i].last = (i == combined - 1);
+      saved_total = combined;
+      restore_job(59);
+      run_job($sformatf("job with %0d restored entries", kept), 59, TRACK_KEEP, 0, 34,
+              flow_len[0] - 1, 1, 0, 0);
+      save_job(59);
+      check($sformatf("save of %0d live entries: %0d kept, dropped %0d", kept, saved_count,
+                      saved_dropped),
+            (saved_count == 16) && (saved_dropped == (kept > 16)));
+    end
+  endtask
+
+  // A job whose first end comes while the job before it, on another flow, still holds all of
+  // its usable entries for a held save
+  task automatic test_prev_save_pending();
+    string upper;
+    string text;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    rules_clear();
+    for (int rule = 0; rule < TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE; rule++) begin
+      rule_add(2);
+      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "zz", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    rule_add(2);
+    comp_set(0, "q", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "w", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    text = "";
+    for (int rule = 0; rule < TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE; rule++) begin
+      text = {text, upper.substr(rule, rule), "."};
+    end
+    set_flow(0, 10600, text);
+    set_flow(1, 10900, "q.........w");
+    run_job("job before, holding its usable entries", 61, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1,
+            0, 0);
+    fork
+      save_job_held(61, 200);
+      begin
+        repeat (4) @(negedge clk);
+        run_job("first end while the job before is saved", 63, TRACK_CLEAR, 1, 0,
+                flow_len[1] - 1, 1, 0, 0);
+      end
+    join
   endtask
 
   // The next flow's entries are restored while the current job fills its usable entries,
@@ -1596,9 +1715,14 @@ module tb_ppk_track;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // Run the known issue of a small gap minimum alone
+    // Run a known issue alone
     if ($test$plusargs("small_gap_min")) begin
       test_clipped_runs(20, "ends clipped to nothing with a small gap minimum");
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+    if ($test$plusargs("prev_save_pending")) begin
+      test_prev_save_pending();
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
     end
@@ -1628,6 +1752,7 @@ module tb_ppk_track;
     test_restore_collisions();
     test_restore_beside_job();
     test_clipped_runs(100, "ends clipped to nothing");
+    test_save_limit();
     test_fail_leaves_history();
     test_random(20);
     repeat (20) @(negedge clk);
