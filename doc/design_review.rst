@@ -1030,3 +1030,81 @@ The built change was then checked against the interface specification
        ruleset is loaded again and again, 0.2508 bytes per cycle on the
        lowest lane, with 32 literal and 3 rule store writes taking bank 40
        in 8,598 cycles (passes, ``make test``)
+
+Tracker restore beats, emptied intervals and restore reserve
+------------------------------------------------------------
+
+The change to the tracker's class failure restore, interval liveness and
+restore reserve was reviewed from its plan by a reviewer who had the plan,
+the interface specification and the component record, but not the tracker
+RTL (DR-88 to DR-91). The tests named are the tracker unit test in the
+simulator (``track_team``, reduced build) and its two known-issue runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-88
+     - Rule 'ab', then 'cd' in intervals form with gap 20 to 200 and a
+       class that '.' fails, over ``ab.`` eight times, ``ab``, 40 'x' and
+       ``cd``. The least gap minimum that the horizon (202) and the merge
+       width (180) allow is below zero, so no emptied run is dropped and the
+       fifth disjoint run sets OVERFLOW.
+     - serious
+     - Not mended. The exact test needs the gap minimum of the link out,
+       which the component record does not carry. Freeing room for it means
+       taking the link-in form and class out of the record and reading them
+       from the link-in entry in stage B, which moves the history select
+       behind the entry read and leaves the ends forwarded from stage D
+       without a class when their entry is not yet written, and it changes
+       the image format. The bound that is built drops a run only where the
+       horizon less the merge width and 64 exceeds the distance from its
+       first end to its cap.
+     - ``track_team``: gap 100 to 200, counter and intervals form (passes,
+       and fails on the tracker before the change with RETRIGGER and with
+       OVERFLOW). ``track_small_gap_team``: gap 20 to 200 (fails, on the
+       known-issue list)
+   * - DR-89
+     - Job P ends with all its usable entries and its save is held. The
+       next job C, of another flow, sets OVERFLOW at its first end, because
+       P's entries count against C until P's save frees them.
+     - serious
+     - Not mended. The table cannot hold P's saved entries, C's 94 and the
+       next flow's 25 at once, so either C or the next flow must lose when
+       P's save is late. Making C wait for P's save needs every job to be
+       saved; the tracker's unit bench runs jobs without saves and would
+       hang. The interface specification states that a job shares its
+       entries with the job before it until that job's save frees them. The
+       tracker before this change let C take one more entry, a 95th (16th),
+       so this case at one end passed there and failed at two.
+     - ``track_prev_save_team``: P with 15 entries, save held for 200
+       cycles, C with one end (fails, on the known-issue list)
+   * - DR-90
+     - The reduced build now keeps 16 entries in a save instead of 25, so a
+       flow with 17 to 25 live entries at a job end sets OVERFLOW where it
+       saved before.
+     - minor
+     - Kept. A restore of more than 16 entries cannot fit beside a job that
+       holds its 15, with the restore's own candidate entry withheld from
+       allocations. Flow contexts and the tracker's Save and restore give
+       the figure.
+     - ``track_team``: contexts of 16 and 17 live entries, built from two
+       saves and restored into a third job, save 16 and 16 with the drop
+       flag (passes, and the 17 case saved 17 before the change)
+   * - DR-91
+     - A beat that arrives 64 or more positions after the job start falls
+       outside the window its shift can place, and a count that wraps at
+       256 would place it at young ages.
+     - minor
+     - The count of positions since the start saturates at 128, the
+       history's length, and a shift of 128 places nothing. A beat shifted
+       by 64 to 127 keeps its positions that are still within the 128 of
+       the history.
+     - ``track_team``: beats after 60, 64, 124 and 128 positions, with the
+       saved history compared bit by bit (passes). The class beats of the
+       bench advance four positions at a time, so 63 is not reached
