@@ -645,14 +645,16 @@ module tb_ppk_track;
     bit            want;
     int            index;
     ppk_ctx_beat_t beat;
+    logic [WORD_W-1:0] word;
     ok = (saved_total >= 4);
     for (int class_id = 0; class_id < 16 && ok; class_id++) begin
       beat = saved_beat[class_id/4];
+      word = beat.data;
       if (beat.index != CTX_BEAT_W'(CTX_FAIL_BEAT + class_id / 4)) ok = 0;
       for (int bit_index = 0; bit_index < 64; bit_index++) begin
         index = last + 1 - 64 + bit_index;
         want = (index >= 0) && !has_class(flow, index, class_id);
-        if (beat.data[64*(class_id%4)+bit_index] != want) ok = 0;
+        if (word[64*(class_id%4)+bit_index] != want) ok = 0;
       end
     end
     check(name, ok);
@@ -1484,6 +1486,7 @@ module tb_ppk_track;
     ppk_ctx_beat_t first_save[32];
     int            first_total;
     int            combined;
+    ppk_ctx_beat_t beat;
     upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
     lower = "abcdefghijklmnopqrstuvwxyz";
     rules_clear();
@@ -1508,11 +1511,16 @@ module tb_ppk_track;
       // Keep the second save's history and put every entry behind it
       combined = 4 + (kept - 10);
       for (int i = 4; i < first_total; i++) begin
-        saved_beat[combined] = first_save[i];
-        saved_beat[combined].index = CTX_BEAT_W'(CTX_ENTRY_BEAT + combined - 4);
+        beat = first_save[i];
+        beat.index = CTX_BEAT_W'(CTX_ENTRY_BEAT + combined - 4);
+        saved_beat[combined] = beat;
         combined++;
       end
-      for (int i = 0; i < combined; i++) saved_beat[i].last = (i == combined - 1);
+      for (int i = 0; i < combined; i++) begin
+        beat = saved_beat[i];
+        beat.last = (i == combined - 1);
+        saved_beat[i] = beat;
+      end
       saved_total = combined;
       restore_job(59);
       run_job($sformatf("job with %0d restored entries", kept), 59, TRACK_KEEP, 0, 34,
