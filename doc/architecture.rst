@@ -1525,8 +1525,11 @@ cycle and of the slots ahead of each one. Entries restored for a job that
 has not started carry a flag and are not counted, so the next flow's
 entries never reduce the job's 94, and the other 34 (17) entries stay free
 for them. A flag, and not the tag, marks them because the next job can
-take the tag of the job before. At a job start, entries of tags other than the
-new job and the one before it are dropped.
+take the tag of the job before. While a save runs, a group is issued only
+when the events of the groups in flight that could allocate, and four more,
+fit in the 94 (15), so the entries that the job before still holds for its
+save are waited for and never refused. At a job start, entries of tags
+other than the new job and the one before it are dropped.
 
 The save takes the set of kept history of its own tag at the request,
 streams the four class failure beats and up to 25 entries (16 in the

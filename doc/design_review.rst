@@ -1074,16 +1074,19 @@ simulator (``track_team``, reduced build) and its two known-issue runs.
        next job C, of another flow, sets OVERFLOW at its first end, because
        P's entries count against C until P's save frees them.
      - serious
-     - Not mended. The table cannot hold P's saved entries, C's 94 and the
-       next flow's 25 at once, so either C or the next flow must lose when
-       P's save is late. Making C wait for P's save needs every job to be
-       saved; the tracker's unit bench runs jobs without saves and would
-       hang. The interface specification states that a job shares its
-       entries with the job before it until that job's save frees them. The
-       tracker before this change let C take one more entry, a 95th (16th),
-       so this case at one end passed there and failed at two.
-     - ``track_prev_save_team``: P with 15 entries, save held for 200
-       cycles, C with one end (fails, on the known-issue list)
+     - While a save runs, a group is issued only when the events of the
+       groups in flight that could allocate, and four more, fit in C's 94
+       (15), so C waits for P's save instead. The table cannot hold P's
+       saved entries, C's 94 and the next flow's restore at once, so C
+       cannot go on meanwhile. C does not wait for a save that has not
+       been requested yet, because the tracker's unit bench runs jobs
+       without saves and would hang, so a refusal is still possible when
+       the lane's save unit is busy with the job before P while C fills
+       its entries.
+     - ``track_team``: P with 15 entries and its save held for 200 cycles,
+       then C with one end (passes). Without the wait it sets OVERFLOW. The
+       tracker before this change let C take a 16th entry, so it passed
+       this case and would fail it at two ends
    * - DR-90
      - The reduced build now keeps 16 entries in a save instead of 25, so a
        flow with 17 to 25 live entries at a job end sets OVERFLOW where it

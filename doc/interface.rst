@@ -1239,9 +1239,10 @@ position or later is added. Either way the result is the definition above.
 
 Each lane's tracker table has 128 entries (32 in the reduced build). It
 keeps 34 of them (17 in the reduced build) free for the next flow's restored
-entries, so the current job can use the other 94 (15), which it shares with
-the lane's job before it until that job's save frees them. A job that needs
-an entry beyond those sets OVERFLOW. An overflowing or re-triggered job is not clean, and its later
+entries, so the current job can use the other 94 (15). The lane's job before
+it keeps its entries until its save frees them, and while that save runs the
+job waits for them rather than take fewer. A job that needs an entry beyond
+its 94 sets OVERFLOW. An overflowing or re-triggered job is not clean, and its later
 jobs carry STATE_LOSS as described under Flow contexts.
 
 The reduced build also holds 32 approximate literals per ruleset instead of

@@ -28,7 +28,6 @@ UNIT_RUNS := \
   verify_read_verilator:verify_read:verify-read-verilator \
   verify_read_icarus:verify_read:verify-read-icarus \
   track_small_gap_team:track:team-small-gap \
-  track_prev_save_team:track:team-prev-save \
   track_team:track:team \
   verify_team:verify:verify-sim \
   lane_team:lane:sim-team \
@@ -42,11 +41,7 @@ UNIT_RUNS := \
 #                   counts toward OVERFLOW and RETRIGGER when the link's gap minimum is below
 #                   its horizon less its gap width and 64, because the component record gives
 #                   the tracker no gap minimum of the link out
-#   track_prev_save_team: a job that needs an entry while the lane's job before it still
-#                   holds its usable entries for its save sets OVERFLOW, because the table
-#                   cannot hold that job's saved entries, the job's own and the next flow's
-#                   restore at once, and the job does not wait for the save
-UNIT_KNOWN_ISSUES := unit/track_small_gap_team unit/track_prev_save_team
+UNIT_KNOWN_ISSUES := unit/track_small_gap_team
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

@@ -85,6 +85,8 @@ module ppk_track
   logic               [        POS_W-1:0]                                track_pos;
   logic                                                                  sched_idle;
   logic                                                                  match_room;
+  logic                                                                  entry_room;
+  logic                                                                  issue_room;
   logic                                                                  group_b;
   logic                                                                  group_c;
   logic                                                                  group_d;
@@ -175,7 +177,7 @@ module ppk_track
       .cur_next                (cur_next_q),
       .done_valid              (done_valid_q),
       .done_take               (done_take),
-      .match_room              (match_room),
+      .match_room              (issue_room),
       .issue                   (issue),
       .head_event              (head_event),
       .group_mask              (group_mask),
@@ -196,6 +198,10 @@ module ppk_track
   assign match_room = (MATCH_CNT_W + 2)'(match_count_q) + (MATCH_CNT_W + 2)'(last_b) +
       (MATCH_CNT_W + 2)'(last_c) + (MATCH_CNT_W + 2)'(last_d) +
       (MATCH_CNT_W + 2)'(EVENTS) <= (MATCH_CNT_W + 2)'(MATCH_DEPTH);
+
+  // Hold the groups while a save runs and the groups could need entries that the saved job
+  // still holds, so that the job before never takes the current job's usable entries
+  assign issue_room = match_room && (entry_room || !save_busy);
 
   // ==========================================================================
   // Group stages: look up, read, test, update
@@ -232,6 +238,7 @@ module ppk_track
       .want_match      (want_match),
       .end_age         (end_age),
       .alloc_denied    (alloc_denied),
+      .entry_room      (entry_room),
       .insert          (insert),
       .entry_insert_hit(entry_insert_hit),
       .write_alloc     (write_alloc),

@@ -48,6 +48,7 @@ module ppk_track_stages
     output logic               [EVENTS_PER_CYCLE-1:0]                    want_match,
     output logic               [EVENTS_PER_CYCLE-1:0][AGE_W-1:0]         end_age,
     output logic                                                         alloc_denied,
+    output logic                                                         entry_room,
     output ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0]                    insert,
     output logic               [TRACK_ENTRIES-1:0][EVENTS_PER_CYCLE-1:0] entry_insert_hit,
     output logic               [EVENTS_PER_CYCLE-1:0]                    write_alloc,
@@ -744,6 +745,29 @@ module ppk_track_stages
     for (int rank = 0; rank < EVENTS; rank++) begin
       alloc_room[rank] = (used + (ENTRY_CNT_W + 2)'(rank)) < (ENTRY_CNT_W + 2)'(USABLE_ENTRIES);
     end
+  end
+
+  // Find whether the events of the groups in flight that could allocate, and a whole new
+  // group, fit in the usable entries
+  always_comb begin
+    // Whole-record copies, so only the valid and last flags are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_slot_t in_b;
+    ppk_track_slot_t in_c;
+    ppk_track_slot_t in_d;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [ENTRY_CNT_W+1:0] used;
+    used = (ENTRY_CNT_W + 2)'(held_count) + (ENTRY_CNT_W + 2)'(EVENTS);
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      in_b = slot_b_q[slot];
+      in_c = slot_c_q[slot];
+      in_d = slot_d_q[slot];
+      used = used + (ENTRY_CNT_W + 2)'(alloc_made_q[slot]) +
+          (ENTRY_CNT_W + 2)'(group_b_q && in_b.valid && !in_b.last) +
+          (ENTRY_CNT_W + 2)'(group_c_q && in_c.valid && !in_c.last) +
+          (ENTRY_CNT_W + 2)'(group_d_q && in_d.valid && !in_d.last);
+    end
+    entry_room = (used <= (ENTRY_CNT_W + 2)'(USABLE_ENTRIES));
   end
 
   // Give new entries the free candidates in slot order

@@ -1729,11 +1729,6 @@ module tb_ppk_track;
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
     end
-    if ($test$plusargs("prev_save_pending")) begin
-      test_prev_save_pending();
-      $display("%0d passed, %0d failed", passed, failed);
-      $finish;
-    end
 
     test_paper();
     test_classes();
@@ -1761,6 +1756,7 @@ module tb_ppk_track;
     test_restore_beside_job();
     test_clipped_runs(100, "ends clipped to nothing");
     test_save_limit();
+    test_prev_save_pending();
     test_fail_leaves_history();
     test_random(20);
     repeat (20) @(negedge clk);

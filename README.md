@@ -194,5 +194,4 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | An interval or counter end whose allowed starts a failing byte clips to nothing still counts toward OVERFLOW and RETRIGGER when the link's gap minimum is small (unit run `track_small_gap_team`, on the known-issue list: gap 20 to 200, OVERFLOW and RETRIGGER) | The component record gives the tracker the link's horizon and gap width but no gap minimum, so the tracker drops such an end only where the horizon less the gap width and 64 already exceeds the distance from the end to its failing byte (gap 100 to 200 passes in `track_team`). Mending the rest needs the gap minimum of the link out in the record |
-| A job that needs a tracker entry while the lane's job before it still holds its usable entries for its save sets OVERFLOW (unit run `track_prev_save_team`, on the known-issue list: the job before holds 15 entries in the reduced build and its save is held, and the next job's first end overflows) | The job's 94 usable entries (15 in the reduced build) are shared with the job before it until that job's save frees them, as the interface specification states, because the table cannot hold that job's saved entries, the job's own 94 and the next flow's restore at once. Waiting for the save instead needs every job to be saved, which the tracker's unit bench does not do, and was not built. The tracker before this release let the job take one entry more in this case and overflowed at two |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
