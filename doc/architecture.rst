@@ -1535,7 +1535,10 @@ The save takes the set of kept history of its own tag at the request,
 streams the four class failure beats and up to 25 entries (16 in the
 reduced build) and then frees the job's entries. The reduced build keeps 16,
 one less than its reserve, because the highest free entry is always picked
-for a restore and never given to an allocation. The save picks the lowest
+for a restore and never given to an allocation. The entries offered in one
+cycle are also held back in the next, so a reduced-build job near its 15
+entries beside a restore of more than 11 can find no candidate and set
+OVERFLOW. The save picks the lowest
 counted entry still to send into a register a beat ahead, and there caps
 the open runs and places the bitmap at the job's last position from the
 kept set, so a saved entry beat has the

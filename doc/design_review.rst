@@ -1037,8 +1037,9 @@ Tracker restore beats, emptied intervals and restore reserve
 The change to the tracker's class failure restore, interval liveness and
 restore reserve was reviewed from its plan by a reviewer who had the plan,
 the interface specification and the component record, but not the tracker
-RTL (DR-88 to DR-91). The tests named are the tracker unit test in the
-simulator (``track_team``, reduced build) and its two known-issue runs.
+RTL (DR-88 to DR-91), and DR-92 was found by a probe afterwards. The tests
+named are the tracker unit test in the simulator (``track_team``, reduced
+build) and its two known-issue runs.
 
 .. list-table::
    :header-rows: 1
@@ -1111,3 +1112,18 @@ simulator (``track_team``, reduced build) and its two known-issue runs.
      - ``track_team``: beats after 60, 64, 124 and 128 positions, with the
        saved history compared bit by bit (passes). The class beats of the
        bench advance four positions at a time, so 63 is not reached
+   * - DR-92
+     - Found by a probe after the review. In the reduced build, job A fills
+       its 15 entries while the next flow restores 16. The free entries
+       offered in one cycle, up to five, are held back in the next, and the
+       highest free entry is kept for the restore, so with two entries free
+       the allocation finds no candidate and A sets OVERFLOW.
+     - minor
+     - Not mended. A job's last allocation needs six more free entries than
+       it takes, so the reduced build would have to keep 11 entries in a
+       save, below the 13 that the tracker unit test saves, or the picks
+       would have to reuse an offered entry that was not taken, which puts
+       the allocation's outcome ahead of the pick search. The full build
+       keeps 9 spare entries beside a restore of 25 and is not affected.
+     - ``track_restore_band_team``: 15 entries beside a restore of 16
+       (fails, on the known-issue list)

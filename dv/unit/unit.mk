@@ -27,6 +27,7 @@ UNIT_RUNS := \
   store_icarus:store:store-icarus \
   verify_read_verilator:verify_read:verify-read-verilator \
   verify_read_icarus:verify_read:verify-read-icarus \
+  track_restore_band_team:track:team-restore-band \
   track_small_gap_team:track:team-small-gap \
   track_team:track:team \
   verify_team:verify:verify-sim \
@@ -41,7 +42,11 @@ UNIT_RUNS := \
 #                   counts toward OVERFLOW and RETRIGGER when the link's gap minimum is below
 #                   its horizon less its gap width and 64, because the component record gives
 #                   the tracker no gap minimum of the link out
-UNIT_KNOWN_ISSUES := unit/track_small_gap_team
+#   track_restore_band_team: in the reduced build a job that fills its 15 entries while the
+#                   next flow restores 12 to 16 can find no free entry to allocate and sets
+#                   OVERFLOW, because the entries offered in one cycle are held back in the
+#                   next and the highest free entry is kept for the restore
+UNIT_KNOWN_ISSUES := unit/track_small_gap_team unit/track_restore_band_team
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

@@ -1477,39 +1477,44 @@ module tb_ppk_track;
     stall_pct = saved_stall;
   endtask
 
-  // A context of 16 or 17 live entries, more than a job of the reduced build can allocate,
-  // built from the saves of two jobs and restored into a third
+  // A context of as many live entries as a save keeps, and one more, built from the saves of
+  // two jobs and restored into a third
   task automatic test_save_limit();
     string         upper;
     string         lower;
     string         text;
     ppk_ctx_beat_t first_save[32];
     int            first_total;
+    int            first_rules;
+    int            limit;
     int            combined;
     ppk_ctx_beat_t beat;
     upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
     lower = "abcdefghijklmnopqrstuvwxyz";
+    limit = ppk_track_pkg::SAVE_ENTRIES;
+    first_rules = limit / 2;
     rules_clear();
-    for (int rule = 0; rule < 17; rule++) begin
+    for (int rule = 0; rule <= limit; rule++) begin
       rule_add(2);
       comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
       comp_set(1, {"z", lower.substr(rule, rule)}, 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
     end
     text = "";
-    for (int rule = 0; rule < 17; rule++) text = {text, upper.substr(rule, rule), "."};
+    for (int rule = 0; rule <= limit; rule++) text = {text, upper.substr(rule, rule), "."};
     text = {text, "........za"};
     set_flow(0, 10200, text);
-    for (int kept = 16; kept <= 17; kept++) begin
-      run_job("first ten entries of a combined context", 55, TRACK_CLEAR, 0, 0, 19, 1, 0, 0);
+    for (int kept = limit; kept <= limit + 1; kept++) begin
+      run_job($sformatf("first %0d entries of a combined context", first_rules), 55, TRACK_CLEAR,
+              0, 0, 2 * first_rules - 1, 1, 0, 0);
       save_job(55);
       first_total = saved_total;
       for (int i = 0; i < saved_total; i++) first_save[i] = saved_beat[i];
-      run_job($sformatf("last %0d entries of a combined context", kept - 10), 57, TRACK_CLEAR, 0,
-              20, 33, 1, 0, 0);
+      run_job($sformatf("last %0d entries of a combined context", kept - first_rules), 57,
+              TRACK_CLEAR, 0, 2 * first_rules, 2 * kept - 1, 1, 0, 0);
       save_job(57);
 
       // Keep the second save's history and put every entry behind it
-      combined = 4 + (kept - 10);
+      combined = 4 + (kept - first_rules);
       for (int i = 4; i < first_total; i++) begin
         beat = first_save[i];
         beat.index = CTX_BEAT_W'(CTX_ENTRY_BEAT + combined - 4);
@@ -1523,13 +1528,89 @@ module tb_ppk_track;
       end
       saved_total = combined;
       restore_job(59);
-      run_job($sformatf("job with %0d restored entries", kept), 59, TRACK_KEEP, 0, 34,
-              flow_len[0] - 1, 1, 0, 0);
+      run_job($sformatf("job with %0d restored entries", kept), 59, TRACK_KEEP, 0,
+              2 * (limit + 1), flow_len[0] - 1, 1, 0, 0);
       save_job(59);
       check($sformatf("save of %0d live entries: %0d kept, dropped %0d", kept, saved_count,
                       saved_dropped),
-            (saved_count == 16) && (saved_dropped == (kept > 16)));
+            (saved_count == limit) && (saved_dropped == (kept > limit)));
     end
+  endtask
+
+  // A job that fills its usable entries while the next flow restores as many entries as a save
+  // keeps, which leaves fewer free entries than the picks of one cycle can hold back
+  task automatic test_restore_band();
+    string         upper;
+    string         lower;
+    string         text_a;
+    string         text_b;
+    ppk_ctx_beat_t first_save[32];
+    int            first_total;
+    int            half;
+    int            combined;
+    int            flow_a_rules;
+    int            saved_stall;
+    ppk_ctx_beat_t beat;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    lower = "abcdefghijklmnopqrstuvwxyz";
+    half = ppk_track_pkg::SAVE_ENTRIES / 2;
+    flow_a_rules = TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE;
+    saved_stall = stall_pct;
+    stall_pct = 0;
+    rules_clear();
+    for (int rule = 0; rule < 2 * half; rule++) begin
+      rule_add(2);
+      comp_set(0, lower.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "QQ", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    for (int rule = 0; rule < flow_a_rules; rule++) begin
+      rule_add(2);
+      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "ZZ", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    text_b = "";
+    for (int rule = 0; rule < 2 * half; rule++) text_b = {text_b, lower.substr(rule, rule), "."};
+    text_a = "";
+    for (int i = 0; i < 40; i++) text_a = {text_a, "."};
+    for (int rule = 0; rule < flow_a_rules; rule++) text_a = {text_a, upper.substr(rule, rule), "."};
+    for (int i = 0; i < 20; i++) text_a = {text_a, "."};
+    set_flow(0, 11200, text_a);
+    set_flow(1, 11600, text_b);
+
+    // Build the next flow's context from the saves of two of its jobs
+    run_job("first half of the next flow's context", 65, TRACK_CLEAR, 1, 0, 2 * half - 1, 1, 0, 0);
+    save_job(65);
+    first_total = saved_total;
+    for (int i = 0; i < saved_total; i++) first_save[i] = saved_beat[i];
+    run_job("second half of the next flow's context", 66, TRACK_CLEAR, 1, 2 * half, 4 * half - 1, 1,
+            0, 0);
+    save_job(66);
+    combined = saved_total;
+    for (int i = 4; i < first_total; i++) begin
+      beat = first_save[i];
+      beat.index = CTX_BEAT_W'(CTX_ENTRY_BEAT + combined - 4);
+      saved_beat[combined] = beat;
+      combined++;
+    end
+    for (int i = 0; i < combined; i++) begin
+      beat = saved_beat[i];
+      beat.last = (i == combined - 1);
+      saved_beat[i] = beat;
+    end
+    saved_total = combined;
+    check($sformatf("next flow's context of %0d entries", combined - 4),
+          combined - 4 == 2 * half);
+    fork
+      run_job($sformatf("%0d entries while %0d are restored", flow_a_rules, combined - 4), 67,
+              TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+      begin
+        repeat (4) @(negedge clk);
+        restore_job(68);
+      end
+    join
+    save_job(67);
+    save_job(68);
+    stall_pct = saved_stall;
   endtask
 
   // A job whose first end comes while the job before it, on another flow, still holds all of
@@ -1724,6 +1805,11 @@ module tb_ppk_track;
     repeat (2) @(negedge clk);
 
     // Run a known issue alone
+    if ($test$plusargs("restore_band")) begin
+      test_restore_band();
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
     if ($test$plusargs("small_gap_min")) begin
       test_clipped_runs(20, "ends clipped to nothing with a small gap minimum");
       $display("%0d passed, %0d failed", passed, failed);

@@ -1,5 +1,5 @@
 # Tracker unit test, run from a build folder
-#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|team|team-small-gap|lint] [SEED=n]
+#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|team|team-small-gap|team-restore-band|lint] [SEED=n]
 
 ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(abspath $(ROOT)/../build/track)
@@ -29,7 +29,7 @@ CHECK := $(ROOT)/rtl/check/ppk_handshake_check.sv \
 
 TB := $(ROOT)/dv/unit/track/tb_ppk_track.sv
 
-.PHONY: all lint verilator icarus team team-small-gap clean
+.PHONY: all lint verilator icarus team team-small-gap team-restore-band clean
 
 all: lint verilator icarus
 
@@ -66,6 +66,10 @@ team:
 # Run only the intervals clipped to nothing with a small gap minimum, a known issue
 team-small-gap:
 	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+small_gap_min
+
+# Run only a job that fills its entries beside a restore of a whole save, a known issue
+team-restore-band:
+	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+restore_band
 
 clean:
 	rm -rf $(BUILD)/obj_dir $(BUILD)/tb.vvp $(BUILD)/*.log
