@@ -778,11 +778,11 @@ can use is not live and is left out: one whose newest end lies the link's
 horizon (gap maximum plus longest match of the next component) or more
 before the job's last byte, and one with a byte after its newest end that
 fails the link's class and lies 63 or more bytes before the job's last
-byte. Live entries beyond 25 (16 in the reduced build, so that they fit in
-the entries the tracker keeps free for them) are dropped and OVERFLOW is set
-on the job that dropped them. After a DMA_ERROR or BUDGET abort the next expected
-offset is the offset after the last scanned byte. When the job has
-FLOW_END, the context is invalidated instead and its slot reference released.
+byte. Live entries beyond 25 (16 in the reduced build) are dropped and
+OVERFLOW is set on the job that dropped them. After a DMA_ERROR or BUDGET
+abort the next expected offset is the offset after the last scanned byte.
+When the job has FLOW_END, the context is invalidated instead and its slot
+reference released.
 When a job sets RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET, the saved
 context records loss_offset (the job's last stream offset), and every later
 job of the flow whose stream offset is below loss_offset + 66,560 (the longest
@@ -1242,8 +1242,8 @@ keeps 34 of them (17 in the reduced build) free for the next flow's restored
 entries, so the current job can use the other 94 (15). The lane's job before
 it keeps its entries until its save frees them, and while that save runs the
 job waits for them rather than take fewer. A job that needs an entry beyond
-its 94 sets OVERFLOW. An overflowing or re-triggered job is not clean, and its later
-jobs carry STATE_LOSS as described under Flow contexts.
+its 94 sets OVERFLOW. An overflowing or re-triggered job is not clean, and
+its later jobs carry STATE_LOSS as described under Flow contexts.
 
 The reduced build also holds 32 approximate literals per ruleset instead of
 64, as its approximate matcher keeps 32 patterns in each of its two banks. A
