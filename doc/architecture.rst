@@ -1496,6 +1496,11 @@ up to date only where an entry is read:
        positions old, or whose cap is more than 71 positions old, are
        dropped before the merge. Both are judged from the position of the
        job's last advance, as if the entry had been expired at each advance.
+       A run whose cap lies before its first allowed start holds no start
+       and is dropped too. The record gives no gap minimum of the link out,
+       so the least one that the key allows is taken: the horizon less the
+       merge width and 64, or none when the merge width is limited to
+       1,023.
 
 ``ppk_track_interval`` merges a new end into the four runs. Because an
 insert trails the applied position, a run can already carry a failing byte
@@ -1515,10 +1520,15 @@ positions, and so within the history the stages search. A write in the
 same cycle keeps the entry.
 
 ``ppk_track_class`` keeps 128 positions of failures per class, restored
-from the context. At the end of each job it keeps the job's tag, its last
-applied position and the 76 most recent positions of every class for the
-save, in two sets used in turn, because the next job of the lane can finish
-while the save still streams.
+from the context. The next flow's class beats are collected beside the
+history and loaded at its job start, together with a beat of that job that
+arrives in the start cycle. A beat of the current job is shifted by the
+positions applied since its start and added to the history, so it keeps its
+place when it arrives with or after an advance. At the end of each job it
+keeps the job's tag, its last applied position and the 76 most recent
+positions of every class, with a beat arriving in that cycle, for the save,
+in two sets used in turn, because the next job of the lane can finish while
+the save still streams.
 
 Save and restore
 ~~~~~~~~~~~~~~~~
@@ -1528,15 +1538,31 @@ under the job's tag, so the next flow's entries load while the current one
 scans. A restored bitmap, which the context holds from the job's last
 position, is moved to its newest end, its lowest set bit. A beat that finds
 no free entry is dropped and sets OVERFLOW on that job. A new entry is
-allocated only while at least 34 entries are free (25 for a restore and
-nine for the events in flight), otherwise OVERFLOW is set. At a job start,
-entries of tags other than the new job and the one before it are dropped.
+allocated only while the current job and the job before it hold fewer than
+94 entries (15 in the reduced build), otherwise OVERFLOW is set.
+``ppk_track_alloc`` counts their entries a cycle late, with a restore for
+the current job in that cycle, and stage D adds the allocations of the last
+cycle and of the slots ahead of each one. Entries restored for a job that
+has not started carry a flag and are not counted, so the next flow's
+entries never reduce the job's 94, and the other 34 (17) entries stay free
+for them. A flag, and not the tag, marks them because the next job can
+take the tag of the job before. While a save runs, a group is issued only
+when the events of the groups in flight that could allocate, and four more,
+fit in the 94 (15), so the entries that the job before still holds for its
+save are waited for and never refused. At a job start, entries of tags
+other than the new job and the one before it are dropped.
 
 The save takes the set of kept history of its own tag at the request,
-streams the four class failure beats and up to 25 entries and then frees
-the job's entries. It picks the lowest counted entry still to send into a
-register a beat ahead, and there caps the open runs and places the bitmap
-at the job's last position from the kept set, so a saved entry beat has the
+streams the four class failure beats and up to 25 entries (16 in the
+reduced build) and then frees the job's entries. The reduced build keeps 16,
+one less than its reserve, because the highest free entry is always picked
+for a restore and never given to an allocation. The entries offered in one
+cycle are also held back in the next, so a reduced-build job near its 15
+entries beside a restore of more than 11 can find no candidate and set
+OVERFLOW. The save picks the lowest
+counted entry still to send into a register a beat ahead, and there caps
+the open runs and places the bitmap at the job's last position from the
+kept set, so a saved entry beat has the
 layout that the interface specification gives for the context: the body in
 bits [175:0], the newest end in [189:176] and the link-out key in
 [235:190], with the rest zero.
@@ -1552,8 +1578,8 @@ positions before it, because a start in the next job lies at most 63
 positions before its end. The context holds only 64 positions of class
 history, so the next job would never free such an entry at its failing
 byte, and the entry would hold a table entry and a place in each later save
-until its horizon. Only more than 25 counted entries set OVERFLOW. The last
-class failure beat waits for the count, which makes the save one cycle
+until its horizon. Only more than 25 (16) counted entries set OVERFLOW. The
+last class failure beat waits for the count, which makes the save one cycle
 longer.
 
 Matches

@@ -1107,3 +1107,99 @@ simulator on the full build, seed 1.
      - the assertions, active in every top-level test and the tracker
        unit test
 
+Tracker restore beats, emptied intervals and restore reserve
+------------------------------------------------------------
+
+The change to the tracker's class failure restore, interval liveness and
+restore reserve was reviewed from its plan by a reviewer who had the plan,
+the interface specification and the component record, but not the tracker
+RTL (DR-93 to DR-96), and DR-97 was found by a probe afterwards. The tests
+named are the tracker unit test in the simulator (``track_team``, reduced
+build) and its two known-issue runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-93
+     - Rule 'ab', then 'cd' in intervals form with gap 20 to 200 and a
+       class that '.' fails, over ``ab.`` eight times, ``ab``, 40 'x' and
+       ``cd``. The least gap minimum that the horizon (202) and the merge
+       width (180) allow is below zero, so no emptied run is dropped and the
+       fifth disjoint run sets OVERFLOW.
+     - serious
+     - Not mended. The exact test needs the gap minimum of the link out,
+       which the component record does not carry. Freeing room for it means
+       taking the link-in form and class out of the record and reading them
+       from the link-in entry in stage B, which moves the history select
+       behind the entry read and leaves the ends forwarded from stage D
+       without a class when their entry is not yet written, and it changes
+       the image format. The bound that is built drops a run only where the
+       horizon less the merge width and 64 exceeds the distance from its
+       first end to its cap.
+     - ``track_team``: gap 100 to 200, counter and intervals form (passes,
+       and fails on the tracker before the change with RETRIGGER and with
+       OVERFLOW). ``track_small_gap_team``: gap 20 to 200 (fails, on the
+       known-issue list)
+   * - DR-94
+     - Job P ends with all its usable entries and its save is held. The
+       next job C, of another flow, sets OVERFLOW at its first end, because
+       P's entries count against C until P's save frees them.
+     - serious
+     - While a save runs, a group is issued only when the events of the
+       groups in flight that could allocate, and four more, fit in C's 94
+       (15), so C waits for P's save instead. The table cannot hold P's
+       saved entries, C's 94 and the next flow's restore at once, so C
+       cannot go on meanwhile. C does not wait for a save that has not
+       been requested yet, because the tracker's unit bench runs jobs
+       without saves and would hang, so a refusal is still possible when
+       the lane's save unit is busy with the job before P while C fills
+       its entries.
+     - ``track_team``: P with 15 entries and its save held for 200 cycles,
+       then C with one end (passes). Without the wait it sets OVERFLOW. The
+       tracker before this change let C take a 16th entry, so it passed
+       this case and would fail it at two ends
+   * - DR-95
+     - The reduced build now keeps 16 entries in a save instead of 25, so a
+       flow with 17 to 25 live entries at a job end sets OVERFLOW where it
+       saved before.
+     - minor
+     - Kept. A restore of more than 16 entries cannot fit beside a job that
+       holds its 15, with the restore's own candidate entry withheld from
+       allocations. Flow contexts and the tracker's Save and restore give
+       the figure.
+     - ``track_team``: contexts of 16 and 17 live entries, built from two
+       saves and restored into a third job, save 16 and 16 with the drop
+       flag (passes, and the 17 case saved 17 before the change)
+   * - DR-96
+     - A beat that arrives 64 or more positions after the job start falls
+       outside the window its shift can place, and a count that wraps at
+       256 would place it at young ages.
+     - minor
+     - The count of positions since the start saturates at 128, the
+       history's length, and a shift of 128 places nothing. A beat shifted
+       by 64 to 127 keeps its positions that are still within the 128 of
+       the history.
+     - ``track_team``: beats after 60, 64, 124 and 128 positions, with the
+       saved history compared bit by bit (passes). The class beats of the
+       bench advance four positions at a time, so 63 is not reached
+   * - DR-97
+     - Found by a probe after the review. In the reduced build, job A fills
+       its 15 entries while the next flow restores 16. The free entries
+       offered in one cycle, up to five, are held back in the next, and the
+       highest free entry is kept for the restore, so with two entries free
+       the allocation finds no candidate and A sets OVERFLOW.
+     - minor
+     - Not mended. A job's last allocation needs six more free entries than
+       it takes, so the reduced build would have to keep 11 entries in a
+       save, below the 13 that the tracker unit test saves, or the picks
+       would have to reuse an offered entry that was not taken, which puts
+       the allocation's outcome ahead of the pick search. The full build
+       keeps 9 spare entries beside a restore of 25 and is not affected.
+     - ``track_restore_band_team``: 15 entries beside a restore of 16
+       (fails, on the known-issue list)

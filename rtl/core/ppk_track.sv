@@ -86,6 +86,8 @@ module ppk_track
   logic               [        POS_W-1:0]                                track_pos;
   logic                                                                  sched_idle;
   logic                                                                  match_room;
+  logic                                                                  entry_room;
+  logic                                                                  issue_room;
   logic                                                                  group_b;
   logic                                                                  group_c;
   logic                                                                  group_d;
@@ -129,7 +131,10 @@ module ppk_track
   logic             [       EVENTS-1:0][TRACK_ENTRIES-1:0] cand_row;
   logic                                                    load_cand_valid;
   logic             [TRACK_ENTRIES-1:0]                    load_cand_row;
-  logic             [  ENTRY_CNT_W-1:0]                    free_count;
+  logic             [TRACK_ENTRIES-1:0]                    next_entry_q;
+  logic             [TRACK_ENTRIES-1:0]                    entry_held;
+  logic                                                    load_held;
+  logic             [  ENTRY_CNT_W-1:0]                    held_count;
   logic                                                    load_valid;
   ppk_track_entry_t                                        load_entry;
   logic                                                    load_drop;
@@ -177,7 +182,7 @@ module ppk_track
       .cur_next                (cur_next_q),
       .done_valid              (done_valid_q),
       .done_take               (done_take),
-      .match_room              (match_room),
+      .match_room              (issue_room),
       .issue                   (issue),
       .head_event              (head_event),
       .group_mask              (group_mask),
@@ -198,6 +203,10 @@ module ppk_track
   assign match_room = (GROUP_CNT_W + 1)'(match_count_q) + (GROUP_CNT_W + 1)'(last_b != '0) +
       (GROUP_CNT_W + 1)'(last_c != '0) + (GROUP_CNT_W + 1)'(last_d != '0) +
       (GROUP_CNT_W + 1)'(1) <= (GROUP_CNT_W + 1)'(MATCH_GROUPS);
+
+  // Hold the groups while a save runs and the groups could need entries that the saved job
+  // still holds, so that the job before never takes the current job's usable entries
+  assign issue_room = match_room && (entry_room || !save_busy);
 
   // ==========================================================================
   // Group stages: look up, read, test, update
@@ -222,7 +231,7 @@ module ppk_track
       .entry_valid     (entry_valid),
       .cand_valid      (cand_valid),
       .cand_row        (cand_row),
-      .free_count      (free_count),
+      .held_count      (held_count),
       .load_valid      (load_valid),
       .load_cand_row   (load_cand_row),
       .group_b         (group_b),
@@ -235,6 +244,7 @@ module ppk_track
       .want_match      (want_match),
       .end_age         (end_age),
       .alloc_denied    (alloc_denied),
+      .entry_room      (entry_room),
       .insert          (insert),
       .entry_insert_hit(entry_insert_hit),
       .write_alloc     (write_alloc),
@@ -331,16 +341,40 @@ module ppk_track
     end
   end
 
+  // Mark the entries restored for a job that has not started. Every other entry belongs to the
+  // current job or the job before it, because the job start sweeps all other tags. A flag and
+  // not the tag tells them apart, since the next job can take the tag of the job before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_entry_q <= '0;
+    end else begin
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        if (entry_load[index]) begin
+          next_entry_q[index] <= job_take ? (load_tag != lane_track_job.tag) :
+              (!job_active_q || (load_tag != cur_tag_q));
+        end else if (job_take) begin
+          next_entry_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign entry_held = entry_valid & ~next_entry_q;
+  assign load_held = load_valid && (job_take ? (load_tag == lane_track_job.tag) :
+      (job_active_q && (load_tag == cur_tag_q)));
+
   // Pick free entries for the next cycle
   ppk_track_alloc u_alloc (
       .clk            (clk),
       .rst_n          (rst_n),
       .entry_valid    (entry_valid),
+      .entry_held     (entry_held),
+      .load_held      (load_held),
       .cand_valid     (cand_valid),
       .cand_row       (cand_row),
       .load_cand_valid(load_cand_valid),
       .load_cand_row  (load_cand_row),
-      .free_entries   (free_count)
+      .held_entries   (held_count)
   );
 
   // ==========================================================================

@@ -97,6 +97,11 @@ module tb_ppk_track;
   int                                     saved_count;
   bit                                     saved_dropped;
 
+  // Context beat offered in the cycle that the next job is taken
+  bit                                     start_beat_valid;
+  ppk_ctx_beat_t                          start_beat;
+  bit                                     start_beat_met;
+
   ppk_track_done_t                        done_seen;
   int                                     passed;
   int                                     failed;
@@ -496,11 +501,26 @@ module tb_ppk_track;
     lane_track_job.slot = '0;
     lane_track_job.start_pos = POS_W'(flow_base[flow] + first);
     lane_track_job.start = ppk_track_start_e'(start);
+    if (start_beat_valid) begin
+      while (!track_lane_job_ready) @(negedge clk);
+      lane_track_ctx = start_beat;
+      lane_track_ctx_valid = 1'b1;
+      #1;
+      start_beat_met = dut.u_class.restore_valid;
+    end
     lane_track_job_valid = 1'b1;
+    if (start_beat_valid) begin
+      #1;
+      start_beat_met = start_beat_met && dut.u_class.start_valid;
+    end
     @(posedge clk);
     while (!track_lane_job_ready) @(posedge clk);
     @(negedge clk);
     lane_track_job_valid = 1'b0;
+    if (start_beat_valid) begin
+      lane_track_ctx_valid = 1'b0;
+      start_beat_valid = 1'b0;
+    end
     fork
       send_classes(tag, flow, first, last, $urandom_range(3) == 0);
       send_events(tag, flow, last);
@@ -580,6 +600,72 @@ module tb_ppk_track;
       @(negedge clk);
       lane_track_ctx_valid = 1'b0;
     end
+  endtask
+
+  // Restore every saved beat but one, under another tag
+  task automatic restore_except(input int tag, input int skip);
+    for (int i = 0; i < saved_total; i++) begin
+      if (i == skip) continue;
+      lane_track_ctx = saved_beat[i];
+      lane_track_ctx.tag = TAG_W'(tag);
+      lane_track_ctx_valid = 1'b1;
+      @(posedge clk);
+      while (!track_lane_ctx_ready) @(posedge clk);
+      @(negedge clk);
+      lane_track_ctx_valid = 1'b0;
+    end
+  endtask
+
+  // Offer one saved beat in the cycle of the job's nth advance
+  task automatic restore_at_advance(input int tag, input int index, input int nth, output bit met);
+    int seen;
+    seen = 0;
+    while (seen < nth) begin
+      @(negedge clk);
+      if (dut.u_class.advance_valid) seen++;
+    end
+    lane_track_ctx = saved_beat[index];
+    lane_track_ctx.tag = TAG_W'(tag);
+    lane_track_ctx_valid = 1'b1;
+    #1;
+    met = dut.u_class.restore_valid && dut.u_class.restore_current;
+    @(negedge clk);
+    lane_track_ctx_valid = 1'b0;
+  endtask
+
+  // Offer one saved beat once the job has applied a number of positions after its start
+  task automatic restore_after_positions(input int tag, input int index, input int start_pos,
+                                         input int positions, output int shift, output bit met);
+    do @(negedge clk); while (int'(dut.track_pos) - start_pos + 1 < positions);
+    lane_track_ctx = saved_beat[index];
+    lane_track_ctx.tag = TAG_W'(tag);
+    lane_track_ctx_valid = 1'b1;
+    #1;
+    shift = int'(dut.track_pos) - start_pos + 1;
+    met = dut.u_class.restore_valid && dut.u_class.restore_current;
+    @(negedge clk);
+    lane_track_ctx_valid = 1'b0;
+  endtask
+
+  // Compare the saved class failure beats with the flow's bytes before the job end
+  task automatic check_saved_fail(input string name, input int flow, input int last);
+    bit            ok;
+    bit            want;
+    int            index;
+    ppk_ctx_beat_t beat;
+    logic [WORD_W-1:0] word;
+    ok = (saved_total >= 4);
+    for (int class_id = 0; class_id < 16 && ok; class_id++) begin
+      beat = saved_beat[class_id/4];
+      word = beat.data;
+      if (beat.index != CTX_BEAT_W'(CTX_FAIL_BEAT + class_id / 4)) ok = 0;
+      for (int bit_index = 0; bit_index < 64; bit_index++) begin
+        index = last + 1 - 64 + bit_index;
+        want = (index >= 0) && !has_class(flow, index, class_id);
+        if (word[64*(class_id%4)+bit_index] != want) ok = 0;
+      end
+    end
+    check(name, ok);
   endtask
 
   // Save with the output held for a number of cycles after the request is taken
@@ -1312,6 +1398,346 @@ module tb_ppk_track;
     save_job(30);
   endtask
 
+  // Class failure beats restored in the cycle of the job start and in cycles of an advance,
+  // then a fresh job on the same tag, which must start from no failures
+  task automatic test_restore_collisions();
+    string text_a;
+    string text_b;
+    int    split;
+    int    saved_stall;
+    bit    met;
+    saved_stall = stall_pct;
+    stall_pct = 0;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_NOT_Y);
+    rule_add(2);
+    comp_set(0, "ef", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "gh", 0, 0, 40, int'(FORM_INTERVAL), 1, CLASS_NOT_Y);
+    rule_add(2);
+    comp_set(0, "ij", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "kl", 0, 0, 40, int'(FORM_BITMAP), 1, CLASS_NOT_W);
+    text_a = "ab.y.ef.y.ij.w.";
+    text_b = "............cd..gh..kl..";
+    split  = text_a.len();
+    set_flow(0, 7000, {text_a, text_b});
+    set_flow(1, 7200, "ab..cd..ef");
+
+    // Beat of classes 8 to 11 in the start cycle
+    run_job("before a restore at the job start", 41, TRACK_CLEAR, 0, 0, split - 1, 1, 0, 0);
+    save_job(41);
+    restore_except(43, 2);
+    start_beat = saved_beat[2];
+    start_beat.tag = TAG_W'(43);
+    start_beat_valid = 1'b1;
+    run_job("class failures restored at the job start", 43, TRACK_KEEP, 0, split,
+            flow_len[0] - 1, 1, 0, 0);
+    check("restore beat taken in the job's start cycle", start_beat_met);
+    save_job(43);
+    check_saved_fail("history saved after a restore at the job start", 0, flow_len[0] - 1);
+
+    // Fresh job on the same tag, with nothing restored
+    run_job("fresh job on the tag of that restore", 43, TRACK_CLEAR, 1, 0, flow_len[1] - 1, 1, 0,
+            0);
+    save_job(43);
+    check_saved_fail("history of the fresh job", 1, flow_len[1] - 1);
+
+    // Beat of classes 8 to 11 in the cycle of the first or second advance
+    for (int nth = 1; nth <= 2; nth++) begin
+      run_job($sformatf("before a restore at advance %0d", nth), 45, TRACK_CLEAR, 0, 0, split - 1,
+              1, 0, 0);
+      save_job(45);
+      restore_except(47, 2);
+      fork
+        run_job($sformatf("class failures restored at advance %0d", nth), 47, TRACK_KEEP, 0,
+                split, flow_len[0] - 1, 1, 0, 0);
+        restore_at_advance(47, 2, nth, met);
+      join
+      check($sformatf("restore beat taken in the cycle of advance %0d", nth), met);
+      save_job(47);
+      check_saved_fail($sformatf("history saved after a restore at advance %0d", nth), 0,
+                       flow_len[0] - 1);
+    end
+
+    // Beat of classes 8 to 11 once 60 to 128 positions have been applied, up to the whole
+    // history, four at a time as the class beats come
+    text_b = "";
+    for (int i = 0; i < 140; i++) text_b = {text_b, (i % 9 == 4) ? "y" : "q"};
+    set_flow(0, 7400, {text_a, text_b});
+    for (int positions = 60; positions <= 128; positions += (positions == 64) ? 60 : 4) begin
+      int shift;
+      run_job($sformatf("before a restore after %0d positions", positions), 45, TRACK_CLEAR, 0, 0,
+              split - 1, 1, 0, 0);
+      save_job(45);
+      restore_except(47, 2);
+      fork
+        run_job($sformatf("class failures restored after %0d positions", positions), 47,
+                TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
+        restore_after_positions(47, 2, flow_base[0] + split, positions, shift, met);
+      join
+      check($sformatf("restore beat taken after %0d positions, at %0d", positions, shift),
+            met && (shift >= positions));
+      save_job(47);
+      check_saved_fail($sformatf("history saved after a restore after %0d positions", positions),
+                       0, flow_len[0] - 1);
+    end
+    stall_pct = saved_stall;
+  endtask
+
+  // A context of as many live entries as a save keeps, and one more, built from the saves of
+  // two jobs and restored into a third
+  task automatic test_save_limit();
+    string         upper;
+    string         lower;
+    string         text;
+    ppk_ctx_beat_t first_save[32];
+    int            first_total;
+    int            first_rules;
+    int            limit;
+    int            combined;
+    ppk_ctx_beat_t beat;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    lower = "abcdefghijklmnopqrstuvwxyz";
+    limit = ppk_track_pkg::SAVE_ENTRIES;
+    first_rules = limit / 2;
+    rules_clear();
+    for (int rule = 0; rule <= limit; rule++) begin
+      rule_add(2);
+      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, {"z", lower.substr(rule, rule)}, 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    text = "";
+    for (int rule = 0; rule <= limit; rule++) text = {text, upper.substr(rule, rule), "."};
+    text = {text, "........za"};
+    set_flow(0, 10200, text);
+    for (int kept = limit; kept <= limit + 1; kept++) begin
+      run_job($sformatf("first %0d entries of a combined context", first_rules), 55, TRACK_CLEAR,
+              0, 0, 2 * first_rules - 1, 1, 0, 0);
+      save_job(55);
+      first_total = saved_total;
+      for (int i = 0; i < saved_total; i++) first_save[i] = saved_beat[i];
+      run_job($sformatf("last %0d entries of a combined context", kept - first_rules), 57,
+              TRACK_CLEAR, 0, 2 * first_rules, 2 * kept - 1, 1, 0, 0);
+      save_job(57);
+
+      // Keep the second save's history and put every entry behind it
+      combined = 4 + (kept - first_rules);
+      for (int i = 4; i < first_total; i++) begin
+        beat = first_save[i];
+        beat.index = CTX_BEAT_W'(CTX_ENTRY_BEAT + combined - 4);
+        saved_beat[combined] = beat;
+        combined++;
+      end
+      for (int i = 0; i < combined; i++) begin
+        beat = saved_beat[i];
+        beat.last = (i == combined - 1);
+        saved_beat[i] = beat;
+      end
+      saved_total = combined;
+      restore_job(59);
+      run_job($sformatf("job with %0d restored entries", kept), 59, TRACK_KEEP, 0,
+              2 * (limit + 1), flow_len[0] - 1, 1, 0, 0);
+      save_job(59);
+      check($sformatf("save of %0d live entries: %0d kept, dropped %0d", kept, saved_count,
+                      saved_dropped),
+            (saved_count == limit) && (saved_dropped == (kept > limit)));
+    end
+  endtask
+
+  // A job that fills its usable entries while the next flow restores as many entries as a save
+  // keeps, which leaves fewer free entries than the picks of one cycle can hold back
+  task automatic test_restore_band();
+    string         upper;
+    string         lower;
+    string         text_a;
+    string         text_b;
+    ppk_ctx_beat_t first_save[32];
+    int            first_total;
+    int            half;
+    int            combined;
+    int            flow_a_rules;
+    int            saved_stall;
+    ppk_ctx_beat_t beat;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    lower = "abcdefghijklmnopqrstuvwxyz";
+    half = ppk_track_pkg::SAVE_ENTRIES / 2;
+    flow_a_rules = TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE;
+    saved_stall = stall_pct;
+    stall_pct = 0;
+    rules_clear();
+    for (int rule = 0; rule < 2 * half; rule++) begin
+      rule_add(2);
+      comp_set(0, lower.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "QQ", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    for (int rule = 0; rule < flow_a_rules; rule++) begin
+      rule_add(2);
+      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "ZZ", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    text_b = "";
+    for (int rule = 0; rule < 2 * half; rule++) text_b = {text_b, lower.substr(rule, rule), "."};
+    text_a = "";
+    for (int i = 0; i < 40; i++) text_a = {text_a, "."};
+    for (int rule = 0; rule < flow_a_rules; rule++) text_a = {text_a, upper.substr(rule, rule), "."};
+    for (int i = 0; i < 20; i++) text_a = {text_a, "."};
+    set_flow(0, 11200, text_a);
+    set_flow(1, 11600, text_b);
+
+    // Build the next flow's context from the saves of two of its jobs
+    run_job("first half of the next flow's context", 65, TRACK_CLEAR, 1, 0, 2 * half - 1, 1, 0, 0);
+    save_job(65);
+    first_total = saved_total;
+    for (int i = 0; i < saved_total; i++) first_save[i] = saved_beat[i];
+    run_job("second half of the next flow's context", 66, TRACK_CLEAR, 1, 2 * half, 4 * half - 1, 1,
+            0, 0);
+    save_job(66);
+    combined = saved_total;
+    for (int i = 4; i < first_total; i++) begin
+      beat = first_save[i];
+      beat.index = CTX_BEAT_W'(CTX_ENTRY_BEAT + combined - 4);
+      saved_beat[combined] = beat;
+      combined++;
+    end
+    for (int i = 0; i < combined; i++) begin
+      beat = saved_beat[i];
+      beat.last = (i == combined - 1);
+      saved_beat[i] = beat;
+    end
+    saved_total = combined;
+    check($sformatf("next flow's context of %0d entries", combined - 4),
+          combined - 4 == 2 * half);
+    fork
+      run_job($sformatf("%0d entries while %0d are restored", flow_a_rules, combined - 4), 67,
+              TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+      begin
+        repeat (4) @(negedge clk);
+        restore_job(68);
+      end
+    join
+    save_job(67);
+    save_job(68);
+    stall_pct = saved_stall;
+  endtask
+
+  // A job whose first end comes while the job before it, on another flow, still holds all of
+  // its usable entries for a held save
+  task automatic test_prev_save_pending();
+    string upper;
+    string text;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    rules_clear();
+    for (int rule = 0; rule < TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE; rule++) begin
+      rule_add(2);
+      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "zz", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    rule_add(2);
+    comp_set(0, "q", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "w", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    text = "";
+    for (int rule = 0; rule < TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE; rule++) begin
+      text = {text, upper.substr(rule, rule), "."};
+    end
+    set_flow(0, 10600, text);
+    set_flow(1, 10900, "q.........w");
+    run_job("job before, holding its usable entries", 61, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1,
+            0, 0);
+    fork
+      save_job_held(61, 200);
+      begin
+        repeat (4) @(negedge clk);
+        run_job("first end while the job before is saved", 63, TRACK_CLEAR, 1, 0,
+                flow_len[1] - 1, 1, 0, 0);
+      end
+    join
+  endtask
+
+  // The next flow's entries are restored while the current job fills its usable entries,
+  // which must not be taken from it
+  task automatic test_restore_beside_job();
+    string upper;
+    string lower;
+    string text_a;
+    string text_b1;
+    string text_b2;
+    int    flow_b_rules;
+    int    flow_a_rules;
+    int    saved_stall;
+    int    tag_b2;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    lower = "abcdefghijklmnopqrstuvwxyz";
+    flow_b_rules = 10;
+    flow_a_rules = TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE;
+    saved_stall = stall_pct;
+    stall_pct = 0;
+    rules_clear();
+    for (int rule = 0; rule < flow_b_rules + flow_a_rules; rule++) begin
+      rule_add(2);
+      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, {(rule < flow_b_rules) ? "z" : "y", lower.substr(rule, rule)}, 0, 0, 3000,
+               int'(FORM_INTERVAL), 0, 0);
+    end
+    text_b1 = "";
+    text_b2 = "";
+    for (int rule = 0; rule < flow_b_rules; rule++) begin
+      text_b1 = {text_b1, upper.substr(rule, rule), "."};
+      text_b2 = {text_b2, "z", lower.substr(rule, rule), "."};
+    end
+    text_a = "";
+    for (int i = 0; i < 40; i++) text_a = {text_a, "."};
+    for (int rule = flow_b_rules; rule < flow_b_rules + flow_a_rules; rule++) begin
+      text_a = {text_a, upper.substr(rule, rule), "."};
+    end
+    for (int i = 0; i < 20; i++) text_a = {text_a, "."};
+    set_flow(0, 8000, text_a);
+    set_flow(1, 9000, {text_b1, text_b2});
+
+    // Flow B's next job on a tag of its own, and on the tag of its job before
+    for (int round = 0; round < 2; round++) begin
+      tag_b2 = (round == 0) ? 51 : 49;
+      run_job("flow B before the other flow's job", 49, TRACK_CLEAR, 1, 0, text_b1.len() - 1, 1, 0,
+              0);
+      save_job(49);
+      check($sformatf("save of flow B: %0d entries", saved_count),
+            saved_count == flow_b_rules && !saved_dropped);
+      fork
+        run_job($sformatf("%0d entries while flow B's are restored under tag %0d", flow_a_rules,
+                          tag_b2 % JOB_TAGS), 50, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+        begin
+          repeat (4) @(negedge clk);
+          restore_job(tag_b2);
+        end
+      join
+      save_job(50);
+      run_job("flow B after the other flow's job", tag_b2, TRACK_KEEP, 1, text_b1.len(),
+              flow_len[1] - 1, 1, 0, 0);
+      save_job(tag_b2);
+    end
+    stall_pct = saved_stall;
+  endtask
+
+  // Ends whose allowed starts a failing byte right after them clips to nothing, before one end
+  // that matches, in the counter and interval forms
+  task automatic test_clipped_runs(input int gap_min, input string name);
+    string text;
+    for (int form = 0; form < 3; form += 2) begin
+      rules_clear();
+      rule_add(2);
+      comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+      comp_set(1, "cd", 0, gap_min, 200, form, 1, CLASS_LOWER);
+      text = "";
+      for (int i = 0; i < 8; i++) text = {text, "ab."};
+      text = {text, "ab"};
+      for (int i = 0; i < gap_min + 20; i++) text = {text, "x"};
+      text = {text, "cd"};
+      set_flow(0, 9400 + 512 * form + gap_min, text);
+      run_job($sformatf("%s, gap %0d to 200, form %0d", name, gap_min, form), 53, TRACK_CLEAR, 0,
+              0, flow_len[0] - 1, 1, 0, 0);
+    end
+  endtask
+
   task automatic test_random(input int rounds);
     string text;
     int    comps;
@@ -1363,6 +1789,8 @@ module tb_ppk_track;
     match_ready_pct = 70;
     stall_pct = 20;
     mark_lag = 0;
+    start_beat_valid = 0;
+    start_beat_met = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("Tracker unit test, seed %0d", seed);
     void'($urandom(seed));
@@ -1383,6 +1811,19 @@ module tb_ppk_track;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    // Run a known issue alone
+    if ($test$plusargs("restore_band")) begin
+      test_restore_band();
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+    if ($test$plusargs("small_gap_min")) begin
+      test_clipped_runs(20, "ends clipped to nothing with a small gap minimum");
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+
     test_paper();
     test_classes();
     test_bitmap_limit();
@@ -1405,6 +1846,11 @@ module tb_ppk_track;
     test_save_held();
     test_capped_free();
     test_capped_save();
+    test_restore_collisions();
+    test_restore_beside_job();
+    test_clipped_runs(100, "ends clipped to nothing");
+    test_save_limit();
+    test_prev_save_pending();
     test_fail_leaves_history();
     test_random(20);
     repeat (20) @(negedge clk);
