@@ -510,21 +510,33 @@ and the beats dropped. Its limit is ``RUN_AHEAD`` / 32 clamped to 8 to 64
 beats.
 
 The last beat of a job is read on its own, and that read is paced so that
-it arrives when the lane has little left to scan. The DMA counts the beats
-the lane consumed in the last 352 cycles (22 buckets of 16 cycles), which is
-the number of half beats it consumes in an average 176 cycles, about one
-read latency at 180 cycles of memory latency. The read is issued only when
-the reservation plus that beat, in half beats, is at most three more than
-that count, or than 28 when the lane consumed fewer. The lane then holds
-about one and a half beats when the last one arrives, whatever its scan
-rate. Half a beat of slack gave a lower latency but cost the scan rate about
-one percent, because the lane waited for its last beat and the reads of its
-next job wait behind it. Every other
-read is limited by the reservation alone. The reads of the lane's next job
-wait behind the held read, but while it is held the lane has about one
-read latency of payload ahead of it. At a lower memory latency the window
-overestimates what the lane consumes while the read is in flight, so the
-last read leaves earlier and more beats wait when it arrives.
+it arrives when the lane has little left to scan. Every other read is
+limited by the reservation alone. The last read is issued only when both of
+these hold:
+
+* The reservation plus that beat, in half beats, is at most three more than
+  the beats the lane consumed in the last 352 cycles (22 buckets of 16
+  cycles), or than 28 when the lane consumed fewer. That count is the half
+  beats the lane consumes in an average 176 cycles, about one read latency
+  at 180 cycles of memory latency.
+* The lane's bytes ahead are at most 48. This count adds the bytes of every
+  read issued for the lane and drops by four each cycle down to zero, so it
+  is what a lane scanning four bytes a cycle would still hold when a read
+  issued now returns, if every read takes the same latency.
+
+The first rule leaves the lane about one and a half beats when the last one
+arrives at the lane's measured rate, so it also paces a lane that the
+verifier slows. It cannot see beats in flight, which the lane cannot scan
+yet. On a lane that was idle, every read of a job of up to about 15 beats
+would pass it, all the beats would return together, and the lane would scan
+the whole job after the last one. The second rule holds the read until the
+beats before it can be scanned at the lane's full rate, whatever the memory
+latency. It assumes no gap between two jobs on a lane, so a job queued
+behind another completes somewhat later after its last beat than a job on
+an idle lane. Half a beat of slack gave a lower latency but cost the scan
+rate about one percent, because the lane waited for its last beat and the
+reads of its next job wait behind it. While the read is held the lane has
+about one read latency of payload ahead of it.
 
 When the walker loads a segment, it records how many blocks past the first
 one the segment ends in and the offset of its last byte there. Each step

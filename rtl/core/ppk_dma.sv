@@ -54,6 +54,8 @@ module ppk_dma
   localparam int unsigned PACE_SLACK_HALVES = 3;
   localparam int unsigned PACE_FLOOR_HALVES = 28;
   localparam int unsigned PACE_HALF_W = PACE_SUM_W + 1;
+  localparam int unsigned PACE_AHEAD_W = $clog2((INPUT_BUFFER_BEATS + 8) * 32 + 1);
+  localparam int unsigned PACE_AHEAD_SLACK = PACE_SLACK_HALVES * 16;
 
   // Job as queued per lane
   typedef struct packed {
@@ -250,6 +252,11 @@ module ppk_dma
     logic          [         PACE_HALF_W-1:0]                    pace_rate;
     logic          [         PACE_HALF_W-1:0]                    pace_need;
     logic                                                        pace_ok;
+    logic          [        PACE_AHEAD_W-1:0]                    pace_ahead_q;
+    logic          [        PACE_AHEAD_W-1:0]                    pace_ahead_left;
+    logic          [        PACE_AHEAD_W-1:0]                    pace_read_bytes;
+    logic          [          PACE_AHEAD_W:0]                    pace_ahead_sum;
+    logic          [        PACE_AHEAD_W-1:0]                    pace_ahead_taken;
 
     // Queue jobs and their delivery order
     assign lane_accept_ready[lane] = job_in_ready && open_in_ready;
@@ -544,16 +551,41 @@ module ppk_dma
       end
     end
 
+    // Count the bytes requested that a lane scanning four bytes a cycle would still hold when
+    // a read issued now returns. Every read is taken to return one latency after its issue,
+    // so the count drops by four bytes a cycle and a read adds its bytes. It saturates, since
+    // reads whose beats are dropped free their reservation without being scanned.
+    assign pace_read_bytes = PACE_AHEAD_W'({cand_q.read.beats_m1, BYTE_W'(0)}) +
+                             PACE_AHEAD_W'(cand_q.read.last_byte) + 1'b1 -
+                             PACE_AHEAD_W'(cand_q.read.first);
+    assign pace_ahead_left = (pace_ahead_q > PACE_AHEAD_W'(LANE_BYTES)) ?
+                             pace_ahead_q - PACE_AHEAD_W'(LANE_BYTES) : '0;
+    assign pace_ahead_sum = (PACE_AHEAD_W + 1)'(pace_ahead_left) + (PACE_AHEAD_W + 1)'(pace_read_bytes);
+    assign pace_ahead_taken = pace_ahead_sum[PACE_AHEAD_W] ? '1 : pace_ahead_sum[PACE_AHEAD_W-1:0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pace_ahead_q <= '0;
+      end else if (lane_take[lane]) begin
+        pace_ahead_q <= pace_ahead_taken;
+      end else begin
+        pace_ahead_q <= pace_ahead_left;
+      end
+    end
+
     // Hold a job's last read until what is ahead of it drains in about one read latency. The
     // beats consumed in the last 352 cycles are the half beats consumed in an average 176, so
     // the reserve is compared in half beats, with one and a half beats of slack. A lane that
     // has not been consuming is assumed to scan at least PACE_FLOOR_HALVES half beats in 176
-    // cycles.
+    // cycles once its payload is there. Beats still in flight are not there, so the read is
+    // also held until the bytes ahead, at the lane's full rate, leave one and a half beats
+    // when it returns.
     assign pace_rate = (pace_sum_q < PACE_SUM_W'(PACE_FLOOR_HALVES)) ?
                        PACE_HALF_W'(PACE_FLOOR_HALVES) : PACE_HALF_W'(pace_sum_q);
     assign pace_need = (PACE_HALF_W'(reserve_q) + PACE_HALF_W'(cand_q.read.beats_m1) + 1'b1) << 1;
     assign pace_ok = !cand_q.read.job_last ||
-                     (pace_need <= pace_rate + PACE_HALF_W'(PACE_SLACK_HALVES));
+                     ((pace_need <= pace_rate + PACE_HALF_W'(PACE_SLACK_HALVES)) &&
+                      (pace_ahead_q <= PACE_AHEAD_W'(PACE_AHEAD_SLACK)));
 
     assign lane_eligible[lane] = cand_valid_q && !cand_killed[lane] && info_in_ready[lane] &&
                                  pace_ok &&
