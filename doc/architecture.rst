@@ -519,10 +519,14 @@ these hold:
   cycles), or than 28 when the lane consumed fewer. That count is the half
   beats the lane consumes in an average 176 cycles, about one read latency
   at 180 cycles of memory latency.
-* The lane's bytes ahead are at most 48. This count adds the bytes of every
-  read issued for the lane and drops by four each cycle down to zero, so it
-  is what a lane scanning four bytes a cycle would still hold when a read
-  issued now returns, if every read takes the same latency.
+* The lane's bytes ahead are at most 48 plus four for every beat of the
+  read data backlog. The bytes ahead are what a lane scanning four bytes a
+  cycle would still hold one read latency from now. They drop by four each
+  cycle down to zero, and a read issued for the lane adds its bytes on top
+  of at least four times the backlog, because its data cannot return before
+  the beats requested ahead of it. The backlog counts the beats the DMA has
+  requested, less one a cycle, as the read data channel returns one beat a
+  cycle.
 
 The first rule leaves the lane about one and a half beats when the last one
 arrives at the lane's measured rate, so it also paces a lane that the
@@ -531,12 +535,13 @@ yet. On a lane that was idle, every read of a job of up to about 15 beats
 would pass it, all the beats would return together, and the lane would scan
 the whole job after the last one. The second rule holds the read until the
 beats before it can be scanned at the lane's full rate, whatever the memory
-latency. It assumes no gap between two jobs on a lane, so a job queued
-behind another completes somewhat later after its last beat than a job on
-an idle lane. Half a beat of slack gave a lower latency but cost the scan
-rate about one percent, because the lane waited for its last beat and the
-reads of its next job wait behind it. While the read is held the lane has
-about one read latency of payload ahead of it.
+latency, and also when other lanes' reads delay them. It assumes no gap
+between two jobs on a lane and sees no other client's read data, so a job
+queued behind another completes somewhat later after its last beat than a
+job on an idle lane. Half a beat of slack gave a lower latency but cost the
+scan rate about one percent, because the lane waited for its last beat and
+the reads of its next job wait behind it. While the read is held the lane
+has about one read latency of payload ahead of it.
 
 When the walker loads a segment, it records how many blocks past the first
 one the segment ends in and the offset of its last byte there. Each step

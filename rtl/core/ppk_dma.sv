@@ -56,6 +56,7 @@ module ppk_dma
   localparam int unsigned PACE_HALF_W = PACE_SUM_W + 1;
   localparam int unsigned PACE_AHEAD_W = $clog2((INPUT_BUFFER_BEATS + 8) * 32 + 1);
   localparam int unsigned PACE_AHEAD_SLACK = PACE_SLACK_HALVES * 16;
+  localparam int unsigned PACE_BUS_W = $clog2(MAX_OUTSTANDING * 8 + 1);
 
   // Job as queued per lane
   typedef struct packed {
@@ -113,6 +114,12 @@ module ppk_dma
   logic          [      31-BYTE_W:0]                run_ahead_beats;
   logic          [ PACE_PHASE_W-1:0]                pace_phase_q;
   logic                                             pace_step;
+  logic          [   PACE_BUS_W-1:0]                pace_bus_q;
+  logic          [   PACE_BUS_W-1:0]                pace_bus_left;
+  logic          [     PACE_BUS_W:0]                pace_bus_sum;
+  logic          [   PACE_BUS_W+1:0]                pace_bus_bytes;
+  logic          [   PACE_AHEAD_W:0]                pace_ahead_limit;
+  logic                                             rd_req_fire;
 
   // Take jobs for the lane they name
   always_comb begin
@@ -151,6 +158,25 @@ module ppk_dma
   end
 
   assign pace_step = (pace_phase_q == '1);
+
+  // Count the beats requested that the read data channel, at one beat a cycle, would not
+  // have returned one latency after their request. A read requested now returns that many
+  // cycles late at least.
+  assign rd_req_fire = dma_axi_rd_req_valid && axi_dma_rd_req_ready;
+  assign pace_bus_left = (pace_bus_q != '0) ? pace_bus_q - 1'b1 : '0;
+  assign pace_bus_sum = (PACE_BUS_W + 1)'(pace_bus_left) + (PACE_BUS_W + 1)'(req_q.len) + 1'b1;
+  assign pace_bus_bytes = {pace_bus_q, 2'b00};
+  assign pace_ahead_limit = (PACE_AHEAD_W + 1)'(pace_bus_bytes) + (PACE_AHEAD_W + 1)'(PACE_AHEAD_SLACK);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_bus_q <= '0;
+    end else if (rd_req_fire) begin
+      pace_bus_q <= pace_bus_sum[PACE_BUS_W] ? '1 : pace_bus_sum[PACE_BUS_W-1:0];
+    end else begin
+      pace_bus_q <= pace_bus_left;
+    end
+  end
 
   // Route returned beats by client tag
   always_comb begin
@@ -256,6 +282,7 @@ module ppk_dma
     logic          [        PACE_AHEAD_W-1:0]                    pace_ahead_left;
     logic          [        PACE_AHEAD_W-1:0]                    pace_read_bytes;
     logic          [          PACE_AHEAD_W:0]                    pace_ahead_sum;
+    logic          [        PACE_AHEAD_W-1:0]                    pace_ahead_start;
     logic          [        PACE_AHEAD_W-1:0]                    pace_ahead_taken;
 
     // Queue jobs and their delivery order
@@ -551,16 +578,18 @@ module ppk_dma
       end
     end
 
-    // Count the bytes requested that a lane scanning four bytes a cycle would still hold when
-    // a read issued now returns. Every read is taken to return one latency after its issue,
-    // so the count drops by four bytes a cycle and a read adds its bytes. It saturates, since
-    // reads whose beats are dropped free their reservation without being scanned.
+    // Count the bytes requested that a lane scanning four bytes a cycle would still hold one
+    // latency from now. The count drops by four bytes a cycle. A read adds its bytes from the
+    // time its data can start to return, which is later by the data channel's backlog. The
+    // count saturates, since beats that are dropped free their reservation unscanned.
     assign pace_read_bytes = PACE_AHEAD_W'({cand_q.read.beats_m1, BYTE_W'(0)}) +
                              PACE_AHEAD_W'(cand_q.read.last_byte) + 1'b1 -
                              PACE_AHEAD_W'(cand_q.read.first);
     assign pace_ahead_left = (pace_ahead_q > PACE_AHEAD_W'(LANE_BYTES)) ?
                              pace_ahead_q - PACE_AHEAD_W'(LANE_BYTES) : '0;
-    assign pace_ahead_sum = (PACE_AHEAD_W + 1)'(pace_ahead_left) + (PACE_AHEAD_W + 1)'(pace_read_bytes);
+    assign pace_ahead_start = (pace_ahead_left > PACE_AHEAD_W'(pace_bus_bytes)) ?
+                              pace_ahead_left : PACE_AHEAD_W'(pace_bus_bytes);
+    assign pace_ahead_sum = (PACE_AHEAD_W + 1)'(pace_ahead_start) + (PACE_AHEAD_W + 1)'(pace_read_bytes);
     assign pace_ahead_taken = pace_ahead_sum[PACE_AHEAD_W] ? '1 : pace_ahead_sum[PACE_AHEAD_W-1:0];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -579,13 +608,13 @@ module ppk_dma
     // has not been consuming is assumed to scan at least PACE_FLOOR_HALVES half beats in 176
     // cycles once its payload is there. Beats still in flight are not there, so the read is
     // also held until the bytes ahead, at the lane's full rate, leave one and a half beats
-    // when it returns.
+    // when it returns behind the data channel's backlog.
     assign pace_rate = (pace_sum_q < PACE_SUM_W'(PACE_FLOOR_HALVES)) ?
                        PACE_HALF_W'(PACE_FLOOR_HALVES) : PACE_HALF_W'(pace_sum_q);
     assign pace_need = (PACE_HALF_W'(reserve_q) + PACE_HALF_W'(cand_q.read.beats_m1) + 1'b1) << 1;
     assign pace_ok = !cand_q.read.job_last ||
                      ((pace_need <= pace_rate + PACE_HALF_W'(PACE_SLACK_HALVES)) &&
-                      (pace_ahead_q <= PACE_AHEAD_W'(PACE_AHEAD_SLACK)));
+                      ((PACE_AHEAD_W + 1)'(pace_ahead_q) <= pace_ahead_limit));
 
     assign lane_eligible[lane] = cand_valid_q && !cand_killed[lane] && info_in_ready[lane] &&
                                  pace_ok &&
