@@ -326,7 +326,16 @@ read of every counter register at the same delay after the handshake.
        completion record's write address, at most 96 for the worst job of
        all eight sets. Each job prints the last result write and the lanes'
        end state cycles, each set prints its worst and mean, and the test
-       reports the worst with its seed and job.
+       reports the worst with its seed and job. Then, with write responses
+       after 4 cycles and payload of dots, which fires no prefilter bucket,
+       a warm-up job on each of 12 flows puts the slot's tables in every
+       lane. Jobs of 64, 128, 256, 320, 384, 448, 512, 1,024 and 1,500
+       bytes, each in one, two, three and four segments, run one at a time
+       on an idle lane with the flow's context cached. Last, 96 jobs of 64 to
+       1,500 bytes in one to four segments run on the 12 flows at once. Every
+       job must complete at most 96 cycles after its last payload beat, and
+       the test fails if the prefilter reports a candidate. These job sets
+       are drawn from the run's ``SEED``.
 
 Design review cases
 -------------------

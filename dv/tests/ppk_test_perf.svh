@@ -531,6 +531,153 @@
   // Last payload beat to completion record, one job at a time, for the job sets of seeds
   // 1 to 8
   localparam int LATENCY_SEEDS = 8;
+  localparam int LATENCY_TARGET = 96;
+  localparam int LATENCY_SIZES = 9;
+  localparam int LATENCY_FLOWS = 12;
+  localparam int LATENCY_FLOW_BASE = 2800;
+  localparam int LATENCY_MIXED_JOBS = 96;
+
+  function automatic int latency_size(input int index);
+    case (index)
+      0: return 64;
+      1: return 128;
+      2: return 256;
+      3: return 320;
+      4: return 384;
+      5: return 448;
+      6: return 512;
+      7: return 1024;
+      default: return 1500;
+    endcase
+  endfunction
+
+  function automatic int latency_segments(input int job);
+    int count;
+    count = 0;
+    for (int k = 0; k < SEGMENTS; k++)
+      if (job_seg_len[job*SEGMENTS+k] > 0) count++;
+    return count;
+  endfunction
+
+  // Cycles from a finished job's last payload beat to its record's write address, or -1
+  task automatic latency_of(input int job, output longint signed latency);
+    longint unsigned first_read;
+    longint unsigned last_beat;
+    longint unsigned done;
+    payload_reads(job, first_read, last_beat);
+    done = record_write(job);
+    latency = -1;
+    if (done == 0 || last_beat == 0 || done <= last_beat)
+      tb_error($sformatf("completion latency: no timing for job %0d (last beat %0d, record %0d)", job,
+                         last_beat, done));
+    else
+      latency = longint'(done - last_beat);
+  endtask
+
+  // Jobs of every size and of one to four segments, each alone on an idle lane with its
+  // context cached. The payload is dots, which fire no prefilter bucket, so the verifier
+  // has no backlog.
+  task automatic latency_idle(output longint signed worst);
+    longint signed latency;
+    longint signed size_worst;
+    string line;
+    int size_worst_segments;
+    int lane_used;
+    int job;
+    int flow;
+    int n;
+    worst = 0;
+    n = 0;
+    for (int size = 0; size < LATENCY_SIZES; size++) begin
+      size_worst = 0;
+      size_worst_segments = 0;
+      for (int segments = 1; segments <= SEGMENTS; segments++) begin
+        flow = LATENCY_FLOW_BASE + n % 4;
+        n++;
+        tb_random_payload(latency_size(size), ".");
+        js_segments = segments;
+        perf_counters_clear();
+        submit_next(0, flow, 0, 0, 16);
+        tb_job_defaults();
+        job = int'((tb_job_serial - 1) % JOBS);
+        tb_drain(50000, "idle lane latency job");
+        perf_counters_read($sformatf("%0d bytes in %0d segments", latency_size(size), segments));
+        lane_used = -1;
+        for (int lane = 0; lane < LANES; lane++)
+          if (lane_state_cycles(lane, LS_SCAN) != 0) lane_used = lane;
+        latency_of(job, latency);
+        line = $sformatf("%0d bytes in %0d segments on lane %0d, flow %0d: record write address +%0d",
+                         latency_size(size), latency_segments(job), lane_used, flow, latency);
+        if (latency > LATENCY_TARGET) line = {line, ", above the target"};
+        tb_note(line);
+        if (latency > LATENCY_TARGET)
+          tb_error($sformatf("completion latency of %0d cycles for %0d bytes in %0d segments on an idle lane, above %0d",
+                             latency, latency_size(size), segments, LATENCY_TARGET));
+        if (latency > size_worst) begin
+          size_worst = latency;
+          size_worst_segments = segments;
+        end
+      end
+      perf_report($sformatf("completion latency, %0d bytes on an idle lane, worst of 1 to %0d segments (%0d)",
+                            latency_size(size), SEGMENTS, size_worst_segments),
+                   real'(size_worst), "cycles", "at most 96");
+      if (size_worst > worst) worst = size_worst;
+    end
+  endtask
+
+  // Jobs of 64 to 1,500 bytes in one to four segments over twelve flows, all lanes busy.
+  // Each job is timed as soon as it completes, before a later record reuses its place in
+  // the completion ring.
+  task automatic latency_mixed(output longint signed worst);
+    longint signed latency;
+    longint signed total;
+    int unsigned first_serial;
+    int worst_job;
+    int job;
+    worst = 0;
+    total = 0;
+    worst_job = 0;
+    first_serial = tb_job_serial;
+    perf_counters_clear();
+    fork
+      begin
+        for (int i = 0; i < LATENCY_MIXED_JOBS; i++) begin
+          tb_random_payload($urandom_range(1500, 64), ".");
+          js_segments = $urandom_range(SEGMENTS, 1);
+          submit_next(i % 2, LATENCY_FLOW_BASE + i % LATENCY_FLOWS, 0, 0, 16);
+        end
+        tb_job_defaults();
+      end
+      begin
+        for (int i = 0; i < LATENCY_MIXED_JOBS; i++) begin
+          job = int'((first_serial + i) % JOBS);
+          while (tb_job_serial <= first_serial + i || job_state[job] != JOB_DONE) @(posedge clk);
+          latency_of(job, latency);
+          tb_note($sformatf("twelve flows, job %0d: %0d bytes in %0d segments, flow %0d: record write address +%0d%s",
+                            i, job_len[job], latency_segments(job), job_flow[job], latency,
+                            (latency > LATENCY_TARGET) ? ", above the target" : ""));
+          if (latency > LATENCY_TARGET)
+            tb_error($sformatf("completion latency of %0d cycles for %0d bytes in %0d segments among twelve flows, above %0d",
+                               latency, job_len[job], latency_segments(job), LATENCY_TARGET));
+          if (latency > worst) begin
+            worst = latency;
+            worst_job = job;
+          end
+          total += latency;
+        end
+      end
+    join
+    tb_drain(500000, "jobs of twelve flows");
+    perf_counters_read("twelve flows");
+    for (int lane = 0; lane < LANES; lane++)
+      if (lane_state_cycles(lane, LS_SCAN) == 0)
+        tb_error($sformatf("lane %0d scanned none of the twelve flows' jobs", lane));
+    perf_report($sformatf("completion latency, %0d jobs of twelve flows on four lanes, worst (%0d bytes in %0d segments)",
+                          LATENCY_MIXED_JOBS, job_len[worst_job], latency_segments(worst_job)),
+                real'(worst), "cycles", "at most 96");
+    perf_report("completion latency, mean of the twelve flows' jobs", real'(total) / LATENCY_MIXED_JOBS, "cycles",
+                "none");
+  endtask
 
   task automatic test_perf_latency();
     ppk_ruleset rs;
@@ -542,6 +689,10 @@
     longint unsigned total;
     longint unsigned seed_worst;
     longint unsigned seed_total;
+    longint signed idle_worst;
+    longint signed mixed_worst;
+    logic [31:0] candidates_before;
+    logic [31:0] candidates_after;
     string line;
     int worst_seed;
     int worst_job;
@@ -606,7 +757,38 @@
     perf_report($sformatf("completion latency, worst of seeds 1 to %0d (seed %0d, job %0d)", LATENCY_SEEDS,
                           worst_seed, worst_job), real'(worst), "cycles", "at most 96");
     perf_report("completion latency, mean", real'(total) / (jobs * LATENCY_SEEDS), "cycles", "at most 96");
-    if (worst > 96)
+    if (worst > LATENCY_TARGET)
       tb_error($sformatf("completion latency of %0d cycles at seed %0d, job %0d, above 96", worst, worst_seed,
                          worst_job));
+
+    // Draw the rest from the run's seed, with write responses after 4 cycles
+    tb_reseed(1000 + tb_seed);
+    u_mem.set_latency(PERF_LATENCY, PERF_LATENCY, 4, 4);
+    tb_perf(PERF_CANDIDATES, candidates_before);
+    tb_note($sformatf("warm-up: a job of 1,500 bytes on each of %0d flows, all lanes taking the slot's tables",
+                      LATENCY_FLOWS));
+    perf_counters_clear();
+    tb_hold_doorbell = 1;
+    for (int f = 0; f < LATENCY_FLOWS; f++) begin
+      tb_random_payload(1500, ".");
+      submit_next(f % 2, LATENCY_FLOW_BASE + f, 0, 1, 16);
+    end
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    tb_drain(200000, "warm-up jobs");
+    perf_counters_read("warm-up");
+    for (int lane = 0; lane < LANES; lane++)
+      if (lane_state_cycles(lane, LS_SCAN) == 0)
+        tb_error($sformatf("lane %0d scanned no warm-up job, so it may lack the slot's tables", lane));
+
+    tb_note("one job at a time on an idle lane, flows cached, reads at 180 cycles");
+    latency_idle(idle_worst);
+    tb_note($sformatf("%0d jobs of %0d flows at once, reads at 180 cycles", LATENCY_MIXED_JOBS, LATENCY_FLOWS));
+    latency_mixed(mixed_worst);
+    tb_perf(PERF_CANDIDATES, candidates_after);
+    tb_note($sformatf("%0d prefilter candidates since the warm-up", candidates_after - candidates_before));
+    if (candidates_after != candidates_before)
+      tb_error("the dot payload fired the prefilter, so the verifier may have had a backlog");
+    perf_report("completion latency, worst of every job size and layout on an idle lane", real'(idle_worst),
+                "cycles", "at most 96");
   endtask
