@@ -520,13 +520,15 @@ these hold:
   beats the lane consumes in an average 176 cycles, about one read latency
   at 180 cycles of memory latency.
 * The lane's bytes ahead are at most 48 plus four for every beat of the
-  read data backlog. The bytes ahead are what a lane scanning four bytes a
-  cycle would still hold one read latency from now. They drop by four each
-  cycle down to zero, and a read issued for the lane adds its bytes on top
-  of at least four times the backlog, because its data cannot return before
-  the beats requested ahead of it. The backlog counts the beats the DMA has
-  requested, less one a cycle, as the read data channel returns one beat a
-  cycle.
+  read data backlog, or at most one beat is reserved. The bytes ahead are
+  what a lane scanning four bytes a cycle would still hold one read latency
+  from now. They drop by four each cycle down to zero, and a read issued for
+  the lane adds its bytes on top of at least four times the backlog,
+  because its data cannot return before the beats requested ahead of it.
+  The backlog counts the beats the DMA has requested, less one a cycle, as
+  the read data channel returns one beat a cycle. A stopped job's bytes stay
+  in the count, so the reservation, which its dropped beats leave as they
+  return, lets the next job's last read go.
 
 The first rule leaves the lane about one and a half beats when the last one
 arrives at the lane's measured rate, so it also paces a lane that the

@@ -202,7 +202,10 @@ model's don't-care flags.
      - ``retire_saved``
    * - Payload read errors (SLVERR and DECERR) in mid-job, each while a
        job of another flow reads its payload (the test checks this from the
-       read log)
+       read log). Then, with reads at 180 cycles, a 1,500-byte job that
+       fails on its first beat with a 64-byte job of two aligned beats
+       queued on its lane, whose last read must be accepted at most 16
+       cycles after the failed job's last beat
      - ``dma_error``
 
 Performance tests

@@ -109,6 +109,9 @@
     longint unsigned fault_last;
     longint unsigned other_first;
     longint unsigned other_last;
+    longint unsigned short_last_read;
+    int stopped;
+    int short_job;
     tb_cycle_limit = 6000000;
     tb_memory_stress();
     tb_init(4, 6);
@@ -151,6 +154,45 @@
     if (overlapped == 0) tb_error("no payload error came while another flow's job was reading");
     if (u_mem.rd_err_bursts < faulted)
       tb_error($sformatf("only %0d of %0d injected payload errors were read", u_mem.rd_err_bursts, faulted));
+
+    // Stop a 1,500-byte job on its first beat, with a job of two aligned beats queued on its
+    // lane. Slot 1's tables are in no lane yet, so both jobs go to the lane that fills them.
+    // The short job's last read may wait for the stopped job's beats to be dropped, and no
+    // longer.
+    tb_note("a 1,500-byte job failing on its first beat, then a 64-byte job on the same lane");
+    tb_memory_fixed(180);
+    tb_load(1, rs);
+    tb_hold_doorbell = 1;
+    tb_random_payload(1500, "abcdefghijklmnop");
+    js_segments = 1;
+    js_mode = EXPECT_DEFER;
+    js_allow = 16'd1 << ST_DMA_ERROR;
+    js_must = 16'd1 << ST_DMA_ERROR;
+    submit_next(0, 760, 1, 1, 32);
+    stopped = int'((tb_job_serial - 1) % JOBS);
+    u_mem.add_error(job_seg_addr[stopped*SEGMENTS], job_seg_addr[stopped*SEGMENTS] + 1, 0, 2'b10, 1);
+    tb_job_defaults();
+    tb_random_payload(64, "abcdefghijklmnop");
+    js_raw = 1;
+    js_seg_addr[0] = PAYLOAD_AREA + 64'h90_0000;
+    js_seg_len[0] = 64;
+    for (int k = 1; k < SEGMENTS; k++) js_seg_len[k] = 0;
+    submit_next(0, 761, 1, 1, 32);
+    tb_job_defaults();
+    short_job = int'((tb_job_serial - 1) % JOBS);
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    tb_drain(100000, "stopped job and short job");
+    if (!job_status[stopped][ST_DMA_ERROR]) tb_error("the 1,500-byte job was not stopped by its read error");
+    payload_reads(stopped, fault_first, fault_last);
+    short_last_read = 0;
+    for (int i = 0; i < u_mem.rlog_count && i < u_mem.LOG_SIZE; i++)
+      if (u_mem.rlog_addr[i] == js_seg_addr[0] + 32) short_last_read = u_mem.rlog_accept[i];
+    tb_note($sformatf("stopped job's last beat at %0d, short job's last read accepted at %0d, %0d cycles later",
+                      fault_last, short_last_read, longint'(short_last_read) - longint'(fault_last)));
+    if (short_last_read == 0 || short_last_read > fault_last + 16)
+      tb_error($sformatf("the short job's last read was accepted %0d cycles after the stopped job's last beat, above 16",
+                         longint'(short_last_read) - longint'(fault_last)));
   endtask
 
   // Loads into free slots while other slots scan

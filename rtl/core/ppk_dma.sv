@@ -608,13 +608,16 @@ module ppk_dma
     // has not been consuming is assumed to scan at least PACE_FLOOR_HALVES half beats in 176
     // cycles once its payload is there. Beats still in flight are not there, so the read is
     // also held until the bytes ahead, at the lane's full rate, leave one and a half beats
-    // when it returns behind the data channel's backlog.
+    // when it returns behind the data channel's backlog. With at most one beat reserved the
+    // lane cannot hold more than the slack, which lets the read go once a stopped job's
+    // beats have been dropped.
     assign pace_rate = (pace_sum_q < PACE_SUM_W'(PACE_FLOOR_HALVES)) ?
                        PACE_HALF_W'(PACE_FLOOR_HALVES) : PACE_HALF_W'(pace_sum_q);
     assign pace_need = (PACE_HALF_W'(reserve_q) + PACE_HALF_W'(cand_q.read.beats_m1) + 1'b1) << 1;
     assign pace_ok = !cand_q.read.job_last ||
                      ((pace_need <= pace_rate + PACE_HALF_W'(PACE_SLACK_HALVES)) &&
-                      ((PACE_AHEAD_W + 1)'(pace_ahead_q) <= pace_ahead_limit));
+                      (((PACE_AHEAD_W + 1)'(pace_ahead_q) <= pace_ahead_limit) ||
+                       (reserve_q <= RESERVE_W'(1))));
 
     assign lane_eligible[lane] = cand_valid_q && !cand_killed[lane] && info_in_ready[lane] &&
                                  pace_ok &&
