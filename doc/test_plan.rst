@@ -334,11 +334,14 @@ read of every counter register at the same delay after the handshake.
        a warm-up job on each of 12 flows puts the slot's tables in every
        lane. Jobs of 64, 128, 256, 320, 384, 448, 512, 1,024 and 1,500
        bytes, each in one, two, three and four segments, run one at a time
-       on an idle lane with the flow's context cached. Last, 96 jobs of 64 to
-       1,500 bytes in one to four segments run on the 12 flows at once. Every
-       job must complete at most 96 cycles after its last payload beat, and
-       the test fails if the prefilter reports a candidate. These job sets
-       are drawn from the run's ``SEED``.
+       on an idle lane with the flow's context cached. Then 96 jobs of 64 to
+       1,500 bytes in one to four segments run on the 12 flows at once. Last,
+       twice, 192 jobs of other flows push the contexts out of the cache, and
+       jobs of four sizes from 128 to 1,500 bytes run one at a time on an
+       idle lane, each of which must miss in the cache. Every job must
+       complete at most 96 cycles after its last payload beat, and the test
+       fails if the prefilter reports a candidate. These job sets are drawn
+       from the run's ``SEED``.
 
 Design review cases
 -------------------

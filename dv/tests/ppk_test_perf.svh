@@ -679,6 +679,51 @@
                 "none");
   endtask
 
+  // Jobs alone on an idle lane after other flows have pushed their contexts out of the cache
+  task automatic latency_uncached(output longint signed worst);
+    longint signed latency;
+    logic [31:0] data;
+    logic [31:0] misses_before;
+    logic [31:0] misses_after;
+    int size;
+    int segments;
+    int filler;
+    int job;
+    worst = 0;
+    for (int round = 0; round < 2; round++) begin
+      for (int f = 0; f < 3 * CTX_CACHE_ENTRIES; f++) begin
+        tb_random_payload(64, ".");
+        tb_submit(f % 2, 32'(3100 + f + 3 * CTX_CACHE_ENTRIES * round), 0, tb_slot_epoch[0], 1, 32'd0, 4, filler);
+      end
+      tb_drain(1000000, "jobs that push the contexts out");
+      reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+      reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+      for (int f = 0; f < 4; f++) begin
+        size = latency_size(1 + 4 * round + f);
+        segments = (f + round) % SEGMENTS + 1;
+        tb_random_payload(size, ".");
+        js_segments = segments;
+        tb_perf(PERF_CTX_MISSES, misses_before);
+        submit_next(0, LATENCY_FLOW_BASE + f, 0, 0, 16);
+        tb_job_defaults();
+        job = int'((tb_job_serial - 1) % JOBS);
+        tb_drain(50000, "uncached latency job");
+        tb_perf(PERF_CTX_MISSES, misses_after);
+        if (misses_after == misses_before)
+          tb_error($sformatf("flow %0d hit in the context cache", LATENCY_FLOW_BASE + f));
+        latency_of(job, latency);
+        tb_note($sformatf("%0d bytes in %0d segments, context not cached: record write address +%0d%s", size,
+                          latency_segments(job), latency, (latency > LATENCY_TARGET) ? ", above the target" : ""));
+        if (latency > LATENCY_TARGET)
+          tb_error($sformatf("completion latency of %0d cycles for %0d bytes with the context not cached, above %0d",
+                             latency, size, LATENCY_TARGET));
+        if (latency > worst) worst = latency;
+      end
+    end
+    perf_report("completion latency, idle lane, context not cached, worst of 8 jobs of 128 to 1,500 bytes",
+                real'(worst), "cycles", "at most 96");
+  endtask
+
   task automatic test_perf_latency();
     ppk_ruleset rs;
     longint unsigned first_read;
@@ -691,6 +736,7 @@
     longint unsigned seed_total;
     longint signed idle_worst;
     longint signed mixed_worst;
+    longint signed uncached_worst;
     logic [31:0] candidates_before;
     logic [31:0] candidates_after;
     string line;
@@ -785,6 +831,8 @@
     latency_idle(idle_worst);
     tb_note($sformatf("%0d jobs of %0d flows at once, reads at 180 cycles", LATENCY_MIXED_JOBS, LATENCY_FLOWS));
     latency_mixed(mixed_worst);
+    tb_note("one job at a time on an idle lane, contexts pushed out of the cache");
+    latency_uncached(uncached_worst);
     tb_perf(PERF_CANDIDATES, candidates_after);
     tb_note($sformatf("%0d prefilter candidates since the warm-up", candidates_after - candidates_before));
     if (candidates_after != candidates_before)

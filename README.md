@@ -159,7 +159,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Both `.php` rulesets under traffic (test `php_ruleset`) | every job matches the model | passes with 432 scoreboard checks. The combined set is refused with 7 literals examined above 6, so the test runs it as two rulesets | `make test` |
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles; 4 on a slot of 32-byte approximate literals | `make test` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
-| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean; 40 worst in Verilator on the RTL before the verifier change. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst of `SEED` 1 to 4 by size: 64 bytes 47, 128 bytes 53, 256 bytes 53, 320 bytes 51, 384 bytes 52, 448 bytes 51, 512 bytes 40, 1,024 bytes 40, 1,500 bytes 40. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 58 worst, 38.3 to 39.7 mean at `SEED` 1 to 4. The idle-lane and twelve-flow cases have run in the simulator only | `make test` with `SEED` 1 to 4; `make test-all` for the Verilator figure |
+| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean; 40 worst in Verilator on the RTL before the verifier change. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst of `SEED` 1 to 4 by size: 64 bytes 47, 128 bytes 53, 256 bytes 53, 320 bytes 51, 384 bytes 52, 448 bytes 51, 512 bytes 40, 1,024 bytes 40, 1,500 bytes 40. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 58 worst, 38.3 to 39.7 mean at `SEED` 1 to 4. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 88 worst (84 to 88 at `SEED` 1 to 4), because the lane waits for the context after its payload. These cases have run in the simulator only | `make test` with `SEED` 1 to 4; `make test-all` for the Verilator figure |
 | Unit and top-level runs | all pass | `make test` on this release's RTL (commit 88e72ad): 103 passed, 0 failed, with `perf_floor` in the simulator on the known-issue list (its all-`z` case, see below). Every top-level test passes in the simulator, and every unit test in Verilator, Icarus and the simulator | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan` at 14.99 bytes per cycle). Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% | 99.1% lines and 97.8% branches with every Verilator test and unit run above, on commit 1a4615d. Below 90% in branches: `ppk_track_alloc` 75.0%, `ppk_irq` 78.6%, `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_track` 88.2%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=all COV_REUSE=1` |
