@@ -1030,3 +1030,64 @@ The built change was then checked against the interface specification
        ruleset is loaded again and again, 0.2508 bytes per cycle on the
        lowest lane, with 32 literal and 3 rule store writes taking bank 40
        in 8,598 cycles (passes, ``make test``)
+
+Payload DMA pacing
+------------------
+
+The second rule that paces a job's last payload read (see the architecture,
+Payload DMA) was reviewed from its plan by a reviewer who had no part in it
+(DR-88 to DR-90). Figures are from runs of the named tests in the simulator
+on the full build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-88
+     - The count of bytes ahead keeps the bytes of a stopped job. A
+       1,500-byte job on an idle lane fails on its first beat, and a job of
+       two one-beat reads is queued behind it. The short job's last read
+       waits until the count falls to 48, long after the stopped job's
+       dropped beats have given back the reservation. A budget abort does
+       the same. The count falls by four every cycle, so nothing hangs.
+     - minor
+     - The last read also passes the second rule when at most one beat is
+       reserved, because the lane then holds no more than the slack. The
+       dropped beats leave the reservation as they return.
+     - ``dma_error`` case of a 1,500-byte job failing on its first beat
+       with a 64-byte job of two aligned beats on the same lane. The short
+       job's last read is accepted 5 cycles after the stopped job's last
+       beat, and 75 cycles after it without the fix (passes, the limit is
+       16)
+   * - DR-89
+     - The scan rate kept by the change was shown on the ``perf_scan`` whose
+       literals never occur in its payload. On the scan rate change's
+       ``perf_scan``, whose literals occur, the lanes wait for payload in
+       3.3% to 5.4% of their cycles and the margin against 14 bytes per
+       cycle is 4.4%, so a rule that holds the last read longer could cost
+       the target.
+     - moderate
+     - No change. In steady state the window rule holds the last read
+       longer than the count does, so the count does not bind.
+     - the scan rate change's ``perf_scan`` on that change's RTL with and
+       without this DMA, ``SEED`` 1 to 3: 14.61, 14.61 and 14.67 bytes per
+       cycle in both, in the same number of cycles. Its ``perf_scan_text``
+       at ``SEED`` 1: 7.33 bytes per cycle in both, in the same number of
+       cycles (a known issue of that change)
+   * - DR-90
+     - A job whose flow context is not cached waits for the context's
+       header and tail after its payload, about 35 cycles that the pacing
+       does not see, because the DMA is not told of the miss. The review
+       worked out 69 to 84 cycles for such a job on an idle lane, and
+       ``perf_latency`` did not run it.
+     - minor
+     - No change, because the target is met. ``perf_latency`` now runs the
+       case.
+     - ``perf_latency`` case of eight jobs of 128 to 1,500 bytes on an
+       idle lane after the contexts are pushed out of the cache: 84 to 88
+       cycles worst at ``SEED`` 1 to 4, at 256 and 320 bytes (passes)
