@@ -1999,10 +1999,14 @@ cut is now decided from registers (see Payload DMA). Synthesized alone
 from a candidate's beat count through the read pick into the walker's
 enables, and +157 ps after it. The paths into ``addr_q`` then have +245 ps,
 and the worst path runs from the job FIFO's read pointer through the segment
-select and the block number's increment into ``addr_block_next_q``. Neither
-the full nor the reduced build has been synthesized since that change. The
-approximate matcher's spare state set (8,448 flops a lane) and the context
-fill's landed bits are not in the figures above either.
+select and the block number's increment into ``addr_block_next_q``. The
+second rule of the last read's pacing adds 57 flops. The DMA alone then
+gives +236 ps on the same path, and the RTL without the rule, synthesized
+again beside it with the same command, gives +235 ps (22,901 and 22,237
+cells). Neither the full nor the reduced build has been synthesized since
+these changes. The approximate matcher's spare state set (8,448 flops a
+lane) and the context fill's landed bits are not in the figures above
+either.
 
 Reduced build after the last retiming
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
