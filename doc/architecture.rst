@@ -516,21 +516,40 @@ and the beats dropped. Its limit is ``RUN_AHEAD`` / 32 clamped to 8 to 64
 beats.
 
 The last beat of a job is read on its own, and that read is paced so that
-it arrives when the lane has little left to scan. The DMA counts the beats
-the lane consumed in the last 352 cycles (22 buckets of 16 cycles), which is
-the number of half beats it consumes in an average 176 cycles, about one
-read latency at 180 cycles of memory latency. The read is issued only when
-the reservation plus that beat, in half beats, is at most three more than
-that count, or than 28 when the lane consumed fewer. The lane then holds
-about one and a half beats when the last one arrives, whatever its scan
-rate. Half a beat of slack gave a lower latency but cost the scan rate about
-one percent, because the lane waited for its last beat and the reads of its
-next job wait behind it. Every other
-read is limited by the reservation alone. The reads of the lane's next job
-wait behind the held read, but while it is held the lane has about one
-read latency of payload ahead of it. At a lower memory latency the window
-overestimates what the lane consumes while the read is in flight, so the
-last read leaves earlier and more beats wait when it arrives.
+it arrives when the lane has little left to scan. Every other read is
+limited by the reservation alone. The last read is issued only when both of
+these hold:
+
+* The reservation plus that beat, in half beats, is at most three more than
+  the beats the lane consumed in the last 352 cycles (22 buckets of 16
+  cycles), or than 28 when the lane consumed fewer. That count is the half
+  beats the lane consumes in an average 176 cycles, about one read latency
+  at 180 cycles of memory latency.
+* The lane's bytes ahead are at most 48 plus four for every beat of the
+  read data backlog, or at most one beat is reserved. The bytes ahead are
+  what a lane scanning four bytes a cycle would still hold one read latency
+  from now. They drop by four each cycle down to zero, and a read issued for
+  the lane adds its bytes on top of at least four times the backlog,
+  because its data cannot return before the beats requested ahead of it.
+  The backlog counts the beats the DMA has requested, less one a cycle, as
+  the read data channel returns one beat a cycle. A stopped job's bytes stay
+  in the count, so the reservation, which its dropped beats leave as they
+  return, lets the next job's last read go.
+
+The first rule leaves the lane about one and a half beats when the last one
+arrives at the lane's measured rate, so it also paces a lane that the
+verifier slows. It cannot see beats in flight, which the lane cannot scan
+yet. On a lane that was idle, every read of a job of up to about 15 beats
+would pass it, all the beats would return together, and the lane would scan
+the whole job after the last one. The second rule holds the read until the
+beats before it can be scanned at the lane's full rate, whatever the memory
+latency, and also when other lanes' reads delay them. It assumes no gap
+between two jobs on a lane and sees no other client's read data, so a job
+queued behind another completes somewhat later after its last beat than a
+job on an idle lane. Half a beat of slack gave a lower latency but cost the
+scan rate about one percent, because the lane waited for its last beat and
+the reads of its next job wait behind it. While the read is held the lane
+has about one read latency of payload ahead of it.
 
 When the walker loads a segment, it records how many blocks past the first
 one the segment ends in and the offset of its last byte there. Each step
@@ -2040,10 +2059,14 @@ cut is now decided from registers (see Payload DMA). Synthesized alone
 from a candidate's beat count through the read pick into the walker's
 enables, and +157 ps after it. The paths into ``addr_q`` then have +245 ps,
 and the worst path runs from the job FIFO's read pointer through the segment
-select and the block number's increment into ``addr_block_next_q``. Neither
-the full nor the reduced build has been synthesized since that change. The
-approximate matcher's spare state set (8,448 flops a lane) and the context
-fill's landed bits are not in the figures above either.
+select and the block number's increment into ``addr_block_next_q``. The
+second rule of the last read's pacing adds 57 flops. The DMA alone then
+gives +236 ps on the same path, and the RTL without the rule, synthesized
+again beside it with the same command, gives +235 ps (22,901 and 22,237
+cells). Neither the full nor the reduced build has been synthesized since
+these changes. The approximate matcher's spare state set (8,448 flops a
+lane) and the context fill's landed bits are not in the figures above
+either.
 
 Reduced build after the last retiming
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

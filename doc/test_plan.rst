@@ -204,7 +204,10 @@ model's don't-care flags.
      - ``retire_saved``
    * - Payload read errors (SLVERR and DECERR) in mid-job, each while a
        job of another flow reads its payload (the test checks this from the
-       read log)
+       read log). Then, with reads at 180 cycles, a 1,500-byte job that
+       fails on its first beat with a 64-byte job of two aligned beats
+       queued on its lane, whose last read must be accepted at most 16
+       cycles after the failed job's last beat
      - ``dma_error``
 
 Performance tests
@@ -339,7 +342,19 @@ read of every counter register at the same delay after the handshake.
        completion record's write address, at most 96 for the worst job of
        all eight sets. Each job prints the last result write and the lanes'
        end state cycles, each set prints its worst and mean, and the test
-       reports the worst with its seed and job.
+       reports the worst with its seed and job. Then, with write responses
+       after 4 cycles and payload of dots, which fires no prefilter bucket,
+       a warm-up job on each of 12 flows puts the slot's tables in every
+       lane. Jobs of 64, 128, 256, 320, 384, 448, 512, 1,024 and 1,500
+       bytes, each in one, two, three and four segments, run one at a time
+       on an idle lane with the flow's context cached. Then 96 jobs of 64 to
+       1,500 bytes in one to four segments run on the 12 flows at once. Last,
+       twice, 192 jobs of other flows push the contexts out of the cache, and
+       jobs of four sizes from 128 to 1,500 bytes run one at a time on an
+       idle lane, each of which must miss in the cache. Every job must
+       complete at most 96 cycles after its last payload beat, and the test
+       fails if the prefilter reports a candidate. These job sets are drawn
+       from the run's ``SEED``.
 
 Design review cases
 -------------------
