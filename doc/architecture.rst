@@ -2375,9 +2375,14 @@ then prints the figures with ``syn/pnr/layout_figures.sh``. ``make
 pnr-equiv`` proves the routed netlist equal to the RTL. The figures script
 reads the worst setup and hold slack of each corner after clock tree
 synthesis, global routing and the final step from the reports that
-``syn/pnr/corner_slack.tcl`` writes, and the router's DRC count from its
-violation report. It names the report of each figure and fails when a
-report or a section is missing.
+``syn/pnr/corner_slack.tcl`` writes, the routing state that
+``syn/pnr/route_check.tcl`` writes after detailed routing, and the router's
+DRC count from its violation report. It names the report of each figure.
+``make pnr-layout`` fails when a report or a section is missing, when a net
+is unrouted, when the router reports any DRC violation, and when the final
+step has negative setup or hold slack at either corner. Negative slack after
+clock tree synthesis or global routing is printed and does not fail, because
+the later repairs can still meet it.
 
 Every store macro has all its pins on one edge, on M4, so the macro halo is
 12 µm across that edge and 4 µm above and below it, and the core is sized

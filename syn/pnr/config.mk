@@ -62,3 +62,8 @@ export SKIP_REPORT_METRICS = 1
 export POST_CTS_TCL = $(DESIGN_DIR)/corner_slack.tcl
 export POST_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/corner_slack.tcl
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corner_slack.tcl
+
+# Routing state
+# The stock flow stops after detailed routing when a net is unrouted, and the
+# hook below writes that state as a figure of its own.
+export POST_DETAIL_ROUTE_TCL = $(DESIGN_DIR)/route_check.tcl
