@@ -87,7 +87,8 @@ between the engine and memory, which is the usual behaviour of an AXI
 interconnect. Both are integration requirements.
 
 To leave memory consistent before a reset, set ``CTRL.STOP`` and wait for
-``STATUS.IDLE``. STOP stops descriptor fetch. Jobs already in a look-ahead
+``STATUS.IDLE``. STOP stops descriptor fetch. Bursts already selected when
+STOP is written, at most 16, are still read. Jobs already in a look-ahead
 window are still dispatched and every job finishes. IDLE is set when no job
 is in a window, a lane or the result writer, and no context fill, write-back,
 image load or AXI transaction is outstanding.
@@ -156,7 +157,9 @@ Global registers
      - ``CYCLE_BUDGET``
      - RW
      - 0
-     - Scan cycles allowed per job; 0 disables the budget
+     - Cycles allowed per job, counted from the cycle in which its lane
+       starts it, once its context and tables are in place, stalls included;
+       0 disables the budget
    * - 0x0020
      - ``RUN_AHEAD``
      - RW
@@ -227,13 +230,16 @@ Global registers
        value clears the counter
 
 The performance counters count, in order: cycles since ENABLED, jobs
-completed, bytes scanned, prefilter candidates, verifier confirms, component
-events, rule matches, context cache hits, context cache misses, lane stall
-cycles (summed over lanes, a lane with a job that presents no byte), malformed
-jobs, and the largest cached flow switch seen (cycles between the last byte of
-one job and the first byte of the next in one lane, where the next job's
-payload and context were present when the first job ended). Counters saturate
-at 0xFFFFFFFF except counter 11, which holds a maximum.
+completed, bytes scanned, verifier candidates (positions where a prefilter
+bucket fires, one-byte literal hits and approximate literal ends), verifier
+confirms, component events, rule matches written as result records, context
+cache hits, context cache misses, lane stall cycles (summed over lanes, a
+cycle in which a lane holds a job whose last byte it has not yet scanned and
+presents no payload byte), malformed jobs, and the largest cached flow switch
+seen (cycles between the last byte of one job and the first byte of the next
+in one lane, where the next job's payload and context were present when the
+first job ended). Counters saturate at 0xFFFFFFFF except counter 11, which
+holds a maximum.
 
 Each lane counts every cycle since ENABLED in exactly one of nine states,
 taken in this order of priority:
@@ -499,8 +505,9 @@ The payload is the concatenation of the used segments in order. A segment may
 start at any byte address.
 
 Every descriptor is checked as it enters the window. A descriptor that fails
-is not scanned but still completes in its flow's order, with the MALFORMED
-flag and the first failing reason in this order:
+is not scanned but still completes in its flow's order. It leaves the flow's
+context as it was, whatever its flags. Its record carries the MALFORMED flag
+and the first failing reason in this order:
 
 .. list-table::
    :header-rows: 1
@@ -570,8 +577,9 @@ does, the ring's free count is undefined until ``CR_BASE`` or ``CR_SIZE`` is
 written again. The phase bit is 1 for records written on the first pass
 over the ring and flips on each wrap, so you find new records without reading
 ``CR_TAIL`` if you clear the ring memory first. A write of ``CR_BASE`` or
-``CR_SIZE`` sets ``CR_HEAD`` and ``CR_TAIL`` to zero and the phase to 1; do it
-only while no job of ring r is outstanding.
+``CR_SIZE`` sets ``CR_HEAD`` and ``CR_TAIL`` to zero and the phase to 1 and
+leaves the ring's coalescing count and timer as they are. Do it only while no
+job of ring r is outstanding.
 
 Completion record format:
 
@@ -625,8 +633,9 @@ Status flags:
      - The descriptor failed its check and was not scanned
    * - 1
      - DMA_ERROR
-     - A payload read returned SLVERR or DECERR; the scan stopped before the
-       failed 256-byte chunk
+     - A payload read returned SLVERR or DECERR. The scan stopped before the
+       first byte of the first payload beat, in payload order, that returned
+       the error
    * - 2
      - GAP
      - The job started past the flow's next expected offset; state was reset
@@ -645,8 +654,8 @@ Status flags:
      - A counter-form link saw a second end while live
    * - 7
      - OVERFLOW
-     - Interval overflow, tracker table overflow or tracker entries lost at
-       the context save of an earlier job
+     - Interval overflow, tracker table overflow, or live tracker entries
+       beyond 25 dropped at this job's context save
    * - 8
      - MATCH_LIMIT
      - More matches than the limit; later ones were dropped
@@ -696,17 +705,29 @@ records has been reached since the bit last set, or the coalescing time has
 passed since the first record not yet signalled. Line l is asserted while any
 ring whose ``CR_CTRL`` line is l has its pending and mask bits set, or, for
 the line in ``ERR_LINE``, while any ``ERR_STATUS`` bit is set with its mask
-bit. A W1C write takes effect one cycle after its data is accepted, and a
-setting event in the cycle it takes effect leaves the bit set.
+bit.
+
+A record is counted 3 cycles after its write response is accepted. The
+pending bit is set in the cycle in which a record reaches the coalescing
+count, or, for a coalescing time of C, C + 1 cycles after the cycle in which
+the first unsignalled record was counted. The bit is 1 from the next cycle,
+and with its mask bit set the line rises one cycle later, 5 cycles after the
+response of a record that reaches the count. A record counted in the cycle
+the bit is set is signalled by it.
+
+A W1C write takes effect one cycle after both its address and its data have
+been accepted and the response of the previous write has been taken, or two
+cycles after for ``CRING_IRQ_STATUS``. A setting event in the cycle it takes
+effect leaves the bit set.
 
 Flow contexts
 -------------
 
 Flow f's context is the kilobyte at ``CTX_BASE + 1024 × f``. The engine
 caches 64 contexts and writes them back as needed, so memory holds a current
-copy only after a FLUSH with no job in flight. A job is in flight until its
-context save has been taken, which can be after its completion record is
-written, and ``STATUS.IDLE`` stays clear until then. You need not initialize the
+copy only after a FLUSH with no job in flight. A job is in flight from its
+dispatch to a lane until its context save has been taken, which can be after
+its completion record is written, and ``STATUS.IDLE`` stays clear until then. You need not initialize the
 area, but if it may hold contexts with the current generation from an earlier
 use, clear it before writing ``GENERATION``.
 
@@ -763,7 +784,8 @@ a miss, and handled as follows:
   from it. A job that lies wholly before the next expected offset scans no
   byte. When a payload read error stops the job, trimmed bytes that were
   never read are not compared, so OVERLAP_MISMATCH counts only the bytes
-  read before the error.
+  read before the error. A job that stops (BUDGET or DMA_ERROR) before it
+  reaches the next expected offset may leave OVERLAP clear.
 * A failed context read sets CTX_ERROR, and nothing is saved, so the memory
   copy and the slot reference it holds stay as they were. When the header or
   the history tail fails, the job scans without the restored history and
@@ -783,7 +805,8 @@ that dropped them. After a DMA_ERROR or BUDGET abort the next expected
 offset is the offset after the last scanned byte. When the job has
 FLOW_END, the context is invalidated instead and its slot reference released.
 When a job sets RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET, the saved
-context records loss_offset (the job's last stream offset), and every later
+context records loss_offset (the stream offset of the job's last byte by its
+descriptor, also when it stopped early), and every later
 job of the flow whose stream offset is below loss_offset + 66,560 (the longest
 rule span) sets STATE_LOSS until the flow restarts.
 
@@ -832,7 +855,11 @@ has 64 banks, and store word a is in bank a mod 64 at bank row a / 64. Both
 stores are pooled: each slot names its own region of each, and LOAD fails
 with REGION_FIT when a region runs past its store or is smaller than the
 image needs, and with REGION_OVERLAP when it overlaps the region of another
-slot that is not FREE.
+slot that is not FREE. The overlap is checked when the load starts, against
+the regions of every other slot that is then not FREE, including a slot whose
+LOAD is queued behind it. Of two overlapping LOADs written back to back, the
+first therefore fails with REGION_OVERLAP and the second is checked once the
+first slot is FREE again.
 
 A region can start on any word. Word w of a region at base b is store word
 b + w, in bank (b + w) mod 64. The engine treats a region as a grid of 64
@@ -1212,8 +1239,8 @@ every component with e_(n−1) = e and:
   depth is not zero, and e_k ≤ within − 1 when within is not zero;
 * every substring lies within the flow's history since its last restart
   (FLOW_START, GAP, a context that was not valid, or CTX_ERROR), and after a
-  STATE_RESET every e_k is at or after the first byte of the job that reset
-  the state.
+  STATE_RESET every e_k is at or after the first byte scanned by the job
+  that reset the state.
 
 Matches are reported once per rule and end offset, for each end offset among
 the job's scanned bytes. This is what the reference model computes by brute
@@ -1519,7 +1546,8 @@ Performance targets
        dispatch to the first byte scanned with the context and payload read
        at 180 cycles' latency. For a job of one payload beat on a lane that
        was idle, these are the lane's ``LANE_PERF`` cycles in the payload,
-       context, bank and replay states
+       context, bank and replay states. A next job that trims overlapping
+       bytes, and the switch after a BUDGET abort, may take longer
    * - completion latency
      - at most 96 cycles after the last payload beat
      - Cycles from the last payload read beat of a job to its completion

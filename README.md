@@ -190,7 +190,6 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | The top-level scoreboard does not compare the count of trimmed bytes that differed (`overlap_mismatch`) with the model | Only the lane unit test checks that count. Found by reading the scoreboard while a failure of `dma_error` was traced to the model, and not yet added |
-| No top-level test gives a payload burst an error on a later beat only | The DMA passes the burst's earlier OKAY beats to the lane, while the specification says the scan stops before the failed 256-byte chunk. Found by reading the DMA path; the memory model's per-beat errors are used for descriptor fetches only, so this possible disagreement is untested |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
