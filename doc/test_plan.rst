@@ -828,11 +828,19 @@ The output is placed in ``$(BUILD)/coverage``, and the summary is kept in
    * - ``COV_TARGET``
      - Target in percent, 90 by default
 
-The step fails only when it cannot run: a missing tool, a build that fails or
-a run that leaves no data. A figure below the target is printed as a miss,
-and an RTL file that no run compiles is listed and also counts as a miss. A
-unit whose testbench reports failures keeps its data and is marked as failed
-in the table.
+The target applies to the RTL as a whole. The merged data of every run must
+reach 90 % of the lines and 90 % of the branches of ``rtl/core`` and
+``rtl/prim`` together, and every cover point of the table above must be hit.
+The rows of each run and the list of files below 90 % show where tests are
+short, but they do not decide the verdict. The summary ends with ``coverage:
+met``, or with ``coverage: MISS`` and every reason, and the step then fails.
+It misses when the total is below the target, when an RTL file with logic
+has no data, when a run fails, leaves no data or has no verdict, and when a
+cover point is not hit. A run on the known-issue list of ``dv/dv.mk`` keeps
+its data and is listed apart. The step also fails when a tool is missing, a
+build fails, a waiver has no reason or a data file holds a line that is not
+a coverage point. Without ``COV_TOP`` no run contains the cover points, so
+the step fails.
 
 Exclusions are listed in ``dv/coverage_waivers.txt``, one a line, as the
 file, the first and last line of the excluded points (or ``*`` for the whole

@@ -31,12 +31,14 @@ COV_UNIT_DATA = $(wildcard $(COV_UNIT_NAMES:%=$(COV_BUILD)/unit/%/coverage*.dat)
 
 coverage:
 	@echo "coverage: build folder $(COV_BUILD)"
-	@start=$$(date +%s); \
+	@start=$$(date +%s); status=0; \
 	for step in tools units top report; do \
 	  $(MAKE) --no-print-directory -C $(COV_ROOT) BUILD=$(BUILD) COV_BUILD=$(COV_BUILD) \
-	    COV_TOP=$(COV_TOP) COV_REUSE=$(COV_REUSE) coverage-$$step || exit 1; \
+	    COV_TOP=$(COV_TOP) COV_REUSE=$(COV_REUSE) coverage-$$step || status=1; \
+	  [ $$step = tools ] && [ $$status = 1 ] && exit 1; \
 	done; \
-	echo "coverage: finished in $$(( $$(date +%s) - start )) s"
+	echo "coverage: finished in $$(( $$(date +%s) - start )) s"; \
+	[ $$status = 0 ] || echo "coverage: FAILED"; exit $$status
 
 # Check the tools before anything runs
 coverage-tools:
@@ -95,4 +97,5 @@ coverage-report:
 	@python3 $(COV_ROOT)/dv/coverage_report.py --root $(COV_ROOT) --work $(COV_BUILD)/report \
 	  --waivers $(COV_WAIVERS) --target $(COV_TARGET) --rtl $(COV_ROOT)/rtl/ppk.f \
 	  $(foreach unit,$(COV_UNIT_NAMES),--run $(unit)=$(COV_BUILD)/unit/$(unit)) \
-	  $(if $(COV_TOP_DATA),--run top=$(COV_BUILD)/top)
+	  $(if $(filter 1 all,$(COV_TOP)),--run top=$(COV_BUILD)/top) \
+	  $(foreach known,$(filter verilator/%,$(DV_KNOWN_ISSUES)),--known $(subst /,_,$(known:verilator/%=%)))

@@ -10,10 +10,12 @@ from pathlib import Path
 
 def read_points(path):
     points = []
-    for line in path.read_text(errors="replace").splitlines():
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
         match = re.match(r"^C '(.*)' (\d+)$", line)
         if not match:
-            continue
+            sys.exit(f"coverage: line {number} of {path} is not a coverage point")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
         points.append((line, fields, int(match.group(2))))
     return points
@@ -106,6 +108,7 @@ def main():
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--rtl", type=Path, required=True)
     parser.add_argument("--run", action="append", default=[])
+    parser.add_argument("--known", action="append", default=[])
     args = parser.parse_args()
 
     # Collect the RTL files of the shipped build
@@ -118,18 +121,40 @@ def main():
     # Merge each run's data and note the sources it read
     runs = []
     compiled = set()
+    misses = []
+    known = []
     for item in args.run:
         name, folder = item.split("=", 1)
         data = sorted(Path(folder).glob("*.dat"))
         if not data:
-            sys.exit(f"coverage: no data for {name}")
+            misses.append(f"run {name} left no data in {folder}")
+            continue
+        for path in data:
+            read_points(path)
         merged = args.work / f"{name}_raw.dat"
         subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in data],
                        check=True)
         for depend in Path(folder).rglob("*__ver.d"):
             compiled.update(depend.read_text().split())
-        failed = any(result.read_text().strip() != "PASS" for result in Path(folder).glob("*.result"))
-        runs.append((name, merged, failed))
+
+        # Every run needs a passing verdict, and a known issue keeps its data and is listed
+        results = sorted(Path(folder).glob("*.result"))
+        failed = []
+        for result in results:
+            if result.read_text().strip() == "PASS":
+                continue
+            if name == "top" and result.stem in args.known:
+                known.append(result.stem)
+            else:
+                failed.append(f"{result.stem} FAILED")
+        if not results:
+            failed = ["no verdict"]
+        if name == "top":
+            failed += [f"{path.stem} no verdict" for path in data
+                       if not path.with_suffix(".result").exists()]
+        if failed:
+            misses.append(f"run {name}: " + ", ".join(failed))
+        runs.append((name, merged, bool(failed)))
 
     waivers = read_waivers(args.waivers, args.root)
     out = []
@@ -141,6 +166,9 @@ def main():
     for name, merged, failed in runs:
         files = line_branch(merged, args.work, name, waivers, rtl)
         out.append(row(name, len(files), *figures(files), "test FAILED" if failed else ""))
+
+    if known:
+        out.append("Known issues, failed with their data kept: " + ", ".join(known))
 
     # Report the merged total over every RTL file
     for waiver in waivers:
@@ -159,6 +187,12 @@ def main():
         else:
             missing.append(f"{name} (not compiled)")
     verdict = "met"
+    if percent(hit_lines, lines) < args.target:
+        misses.append(f"total lines {percent(hit_lines, lines):.1f}% below {args.target:.0f}%")
+    if percent(hit_branches, branches) < args.target:
+        misses.append(f"total branches {percent(hit_branches, branches):.1f}% below {args.target:.0f}%")
+    if missing:
+        misses.append(f"{len(missing)} RTL files with logic have no data")
     if percent(hit_lines, lines) < args.target or percent(hit_branches, branches) < args.target or missing:
         verdict = "MISS"
     out.append(row("total", len(total), hit_lines, lines, hit_branches, branches, verdict))
@@ -170,9 +204,9 @@ def main():
         out.append("")
         out.append("RTL files with no procedural code, so no points: " + ", ".join(quiet))
 
-    # List the files under the target
+    # List the files under the target, which show where tests are short but do not decide
     out.append("")
-    out.append("Files below the target:")
+    out.append("Files below the target (the target applies to the total):")
     for path in sorted(total):
         entry = total[path]
         if percent(entry[0], entry[1]) < args.target or percent(entry[2], entry[3]) < args.target:
@@ -208,10 +242,24 @@ def main():
             out.append(f"  {label:<32} {'-':>8}  no data")
     hit = sum(1 for label in labels if counts.get(label, 0))
     out.append(f"  {hit} of {len(labels)} hit")
+    if not labels:
+        misses.append(f"no cover points found in {source}")
+    if hit < len(labels):
+        unhit = [label for label in labels if not counts.get(label, 0)]
+        misses.append(f"{len(unhit)} of {len(labels)} cover points not hit: " + ", ".join(unhit))
 
+    # Give the verdict
+    out.append("")
+    if misses:
+        out.append("coverage: MISS")
+        out.extend("  " + miss for miss in misses)
+    else:
+        out.append("coverage: met")
     text = "\n".join(out) + "\n"
     (args.work / "summary.txt").write_text(text)
     print(text, end="")
+    if misses:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
