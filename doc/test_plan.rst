@@ -737,9 +737,12 @@ The cover points are ``cover property`` statements in ``ppk_cover``, which
 is bound to ``ppk_top`` by ``ppk_cover_bind`` and listed in
 ``rtl/ppk_check.f``. They are counted only in top-level runs, because no
 unit testbench contains ``ppk_top``. The coverage run reports the count of
-each one. With ``COV_TOP=1`` Verilator runs only the smoke subset, so many of
-them stay at zero there, and the last column names the tests that must hit
-them. ``COV_TOP=all`` runs every test.
+each one. With ``COV_TOP=1`` Verilator runs only the smoke subset, which hits
+10 of the 28, so the step fails there. The last column names tests that hit
+each point in Verilator at seed 1. The overlap mismatch is the exception:
+``gap_overlap`` hits it only when one of the bytes it changes at random falls
+in the compared tail, which happened at seeds 2 and 3 and not at seed 1.
+``COV_TOP=all`` runs every test.
 
 .. list-table::
    :header-rows: 1
@@ -753,26 +756,26 @@ them. ``COV_TOP=all`` runs every test.
        reset, re-trigger, overflow, match limit, budget, context error,
        state loss, result error)
      - ``cover_status_<flag>``
-     - ``malformed``, ``dma_error``, ``gap_overlap``, ``counter_window``,
-       ``match_limit``, ``cycle_budget``, ``dr10``, ``loss_carry``,
+     - ``malformed``, ``dma_error``, ``gap_overlap``, ``slot_change``,
+       ``counter_window``, ``match_limit``, ``cycle_budget``, ``dr10``,
        ``two_flow_tracker``, ``overflow_loss``, ``result_error``
    * - Each descriptor check reason (length, segments, slot, epoch, offset,
        flow)
      - ``cover_reason_<reason>``
-     - ``malformed``
+     - ``malformed``, and ``dr07`` for the epoch
    * - Each link form into a later component (counter, bitmap, interval)
      - ``cover_link_<form>``
      - ``counter_window``, ``multi_component``, ``dr02``
    * - Job ring wrap
      - ``cover_job_ring_wrap``
-     - ``wrr_rings``
+     - ``malformed``, ``approx_abcd``
    * - Completion ring full (a record leaves one entry free below the
        software head)
      - ``cover_cpl_ring_full``
      - ``cpl_ring_full``
    * - Context hit, miss and write-back
      - ``cover_ctx_hit``, ``cover_ctx_miss``, ``cover_ctx_write_back``
-     - ``dr03``, ``perf_switch``
+     - ``gap_overlap``, ``dr10``
    * - Slot load while payload flows to a lane
      - ``cover_load_in_traffic``
      - ``load_while_scan``

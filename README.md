@@ -162,8 +162,8 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Completion latency (test `perf_latency`) | at most 96 cycles | 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean; 40 worst in Verilator on the RTL before the verifier change | `make test`, `make test-all` |
 | Unit and top-level runs | all pass | `make test` on this release's RTL (commit 88e72ad): 103 passed, 0 failed, with `perf_floor` in the simulator on the known-issue list (its all-`z` case, see below). Every top-level test passes in the simulator, and every unit test in Verilator, Icarus and the simulator | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan` at 14.99 bytes per cycle). Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
-| Line and branch coverage of the RTL | 90% | 99.1% lines and 97.8% branches with every Verilator test and unit run above, on commit 1a4615d. Below 90% in branches: `ppk_track_alloc` 75.0%, `ppk_irq` 78.6%, `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_track` 88.2%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=all COV_REUSE=1` |
-| Cover points | all hit | 28 of 28 in the same run | `make coverage COV_TOP=all COV_REUSE=1` |
+| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 97.9% of lines (6,110 of 6,239) and 95.6% of branches (1,854 of 1,940), met, from the unit runs and Verilator smoke runs of `make test` on commit b0e9845. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_track_alloc` 75.0%, `ppk_desc_check` 80.0%, `ppk_top` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 85.9%, `ppk_result_lane` 88.2% and `ppk_track` 88.2%; in lines and branches: `ppk_irq` 84.8% and 78.6%, `ppk_csr` 89.3% and 85.0%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
+| Cover points | all hit | 10 of 28 in the same run, a miss that fails the step (see the known issues) | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21, proved again on this release's crossbar; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M20, with its reason in the table). M33's line left the verifier lane in its rewrite, and M36 was drawn from the verifier's walk in its place, with the project's drawing script. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator, each run once against its test | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes | `make formal` |
@@ -189,6 +189,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
+| CI's coverage step (`make coverage COV_TOP=1 COV_REUSE=1`) fails, because the Verilator smoke runs of `make test` hit 10 of the 28 cover points (commit b0e9845) | The smoke list (`reg_reset`, `reset_first_cycle`, `malformed`, `approx_abcd`) reaches malformed jobs, five of the six descriptor check reasons, the job ring wrap, context misses and write-backs and loads in traffic. Eleven further tests hit 17 of the other 18 in Verilator at seed 1, and took 48 to 573 s each on the shared machine. They are named in the cover point table of `doc/test_plan.rst`. No test hits the overlap mismatch at seed 1, and `gap_overlap` hits it at seeds 2 and 3 only because one of the bytes it changes at random then falls in the compared tail |
 | The top-level scoreboard does not compare the count of trimmed bytes that differed (`overlap_mismatch`) with the model | Only the lane unit test checks that count. Found by reading the scoreboard while a failure of `dma_error` was traced to the model, and not yet added |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
