@@ -765,9 +765,12 @@ The cover points are ``cover property`` statements in ``ppk_cover``, which
 is bound to ``ppk_top`` by ``ppk_cover_bind`` and listed in
 ``rtl/ppk_check.f``. They are counted only in top-level runs, because no
 unit testbench contains ``ppk_top``. The coverage run reports the count of
-each one. With ``COV_TOP=1`` Verilator runs only the smoke subset, so many of
-them stay at zero there, and the last column names the tests that must hit
-them. ``COV_TOP=all`` runs every test.
+each one. With ``COV_TOP=1`` Verilator runs only the smoke subset, which hits
+10 of the 28, so the step fails there. The last column names tests that hit
+each point in Verilator at seed 1. The overlap mismatch is the exception:
+``gap_overlap`` hits it only when one of the bytes it changes at random falls
+in the compared tail, which happened at seeds 2 and 3 and not at seed 1.
+``COV_TOP=all`` runs every test.
 
 .. list-table::
    :header-rows: 1
@@ -781,26 +784,26 @@ them. ``COV_TOP=all`` runs every test.
        reset, re-trigger, overflow, match limit, budget, context error,
        state loss, result error)
      - ``cover_status_<flag>``
-     - ``malformed``, ``dma_error``, ``gap_overlap``, ``counter_window``,
-       ``match_limit``, ``cycle_budget``, ``dr10``, ``loss_carry``,
+     - ``malformed``, ``dma_error``, ``gap_overlap``, ``slot_change``,
+       ``counter_window``, ``match_limit``, ``cycle_budget``, ``dr10``,
        ``two_flow_tracker``, ``overflow_loss``, ``result_error``
    * - Each descriptor check reason (length, segments, slot, epoch, offset,
        flow)
      - ``cover_reason_<reason>``
-     - ``malformed``
+     - ``malformed``, and ``dr07`` for the epoch
    * - Each link form into a later component (counter, bitmap, interval)
      - ``cover_link_<form>``
      - ``counter_window``, ``multi_component``, ``dr02``
    * - Job ring wrap
      - ``cover_job_ring_wrap``
-     - ``wrr_rings``
+     - ``malformed``, ``approx_abcd``
    * - Completion ring full (a record leaves one entry free below the
        software head)
      - ``cover_cpl_ring_full``
      - ``cpl_ring_full``
    * - Context hit, miss and write-back
      - ``cover_ctx_hit``, ``cover_ctx_miss``, ``cover_ctx_write_back``
-     - ``dr03``, ``perf_switch``
+     - ``gap_overlap``, ``dr10``
    * - Slot load while payload flows to a lane
      - ``cover_load_in_traffic``
      - ``load_while_scan``
@@ -856,11 +859,19 @@ The output is placed in ``$(BUILD)/coverage``, and the summary is kept in
    * - ``COV_TARGET``
      - Target in percent, 90 by default
 
-The step fails only when it cannot run: a missing tool, a build that fails or
-a run that leaves no data. A figure below the target is printed as a miss,
-and an RTL file that no run compiles is listed and also counts as a miss. A
-unit whose testbench reports failures keeps its data and is marked as failed
-in the table.
+The target applies to the RTL as a whole. The merged data of every run must
+reach 90 % of the lines and 90 % of the branches of ``rtl/core`` and
+``rtl/prim`` together, and every cover point of the table above must be hit.
+The rows of each run and the list of files below 90 % show where tests are
+short, but they do not decide the verdict. The summary ends with ``coverage:
+met``, or with ``coverage: MISS`` and every reason, and the step then fails.
+It misses when the total is below the target, when an RTL file with logic
+has no data, when a run fails, leaves no data or has no verdict, and when a
+cover point is not hit. A run on the known-issue list of ``dv/dv.mk`` keeps
+its data and is listed apart. The step also fails when a tool is missing, a
+build fails, a waiver has no reason or a data file holds a line that is not
+a coverage point. Without ``COV_TOP`` no run contains the cover points, so
+the step fails.
 
 Exclusions are listed in ``dv/coverage_waivers.txt``, one a line, as the
 file, the first and last line of the excluded points (or ``*`` for the whole
