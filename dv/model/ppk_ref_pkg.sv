@@ -51,8 +51,8 @@ package ppk_ref_pkg;
   class ppk_ref_job_result;
     bit [15:0] expected_flags;
     bit [15:0] dont_care_flags;
-    int unsigned scan_lo;
-    int unsigned scan_hi;
+    longint scan_lo;
+    longint scan_hi;
     int unsigned overlap_mismatch;
     int unsigned stream_offset;
     int unsigned length;
@@ -282,8 +282,8 @@ package ppk_ref_pkg;
   // Brute force over a byte history, no factoring and no counters. Matches
   // with end offsets in [lo, hi) are appended to out in end-offset order.
   // It also sets out.entries_possible when a non-last component ends there.
-  function automatic void ppk_ref_find(ppk_ruleset rs, ppk_bytes history, int unsigned history_base,
-                                       int unsigned reset_point, int unsigned lo, int unsigned hi,
+  function automatic void ppk_ref_find(ppk_ruleset rs, ppk_bytes history, longint history_base,
+                                       longint reset_point, longint lo, longint hi,
                                        ppk_ref_job_result out);
     longint region_start;
     longint base;
@@ -320,11 +320,11 @@ package ppk_ref_pkg;
 
     if (hi <= lo) return;
     base = history_base;
-    region_start = longint'(lo) - rs.max_span;
+    region_start = lo - rs.max_span;
     if (region_start < base) region_start = base;
-    region = int'(longint'(hi) - region_start);
-    lo_index = int'(longint'(lo) - region_start);
-    if (longint'(hi) > base + history.size()) $fatal(1, "ppk_ref_find: range past the history");
+    region = int'(hi - region_start);
+    lo_index = int'(lo - region_start);
+    if (hi > base + history.size()) $fatal(1, "ppk_ref_find: range past the history");
 
     // Load the region
     fx_raw.delete();
@@ -531,7 +531,7 @@ package ppk_ref_pkg;
       scratch = new();
       scratch.append(payload, 0, count);
       result.scan_lo = stream_offset;
-      result.scan_hi = int'(offset + count);
+      result.scan_hi = offset + count;
       ppk_ref_find(rs, scratch, stream_offset, stream_offset, stream_offset, result.scan_hi, result);
       result.restarts = 1;
       result.saved_valid = flow.valid;
@@ -604,9 +604,9 @@ package ppk_ref_pkg;
     stopped = result.aborted || (available == 0 && scanned != 32'hFFFF_FFFF);
     if (stopped && mismatches > 0) dont_care[FLAG_OVERLAP_MISMATCH] = 1;
     history.append(payload, trimmed, count);
-    result.scan_lo = int'(scan_lo);
-    result.scan_hi = int'(scan_lo + count);
-    ppk_ref_find(rs, history, int'(flow.history_base), int'(flow.reset_point), result.scan_lo, result.scan_hi, result);
+    result.scan_lo = scan_lo;
+    result.scan_hi = scan_lo + count;
+    ppk_ref_find(rs, history, flow.history_base, flow.reset_point, result.scan_lo, result.scan_hi, result);
     if (available > 0) flow.next_offset = scan_lo + count;
 
     // Flags the model cannot predict

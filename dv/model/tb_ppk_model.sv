@@ -1057,6 +1057,17 @@ module tb;
           "whole job in the overlap compares every byte",
           $sformatf("flags %h don't care %h", result.expected_flags, result.dont_care_flags));
 
+    // Check a job whose last byte is at 2^32 - 1, and a later job of its flow
+    flow = new();
+    result = ppk_ref_run_job(set, flow, 32'hFFFF_FFF8, bytes_of("xxxxabcd"), 1, 0, 1, 6, 32'hFFFF_FFFF, 0);
+    check(match_list(result) == "20@4294967295 " && result.expected_flags == 0 &&
+          result.scan_hi == 64'h1_0000_0000 && flow.next_offset == 64'h1_0000_0000,
+          "job up to the last stream offset", $sformatf("flags %h %s", result.expected_flags, match_list(result)));
+    result = ppk_ref_run_job(set, flow, 32'hFFFF_FFFC, bytes_of("abcd"), 0, 0, 1, 6, 32'hFFFF_FFFF, 0);
+    check(result.expected_flags == 16'h0008 && result.num_matches() == 0 && result.scan_lo == result.scan_hi,
+          "later job of the flow lies before the next expected offset",
+          $sformatf("flags %h %s", result.expected_flags, match_list(result)));
+
     // Check loss tracking on a single-component rule, which makes no tracker entry
     set = new();
     rule = new(21);
