@@ -98,6 +98,24 @@ module ppk_axi_mem #(
   int          wr_fail_after = 0;
   logic [1:0]  wr_fail_resp = 2'b10;
 
+  // Read bursts into a range held back, each block of rd_hold_block bytes until
+  // rd_hold_count of its bursts are in or rd_hold_wait cycles pass without another, then
+  // returned together. A count of 0 holds every burst until release_reads.
+  bit          rd_hold_on = 0;
+  longint unsigned rd_hold_lo;
+  longint unsigned rd_hold_hi;
+  longint unsigned rd_hold_block = 1024;
+  int          rd_hold_count = 0;
+  int          rd_hold_wait = 0;
+  bit          rd_held [RD_SLOTS];
+  longint unsigned rd_held_at [RD_SLOTS];
+  int          rd_groups_full = 0;
+  int          rd_groups_timed = 0;
+  // Serve read beats of a different ID from the last beat whenever one is due
+  bit          rd_alternate = 0;
+  logic [5:0]  rd_last_id = '0;
+  int          rd_id_switches = 0;
+
   // One write response held back until a test gives its cycle
   bit          hold_armed = 0;
   longint unsigned hold_lo;
@@ -393,6 +411,56 @@ module ppk_axi_mem #(
     return 1;
   endfunction
 
+  // Hold read bursts into [lo, hi), see rd_hold_on
+  function automatic void hold_reads(input longint unsigned lo, input longint unsigned hi,
+                                     input longint unsigned block, input int count, input int wait_cycles);
+    rd_hold_lo = lo;
+    rd_hold_hi = hi;
+    rd_hold_block = block;
+    rd_hold_count = count;
+    rd_hold_wait = wait_cycles;
+    rd_groups_full = 0;
+    rd_groups_timed = 0;
+    rd_hold_on = 1;
+  endfunction
+
+  // Return every held burst, from the next cycle on, and hold no more
+  function automatic void release_reads();
+    rd_hold_on = 0;
+    for (int i = 0; i < RD_SLOTS; i++)
+      if (rd_valid[i] && rd_held[i]) begin
+        rd_held[i] = 0;
+        rd_due[i] = now + 1;
+      end
+  endfunction
+
+  // Release the held bursts of one block together
+  function automatic void release_block(input longint unsigned block);
+    longint unsigned due;
+    due = now + longint'(draw(rd_lat_min, rd_lat_max));
+    for (int i = 0; i < RD_SLOTS; i++)
+      if (rd_valid[i] && rd_held[i] && rd_addr[i] / rd_hold_block == block) begin
+        rd_held[i] = 0;
+        rd_due[i] = due;
+      end
+  endfunction
+
+  // Count the held bursts of a block, and leave the cycle the newest arrived in
+  // rd_held_newest, because Icarus takes no output port of a function
+  longint unsigned rd_held_newest;
+
+  function automatic int held_in_block(input longint unsigned block);
+    int count;
+    count = 0;
+    rd_held_newest = 0;
+    for (int i = 0; i < RD_SLOTS; i++)
+      if (rd_valid[i] && rd_held[i] && rd_addr[i] / rd_hold_block == block) begin
+        count++;
+        if (rd_held_at[i] > rd_held_newest) rd_held_newest = rd_held_at[i];
+      end
+    return count;
+  endfunction
+
   // Settings
 
   function automatic void set_latency(input int rd_min, input int rd_max, input int wr_min,
@@ -447,6 +515,7 @@ module ppk_axi_mem #(
 
   function automatic void reset_state();
     for (int i = 0; i < RD_SLOTS; i++) rd_valid[i] = 0;
+    for (int i = 0; i < RD_SLOTS; i++) rd_held[i] = 0;
     for (int i = 0; i < WR_SLOTS; i++) b_valid[i] = 0;
     for (int i = 0; i < 64; i++) begin
       rd_id_issued[i] = 0;
@@ -483,6 +552,16 @@ module ppk_axi_mem #(
     rd_len[slot] = int'(arlen);
     rd_beat[slot] = 0;
     rd_due[slot] = now + longint'(draw(rd_lat_min, rd_lat_max));
+    rd_held[slot] = 0;
+    if (rd_hold_on && araddr >= rd_hold_lo && araddr < rd_hold_hi) begin
+      rd_held[slot] = 1;
+      rd_held_at[slot] = now;
+      rd_due[slot] = '1;
+      if (rd_hold_count > 0 && held_in_block(araddr / rd_hold_block) >= rd_hold_count) begin
+        release_block(araddr / rd_hold_block);
+        rd_groups_full++;
+      end
+    end
     rd_seq[slot] = rd_id_issued[arid];
     rd_id_issued[arid]++;
     rd_resp[slot] = error_for(araddr, int'(arlen), 0);
@@ -514,6 +593,8 @@ module ppk_axi_mem #(
       if (rd_valid[i] && rd_due[i] <= now && rd_seq[i] == rd_id_done[rd_id[i]]) begin
         seen++;
         if (chosen < 0) chosen = i;
+        else if (rd_alternate && rd_id[chosen] == rd_last_id && rd_id[i] != rd_last_id) chosen = i;
+        else if (rd_alternate && rd_id[chosen] != rd_last_id && rd_id[i] == rd_last_id) continue;
         else if (reorder && $urandom_range(seen - 1, 0) == 0) chosen = i;
         else if (!reorder && rd_due[i] < rd_due[chosen]) chosen = i;
       end
@@ -652,8 +733,21 @@ module ppk_axi_mem #(
       w_held = wvalid && !wready;
       w_held_bits = {wdata, wstrb, wlast};
 
+      // Release held blocks that waited long enough
+      if (rd_hold_on && rd_hold_wait > 0)
+        for (int i = 0; i < RD_SLOTS; i++)
+          if (rd_valid[i] && rd_held[i]) begin
+            void'(held_in_block(rd_addr[i] / rd_hold_block));
+            if (now >= rd_held_newest + longint'(rd_hold_wait)) begin
+              release_block(rd_addr[i] / rd_hold_block);
+              rd_groups_timed++;
+            end
+          end
+
       // Read data beat taken
       if (rvalid && rready) begin
+        if (rid != rd_last_id) rd_id_switches++;
+        rd_last_id = rid;
         rd_beat[rd_current]++;
         if (rd_beat[rd_current] > rd_len[rd_current]) begin
           rlog_last[rd_log[rd_current]] = now;
