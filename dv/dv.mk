@@ -24,10 +24,10 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair \
             malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full \
             result_error_formed release_order desc_error dr52 php_ruleset slot_change approx_one_byte \
-            perf_floor_load
+            perf_floor_load approx_full offset_top
 
 # The reduced build runs a smoke subset
-DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
+DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full
 
 # Smoke subsets of Verilator and Icarus in make test, the longest Icarus run first
 DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
@@ -72,6 +72,16 @@ DV_KNOWN_ISSUES := verilator/full/perf_floor \
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
+
+# Known issues of the RTL that tests of the specification find, each with its reason. The
+# Verilator and Icarus runs are listed for the same causes and have not been run.
+#   approx_full, reduced build: with 32 approximate literals the slot reads ACTIVE before
+#                   its last image beat and no approximate literal matches
+#   offset_top: the job whose last byte is at 2^32 - 1 and the next job of its lane never
+#                   complete
+DV_KNOWN_ISSUES += $(foreach sim,team verilator,$(sim)/reduced/approx_full \
+                     $(sim)/full/offset_top) \
+                   icarus/reduced/approx_full
 
 # Sources, made absolute so that every run can start in the build folder
 DV_TB_FILES := $(DV_ROOT)/dv/model/ppk_rule_pkg.sv $(DV_ROOT)/dv/model/ppk_ref_pkg.sv \

@@ -267,6 +267,7 @@ module ppk_tb_top;
   `include "ppk_test_record.svh"
   `include "ppk_test_fetch.svh"
   `include "ppk_test_verifier.svh"
+  `include "ppk_test_edge.svh"
 
   task automatic tb_finish();
     int total;
@@ -354,6 +355,8 @@ module ppk_tb_top;
   `PPK_TEST(approx_one_byte)
   `PPK_TEST(perf_floor_load)
   `PPK_TEST(job_smoke)
+  `PPK_TEST(approx_full)
+  `PPK_TEST(offset_top)
 
   initial begin
     int seed_state;
