@@ -213,6 +213,19 @@ model's don't-care flags.
        its end, then four jobs of other flows: every record clean and the
        match at 0xFFFFFFFF
      - ``offset_top``
+   * - Class failures of job 1 through a context fill whose four bursts the
+       memory model holds and returns together with the read IDs
+       alternating, jobs 2 and 3 back to back: no match in job 3 and the
+       failure bits of offset 16 in every class after FLUSH
+     - ``class_restore``
+   * - Intervals clipped to nothing by a failing byte: 'ab.' eight times,
+       then 'ab', 40 'x' and 'cd', gap 20 to 200 and class 3, clean with one
+       match and no STATE_LOSS on the next job
+     - ``interval_clip``
+   * - A job using 92 of its 94 tracker entries (13 of 15 in the reduced
+       build) while the next flow's 20 (10) saved entries are restored:
+       both jobs clean (run in both builds)
+     - ``restore_reserve``
 
 Performance tests
 -----------------

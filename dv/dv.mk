@@ -24,10 +24,10 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair \
             malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full \
             result_error_formed release_order desc_error dr52 php_ruleset slot_change approx_one_byte \
-            perf_floor_load approx_full offset_top
+            perf_floor_load approx_full offset_top class_restore interval_clip restore_reserve
 
 # The reduced build runs a smoke subset
-DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full
+DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full restore_reserve
 
 # Smoke subsets of Verilator and Icarus in make test, the longest Icarus run first
 DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
@@ -79,9 +79,16 @@ DV_KNOWN_ISSUES := verilator/full/perf_floor \
 #                   its last image beat and no approximate literal matches
 #   offset_top: the job whose last byte is at 2^32 - 1 and the next job of its lane never
 #                   complete
+#   class_restore: a class failure beat restored by a context fill is lost, so job 3
+#                   matches across the '.' of job 1
+#   interval_clip: intervals clipped to nothing still count, so the job sets OVERFLOW
+#                   and the next job STATE_LOSS
+#   restore_reserve, both builds: the next flow's restored entries take room from the
+#                   running job, which sets OVERFLOW below its share of the table
 DV_KNOWN_ISSUES += $(foreach sim,team verilator,$(sim)/reduced/approx_full \
-                     $(sim)/full/offset_top) \
-                   icarus/reduced/approx_full
+                     $(sim)/full/offset_top $(sim)/full/class_restore $(sim)/full/interval_clip \
+                     $(sim)/full/restore_reserve $(sim)/reduced/restore_reserve) \
+                   icarus/reduced/approx_full icarus/reduced/restore_reserve
 
 # Sources, made absolute so that every run can start in the build folder
 DV_TB_FILES := $(DV_ROOT)/dv/model/ppk_rule_pkg.sv $(DV_ROOT)/dv/model/ppk_ref_pkg.sv \

@@ -268,6 +268,7 @@ module ppk_tb_top;
   `include "ppk_test_fetch.svh"
   `include "ppk_test_verifier.svh"
   `include "ppk_test_edge.svh"
+  `include "ppk_test_track.svh"
 
   task automatic tb_finish();
     int total;
@@ -357,6 +358,9 @@ module ppk_tb_top;
   `PPK_TEST(job_smoke)
   `PPK_TEST(approx_full)
   `PPK_TEST(offset_top)
+  `PPK_TEST(class_restore)
+  `PPK_TEST(interval_clip)
+  `PPK_TEST(restore_reserve)
 
   initial begin
     int seed_state;

@@ -1,0 +1,225 @@
+// Tracker state tests: class failures across a context fill, interval clips, restore room
+
+  // Letters have every byte class and '.' has none
+  function automatic void track_letter_classes(input ppk_ruleset rs);
+    for (int b = 0; b < 256; b++)
+      if ((b >= "a" && b <= "z") || (b >= "A" && b <= "Z")) rs.set_byte_class(b, 16'hFFFF);
+      else if (b == ".") rs.set_byte_class(b, 16'h0000);
+  endfunction
+
+  // Class failures of job 1 kept through a context fill whose bursts return together
+  task automatic test_class_restore();
+    ppk_ruleset rs;
+    string letters;
+    int classes [4];
+    int flows = 16;
+    int third [16];
+    int job;
+    int failed_flows;
+    logic [31:0] data;
+    logic [63:0] ctx;
+    logic [63:0] bits;
+    tb_cycle_limit = 1500000;
+    tb_memory_stress();
+    tb_init(2, 6);
+
+    tb_note("rules q<x> then w<x> through a bitmap link with one class each, and xyz");
+    rs = new(32'hC1A5_0001);
+    track_letter_classes(rs);
+    letters = "cgjn";
+    classes = '{2, 6, 9, 13};
+    for (int r = 0; r < 4; r++)
+      tb_rule2(rs, r + 1, LIT_EXACT, {"q", letters.substr(r, r)}, LIT_EXACT, {"w", letters.substr(r, r)}, 0, 50,
+               LINK_BITMAP, classes[r]);
+    tb_rule1(rs, 5, LIT_EXACT, "xyz");
+    tb_load(0, rs);
+
+    for (int round = 0; round < 2; round++) begin
+      tb_note($sformatf("round %0d: job 1 of %0d flows, '.' at offset 16", round, flows));
+      for (int f = 0; f < flows; f++) begin
+        tb_set_payload("qcklqgklqjklqnkl.mmmmmmmmmmmm");
+        tb_submit(f % 2, 32'(2700 + 32 * round + f), 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+      end
+      tb_drain(200000, "first jobs");
+
+      tb_note($sformatf("%0d jobs of other flows to evict the contexts", 3 * CTX_CACHE_ENTRIES));
+      for (int f = 0; f < 3 * CTX_CACHE_ENTRIES; f++) begin
+        tb_random_payload(32, "klmnop");
+        tb_submit(f % 2, 32'(2800 + f), 0, tb_slot_epoch[0], 1, 32'd0, 4, job);
+      end
+      tb_drain(600000, "jobs of other flows");
+      reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+      reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+
+      // Return the four bursts of each context fill together, alternating the read IDs
+      tb_note("jobs 2 and 3 back to back, context fill bursts held and returned interleaved");
+      u_mem.set_pressure(100, 100);
+      u_mem.interleave = 1;
+      u_mem.rd_alternate = 1;
+      u_mem.hold_reads(tb_ctx_base, tb_ctx_base + 1024 * FLOWS, 1024, 4, 40 + 40 * round);
+      tb_hold_doorbell = 1;
+      for (int f = 0; f < flows; f++) begin
+        tb_set_payload("uv");
+        tb_submit(f % 2, 32'(2700 + 32 * round + f), 0, tb_slot_epoch[0], 0, 32'd29, 16, job);
+        tb_set_payload("wcwgwjwn");
+        tb_submit(f % 2, 32'(2700 + 32 * round + f), 0, tb_slot_epoch[0], 0, 32'd31, 16, third[f]);
+      end
+      tb_hold_doorbell = 0;
+      tb_doorbells();
+      tb_drain(200000, "jobs 2 and 3");
+      u_mem.release_reads();
+      u_mem.rd_alternate = 0;
+      tb_memory_stress();
+      tb_note($sformatf("context fills: %0d block groups returned whole, %0d after a wait, %0d read ID switches",
+                        u_mem.rd_groups_full, u_mem.rd_groups_timed, u_mem.rd_id_switches));
+      if (u_mem.rd_groups_full == 0)
+        tb_error("no context fill returned four bursts together, so the case did not arise");
+
+      // Job 3 must not match, since every gap holds the '.' of job 1
+      failed_flows = 0;
+      for (int f = 0; f < flows; f++)
+        if (job_status[third[f]] != 0 || job_match_count[third[f]] != 0) begin
+          failed_flows++;
+          tb_error($sformatf("flow %0d job 3: status 0x%04h with %0d matches, expected clean with none",
+                             2700 + 32 * round + f, job_status[third[f]], job_match_count[third[f]]));
+        end
+      tb_note($sformatf("round %0d: %0d of %0d flows matched in job 3", round, failed_flows, flows));
+
+      // Next expected offset 39, so offset p is bit p + 25 of every class
+      tb_note("FLUSH, then the class failures of each context");
+      reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+      reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+      for (int f = 0; f < flows; f++) begin
+        ctx = tb_ctx_base + 1024 * (2700 + 32 * round + f);
+        if (u_mem.read32(ctx + 8) != 32'd39)
+          tb_error($sformatf("flow %0d: next expected offset %0d, expected 39", 2700 + 32 * round + f,
+                             u_mem.read32(ctx + 8)));
+        for (int c = 0; c < 16; c++) begin
+          bits = u_mem.read64(ctx + 96 + 8 * c);
+          if (bits[63:25] != 39'(64'd1 << 16))
+            tb_error($sformatf("flow %0d class %0d: failure bits 0x%010h for offsets 0 to 38, expected offset 16 alone",
+                               2700 + 32 * round + f, c, bits[63:25]));
+        end
+      end
+    end
+  endtask
+
+  // Intervals emptied by a class failure take no interval place
+  task automatic test_interval_clip();
+    ppk_ruleset rs;
+    string text;
+    int first;
+    int next;
+    tb_cycle_limit = 200000;
+    tb_memory_stress();
+    tb_init(2, 5);
+    rs = new(32'h1C11_0001);
+    track_letter_classes(rs);
+    tb_rule2(rs, 1, LIT_EXACT, "ab", LIT_EXACT, "cd", 20, 200, LINK_INTERVAL, 3);
+    tb_load(0, rs);
+
+    tb_note("'ab.' eight times, 'ab', 40 'x' and 'cd' on a new flow");
+    text = "";
+    for (int i = 0; i < 8; i++) text = {text, "ab."};
+    text = {text, "ab"};
+    for (int i = 0; i < 40; i++) text = {text, "x"};
+    text = {text, "cd"};
+    tb_set_payload(text);
+    tb_submit(0, 32'd2900, 0, tb_slot_epoch[0], 1, 32'd0, 16, first);
+    tb_drain(20000, "the job of nine ends");
+
+    tb_note("the flow's next job");
+    tb_set_payload("xxxxcdxxxx");
+    tb_submit(0, 32'd2900, 0, tb_slot_epoch[0], 0, 32'd68, 16, next);
+    tb_drain(20000, "the next job");
+    tb_note($sformatf("first job status 0x%04h with %0d matches, next job status 0x%04h", job_status[first],
+                      job_match_count[first], job_status[next]));
+    if (job_status[first] != 0 || job_match_count[first] != 1 || u_mem.read64(job_result_addr[first]) != 64'h1_0000_0043)
+      tb_error($sformatf("first job: status 0x%04h with %0d matches, expected status 0 and rule 1 at 67",
+                         job_status[first], job_match_count[first]));
+    if (job_status[next] != 0)
+      tb_error($sformatf("next job: status 0x%04h, expected 0", job_status[next]));
+  endtask
+
+  // Upper-case literal of five letters for rule r
+  function automatic string track_upper(input int r);
+    return $sformatf("%c%c%c%cQ", 8'("A" + (r * 7 + 3) % 26), 8'("A" + r % 26), 8'("A" + r / 26), 8'("A" + (r * 11) % 26));
+  endfunction
+
+  // A job's tracker room does not depend on the next flow's restored entries
+  task automatic test_restore_reserve();
+    ppk_ruleset rs;
+    ppk_rule rule;
+    ppk_component comp;
+    int b_rules;
+    int a_rules;
+    int a_job;
+    int b_job;
+    int job;
+    int a_flags;
+    string text;
+    tb_cycle_limit = 400000;
+    tb_memory_stress();
+    tb_init(1, 5);
+
+    // Full build 20 and 92 of 94 entries, reduced build 10 and 13 of 15
+    b_rules = (LANES > 1) ? 20 : 10;
+    a_rules = (LANES > 1) ? 92 : 13;
+    tb_note($sformatf("%0d rules of an upper-case literal, then zq and a letter within 3,000 bytes",
+                      b_rules + a_rules));
+    rs = new(32'h2E5E_0001);
+    for (int r = 0; r < b_rules + a_rules; r++) begin
+      rule = new(r);
+      rule.add(tb_comp(LIT_EXACT, track_upper(r), 0, 0));
+      comp = tb_comp(LIT_EXACT, $sformatf("zq%c", 8'("a" + r / 8)), 0, 3000);
+      comp.form = LINK_INTERVAL;
+      rule.add(comp);
+      rs.add(rule);
+    end
+    tb_load(0, rs);
+
+    tb_note($sformatf("job B1 opens %0d entries and saves them", b_rules));
+    text = "";
+    for (int r = 0; r < b_rules; r++) text = {text, track_upper(r), "."};
+    tb_set_payload(text);
+    tb_submit(0, 32'd3000, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+    tb_drain(20000, "job B1");
+    if (job_status[job] != 0) tb_error($sformatf("job B1: status 0x%04h, expected 0", job_status[job]));
+
+    // A1 ends its flow when it holds more entries than a context saves, so that only
+    // the table itself can set OVERFLOW
+    a_flags = (a_rules > 25) ? 3 : 1;
+    tb_note($sformatf("job A1 opens %0d entries while job B2 waits behind it", a_rules));
+    tb_hold_doorbell = 1;
+    text = "";
+    for (int r = b_rules; r < b_rules + a_rules; r++) text = {text, track_upper(r), "."};
+    for (int i = 0; i < 200; i++) text = {text, "."};
+    tb_set_payload(text);
+    tb_submit(0, 32'd3001, 0, tb_slot_epoch[0], a_flags, 32'd0, 16, a_job);
+    text = "";
+    for (int letter = 0; letter <= (b_rules - 1) / 8; letter++) text = {text, $sformatf("zq%c.", 8'("a" + letter))};
+    tb_set_payload(text);
+    tb_submit(0, 32'd3000, 0, tb_slot_epoch[0], 0, 32'(6 * b_rules), 64, b_job);
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    tb_drain(40000, "jobs A1 and B2");
+
+    tb_note($sformatf("A1 status 0x%04h, B2 status 0x%04h with %0d matches", job_status[a_job], job_status[b_job],
+                      job_match_count[b_job]));
+    if (job_status[a_job] != 0)
+      tb_error($sformatf("job A1: status 0x%04h with %0d live ends, expected 0", job_status[a_job], a_rules));
+    if (job_status[b_job] != 0 || job_match_count[b_job] != 32'(b_rules))
+      tb_error($sformatf("job B2: status 0x%04h with %0d matches, expected 0 with %0d", job_status[b_job],
+                         job_match_count[b_job], b_rules));
+
+    tb_note("job A1 again on a new flow, with no job behind it");
+    text = "";
+    for (int r = b_rules; r < b_rules + a_rules; r++) text = {text, track_upper(r), "."};
+    for (int i = 0; i < 200; i++) text = {text, "."};
+    tb_set_payload(text);
+    tb_submit(0, 32'd3002, 0, tb_slot_epoch[0], a_flags, 32'd0, 16, a_job);
+    tb_drain(20000, "job A1 alone");
+    tb_note($sformatf("A1 alone status 0x%04h", job_status[a_job]));
+    if (job_status[a_job] != 0)
+      tb_error($sformatf("job A1 alone: status 0x%04h with %0d live ends, expected 0", job_status[a_job], a_rules));
+  endtask
