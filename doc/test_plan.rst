@@ -226,6 +226,14 @@ model's don't-care flags.
        build) while the next flow's 20 (10) saved entries are restored:
        both jobs clean (run in both builds)
      - ``restore_reserve``
+   * - Ring fetch order with weights 3, 3 and 1 and the descriptor read
+       data held: bursts in ring order 0 0 1 1 2 2
+     - ``wrr_fetch_order``
+   * - Dispatch with weights 2 and 1, then 1 and 3, 16 flows a ring and one
+       job a flow, lanes saturated: ring 1's share of the first 180
+       completions within 0.1 of its weight share and at most 16
+       completions of one ring in a row (run in both builds)
+     - ``wrr_dispatch_share``
 
 Performance tests
 -----------------

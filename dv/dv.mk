@@ -24,10 +24,12 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair \
             malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full \
             result_error_formed release_order desc_error dr52 php_ruleset slot_change approx_one_byte \
-            perf_floor_load approx_full offset_top class_restore interval_clip restore_reserve
+            perf_floor_load approx_full offset_top class_restore interval_clip restore_reserve \
+            wrr_fetch_order wrr_dispatch_share
 
-# The reduced build runs a smoke subset
-DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full restore_reserve
+# The reduced build runs a smoke subset and the cases that its sizes change
+DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full restore_reserve \
+                    wrr_dispatch_share
 
 # Smoke subsets of Verilator and Icarus in make test, the longest Icarus run first
 DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
@@ -85,10 +87,16 @@ DV_KNOWN_ISSUES := verilator/full/perf_floor \
 #                   and the next job STATE_LOSS
 #   restore_reserve, both builds: the next flow's restored entries take room from the
 #                   running job, which sets OVERFLOW below its share of the table
+#   wrr_fetch_order: descriptor bursts in ring order 0 0 1 2 1 2, not 0 0 1 1 2 2
+#   wrr_dispatch_share, both builds: the ring of lower weight gets under a tenth of the
+#                   picks while both rings have work
 DV_KNOWN_ISSUES += $(foreach sim,team verilator,$(sim)/reduced/approx_full \
                      $(sim)/full/offset_top $(sim)/full/class_restore $(sim)/full/interval_clip \
-                     $(sim)/full/restore_reserve $(sim)/reduced/restore_reserve) \
-                   icarus/reduced/approx_full icarus/reduced/restore_reserve
+                     $(sim)/full/restore_reserve $(sim)/reduced/restore_reserve \
+                     $(sim)/full/wrr_fetch_order $(sim)/full/wrr_dispatch_share \
+                     $(sim)/reduced/wrr_dispatch_share) \
+                   icarus/reduced/approx_full icarus/reduced/restore_reserve \
+                   icarus/reduced/wrr_dispatch_share
 
 # Sources, made absolute so that every run can start in the build folder
 DV_TB_FILES := $(DV_ROOT)/dv/model/ppk_rule_pkg.sv $(DV_ROOT)/dv/model/ppk_ref_pkg.sv \

@@ -269,6 +269,7 @@ module ppk_tb_top;
   `include "ppk_test_verifier.svh"
   `include "ppk_test_edge.svh"
   `include "ppk_test_track.svh"
+  `include "ppk_test_arbiter.svh"
 
   task automatic tb_finish();
     int total;
@@ -361,6 +362,8 @@ module ppk_tb_top;
   `PPK_TEST(class_restore)
   `PPK_TEST(interval_clip)
   `PPK_TEST(restore_reserve)
+  `PPK_TEST(wrr_fetch_order)
+  `PPK_TEST(wrr_dispatch_share)
 
   initial begin
     int seed_state;
