@@ -188,6 +188,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | The all-`z` case of `perf_floor` runs at the bound, 0.2496 to 0.2499 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,558 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 196 in the end state and 7,317 held by the verifier, 8,013 cycles for 1,993 reads that take 7,972 at four cycles each. That is 0.04% to 0.16% below the floor |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
+| Seven top-level tests of the specification fail on this release's RTL and are on the known-issue list of `dv/dv.mk`: `approx_full` (reduced build), `offset_top`, `class_restore`, `interval_clip`, `restore_reserve` (both builds), `wrr_fetch_order` and `wrr_dispatch_share` (both builds) | In the simulator a slot with 32 approximate literals reads ACTIVE at cycle 519 while image beats arrive until cycle 577, and nothing matches. The job that ends at offset 0xFFFFFFFF and the next job of its lane never complete. In 2 of 16 flows a class failure beat of a context fill is lost and job 3 matches. `ab.` repeated eight times sets OVERFLOW, and the next job STATE_LOSS. A job with 92 live ends (13 in the reduced build) sets OVERFLOW while the next flow restores 20 (10) entries. Descriptor bursts go in ring order 0 0 1 2 1 2 instead of 0 0 1 1 2 2, and with weights 2 and 1 ring 1 completes 15 of the first 180 jobs (1 in the reduced build) |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | The top-level scoreboard does not compare the count of trimmed bytes that differed (`overlap_mismatch`) with the model | Only the lane unit test checks that count. Found by reading the scoreboard while a failure of `dma_error` was traced to the model, and not yet added |
 | No top-level test gives a payload burst an error on a later beat only | The DMA passes the burst's earlier OKAY beats to the lane, while the specification says the scan stops before the failed 256-byte chunk. Found by reading the DMA path; the memory model's per-beat errors are used for descriptor fetches only, so this possible disagreement is untested |
