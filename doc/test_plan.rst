@@ -209,6 +209,36 @@ model's don't-care flags.
        queued on its lane, whose last read must be accepted at most 16
        cycles after the failed job's last beat
      - ``dma_error``
+   * - A LOAD of 32 approximate literals, the reduced build's whole table,
+       with SL_STATE read back to back: ACTIVE only after the last image
+       read beat, then each literal with one edit and the exact rules clean
+       (run in both builds, a known issue in the reduced build)
+     - ``approx_full``
+   * - A job whose last byte is at stream offset 0xFFFFFFFF, with 'end' at
+       its end, then four jobs of other flows: every record clean and the
+       match at 0xFFFFFFFF
+     - ``offset_top``
+   * - Class failures of job 1 through a context fill whose four bursts the
+       memory model holds and returns together with the read IDs
+       alternating, jobs 2 and 3 back to back: no match in job 3 and the
+       failure bits of offset 16 in every class after FLUSH
+     - ``class_restore``
+   * - Intervals clipped to nothing by a failing byte: 'ab.' eight times,
+       then 'ab', 40 'x' and 'cd', gap 20 to 200 and class 3, clean with one
+       match and no STATE_LOSS on the next job
+     - ``interval_clip``
+   * - A job using 92 of its 94 tracker entries (13 of 15 in the reduced
+       build) while the next flow's 20 (10) saved entries are restored:
+       both jobs clean (run in both builds)
+     - ``restore_reserve``
+   * - Ring fetch order with weights 3, 3 and 1 and the descriptor read
+       data held: bursts in ring order 0 0 1 1 2 2
+     - ``wrr_fetch_order``
+   * - Dispatch with weights 2 and 1, then 1 and 3, 16 flows a ring and one
+       job a flow, lanes saturated: ring 1's share of the first 180
+       completions within 0.1 of its weight share and at most 16
+       completions of one ring in a row (run in both builds)
+     - ``wrr_dispatch_share``
 
 Performance tests
 -----------------

@@ -267,6 +267,9 @@ module ppk_tb_top;
   `include "ppk_test_record.svh"
   `include "ppk_test_fetch.svh"
   `include "ppk_test_verifier.svh"
+  `include "ppk_test_edge.svh"
+  `include "ppk_test_track.svh"
+  `include "ppk_test_arbiter.svh"
 
   task automatic tb_finish();
     int total;
@@ -354,6 +357,13 @@ module ppk_tb_top;
   `PPK_TEST(approx_one_byte)
   `PPK_TEST(perf_floor_load)
   `PPK_TEST(job_smoke)
+  `PPK_TEST(approx_full)
+  `PPK_TEST(offset_top)
+  `PPK_TEST(class_restore)
+  `PPK_TEST(interval_clip)
+  `PPK_TEST(restore_reserve)
+  `PPK_TEST(wrr_fetch_order)
+  `PPK_TEST(wrr_dispatch_share)
 
   initial begin
     int seed_state;
