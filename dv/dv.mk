@@ -75,28 +75,13 @@ DV_KNOWN_ISSUES := verilator/full/perf_floor \
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
 
-# Known issues of the RTL that tests of the specification find, each with its reason. The
-# Verilator and Icarus runs are listed for the same causes and have not been run.
-#   approx_full, reduced build: with 32 approximate literals the slot reads ACTIVE before
-#                   its last image beat and no approximate literal matches
-#   offset_top: the job whose last byte is at 2^32 - 1 and the next job of its lane never
-#                   complete
-#   class_restore: a class failure beat restored by a context fill is lost, so job 3
-#                   matches across the '.' of job 1
-#   interval_clip: intervals clipped to nothing still count, so the job sets OVERFLOW
-#                   and the next job STATE_LOSS
-#   restore_reserve, both builds: the next flow's restored entries take room from the
-#                   running job, which sets OVERFLOW below its share of the table
-#   wrr_fetch_order: descriptor bursts in ring order 0 0 1 2 1 2, not 0 0 1 1 2 2
-#   wrr_dispatch_share, both builds: the ring of lower weight gets under a tenth of the
-#                   picks while both rings have work
-DV_KNOWN_ISSUES += $(foreach sim,team verilator,$(sim)/reduced/approx_full \
-                     $(sim)/full/offset_top $(sim)/full/class_restore $(sim)/full/interval_clip \
-                     $(sim)/full/restore_reserve $(sim)/reduced/restore_reserve \
-                     $(sim)/full/wrr_fetch_order $(sim)/full/wrr_dispatch_share \
-                     $(sim)/reduced/wrr_dispatch_share) \
-                   icarus/reduced/approx_full icarus/reduced/restore_reserve \
-                   icarus/reduced/wrr_dispatch_share
+# Known issue of the RTL that a test of the specification finds, with its reason. The
+# Verilator run is listed for the same cause and has not been run.
+#   interval_clip: the component record carries no gap minimum of the link out, so the
+#                   tracker cannot tell an interval that a failing byte clipped to nothing
+#                   when the gap minimum is small, and the job sets OVERFLOW and the next
+#                   job STATE_LOSS
+DV_KNOWN_ISSUES += team/full/interval_clip verilator/full/interval_clip
 
 # Sources, made absolute so that every run can start in the build folder
 DV_TB_FILES := $(DV_ROOT)/dv/model/ppk_rule_pkg.sv $(DV_ROOT)/dv/model/ppk_ref_pkg.sv \
