@@ -234,9 +234,13 @@ read of every counter register at the same delay after the handshake.
    * - Test
      - Measurement
    * - ``perf_scan``
-     - 768 jobs of 1,500 bytes over 256 flows on 16 rings, a ruleset of
-       1,024 rules of two 8-byte literals (2,048 literals), one match in
-       every other job, reads at 180 cycles. Bytes scanned over cycles from
+     - 768 jobs of 1,500 bytes of random bytes 0x80 to 0xFF, each with
+       FLOW_START in one or two segments, over 256 flows on four rings of
+       weight 1. A ruleset of 1,024 rules of two random lower-case literals
+       of 8 to 12 bytes (2,048 distinct literals), linked as intervals with
+       a gap of 0 to 200. Every other job holds one rule's two literals, and
+       reads return at 180 cycles. Every prefilter candidate outside the
+       planted literals is a false positive of the buckets. Bytes scanned over cycles from
        the handshake of the first doorbell write to the last completion
        record's write address, at least 14. The test also fails when the
        start (that handshake to the first payload beat) and the drain (last

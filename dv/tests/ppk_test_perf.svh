@@ -218,10 +218,42 @@
     $display("PERF %s: %0.2f %s (target %s)", name, value, unit, target);
   endfunction
 
-  // Sustained scan rate, 1,500-byte jobs over 256 flows at 180 cycles of read latency
+  // Random lower-case literal of 8 to 12 letters
+  function automatic string scan_literal();
+    string text;
+    byte letter;
+    text = "";
+    for (int i = $urandom_range(12, 8); i > 0; i--) begin
+      letter = byte'($urandom_range(8'h7A, 8'h61));
+      text = {text, string'(letter)};
+    end
+    return text;
+  endfunction
+
+  // Print each lane's share of every LANE_PERF state, from the last perf_counters_read
+  function automatic void lane_state_shares(input string what);
+    longint unsigned sum;
+    string line;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum = 0;
+      for (int state = 0; state < LANE_STATE_COUNT; state++) sum += lane_state_cycles(lane, state);
+      line = $sformatf("%s, lane %0d shares:", what, lane);
+      for (int state = 0; state < LANE_STATE_COUNT; state++)
+        line = {line, $sformatf(" %s %0.1f%%", lane_state_name(state),
+                                (sum == 0) ? 0.0 : 100.0 * real'(lane_state_cycles(lane, state)) / real'(sum))};
+      tb_note(line);
+    end
+  endfunction
+
+  // Sustained scan rate, 1,500-byte jobs over 256 flows at 180 cycles of read latency. The
+  // literals are lower-case and the payload is bytes 0x80 to 0xFF, so every prefilter
+  // candidate but the planted ones is a false positive of the prefilter's buckets.
   task automatic test_perf_scan();
     ppk_ruleset rs;
     ppk_rule rule;
+    ppk_component comp;
+    string literal [2048];
+    bit used [string];
     longint unsigned start;
     longint unsigned finish;
     longint unsigned bytes;
@@ -245,33 +277,42 @@
     tb_memory_fixed(PERF_LATENCY);
     u_mem.set_latency(PERF_LATENCY, PERF_LATENCY, 20, 20);
     u_mem.commit_on_b = 0;
-    tb_init(16, 6);
+    tb_init(4, 8);
 
-    tb_note("building 1,024 rules over 2,048 literals");
+    tb_note("building 1,024 rules over 2,048 random lower-case literals");
+    for (int n = 0; n < 2048; n++) begin
+      do literal[n] = scan_literal(); while (used.exists(literal[n]));
+      used[literal[n]] = 1;
+    end
     rs = new(32'h5CA7_0001);
     for (int r = 0; r < 1024; r++) begin
       rule = new(r);
-      rule.add(tb_spread_literal(2 * r, 0));
-      rule.add(tb_spread_literal(2 * r + 1, 400));
+      rule.add(tb_comp(LIT_EXACT, literal[2*r], 0, 0));
+      comp = tb_comp(LIT_EXACT, literal[2*r+1], 0, 200);
+      comp.form = LINK_INTERVAL;
+      rule.add(comp);
       rs.add(rule);
     end
     tb_load(0, rs);
 
-    tb_note($sformatf("%0d jobs of 1,500 bytes over %0d flows", rounds * flows, flows));
+    tb_note($sformatf("%0d jobs of 1,500 bytes over %0d flows, payload 0x80 to 0xFF", rounds * flows, flows));
     tb_hold_doorbell = 1;
     first_job = int'(tb_job_serial % JOBS);
     for (int round = 0; round < rounds; round++)
       for (int f = 0; f < flows; f++) begin
-        tb_random_payload(1500, "abcdefghijklmnopqrstuvwxyz ");
+        tb_payload_len = 1500;
+        for (int i = 0; i < 1500; i++) tb_payload[i] = 8'($urandom_range(8'hFF, 8'h80));
         if ((f + round) % 2 == 0) begin
           int r;
           int at;
           r = $urandom_range(1023, 0);
-          at = $urandom_range(1400, 0);
-          tb_plant_spread(2 * r, at);
-          tb_plant_spread(2 * r + 1, at + 20);
+          at = $urandom_range(1200, 0);
+          tb_plant(literal[2*r], at);
+          tb_plant(literal[2*r+1], at + literal[2*r].len() + $urandom_range(200, 0));
         end
-        submit_next(f % 16, 2000 + f, 0, round == 0, 16);
+        js_segments = $urandom_range(2, 1);
+        submit_next(f % 4, 2000 + f, 0, 1, 16);
+        js_segments = 0;
       end
     tb_hold_doorbell = 0;
     perf_counters_clear();
@@ -289,6 +330,7 @@
     join
     tb_drain(5000000, "scan rate jobs");
     perf_counters_read("scan rate");
+    lane_state_shares("scan rate");
     tb_perf(PERF_CANDIDATES, candidates_after);
     tb_perf(PERF_CONFIRMS, confirms_after);
 
