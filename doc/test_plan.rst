@@ -170,7 +170,8 @@ Features
      - ``match_limit``, ``cycle_budget``
    * - Scan rate, lane floor, flow switch and completion latency
      - none
-     - ``perf_scan``, ``perf_floor``, ``perf_switch``, ``perf_latency``
+     - ``perf_scan``, ``perf_scan_text``, ``perf_floor``, ``perf_switch``,
+       ``perf_latency``
 
 Corner cases of the requirements
 --------------------------------
@@ -246,6 +247,9 @@ read of every counter register at the same delay after the handshake.
        start (that handshake to the first payload beat) and the drain (last
        payload beat to the last record) take 2 % or more of that time, or
        when there is more than one match per KiB.
+   * - ``perf_scan_text``
+     - ``perf_scan`` on payload of random lower-case letters, in which the
+       literals' bytes occur, with the same ruleset, target and checks.
    * - ``perf_floor``
      - Before the cases, a ruleset one past each per-position limit must be
        refused with the limit's name. Then thirteen cases run, each with

@@ -20,7 +20,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             stop_idle literal job_smoke multi_component nocase approx_abcd approx_offset counter_window split_align \
             lanes_busy wrr_rings dma_error load_while_scan retire_saved gap_overlap \
             match_limit cycle_budget dr01 dr02 dr03 dr04 dr06 dr07 dr09 dr10 dr13 \
-            perf_scan perf_floor perf_switch perf_latency hang ctx_no_victim approx_refill \
+            perf_scan perf_scan_text perf_floor perf_switch perf_latency hang ctx_no_victim approx_refill \
             restart_prefix loss_carry two_flow_tracker split_class hitless_replace release_pair \
             malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full \
             result_error_formed release_order desc_error dr52 php_ruleset slot_change approx_one_byte \
@@ -66,13 +66,18 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
 #                   bound, each lane's grant share is 0.250, and the cycles of job start
 #                   and end leave the lanes at 0.2496 to 0.2499 bytes per cycle
+#   perf_scan_text in every simulator: 3.56 bytes per cycle against 14 in the simulator.
+#                   On lower-case payload the prefilter passes about half the positions
+#                   for 2,048 lower-case literals, and the verifier holds every lane for
+#                   77% of its cycles
 #   perf_scan in the simulator and Verilator: 8.85 bytes per cycle against 14, because the
 #                   prefilter fires at 20% of the payload's positions with 2,048 lower-case
 #                   literals and the verifier holds every lane for 43% of its cycles
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
-                   team/full/perf_scan verilator/full/perf_scan
+                   team/full/perf_scan verilator/full/perf_scan \
+                   team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

@@ -326,6 +326,7 @@ module ppk_tb_top;
   `PPK_TEST(dr10)
   `PPK_TEST(dr13)
   `PPK_TEST(perf_scan)
+  `PPK_TEST(perf_scan_text)
   `PPK_TEST(perf_floor)
   `PPK_TEST(perf_switch)
   `PPK_TEST(perf_latency)

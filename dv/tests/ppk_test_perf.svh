@@ -246,9 +246,10 @@
   endfunction
 
   // Sustained scan rate, 1,500-byte jobs over 256 flows at 180 cycles of read latency. The
-  // literals are lower-case and the payload is bytes 0x80 to 0xFF, so every prefilter
-  // candidate but the planted ones is a false positive of the prefilter's buckets.
-  task automatic test_perf_scan();
+  // literals are lower-case. The payload is bytes 0x80 to 0xFF, or random lower-case letters
+  // for text, so every prefilter candidate but the planted ones is a false positive of the
+  // prefilter's buckets.
+  task automatic scan_rate_run(input bit text);
     ppk_ruleset rs;
     ppk_rule rule;
     ppk_component comp;
@@ -265,6 +266,7 @@
     longint unsigned ramp;
     longint unsigned handshakes;
     real rate;
+    string what;
     logic [31:0] candidates_before;
     logic [31:0] candidates_after;
     logic [31:0] confirms_before;
@@ -295,13 +297,19 @@
     end
     tb_load(0, rs);
 
-    tb_note($sformatf("%0d jobs of 1,500 bytes over %0d flows, payload 0x80 to 0xFF", rounds * flows, flows));
+    what = text ? "scan rate on text" : "scan rate";
+    tb_note($sformatf("%0d jobs of 1,500 bytes over %0d flows, payload %s", rounds * flows, flows,
+                      text ? "of lower-case letters" : "0x80 to 0xFF"));
     tb_hold_doorbell = 1;
     first_job = int'(tb_job_serial % JOBS);
     for (int round = 0; round < rounds; round++)
       for (int f = 0; f < flows; f++) begin
-        tb_payload_len = 1500;
-        for (int i = 0; i < 1500; i++) tb_payload[i] = 8'($urandom_range(8'hFF, 8'h80));
+        if (text) begin
+          tb_random_payload(1500, "abcdefghijklmnopqrstuvwxyz");
+        end else begin
+          tb_payload_len = 1500;
+          for (int i = 0; i < 1500; i++) tb_payload[i] = 8'($urandom_range(8'hFF, 8'h80));
+        end
         if ((f + round) % 2 == 0) begin
           int r;
           int at;
@@ -328,9 +336,9 @@
         start = perf_write_taken;
       end
     join
-    tb_drain(5000000, "scan rate jobs");
-    perf_counters_read("scan rate");
-    lane_state_shares("scan rate");
+    tb_drain(5000000, {what, " jobs"});
+    perf_counters_read(what);
+    lane_state_shares(what);
     tb_perf(PERF_CANDIDATES, candidates_after);
     tb_perf(PERF_CONFIRMS, confirms_after);
 
@@ -350,7 +358,7 @@
       if (last_beat > job_last) job_last = last_beat;
     end
     if (finish <= start || job_last == 0) begin
-      tb_error("scan rate: no completion record or payload timing was seen");
+      tb_error({what, ": no completion record or payload timing was seen"});
       return;
     end
     ramp = (job_first + PERF_LATENCY - start) + (finish - job_last);
@@ -360,16 +368,24 @@
                       job_first + PERF_LATENCY - start, finish - job_last,
                       100.0 * real'(ramp) / real'(finish - start)));
     if (real'(ramp) >= 0.02 * real'(finish - start))
-      tb_error("scan rate: start and drain take 2% or more of the measured time");
+      tb_error({what, ": start and drain take 2% or more of the measured time"});
     if (match_total * 1024 > bytes)
-      tb_error($sformatf("scan rate: %0d matches in %0d bytes, above one per KiB", match_total, bytes));
+      tb_error($sformatf("%s: %0d matches in %0d bytes, above one per KiB", what, match_total, bytes));
     perf_report("prefilter candidates", 1024.0 * real'(candidates_after - candidates_before) / real'(bytes),
                 "per KiB", "none");
     perf_report("verifier confirms", 1024.0 * real'(confirms_after - confirms_before) / real'(bytes),
                 "per KiB", "none");
     rate = real'(bytes) / real'(finish - start);
-    perf_report("scan rate", rate, "bytes per cycle", "at least 14");
-    if (rate < 14.0) tb_error($sformatf("scan rate %0.2f bytes per cycle, below 14", rate));
+    perf_report(what, rate, "bytes per cycle", "at least 14");
+    if (rate < 14.0) tb_error($sformatf("%s %0.2f bytes per cycle, below 14", what, rate));
+  endtask
+
+  task automatic test_perf_scan();
+    scan_rate_run(0);
+  endtask
+
+  task automatic test_perf_scan_text();
+    scan_rate_run(1);
   endtask
 
   // Approximate literal n of 32 bytes, a rotation of letters the filler never uses

@@ -150,6 +150,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Sustained scan rate (test `perf_scan`), 2,048 random lower-case literals of 8 to 12 bytes, payload of bytes 0x80 to 0xFF | at least 14 bytes per cycle | 8.85 bytes per cycle, counted from the first doorbell's handshake, below the target (see the known issues). 202.5 prefilter candidates per KiB, every lane held by the verifier 42.5% to 43.3% of its cycles; start and drain take 0.45% of the run | `make test` |
+| Sustained scan rate on text (test `perf_scan_text`), the same ruleset and jobs on payload of random lower-case letters | at least 14 bytes per cycle | 3.56 bytes per cycle, below the target (see the known issues). 527.95 prefilter candidates per KiB, every lane held by the verifier 77% of its cycles | `make test` |
 | Lane floor (test `perf_floor`), one case per per-position ruleset limit, all four lanes at once | at least 0.25 bytes per cycle per lane | lowest lane 0.3597 candidate stream, 0.3198 index rows, 0.3292 literals examined, 0.3293 verifier items, 0.3779 literal store words, 0.3293 rule store words, 0.3294 component events, 0.3293 one payload on all four lanes | `make test` |
 | Lane floor, aimed word reads (`perf_floor`), once the case aimed with the image key and now an ordinary case, lanes 0 and 1 reading bank 40 | at least 0.25 bytes per cycle per lane | 0.3638 on the lowest lane | `make test` |
 | Lane floor, four lanes at one bank (`perf_floor`) | at least 0.25 bytes per cycle per lane | four payloads aimed at bank 40: 0.2516 to 0.2519, each lane 0.250 of the bank's 7,968 grants in 8,498 cycles. `abc`, `bca` and `cab` in four slots: 0.2512, each lane 0.250 of bank 6. All-`z` payload in four slots: 0.2496 to 0.2499, each lane 0.250 of bank 16's 7,972 grants in 8,558 cycles, below the target (see the known issues) | `make test` |
@@ -186,6 +187,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+100.7 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | `perf_scan` runs at 8.85 bytes per cycle against 14 (`make test`) | With 2,048 lower-case literals the prefilter's class-3 buckets pass about one position in five of payload in which no literal occurs (202.5 candidates per KiB), and the verifier takes so long over each candidate that every lane is held for 43% of its cycles |
+| `perf_scan_text` runs at 3.56 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets, and the verifier holds every lane for 77% of its cycles |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2496 to 0.2499 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,558 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 196 in the end state and 7,317 held by the verifier, 8,013 cycles for 1,993 reads that take 7,972 at four cycles each. That is 0.04% to 0.16% below the floor |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
