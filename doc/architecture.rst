@@ -844,7 +844,7 @@ A single-port RAM serves one read per cycle, so each table keeps one copy
 per byte position in each bank. A write to the bank being scanned blocks the
 lookup for that cycle, which only a fill of the active bank could cause.
 The decode stage writes the history window, and the scan sends class beats
-to the tracker (a 24-entry FIFO whose first beat of a job waits until the
+to the tracker (a 48-entry FIFO whose first beat of a job waits until the
 tracker holds the job) and beats to the approximate matcher (a four-entry
 FIFO). Each shift-stage beat with a bucket fire or a one-byte literal
 becomes a candidate group. When any of these sinks is full, the whole
@@ -859,7 +859,7 @@ In cycle 5 the verifier passes the mark through and the tracker latches it,
 and in cycle 6 the tracker applies the beat. The class FIFO, with the
 tracker's own two entries, holds about six beats in steady state. The rest
 covers the verifier's check of a prefilter candidate, which holds the mark
-for about 21 cycles, and the tracker's job hand-off, in which it finishes one
+for about 25 cycles with hits and 16 without (see Budget), and the tracker's job hand-off, in which it finishes one
 job, takes the next and waits for its first mark (about six cycles). The
 hand-off leaves the tracker behind the scan until the lane waits for payload
 or replays a tail.
@@ -886,7 +886,7 @@ saved tail.
 Candidate stream
 ~~~~~~~~~~~~~~~~
 
-``ppk_lane_cand`` queues candidate groups in an eight-entry FIFO and
+``ppk_lane_cand`` queues candidate groups in a 16-entry FIFO and
 serializes them into an item register, one item per cycle, at each position
 the prefilter item before the one-byte item. It merges the registered item
 with the approximate hits by position and sends an item only when neither
@@ -995,8 +995,8 @@ retires the candidate.
    * - Stage
      - Work
    * - intake
-     - candidate and slot layout registered, a history window allocated for
-       a prefilter candidate (eight per lane)
+     - candidate and slot layout registered, a history window taken for a
+       prefilter candidate (the lowest free one of 12 per lane)
    * - history
      - the 64 raw and folded bytes arrive and are kept in the window
    * - hash
@@ -1010,7 +1010,8 @@ retires the candidate.
    * - tail walk
      - 32 entries (two rows of each class), an entry passing on its class,
        length, ``more`` and tail or fingerprint. Each candidate leaves as
-       one item with its hit list
+       one item with its hit list. A prefilter candidate without hits frees
+       its window here
    * - word gather
      - the word addresses of the hits (at most 6 × 3) reduced to at most four
        distinct words, the region base added and the one-hot banks decoded
@@ -1094,7 +1095,24 @@ the oldest, so the group's members are an AND-OR of those compares and
 the oldest one's one-hot. A group never mixes end positions, because the
 tracker takes one position per cycle. A literal whose records are all sent
 retires, and the candidate's last literal frees its place in the 32-entry
-flight queue, which holds the position of every item in flight. The lane
+flight queue, which holds the position of every item in flight.
+
+Most prefilter candidates find no hit in the walk (on random payload against
+2,048 literals of 8 to 12 bytes, about one position in five is a candidate
+and fewer than one in 1,000 of them has a hit). Such a candidate needs its
+history window no longer, so the walk frees it, and the windows are kept as
+a free mask rather than a ring, because older candidates still hold theirs
+until the compare. A count of the candidates past the walk that the fanout
+has not yet retired tells whether the walk's candidate is the oldest in
+flight. When the count is zero, a candidate without hits is dropped at the
+walk and its flight entry retired at once, and otherwise it goes on to the
+fanout as an empty item. The compare frees a window only for a literal with
+``lookup`` set, which an empty item never has, because its window may
+already belong to a younger candidate. A window is then held about 11
+cycles for a candidate without hits, and the watermark passes it as soon as
+it leaves the walk. The compare selects its two windows with one-hot masks
+registered with the picks, so the select of 12 windows is an AND-OR no
+deeper than the multiplexer of eight it replaces. The lane
 watermark is passed on to the tracker once every item taken before it has
 left, that is from the flight queue's oldest position. While no item is
 in flight the lane watermark is passed through in the cycle it arrives,
@@ -1273,12 +1291,19 @@ positions. The all-``z`` payload against ``z``, ``zz``, ``zzz``, ``zzzz``,
 ``zzzzz`` and ``zzzzzzzz`` gives three pairs, so compare takes 3 cycles and
 the fanout 3 items.
 
-The word gather stage and the read placement add about four cycles to a
-candidate's path, so a prefilter candidate holds the lane's mark for about
-25 cycles (21 before). At 0.875 beats per cycle that needs about 22 + 6
-beats, and the lane's class FIFO holds 32 entries (24 before). Completion
-latency grows by about four cycles. These figures are estimates. On the
-built RTL ``perf_scan`` measured 15.01 bytes per cycle and ``perf_latency``
+A prefilter candidate with hits holds the lane's mark for about 25 cycles,
+and one without hits, dropped at the walk, for about 16. At 0.875 beats per
+cycle the first needs about 22 + 6 beats of class FIFO. The FIFO holds 48
+entries, so a few candidates with hits in a row, or a candidate without
+hits that follows one with hits and so goes on to the fanout, do not stall
+the scan. These figures are estimates.
+
+At 14 bytes per cycle with one candidate at every fifth position, a lane
+takes 0.7 candidates a cycle. With a window held about 11 cycles by a
+candidate without hits, 12 windows allow about 1.1 a cycle. The candidate
+group FIFO of 16 entries takes up the bursts of beats with up to four
+candidates, which the item register sends one a cycle.
+On the built RTL ``perf_scan`` measured 14.61 bytes per cycle and ``perf_latency``
 42 cycles at worst (``make test``).
 
 Estimated cost
@@ -1331,6 +1356,34 @@ That comes to about 286k cells and 21.5k flops more than the verifier's
 40 extra 64:1 return ports are the largest cost, and the verifier's worst
 slack in that table is −276 ps. The rebind adds about seven levels after the grant
 and the row select one more.
+
+The history windows freed at the walk and the deeper candidate and class
+FIFOs add the following, again estimated from the design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Cells, est.
+     - Flops, est.
+   * - 4 more history windows of 1,031 bits per lane
+     - +8k
+     - +16.5k
+   * - window select of the compare, a 12-way AND-OR instead of an 8:1
+       multiplexer, two 512-bit picks per lane, and the one-hot masks
+     - +25k
+     - +24
+   * - class FIFO, 16 more entries of about 107 bits per lane
+     - +3k
+     - +6.8k
+   * - candidate group FIFO, 8 more entries of about 190 bits per lane
+     - +3k
+     - +6.1k
+   * - free mask, its encoder, the count past the walk and the drop
+     - +1k
+     - +0.1k
+
+The drop adds one OR to the gather's ready on its way into the walk's load.
 
 Tracker
 -------

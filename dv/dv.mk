@@ -65,18 +65,14 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   changes
 #   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
 #                   bound, each lane's grant share is 0.250, and the cycles of job start
-#                   and end leave the lanes at 0.2496 to 0.2499 bytes per cycle
-#   perf_scan_text in every simulator: 3.56 bytes per cycle against 14 in the simulator.
+#                   and end leave the lanes at 0.2497 to 0.2500 bytes per cycle
+#   perf_scan_text in every simulator: 7.33 bytes per cycle against 14 in the simulator.
 #                   On lower-case payload the prefilter passes about half the positions
-#                   for 2,048 lower-case literals, and the verifier holds every lane for
-#                   77% of its cycles
-#   perf_scan in the simulator and Verilator: 8.85 bytes per cycle against 14, because the
-#                   prefilter fires at 20% of the payload's positions with 2,048 lower-case
-#                   literals and the verifier holds every lane for 43% of its cycles
+#                   for 2,048 lower-case literals, and a lane's verifier takes one
+#                   candidate a cycle
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
-                   team/full/perf_scan verilator/full/perf_scan \
                    team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion

@@ -1,6 +1,8 @@
 // Checker bindings for the verifier and approximate matcher
 
-bind ppk_verify_lane ppk_verify_check u_verify_check (
+bind ppk_verify_lane ppk_verify_check #(
+    .FLIGHT_COUNT_W(FLIGHT_COUNT_W)
+) u_verify_check (
     .clk            (clk),
     .rst_n          (rst_n),
     .cand_valid     (lane_verify_cand_valid),
@@ -19,7 +21,7 @@ bind ppk_verify_lane ppk_verify_check u_verify_check (
     .index_push     (s4_valid_q && index_in_ready),
     .index_req_valid(s4_req_valid_q),
     .index_req_bank (s4_req_bank_q),
-    .walk_push      (walk_valid && walk_ready),
+    .walk_push      (gather_valid && gather_ready),
     .walk_item      (walk_item),
     .fetch_push     (fetch_valid && fetch_ready),
     .fetch_item     (fetch_item),
@@ -33,7 +35,18 @@ bind ppk_verify_lane ppk_verify_check u_verify_check (
     .fanout_has_records(has_records),
     .fanout_rule_base(fanout_rule_base),
     .fanout_rec     (fanout_rec),
-    .fanout_cnt     (fanout_cnt)
+    .fanout_cnt     (fanout_cnt),
+    .window_free    (window_free_q),
+    .window_alloc   (window_alloc),
+    .window_taken   (window_next_onehot),
+    .window_release (window_release),
+    .compare_release(compare_done ? release_window : 2'b00),
+    .compare_window (compare_window_q),
+    .walk_release   (walk_release),
+    .walk_window    (walk_item.head.window),
+    .walk_drop      (walk_drop),
+    .flight_count   (flight_count_q),
+    .beyond_count   (beyond_count_q)
 );
 
 bind ppk_store_xbar ppk_store_check #(

@@ -2,7 +2,9 @@
 
 module ppk_verify_check
   import ppk_pkg::*;
-(
+#(
+    parameter int unsigned FLIGHT_COUNT_W = 6
+) (
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  cand_valid,
@@ -37,7 +39,20 @@ module ppk_verify_check
     input logic             [                 1:0]     fanout_has_records,
     input logic             [                 1:0][RULE_ADDR_W-1:0] fanout_rule_base,
     input logic             [                 1:0][      REC_W-1:0] fanout_rec,
-    input logic             [                 1:0][FANOUT_CNT_W-1:0] fanout_cnt
+    input logic             [                 1:0][FANOUT_CNT_W-1:0] fanout_cnt,
+
+    // History windows and candidates in flight
+    input logic             [VERIFY_WINDOWS-1:0]       window_free,
+    input logic                                        window_alloc,
+    input logic             [VERIFY_WINDOWS-1:0]       window_taken,
+    input logic             [VERIFY_WINDOWS-1:0]       window_release,
+    input logic             [                 1:0]     compare_release,
+    input logic             [                 1:0][VERIFY_WINDOWS-1:0] compare_window,
+    input logic                                        walk_release,
+    input logic             [VERIFY_WINDOW_W-1:0]      walk_window,
+    input logic                                        walk_drop,
+    input logic             [FLIGHT_COUNT_W-1:0]       flight_count,
+    input logic             [FLIGHT_COUNT_W-1:0]       beyond_count
 );
 
   logic                       event_taken;
@@ -87,6 +102,36 @@ module ppk_verify_check
       end
     end
   end
+
+  // Free only windows in use, each once, and take only a free one
+  assert property (@(posedge clk) disable iff (!rst_n) (window_release & window_free) == '0)
+  else $error("history window freed while free");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_alloc |-> ((window_taken & window_free) == window_taken) && $onehot(window_taken))
+  else $error("history window taken while in use");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (compare_release == 2'b11) |-> ((compare_window[0] & compare_window[1]) == '0))
+  else $error("compare freed one history window twice");
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_release
+    assert property (@(posedge clk) disable iff (!rst_n)
+      compare_release[slot] |-> $onehot(compare_window[slot]))
+    else $error("compare freed a window it does not name");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (compare_release[slot] && walk_release) |-> !compare_window[slot][walk_window])
+    else $error("walk and compare freed one history window");
+  end
+
+  // Drop a candidate at the walk only while it is the oldest in flight
+  assert property (@(posedge clk) disable iff (!rst_n) beyond_count <= flight_count)
+  else $error("more candidates past the walk than in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_drop |-> (beyond_count == '0) && (flight_count != '0))
+  else $error("candidate dropped at the walk behind an older one");
 
   // Lane side of the item handshake
   assert property (@(posedge clk) disable iff (!rst_n) (cand_valid && !cand_ready) |=> cand_valid)

@@ -55,7 +55,7 @@ module ppk_lane_cand
     output logic       merge_busy
 );
 
-  localparam int unsigned GROUP_FIFO_DEPTH = 8;
+  localparam int unsigned GROUP_FIFO_DEPTH = 16;
   localparam int unsigned ITEMS = 2 * LANE_BYTES;
   localparam int unsigned ITEM_W = $clog2(ITEMS);
 

@@ -92,7 +92,7 @@ module ppk_lane_scan
   // Hold the beats scanned while the mark reaches the tracker (about six) and while the
   // verifier checks a candidate (about 21 cycles). Past 22 beats behind the tracker, a job
   // start can reach the history window's limit behind the previous job's mark and stall there.
-  localparam int unsigned CLASS_FIFO_DEPTH = 32;
+  localparam int unsigned CLASS_FIFO_DEPTH = 48;
   localparam int unsigned APPROX_FIFO_DEPTH = 4;
   localparam int unsigned POSITION_W = $clog2(LANE_BYTES);
 

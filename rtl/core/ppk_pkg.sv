@@ -752,7 +752,7 @@ package ppk_pkg;
   } ppk_fill_req_t;
 
   // Internal: verifier lane sizes
-  localparam int unsigned VERIFY_WINDOWS = 8;
+  localparam int unsigned VERIFY_WINDOWS = 12;
   localparam int unsigned VERIFY_WINDOW_W = $clog2(VERIFY_WINDOWS);
   localparam int unsigned INDEX_REQS = 2 * LEN_CLASSES;
   localparam int unsigned INDEX_HITS = INDEX_REQS * INDEX_ENTRIES_PER_ROW;

@@ -58,7 +58,6 @@ module ppk_verify_lane
 
   localparam int unsigned WINDOWS = VERIFY_WINDOWS;
   localparam int unsigned WIN_W = VERIFY_WINDOW_W;
-  localparam int unsigned WIN_COUNT_W = $clog2(WINDOWS + 1);
   localparam int unsigned PAIR = 2;
   localparam int unsigned FLIGHT = 32;
   localparam int unsigned FLIGHT_W = $clog2(FLIGHT);
@@ -118,11 +117,12 @@ module ppk_verify_lane
   logic               [  TAIL_BYTES*8-1:0]                   window_raw_q      [WINDOWS];
   logic               [  TAIL_BYTES*8-1:0]                   window_fold_q     [WINDOWS];
   logic               [     LIT_LEN_W-1:0]                   window_len_q      [WINDOWS];
-  logic               [         WIN_W-1:0]                   window_head_q;
-  logic               [         WIN_W-1:0]                   window_tail_q;
-  logic               [   WIN_COUNT_W-1:0]                   window_count_q;
+  logic               [       WINDOWS-1:0]                   window_free_q;
+  logic               [         WIN_W-1:0]                   window_next;
+  logic               [       WINDOWS-1:0]                   window_next_onehot;
   logic                                                      window_alloc;
-  logic               [         WIN_W-1:0]                   window_release;
+  logic               [       WINDOWS-1:0]                   window_release;
+  logic                                                      walk_release;
 
   // Index row requests, hashed and placed
   logic               [   LEN_CLASSES-1:0]                   hash_fired;
@@ -150,6 +150,13 @@ module ppk_verify_lane
   logic                                                      walk_valid;
   logic                                                      walk_ready;
   ppk_verify_hits_t                                          walk_item;
+  logic                                                      walk_empty;
+  logic                                                      walk_drop;
+  logic                                                      walk_last;
+  logic                                                      walk_left;
+  logic               [FLIGHT_COUNT_W-1:0]                   beyond_count_q;
+  logic                                                      gather_valid;
+  logic                                                      gather_ready;
   logic                                                      fetch_valid;
   logic                                                      fetch_ready;
   ppk_verify_item_t                                          fetch_item;
@@ -171,6 +178,7 @@ module ppk_verify_lane
   logic                                                      compare_valid_q;
   logic               [          PAIR-1:0]                   compare_present_q;
   ppk_verify_pick_t   [          PAIR-1:0]                   compare_pick_q;
+  logic               [          PAIR-1:0][       WINDOWS-1:0] compare_window_q;
   logic               [          PAIR-1:0]                   confirmed;
   logic               [          PAIR-1:0]                   has_records;
   logic               [          PAIR-1:0]                   forward;
@@ -217,8 +225,7 @@ module ppk_verify_lane
   assign s2_free = !s2_valid_q || s2_move;
   assign s1_move = s1_valid_q && s2_free;
   assign s1_free = !s1_valid_q || s1_move;
-  assign verify_lane_cand_ready = s1_free && (window_count_q != WIN_COUNT_W'(WINDOWS)) &&
-                                  flight_ready;
+  assign verify_lane_cand_ready = s1_free && (window_free_q != '0) && flight_ready;
   assign accept = lane_verify_cand_valid && verify_lane_cand_ready;
   assign window_alloc = accept && (lane_verify_cand.kind == CAND_PREFILTER);
 
@@ -284,7 +291,7 @@ module ppk_verify_lane
   always_ff @(posedge clk) begin
     if (accept) begin
       s1_cand_q <= lane_verify_cand;
-      s1_window_q <= window_tail_q;
+      s1_window_q <= window_next;
       s1_layout_q.key <= rsm_verify_layout[lane_verify_cand.slot].key;
       s1_layout_q.lit_base <= rsm_verify_layout[lane_verify_cand.slot].lit_base;
       s1_layout_q.rule_base <= rsm_verify_layout[lane_verify_cand.slot].rule_base;
@@ -308,18 +315,25 @@ module ppk_verify_lane
     end
   end
 
-  // Keep the window until the candidate's last literal leaves the compare
+  // Keep the window until the walk finds no hit or the candidate's last literal leaves the
+  // compare. Windows are freed out of order, because a candidate without hits frees its own at
+  // the walk while older ones still compare.
+  always_comb begin
+    window_next_onehot = '0;
+    window_next = '0;
+    for (int window = WINDOWS - 1; window >= 0; window--) begin
+      if (window_free_q[window]) begin
+        window_next_onehot = WINDOWS'(1) << window;
+        window_next = WIN_W'(window);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_head_q  <= '0;
-      window_tail_q  <= '0;
-      window_count_q <= '0;
+      window_free_q <= '1;
     end else begin
-      if (window_alloc) begin
-        window_tail_q <= window_tail_q + 1'b1;
-      end
-      window_head_q  <= window_head_q + window_release;
-      window_count_q <= window_count_q + WIN_COUNT_W'(window_alloc) - WIN_COUNT_W'(window_release);
+      window_free_q <= (window_free_q & ~(window_alloc ? window_next_onehot : '0)) | window_release;
     end
   end
 
@@ -426,12 +440,42 @@ module ppk_verify_lane
       .out_item (walk_item)
   );
 
+  // Free the window of a prefilter candidate without hits as it leaves the walk
+  // Such a candidate leaves as one item whose only literal has neither lookup nor direct set.
+  assign walk_empty = walk_item.head.prefilter && !walk_item.hit[0].lookup;
+  assign walk_release = walk_valid && walk_ready && walk_empty;
+
+  // Drop it instead when no older candidate is past the walk
+  // It is then the oldest in flight, so it retires at once and the watermark passes it about
+  // ten cycles sooner than through the compare and fanout.
+  assign walk_drop = walk_valid && walk_empty && (beyond_count_q == '0);
+  assign gather_valid = walk_valid && !walk_drop;
+  assign walk_ready = walk_drop || gather_ready;
+
+  // Count the candidates past the walk until the fanout retires them
+  always_comb begin
+    walk_last = 1'b0;
+    for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
+      walk_last = walk_last || (walk_item.present[literal] && walk_item.hit[literal].last);
+    end
+  end
+
+  assign walk_left = gather_valid && gather_ready && walk_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beyond_count_q <= '0;
+    end else begin
+      beyond_count_q <= beyond_count_q + FLIGHT_COUNT_W'(walk_left) - FLIGHT_COUNT_W'(fanout_retire);
+    end
+  end
+
   // Gather the distinct literal words of each item
   ppk_verify_gather u_gather (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (walk_valid),
-      .in_ready     (walk_ready),
+      .in_valid     (gather_valid),
+      .in_ready     (gather_ready),
       .in_item      (walk_item),
       .out_valid    (fetch_valid),
       .out_ready    (fetch_ready),
@@ -496,13 +540,20 @@ module ppk_verify_lane
     if (compare_load && pair_valid) begin
       compare_present_q <= pair_present;
       compare_pick_q    <= pair_pick;
+      for (int slot = 0; slot < PAIR; slot++) begin
+        compare_window_q[slot] <= WINDOWS'(1) << pair_pick[slot].head.window;
+      end
     end
   end
 
   // Compare each literal against raw or folded history
   // A literal that reaches back past the flow's restart point, whose bytes read as zero,
-  // is refused.
+  // is refused. The window is selected by a one-hot registered with the pick, which keeps the
+  // select an AND-OR as deep as a multiplexer of eight.
   always_comb begin
+    logic             [TAIL_BYTES*8-1:0] window_raw;
+    logic             [TAIL_BYTES*8-1:0] window_fold;
+    logic             [   LIT_LEN_W-1:0] window_len;
     logic             [TAIL_BYTES*8-1:0] history;
     logic             [TAIL_BYTES*8-1:0] bytes;
     logic             [  TAIL_BYTES-1:0] byte_match;
@@ -515,18 +566,28 @@ module ppk_verify_lane
     for (int slot = 0; slot < PAIR; slot++) begin
       pick = compare_pick_q[slot];
       literal = pick.literal;
-      history = literal.nocase ? window_fold_q[pick.head.window] : window_raw_q[pick.head.window];
+      window_raw = '0;
+      window_fold = '0;
+      window_len = '0;
+      for (int window = 0; window < WINDOWS; window++) begin
+        window_raw = window_raw | ({(TAIL_BYTES * 8){compare_window_q[slot][window]}} &
+                                   window_raw_q[window]);
+        window_fold = window_fold | ({(TAIL_BYTES * 8){compare_window_q[slot][window]}} &
+                                     window_fold_q[window]);
+        window_len = window_len | ({LIT_LEN_W{compare_window_q[slot][window]}} & window_len_q[window]);
+      end
+      history = literal.nocase ? window_fold : window_raw;
       bytes = pick.bytes;
       for (int index = 0; index < TAIL_BYTES; index++) begin
         byte_match[index] = (bytes[index*8+:8] == history[index*8+:8]) ||
                             (7'(index) < 7'(TAIL_BYTES) - 7'(literal.lit_len));
       end
-      within_history = (literal.lit_len <= window_len_q[pick.head.window]);
+      within_history = (literal.lit_len <= window_len);
       confirmed[slot] = compare_present_q[slot] && literal.lookup && within_history &&
                         (!literal.long_literal || (&byte_match));
       has_records[slot] = literal.direct || confirmed[slot];
       forward[slot] = compare_present_q[slot] && (has_records[slot] || literal.last);
-      release_window[slot] = compare_present_q[slot] && literal.last && pick.head.prefilter;
+      release_window[slot] = compare_present_q[slot] && literal.last && literal.lookup;
       fanout_tag[slot] = pick.head.tag;
       fanout_pos[slot] = pick.head.pos;
       fanout_rule_base[slot] = pick.head.rule_base;
@@ -539,7 +600,18 @@ module ppk_verify_lane
   end
 
   assign compare_done = compare_valid_q && ((forward == '0) || fanout_in_ready);
-  assign window_release = compare_done ? WIN_W'(release_window[0]) + WIN_W'(release_window[1]) : '0;
+
+  always_comb begin
+    window_release = '0;
+    for (int slot = 0; slot < PAIR; slot++) begin
+      if (compare_done && release_window[slot]) begin
+        window_release = window_release | compare_window_q[slot];
+      end
+    end
+    if (walk_release) begin
+      window_release[walk_item.head.window] = 1'b1;
+    end
+  end
 
   ppk_fanout #(
       .FANOUT_PORTS(FANOUT_PORTS),
@@ -572,7 +644,8 @@ module ppk_verify_lane
       .fanout_idle             (fanout_idle)
   );
 
-  // Keep the position of every item in flight, retired up to six a cycle
+  // Keep the position of every item in flight, retired up to six a cycle by the fanout and one
+  // by the walk
   assign flight_ready  = (flight_count_q != FLIGHT_COUNT_W'(FLIGHT));
   assign flight_valid  = (flight_count_q != '0);
   assign flight_oldest = flight_q[flight_head_q];
@@ -586,8 +659,9 @@ module ppk_verify_lane
       if (accept) begin
         flight_tail_q <= flight_tail_q + 1'b1;
       end
-      flight_head_q  <= flight_head_q + FLIGHT_W'(fanout_retire);
-      flight_count_q <= flight_count_q + FLIGHT_COUNT_W'(accept) - FLIGHT_COUNT_W'(fanout_retire);
+      flight_head_q  <= flight_head_q + FLIGHT_W'(fanout_retire) + FLIGHT_W'(walk_drop);
+      flight_count_q <= flight_count_q + FLIGHT_COUNT_W'(accept) - FLIGHT_COUNT_W'(fanout_retire) -
+                        FLIGHT_COUNT_W'(walk_drop);
     end
   end
 

@@ -119,6 +119,7 @@ module tb_verify;
   int                      event_hold;
   logic                    restart;
   logic                    plant_shared;
+  int                      plant_stride;
   int                      shared_list   [    MAX_LITS];
   int unsigned             shared_count;
   int unsigned             flight_max    [       LANES];
@@ -657,7 +658,7 @@ module tb_verify;
       for (int index = 0; index < PAYLOAD; index++) begin
         payload[lane][index] = letter(8);
       end
-      for (int plant = 0; plant < 40; plant++) begin
+      for (int plant = 0; plant < ((plant_stride > 0) ? 0 : 40); plant++) begin
         if (plant_shared && (shared_count > 0)) begin
           lit = shared_list[$urandom%shared_count];
         end else begin
@@ -669,6 +670,15 @@ module tb_verify;
           if (lit_nocase[lit] && ($urandom % 2 == 1)) begin
             payload[lane][start+position] = lit_bytes[lit][position] ^ 8'h20;
           end
+        end
+      end
+    end
+    // Plant literals of at most plant_stride bytes, one every plant_stride positions
+    if ((copy_from < 0) && (plant_stride > 0)) begin
+      for (start = 0; start + plant_stride <= PAYLOAD; start += plant_stride) begin
+        do lit = $urandom % lit_count; while (lit_len[lit] > plant_stride);
+        for (int position = 0; position < lit_len[lit]; position++) begin
+          payload[lane][start+position] = lit_bytes[lit][position];
         end
       end
     end
@@ -960,7 +970,18 @@ module tb_verify;
   int unsigned gather_splits;
   int unsigned shared_reads;
 
+  // Count candidates without hits in lane 0 that the walk dropped, and those that went on
+  // because an older candidate was past the walk
+  int unsigned walk_drops;
+  int unsigned walk_passes;
+
   always @(posedge clk) begin
+    if (u_dut.g_lane[0].u_lane.walk_drop) begin
+      walk_drops++;
+    end
+    if (u_dut.g_lane[0].u_lane.walk_release && !u_dut.g_lane[0].u_lane.walk_drop) begin
+      walk_passes++;
+    end
     if (u_dut.g_lane[0].u_lane.u_walk.valid_q && u_dut.g_lane[0].u_lane.u_walk.out_ready &&
         !u_dut.g_lane[0].u_lane.u_walk.done) begin
       walk_splits++;
@@ -1094,6 +1115,9 @@ module tb_verify;
     end
     outside_limits = $test$plusargs("outside_limits");
     walk_splits = 0;
+    walk_drops = 0;
+    walk_passes = 0;
+    plant_stride = 0;
     gather_splits = 0;
     shared_reads = 0;
     void'($urandom(seed));
@@ -1172,6 +1196,20 @@ module tb_verify;
     run_lanes("shared words", cycles);
     check($sformatf("shared words: lane 0 read %0d shared words once", shared_reads - shared_before),
           shared_reads > shared_before);
+
+    $display("test: a literal every 40 positions, candidates at every position, most without hits");
+    backpressure = 0;
+    lane_gap = 0;
+    plant_stride = 40;
+    walk_drops = 0;
+    walk_passes = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      build_lane(lane, -1, 2, 0);
+    end
+    plant_stride = 0;
+    run_lanes("windows freed at the walk", cycles);
+    check($sformatf("windows freed at the walk: lane 0 dropped %0d candidates without hits and passed %0d on behind older ones",
+                    walk_drops, walk_passes), (walk_drops > 0) && (walk_passes > 0));
 
     $display("test: events held for 600 cycles, one-byte and approximate items at every position");
     backpressure = 0;

@@ -149,20 +149,20 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained scan rate (test `perf_scan`), 2,048 random lower-case literals of 8 to 12 bytes, payload of bytes 0x80 to 0xFF | at least 14 bytes per cycle | 8.85 bytes per cycle, counted from the first doorbell's handshake, below the target (see the known issues). 202.5 prefilter candidates per KiB, every lane held by the verifier 42.5% to 43.3% of its cycles; start and drain take 0.45% of the run | `make test` |
-| Sustained scan rate on text (test `perf_scan_text`), the same ruleset and jobs on payload of random lower-case letters | at least 14 bytes per cycle | 3.56 bytes per cycle, below the target (see the known issues). 527.95 prefilter candidates per KiB, every lane held by the verifier 77% of its cycles | `make test` |
-| Lane floor (test `perf_floor`), one case per per-position ruleset limit, all four lanes at once | at least 0.25 bytes per cycle per lane | lowest lane 0.3597 candidate stream, 0.3198 index rows, 0.3292 literals examined, 0.3293 verifier items, 0.3779 literal store words, 0.3293 rule store words, 0.3294 component events, 0.3293 one payload on all four lanes | `make test` |
-| Lane floor, aimed word reads (`perf_floor`), once the case aimed with the image key and now an ordinary case, lanes 0 and 1 reading bank 40 | at least 0.25 bytes per cycle per lane | 0.3638 on the lowest lane | `make test` |
-| Lane floor, four lanes at one bank (`perf_floor`) | at least 0.25 bytes per cycle per lane | four payloads aimed at bank 40: 0.2516 to 0.2519, each lane 0.250 of the bank's 7,968 grants in 8,498 cycles. `abc`, `bca` and `cab` in four slots: 0.2512, each lane 0.250 of bank 6. All-`z` payload in four slots: 0.2496 to 0.2499, each lane 0.250 of bank 16's 7,972 grants in 8,558 cycles, below the target (see the known issues) | `make test` |
-| Lane floor on 64-byte jobs alternating between two slots (`perf_floor`) | at least 0.25 bytes per cycle per lane | 1.4587 on the lowest lane; 0.269 when its waits for payload, context and table banks are counted, about 190 cycles a job at 180 cycles' memory latency | `make test` |
-| Lane floor with loads running (test `perf_floor_load`), four lanes at one bank while a 2,048-literal ruleset is loaded again and again | at least 0.25 bytes per cycle per lane, reported beside the floor | 0.2508 on the lowest lane; 32 literal store writes and 3 rule store writes took bank 40 in 8,598 cycles | `make test` |
+| Sustained scan rate (test `perf_scan`), 2,048 random lower-case literals of 8 to 12 bytes, payload of bytes 0x80 to 0xFF | at least 14 bytes per cycle | 14.61 bytes per cycle, counted from the first doorbell's handshake; 14.61 and 14.67 with seeds 2 and 3. 202.5 prefilter candidates per KiB, every lane held by the verifier 2.6% to 3.3% of its cycles and waiting for payload 4.2% to 4.5%; start and drain take 0.59% of the run | `make test` |
+| Sustained scan rate on text (test `perf_scan_text`), the same ruleset and jobs on payload of random lower-case letters | at least 14 bytes per cycle | 7.33 bytes per cycle, below the target (see the known issues). 527.95 prefilter candidates per KiB, every lane held by the verifier 53.0% to 53.3% of its cycles | `make test` |
+| Lane floor (test `perf_floor`), one case per per-position ruleset limit, all four lanes at once | at least 0.25 bytes per cycle per lane | lowest lane 0.5352 candidate stream, 0.4593 index rows, 0.3294 literals examined, 0.3293 verifier items, 0.5640 literal store words, 0.3293 rule store words, 0.3294 component events, 0.3293 one payload on all four lanes | `make test` |
+| Lane floor, aimed word reads (`perf_floor`), once the case aimed with the image key and now an ordinary case, lanes 0 and 1 reading bank 40 | at least 0.25 bytes per cycle per lane | 0.5414 on the lowest lane | `make test` |
+| Lane floor, four lanes at one bank (`perf_floor`) | at least 0.25 bytes per cycle per lane | four payloads aimed at bank 40: 0.2525 to 0.2536, each lane 0.250 of the bank's 7,968 grants in 8,455 cycles. `abc`, `bca` and `cab` in four slots: 0.2514, each lane 0.250 of bank 6. All-`z` payload in four slots: 0.2497 to 0.2500, each lane 0.250 of bank 16's 7,972 grants in 8,554 cycles, below the target (see the known issues) | `make test` |
+| Lane floor on 64-byte jobs alternating between two slots (`perf_floor`) | at least 0.25 bytes per cycle per lane | 2.5284 on the lowest lane; 0.270 when its waits for payload, context and table banks are counted, about 210 cycles a job at 180 cycles' memory latency | `make test` |
+| Lane floor with loads running (test `perf_floor_load`), four lanes at one bank while a 2,048-literal ruleset is loaded again and again | at least 0.25 bytes per cycle per lane, reported beside the floor | 0.2519 on the lowest lane; 32 literal store writes and 3 rule store writes took bank 40 in 8,546 cycles | `make test` |
 | Image builder (model unit test `model_verilator`, `model_icarus`, `model_team`) | accepts rulesets within the limits, refuses one past each limit with a message naming it | 141 checks, 0 failures in each simulator. Accepts 256 `.php` paths of 9 to 40 bytes, the three URIs (3 examined, 2 words), the eight short `.php` names (4 examined, 2 words) and the `perf_scan` mix at 8,192 literals; refuses one past each limit; its placement check, run on every build, finds each broken image of the test | `make test` |
 | Both `.php` rulesets under traffic (test `php_ruleset`) | every job matches the model | passes with 432 scoreboard checks. The combined set is refused with 7 literals examined above 6, so the test runs it as two rulesets | `make test` |
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles; 4 on a slot of 32-byte approximate literals | `make test` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean; 40 worst in Verilator on the RTL before the verifier change | `make test`, `make test-all` |
 | Unit and top-level runs | all pass | `make test` on this release's RTL (commit 88e72ad): 103 passed, 0 failed, with `perf_floor` in the simulator on the known-issue list (its all-`z` case, see below). Every top-level test passes in the simulator, and every unit test in Verilator, Icarus and the simulator | `make test` |
-| Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan` at 14.99 bytes per cycle). Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
+| Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle; its present form has not run in Verilator). Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% | 99.1% lines and 97.8% branches with every Verilator test and unit run above, on commit 1a4615d. Below 90% in branches: `ppk_track_alloc` 75.0%, `ppk_irq` 78.6%, `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_track` 88.2%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=all COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run | `make coverage COV_TOP=all COV_REUSE=1` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21, proved again on this release's crossbar; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M20, with its reason in the table). M33's line left the verifier lane in its rewrite, and M36 was drawn from the verifier's walk in its place, with the project's drawing script. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator, each run once against its test | `make mutants`, `make mutants-equiv` |
@@ -186,9 +186,8 @@ section of [doc/architecture.rst](doc/architecture.rst).
 |---|---|
 | The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+100.7 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
-| `perf_scan` runs at 8.85 bytes per cycle against 14 (`make test`) | With 2,048 lower-case literals the prefilter's class-3 buckets pass about one position in five of payload in which no literal occurs (202.5 candidates per KiB), and the verifier takes so long over each candidate that every lane is held for 43% of its cycles |
-| `perf_scan_text` runs at 3.56 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets, and the verifier holds every lane for 77% of its cycles |
-| The all-`z` case of `perf_floor` runs at the bound, 0.2496 to 0.2499 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,558 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 196 in the end state and 7,317 held by the verifier, 8,013 cycles for 1,993 reads that take 7,972 at four cycles each. That is 0.04% to 0.16% below the floor |
+| `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
+| The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
