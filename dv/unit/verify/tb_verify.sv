@@ -970,17 +970,32 @@ module tb_verify;
   int unsigned gather_splits;
   int unsigned shared_reads;
 
-  // Count candidates without hits in lane 0 that the walk dropped, and those that went on
-  // because an older candidate was past the walk
+  // Count candidates without hits in lane 0 that the walk dropped, those that went on
+  // because an older candidate was past the walk, and windows taken again while the empty item
+  // that freed them was still on its way to the compare
   int unsigned walk_drops;
   int unsigned walk_passes;
+  int unsigned window_retakes;
+  logic [VERIFY_WINDOWS-1:0] empty_windows = '0;
 
   always @(posedge clk) begin
     if (u_dut.g_lane[0].u_lane.walk_drop) begin
       walk_drops++;
     end
+    if (u_dut.g_lane[0].u_lane.window_alloc &&
+        ((u_dut.g_lane[0].u_lane.window_next_onehot & empty_windows) != '0)) begin
+      window_retakes++;
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      if (u_dut.g_lane[0].u_lane.compare_done && u_dut.g_lane[0].u_lane.compare_present_q[slot] &&
+          u_dut.g_lane[0].u_lane.compare_pick_q[slot].head.prefilter &&
+          !u_dut.g_lane[0].u_lane.compare_pick_q[slot].literal.lookup) begin
+        empty_windows[u_dut.g_lane[0].u_lane.compare_pick_q[slot].head.window] = 1'b0;
+      end
+    end
     if (u_dut.g_lane[0].u_lane.walk_release && !u_dut.g_lane[0].u_lane.walk_drop) begin
       walk_passes++;
+      empty_windows[u_dut.g_lane[0].u_lane.walk_item.head.window] = 1'b1;
     end
     if (u_dut.g_lane[0].u_lane.u_walk.valid_q && u_dut.g_lane[0].u_lane.u_walk.out_ready &&
         !u_dut.g_lane[0].u_lane.u_walk.done) begin
@@ -1117,6 +1132,7 @@ module tb_verify;
     walk_splits = 0;
     walk_drops = 0;
     walk_passes = 0;
+    window_retakes = 0;
     plant_stride = 0;
     gather_splits = 0;
     shared_reads = 0;
@@ -1203,6 +1219,7 @@ module tb_verify;
     plant_stride = 40;
     walk_drops = 0;
     walk_passes = 0;
+    window_retakes = 0;
     for (int lane = 0; lane < LANES; lane++) begin
       build_lane(lane, -1, 2, 0);
     end
@@ -1210,6 +1227,8 @@ module tb_verify;
     run_lanes("windows freed at the walk", cycles);
     check($sformatf("windows freed at the walk: lane 0 dropped %0d candidates without hits and passed %0d on behind older ones",
                     walk_drops, walk_passes), (walk_drops > 0) && (walk_passes > 0));
+    check($sformatf("windows freed at the walk: lane 0 took %0d windows again before the empty item that freed them reached the compare",
+                    window_retakes), window_retakes > 0);
 
     $display("test: events held for 600 cycles, one-byte and approximate items at every position");
     backpressure = 0;
