@@ -41,7 +41,7 @@ bind ppk_verify_lane ppk_verify_check #(
     .window_taken   (window_next_onehot),
     .window_release (window_release),
     .compare_release(compare_done ? release_window : 2'b00),
-    .compare_window (compare_window_q),
+    .compare_window ({compare_pick_q[1].head.window, compare_pick_q[0].head.window}),
     .walk_release   (walk_release),
     .walk_window    (walk_item.head.window),
     .walk_drop      (walk_drop),

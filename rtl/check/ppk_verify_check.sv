@@ -47,7 +47,7 @@ module ppk_verify_check
     input logic             [VERIFY_WINDOWS-1:0]       window_taken,
     input logic             [VERIFY_WINDOWS-1:0]       window_release,
     input logic             [                 1:0]     compare_release,
-    input logic             [                 1:0][VERIFY_WINDOWS-1:0] compare_window,
+    input logic             [                 1:0][VERIFY_WINDOW_W-1:0] compare_window,
     input logic                                        walk_release,
     input logic             [VERIFY_WINDOW_W-1:0]      walk_window,
     input logic                                        walk_drop,
@@ -112,16 +112,16 @@ module ppk_verify_check
   else $error("history window taken while in use");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (compare_release == 2'b11) |-> ((compare_window[0] & compare_window[1]) == '0))
+    (compare_release == 2'b11) |-> (compare_window[0] != compare_window[1]))
   else $error("compare freed one history window twice");
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_release
     assert property (@(posedge clk) disable iff (!rst_n)
-      compare_release[slot] |-> $onehot(compare_window[slot]))
-    else $error("compare freed a window it does not name");
+      compare_release[slot] |-> (32'(compare_window[slot]) < VERIFY_WINDOWS))
+    else $error("compare freed a window that does not exist");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-      (compare_release[slot] && walk_release) |-> !compare_window[slot][walk_window])
+      (compare_release[slot] && walk_release) |-> (compare_window[slot] != walk_window))
     else $error("walk and compare freed one history window");
   end
 

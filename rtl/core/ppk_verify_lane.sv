@@ -178,7 +178,6 @@ module ppk_verify_lane
   logic                                                      compare_valid_q;
   logic               [          PAIR-1:0]                   compare_present_q;
   ppk_verify_pick_t   [          PAIR-1:0]                   compare_pick_q;
-  logic               [          PAIR-1:0][       WINDOWS-1:0] compare_window_q;
   logic               [          PAIR-1:0]                   confirmed;
   logic               [          PAIR-1:0]                   has_records;
   logic               [          PAIR-1:0]                   forward;
@@ -540,20 +539,14 @@ module ppk_verify_lane
     if (compare_load && pair_valid) begin
       compare_present_q <= pair_present;
       compare_pick_q    <= pair_pick;
-      for (int slot = 0; slot < PAIR; slot++) begin
-        compare_window_q[slot] <= WINDOWS'(1) << pair_pick[slot].head.window;
-      end
     end
   end
 
   // Compare each literal against raw or folded history
   // A literal that reaches back past the flow's restart point, whose bytes read as zero,
-  // is refused. The window is selected by a one-hot registered with the pick, which keeps the
-  // select an AND-OR as deep as a multiplexer of eight.
+  // is refused. The window reads are guarded because 12 windows leave index values unused.
   always_comb begin
-    logic             [TAIL_BYTES*8-1:0] window_raw;
-    logic             [TAIL_BYTES*8-1:0] window_fold;
-    logic             [   LIT_LEN_W-1:0] window_len;
+    logic                                window_used;
     logic             [TAIL_BYTES*8-1:0] history;
     logic             [TAIL_BYTES*8-1:0] bytes;
     logic             [  TAIL_BYTES-1:0] byte_match;
@@ -566,23 +559,15 @@ module ppk_verify_lane
     for (int slot = 0; slot < PAIR; slot++) begin
       pick = compare_pick_q[slot];
       literal = pick.literal;
-      window_raw = '0;
-      window_fold = '0;
-      window_len = '0;
-      for (int window = 0; window < WINDOWS; window++) begin
-        window_raw = window_raw | ({(TAIL_BYTES * 8){compare_window_q[slot][window]}} &
-                                   window_raw_q[window]);
-        window_fold = window_fold | ({(TAIL_BYTES * 8){compare_window_q[slot][window]}} &
-                                     window_fold_q[window]);
-        window_len = window_len | ({LIT_LEN_W{compare_window_q[slot][window]}} & window_len_q[window]);
-      end
-      history = literal.nocase ? window_fold : window_raw;
+      window_used = ({1'b0, pick.head.window} < (WIN_W + 1)'(WINDOWS));
+      history = !window_used ? '0 :
+                literal.nocase ? window_fold_q[pick.head.window] : window_raw_q[pick.head.window];
       bytes = pick.bytes;
       for (int index = 0; index < TAIL_BYTES; index++) begin
         byte_match[index] = (bytes[index*8+:8] == history[index*8+:8]) ||
                             (7'(index) < 7'(TAIL_BYTES) - 7'(literal.lit_len));
       end
-      within_history = (literal.lit_len <= window_len);
+      within_history = window_used && (literal.lit_len <= window_len_q[pick.head.window]);
       confirmed[slot] = compare_present_q[slot] && literal.lookup && within_history &&
                         (!literal.long_literal || (&byte_match));
       has_records[slot] = literal.direct || confirmed[slot];
@@ -605,7 +590,7 @@ module ppk_verify_lane
     window_release = '0;
     for (int slot = 0; slot < PAIR; slot++) begin
       if (compare_done && release_window[slot]) begin
-        window_release = window_release | compare_window_q[slot];
+        window_release[compare_pick_q[slot].head.window] = 1'b1;
       end
     end
     if (walk_release) begin
