@@ -1110,9 +1110,7 @@ fanout as an empty item. The compare frees a window only for a literal with
 ``lookup`` set, which an empty item never has, because its window may
 already belong to a younger candidate. A window is then held about 11
 cycles for a candidate without hits, and the watermark passes it as soon as
-it leaves the walk. The compare selects its two windows with one-hot masks
-registered with the picks, so the select of 12 windows is an AND-OR no
-deeper than the multiplexer of eight it replaces. The lane
+it leaves the walk. The lane
 watermark is passed on to the tracker once every item taken before it has
 left, that is from the flight queue's oldest position. While no item is
 in flight the lane watermark is passed through in the cycle it arrives,
@@ -1369,10 +1367,10 @@ FIFOs add the following, again estimated from the design:
    * - 4 more history windows of 1,031 bits per lane
      - +8k
      - +16.5k
-   * - window select of the compare, a 12-way AND-OR instead of an 8:1
-       multiplexer, two 512-bit picks per lane, and the one-hot masks
-     - +25k
-     - +24
+   * - window select of the compare, 12:1 instead of 8:1, two 1,024-bit
+       picks per lane
+     - +10k
+     -
    * - class FIFO, 16 more entries of about 107 bits per lane
      - +3k
      - +6.8k
@@ -1384,6 +1382,37 @@ FIFOs add the following, again estimated from the design:
      - +0.1k
 
 The drop adds one OR to the gather's ready on its way into the walk's load.
+``make synth-verify`` (one lane of the reduced build) gives the figures
+below against the same run on the RTL before the change. The index read
+step's path from its placement pointer to a port's oldest read moves by
+100 ps or more between runs whose surroundings differ, although its RTL is
+the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells (registers)
+     - 520,324 (71,649)
+     - 535,029 (75,810)
+   * - Lane top level, cells (flops)
+     - 68,577 (12,526)
+     - 84,249 (16,665)
+   * - Worst setup slack at 2,780 ps (built against 2,450 ps)
+     - +52.4 ps, index read step
+     - +65.5 ps, index read step
+   * - Lane top level, compare included
+     - +351.4 ps
+     - +174.3 ps
+
+``make synth-reduced`` gave 1,309,676 cells against 1,272,892 before, with
+every verifier unit at +153.2 ps or more. Its worst slack is −146.0 ps, on
+the payload DMA's path from a candidate register into
+``addr_block_next_q``, which was at +241.6 ps in the run before the change
+although the DMA's RTL is the same. The synthesis left that path's nets of
+56 to 74 loads unbuffered.
 
 Tracker
 -------
