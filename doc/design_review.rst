@@ -1030,3 +1030,60 @@ The built change was then checked against the interface specification
        ruleset is loaded again and again, 0.2508 bytes per cycle on the
        lowest lane, with 32 literal and 3 rule store writes taking bank 40
        in 8,598 cycles (passes, ``make test``)
+
+Candidates without index hits
+-----------------------------
+
+The change that frees the history window of a prefilter candidate without
+index hits at the walk, and drops such a candidate there when it is the
+oldest in flight, was reviewed from its plan and the uncommitted RTL by a
+reviewer who had no part in it and ran nothing (DR-88 and DR-89). Figures
+in the last column are from seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-88
+     - A candidate with hits is past the walk, so the next candidate A,
+       without hits, frees window 0 at the walk and goes on as an empty
+       item. Candidate B takes window 0. If the compare freed the window of
+       every prefilter item that reaches it as its candidate's last, A's
+       empty item would free window 0 again, candidate C would take it and
+       overwrite B's history before B compares, and B's match would be
+       missed on a clean job.
+     - serious
+     - The compare frees a window only for a literal with ``lookup`` set,
+       which an empty item never has. The checker asserts that no window is
+       freed while free, that the walk and the compare never free one window
+       in one cycle, that only a free window is taken, and that a candidate
+       is dropped only while no older one is past the walk.
+     - verifier unit test, case of a literal every 40 positions with a
+       candidate at every position: lane 0 dropped 5 candidates without
+       hits, passed 344 on behind older ones and took 335 windows again
+       while the empty item that freed them was on its way to the compare,
+       and every event matched the brute-force answer (10, 364 and 353
+       outside the limits; passes). ``perf_scan`` and the other top-level
+       tests checked against the model (pass)
+   * - DR-89
+     - The compare's window select grows from 8 to 12 windows ahead of the
+       byte compare, the confirmation, ``forward`` and the fanout input. The
+       last full synthesis missed by 147 ps from the compare register into
+       the fanout read step, before this release's verifier changes, and
+       the plan was not synthesized.
+     - moderate
+     - The verifier was synthesized alone with both selects. One-hot masks
+       registered with the picks and an AND-OR gave 567,387 cells and
+       −209.6 ps, in the index read step, whose RTL is unchanged. The
+       multiplexer of 12 was kept.
+     - ``make synth-verify``: 535,029 cells, worst slack +65.5 ps in the
+       index read step (+52.4 ps before the change), +174.3 ps in the lane's
+       top level with the compare (+351.4 ps before). ``make synth-reduced``:
+       verifier units at +153.2 ps or more, but −146.0 ps on the payload
+       DMA's path, whose RTL is unchanged and which was at +241.6 ps before
+       (a known issue). The full build was not synthesized
