@@ -56,7 +56,7 @@ module ppk_lane_cand
     output logic       merge_busy
 );
 
-  localparam int unsigned GROUP_FIFO_DEPTH = 8;
+  localparam int unsigned GROUP_FIFO_DEPTH = 16;
   localparam int unsigned TAIL_PLACES = 3;
   localparam int unsigned GROUP_CNT_W = $clog2(GROUP_FIFO_DEPTH + TAIL_PLACES + 1);
   localparam int unsigned ITEMS = 2 * LANE_BYTES;

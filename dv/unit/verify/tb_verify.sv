@@ -119,6 +119,7 @@ module tb_verify;
   int                      event_hold;
   logic                    restart;
   logic                    plant_shared;
+  int                      plant_stride;
   int                      shared_list   [    MAX_LITS];
   int unsigned             shared_count;
   int unsigned             flight_max    [       LANES];
@@ -657,7 +658,7 @@ module tb_verify;
       for (int index = 0; index < PAYLOAD; index++) begin
         payload[lane][index] = letter(8);
       end
-      for (int plant = 0; plant < 40; plant++) begin
+      for (int plant = 0; plant < ((plant_stride > 0) ? 0 : 40); plant++) begin
         if (plant_shared && (shared_count > 0)) begin
           lit = shared_list[$urandom%shared_count];
         end else begin
@@ -669,6 +670,15 @@ module tb_verify;
           if (lit_nocase[lit] && ($urandom % 2 == 1)) begin
             payload[lane][start+position] = lit_bytes[lit][position] ^ 8'h20;
           end
+        end
+      end
+    end
+    // Plant literals of at most plant_stride bytes, one every plant_stride positions
+    if ((copy_from < 0) && (plant_stride > 0)) begin
+      for (start = 0; start + plant_stride <= PAYLOAD; start += plant_stride) begin
+        do lit = $urandom % lit_count; while (lit_len[lit] > plant_stride);
+        for (int position = 0; position < lit_len[lit]; position++) begin
+          payload[lane][start+position] = lit_bytes[lit][position];
         end
       end
     end
@@ -960,7 +970,33 @@ module tb_verify;
   int unsigned gather_splits;
   int unsigned shared_reads;
 
+  // Count candidates without hits in lane 0 that the walk dropped, those that went on
+  // because an older candidate was past the walk, and windows taken again while the empty item
+  // that freed them was still on its way to the compare
+  int unsigned walk_drops;
+  int unsigned walk_passes;
+  int unsigned window_retakes;
+  logic [VERIFY_WINDOWS-1:0] empty_windows = '0;
+
   always @(posedge clk) begin
+    if (u_dut.g_lane[0].u_lane.walk_drop) begin
+      walk_drops++;
+    end
+    if (u_dut.g_lane[0].u_lane.window_alloc &&
+        ((u_dut.g_lane[0].u_lane.window_next_onehot & empty_windows) != '0)) begin
+      window_retakes++;
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      if (u_dut.g_lane[0].u_lane.compare_done && u_dut.g_lane[0].u_lane.compare_present_q[slot] &&
+          u_dut.g_lane[0].u_lane.compare_pick_q[slot].head.prefilter &&
+          !u_dut.g_lane[0].u_lane.compare_pick_q[slot].literal.lookup) begin
+        empty_windows[u_dut.g_lane[0].u_lane.compare_pick_q[slot].head.window] = 1'b0;
+      end
+    end
+    if (u_dut.g_lane[0].u_lane.walk_release && !u_dut.g_lane[0].u_lane.walk_drop) begin
+      walk_passes++;
+      empty_windows[u_dut.g_lane[0].u_lane.walk_item.head.window] = 1'b1;
+    end
     if (u_dut.g_lane[0].u_lane.u_walk.valid_q && u_dut.g_lane[0].u_lane.u_walk.out_ready &&
         !u_dut.g_lane[0].u_lane.u_walk.done) begin
       walk_splits++;
@@ -1094,6 +1130,10 @@ module tb_verify;
     end
     outside_limits = $test$plusargs("outside_limits");
     walk_splits = 0;
+    walk_drops = 0;
+    walk_passes = 0;
+    window_retakes = 0;
+    plant_stride = 0;
     gather_splits = 0;
     shared_reads = 0;
     void'($urandom(seed));
@@ -1172,6 +1212,23 @@ module tb_verify;
     run_lanes("shared words", cycles);
     check($sformatf("shared words: lane 0 read %0d shared words once", shared_reads - shared_before),
           shared_reads > shared_before);
+
+    $display("test: a literal every 40 positions, candidates at every position, most without hits");
+    backpressure = 0;
+    lane_gap = 0;
+    plant_stride = 40;
+    walk_drops = 0;
+    walk_passes = 0;
+    window_retakes = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      build_lane(lane, -1, 2, 0);
+    end
+    plant_stride = 0;
+    run_lanes("windows freed at the walk", cycles);
+    check($sformatf("windows freed at the walk: lane 0 dropped %0d candidates without hits and passed %0d on behind older ones",
+                    walk_drops, walk_passes), (walk_drops > 0) && (walk_passes > 0));
+    check($sformatf("windows freed at the walk: lane 0 took %0d windows again before the empty item that freed them reached the compare",
+                    window_retakes), window_retakes > 0);
 
     $display("test: events held for 600 cycles, one-byte and approximate items at every position");
     backpressure = 0;
