@@ -162,12 +162,12 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles, also on a slot of 32-byte approximate literals | `make test` |
 | Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
-| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean; 40 worst in Verilator on the RTL before the verifier change. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst of `SEED` 1 to 4 by size: 64 bytes 47, 128 bytes 53, 256 bytes 53, 320 bytes 51, 384 bytes 52, 448 bytes 51, 512 bytes 40, 1,024 bytes 40, 1,500 bytes 40. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 58 worst, 38.3 to 39.7 mean at `SEED` 1 to 4. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 88 worst (84 to 88 at `SEED` 1 to 4), because the lane waits for the context after its payload. These cases have run in the simulator only | `make test` with `SEED` 1 to 4; `make test-all` for the Verilator figure |
+| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 47, 128 bytes 52, 256 bytes 52, 320 bytes 49, 384 bytes 49, 448 bytes 51, 512 bytes 40, 1,024 bytes 38, 1,500 bytes 39 (53 worst of all sizes at `SEED` 1 to 4 on the DMA change before the merge). 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 55 worst, 39.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 88 worst, because the lane waits for the context after its payload. These cases have run in the simulator only | `make test`; `SEED` 1 to 4 as noted |
 | Unit and top-level runs | all pass | `make test` on this release's RTL (commit 88e72ad): 103 passed, 0 failed, with `perf_floor` in the simulator on the known-issue list (its all-`z` case, see below). Every top-level test passes in the simulator, and every unit test in Verilator, Icarus and the simulator | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 97.9% of lines (6,110 of 6,239) and 95.6% of branches (1,854 of 1,940), met, from the unit runs and Verilator smoke runs of `make test` on commit b0e9845. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_track_alloc` 75.0%, `ppk_desc_check` 80.0%, `ppk_top` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 85.9%, `ppk_result_lane` 88.2% and `ppk_track` 88.2%; in lines and branches: `ppk_irq` 84.8% and 78.6%, `ppk_csr` 89.3% and 85.0%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 10 of 28 in the same run, a miss that fails the step (see the known issues) | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21, proved again on this release's crossbar; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M20, with its reason in the table). M33's line left the verifier lane in its rewrite, and M36 was drawn from the verifier's walk in its place, with the project's drawing script. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator, each run once against its test | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (M21, proved again on the crossbar of an earlier release; M28, see the known issues), 2 waived (M20 and M27, with their reasons in the table). M27's earlier proof kept the tracker's free entry count, which the restore reserve change replaced. M11, M12, M15, M22 and M31 were run again against their tests after their lines changed and are killed. M33's line left the verifier lane in an earlier rewrite, and M36 was drawn in its place. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
@@ -191,14 +191,13 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
-| Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
+| Mutants M20 and M27 are waived, and the equivalence proof of M28 was made on the tracker of an earlier release | No test reached the candidate order that M20 changes. M27 differs, by reading the allocation logic, only in the reduced build's restore band below, where the RTL itself sets OVERFLOW. M28's line is unchanged, and its proof was started again on this release's tracker (`make mutants-equiv EQUIV_IDS=M28`) but had not finished when this release was made |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
-| Seven top-level tests of the specification fail on this release's RTL and are on the known-issue list of `dv/dv.mk`: `approx_full` (reduced build), `offset_top`, `class_restore`, `interval_clip`, `restore_reserve` (both builds), `wrr_fetch_order` and `wrr_dispatch_share` (both builds) | In the simulator a slot with 32 approximate literals reads ACTIVE at cycle 519 while image beats arrive until cycle 577, and nothing matches. The job that ends at offset 0xFFFFFFFF and the next job of its lane never complete. In 2 of 16 flows a class failure beat of a context fill is lost and job 3 matches. `ab.` repeated eight times sets OVERFLOW, and the next job STATE_LOSS. A job with 92 live ends (13 in the reduced build) sets OVERFLOW while the next flow restores 20 (10) entries. Descriptor bursts go in ring order 0 0 1 2 1 2 instead of 0 0 1 1 2 2, and with weights 2 and 1 ring 1 completes 15 of the first 180 jobs (1 in the reduced build) |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | CI's coverage step (`make coverage COV_TOP=1 COV_REUSE=1`) fails, because the Verilator smoke runs of `make test` hit 10 of the 28 cover points (commit b0e9845) | The smoke list (`reg_reset`, `reset_first_cycle`, `malformed`, `approx_abcd`) reaches malformed jobs, five of the six descriptor check reasons, the job ring wrap, context misses and write-backs and loads in traffic. Eleven further tests hit 17 of the other 18 in Verilator at seed 1, and took 48 to 573 s each on the shared machine. They are named in the cover point table of `doc/test_plan.rst`. No test hits the overlap mismatch at seed 1, and `gap_overlap` hits it at seeds 2 and 3 only because one of the bytes it changes at random then falls in the compared tail |
 | The top-level scoreboard does not compare the count of trimmed bytes that differed (`overlap_mismatch`) with the model | Only the lane unit test checks that count. Found by reading the scoreboard while a failure of `dma_error` was traced to the model, and not yet added |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
-| An interval or counter end whose allowed starts a failing byte clips to nothing still counts toward OVERFLOW and RETRIGGER when the link's gap minimum is small (unit run `track_small_gap_team`, on the known-issue list: gap 20 to 200, OVERFLOW and RETRIGGER) | The component record gives the tracker the link's horizon and gap width but no gap minimum, so the tracker drops such an end only where the horizon less the gap width and 64 already exceeds the distance from the end to its failing byte (gap 100 to 200 passes in `track_team`). Mending the rest needs the gap minimum of the link out in the record |
+| An interval or counter end whose allowed starts a failing byte clips to nothing still counts toward OVERFLOW and RETRIGGER when the link's gap minimum is small (top-level test `interval_clip` and unit run `track_small_gap_team`, both on the known-issue lists: gap 20 to 200, the job sets OVERFLOW and the next job STATE_LOSS) | The component record gives the tracker the link's horizon and gap width but no gap minimum, so the tracker drops such an end only where the horizon less the gap width and 64 already exceeds the distance from the end to its failing byte (gap 100 to 200 passes in `track_team`). Mending the rest needs the gap minimum of the link out in the record, which changes the image format |
 | In the reduced build, a job that fills its 15 tracker entries while the next flow restores 12 to 16 entries can set OVERFLOW (unit run `track_restore_band_team`, on the known-issue list: 15 entries beside a restore of 16) | The tracker offers the up to five free entries picked in one cycle to allocations and the restore, holds them back in the next, and keeps the highest free entry for the restore, so a job's last allocation needs six more free entries than it takes. The full build leaves 34 − 25 = 9 and is not affected. Found by a probe after the restore reserve change; saving at most 11 entries in the reduced build would avoid it, but the tracker unit test saves 13 |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
