@@ -185,7 +185,8 @@ module ppk_scoreboard;
   endtask
 
   task automatic sb_job_completed(int ring, longint unsigned cookie, bit [15:0] status, int unsigned match_count,
-                                  int unsigned written, int unsigned bytes_scanned, ppk_ref_job_result got);
+                                  int unsigned written, int unsigned bytes_scanned, int unsigned overlap_mismatch,
+                                  ppk_ref_job_result got);
     int entry;
     int flow;
     int slot;
@@ -222,8 +223,9 @@ module ppk_scoreboard;
 
     // Expect a malformed completion with nothing scanned
     if (expected == null) begin
-      pass_fail(status == 16'h0001 && match_count == 0 && written == 0 && bytes_scanned == 0, {"malformed, ", name},
-                $sformatf("status %h count %0d written %0d scanned %0d", status, match_count, written, bytes_scanned));
+      pass_fail(status == 16'h0001 && match_count == 0 && written == 0 && bytes_scanned == 0 && overlap_mismatch == 0,
+                {"malformed, ", name}, $sformatf("status %h count %0d written %0d scanned %0d overlap mismatch %0d", status,
+                                                 match_count, written, bytes_scanned, overlap_mismatch));
       return;
     end
     if (status[FLAG_MALFORMED]) begin
@@ -258,6 +260,17 @@ module ppk_scoreboard;
     pass_fail(bytes_scanned == expected.scan_hi - expected.scan_lo, {"bytes scanned, ", name},
               $sformatf("%0d, expected %0d", bytes_scanned, expected.scan_hi - expected.scan_lo));
     pass_fail(got.num_matches() == written, {"records read back equal written, ", name});
+
+    // Check the overlap mismatch count. A job stopped before the end of its overlap counts
+    // only the trimmed bytes it read, so the model's count is then an upper bound.
+    pass_fail(status[FLAG_OVERLAP_MISMATCH] == (overlap_mismatch != 0), {"overlap mismatch flag and count, ", name},
+              $sformatf("flag %0d, count %0d", status[FLAG_OVERLAP_MISMATCH], overlap_mismatch));
+    if (expected.dont_care_flags[FLAG_OVERLAP_MISMATCH])
+      pass_fail(overlap_mismatch <= expected.overlap_mismatch, {"overlap mismatch count of a stopped job, ", name},
+                $sformatf("%0d, at most %0d", overlap_mismatch, expected.overlap_mismatch));
+    else
+      pass_fail(overlap_mismatch == expected.overlap_mismatch, {"overlap mismatch count, ", name},
+                $sformatf("%0d, expected %0d", overlap_mismatch, expected.overlap_mismatch));
 
     // Check the match list where the specification defines it
     if (!(status & ~MATCH_CHECKED_FLAGS)) begin

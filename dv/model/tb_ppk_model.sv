@@ -1437,7 +1437,7 @@ module tb;
     check(ok, "twenty payloads give the same matches whole and split");
 
     // Feed the scoreboard good and bad completions
-    $display("-- scoreboard, four failures below are injected");
+    $display("-- scoreboard, five failures below are injected");
     set = two_part(30, LIT_EXACT, "ab", LIT_EXACT, "cd", 0, 3);
     flow = new();
     result = ppk_ref_run_job(set, flow, 0, bytes_of("abcd-abxcd-ab"), 1, 0, 2, 1, 32'hFFFF_FFFF, 0);
@@ -1450,13 +1450,13 @@ module tb;
     got.add_match(result.get_match(0));
     got.add_match(result.get_match(1));
     count = sb.failed;
-    sb.sb_job_completed(0, 64'h100, 16'h0000, 2, 2, 13, got);
+    sb.sb_job_completed(0, 64'h100, 16'h0000, 2, 2, 13, 0, got);
     check(sb.failed == count && sb.passed > 0, "scoreboard takes a good list");
     got = new();
     got.add_match(job_two.get_match(0));
-    sb.sb_job_completed(0, 64'h101, 16'h0000, 1, 1, 2, got);
+    sb.sb_job_completed(0, 64'h101, 16'h0000, 1, 1, 2, 0, got);
     got = new();
-    sb.sb_job_completed(0, 64'h102, 16'h0001, 0, 0, 0, got);
+    sb.sb_job_completed(0, 64'h102, 16'h0001, 0, 0, 0, 0, got);
     check(sb.failed == count, "scoreboard takes a malformed job in order");
     result = ppk_ref_run_job(set, flow, 15, bytes_of("abcd"), 0, 0, 2, 1, 32'hFFFF_FFFF, 0);
     sb.sb_job_submitted(1, 9, 64'h200, 2, 1, result);
@@ -1464,14 +1464,25 @@ module tb;
     sb.sb_job_submitted(1, 9, 64'h201, 2, 1, job_two);
     got = new();
     got.add_match(job_two.get_match(0));
-    sb.sb_job_completed(1, 64'h201, 16'h0000, 1, 1, 4, got);
+    sb.sb_job_completed(1, 64'h201, 16'h0000, 1, 1, 4, 0, got);
     check(sb.failed == count + 1, "scoreboard flags completion out of order");
     got = new();
-    sb.sb_job_completed(1, 64'h200, 16'h0000, 1, 0, 4, got);
+    sb.sb_job_completed(1, 64'h200, 16'h0000, 1, 0, 4, 0, got);
     check(sb.failed > count + 1, "scoreboard flags a missing match");
     count = sb.failed;
-    sb.sb_job_completed(1, 64'h200, 16'h0000, 1, 0, 4, got);
+    sb.sb_job_completed(1, 64'h200, 16'h0000, 1, 0, 4, 0, got);
     check(sb.failed == count + 1, "scoreboard flags a second completion");
+
+    // Report a wrong overlap mismatch count on a retransmission with one changed byte
+    result = ppk_ref_run_job(set, flow, 20, bytes_of("bXde"), 0, 0, 2, 1, 32'hFFFF_FFFF, 0);
+    check(result.overlap_mismatch == 1 && result.expected_flags == 16'h0018, "model counts one changed byte",
+          $sformatf("count %0d flags %h", result.overlap_mismatch, result.expected_flags));
+    sb.sb_job_submitted(1, 9, 64'h202, 2, 1, result);
+    got = new();
+    for (int i = 0; i < result.num_matches(); i++) got.add_match(result.get_match(i));
+    count = sb.failed;
+    sb.sb_job_completed(1, 64'h202, 16'h0018, result.num_matches(), result.num_matches(), 1, 2, got);
+    check(sb.failed == count + 1, "scoreboard flags a wrong overlap mismatch count");
 
     // Check the prefix rule under a match limit with a tie at the last offset
     set = new();
@@ -1495,7 +1506,7 @@ module tb;
     got.add_match(result.get_match(3));
     got.add_match(result.get_match(1));
     count = sb.failed;
-    sb.sb_job_completed(2, 64'h300, 16'h0100, 4, 3, 5, got);
+    sb.sb_job_completed(2, 64'h300, 16'h0100, 4, 3, 5, 0, got);
     check(sb.failed == count, "scoreboard takes any tied match at the limit");
 
     // Check the slot rule with a context still holding the old epoch

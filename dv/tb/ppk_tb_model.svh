@@ -100,7 +100,7 @@
     int index;
     if (job_reason[job] != REASON_NONE) begin
       u_sb.sb_job_completed(job_ring[job], job_cookie[job], job_status[job], job_match_count[job],
-                            job_written[job], job_scanned[job], null);
+                            job_written[job], job_scanned[job], job_mismatch[job], null);
       return;
     end
     if (job_mode[job] == EXPECT_DEFER) begin
@@ -121,7 +121,7 @@
       got.add_match(match);
     end
     u_sb.sb_job_completed(job_ring[job], job_cookie[job], job_status[job], job_match_count[job],
-                          job_written[job], job_scanned[job], got);
+                          job_written[job], job_scanned[job], job_mismatch[job], got);
   endtask
 
   // Forget every flow after a reset and a new generation

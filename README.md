@@ -192,7 +192,6 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | CI's coverage step (`make coverage COV_TOP=1 COV_REUSE=1`) fails, because the Verilator smoke runs of `make test` hit 10 of the 28 cover points (commit b0e9845) | The smoke list (`reg_reset`, `reset_first_cycle`, `malformed`, `approx_abcd`) reaches malformed jobs, five of the six descriptor check reasons, the job ring wrap, context misses and write-backs and loads in traffic. Eleven further tests hit 17 of the other 18 in Verilator at seed 1, and took 48 to 573 s each on the shared machine. They are named in the cover point table of `doc/test_plan.rst`. No test hits the overlap mismatch at seed 1, and `gap_overlap` hits it at seeds 2 and 3 only because one of the bytes it changes at random then falls in the compared tail |
-| The top-level scoreboard does not compare the count of trimmed bytes that differed (`overlap_mismatch`) with the model | Only the lane unit test checks that count. Found by reading the scoreboard while a failure of `dma_error` was traced to the model, and not yet added |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | An interval or counter end whose allowed starts a failing byte clips to nothing still counts toward OVERFLOW and RETRIGGER when the link's gap minimum is small (unit run `track_small_gap_team`, on the known-issue list: gap 20 to 200, OVERFLOW and RETRIGGER) | The component record gives the tracker the link's horizon and gap width but no gap minimum, so the tracker drops such an end only where the horizon less the gap width and 64 already exceeds the distance from the end to its failing byte (gap 100 to 200 passes in `track_team`). Mending the rest needs the gap minimum of the link out in the record |
