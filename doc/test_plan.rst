@@ -767,10 +767,9 @@ is bound to ``ppk_top`` by ``ppk_cover_bind`` and listed in
 unit testbench contains ``ppk_top``. The coverage run reports the count of
 each one. With ``COV_TOP=1`` Verilator runs only the smoke subset, which hits
 10 of the 28, so the step fails there. The last column names tests that hit
-each point in Verilator at seed 1. The overlap mismatch is the exception:
-``gap_overlap`` hits it only when one of the bytes it changes at random falls
-in the compared tail, which happened at seeds 2 and 3 and not at seed 1.
-``COV_TOP=all`` runs every test.
+each point in Verilator at seed 1. ``gap_overlap`` hits the overlap mismatch
+at every seed with retransmissions whose bytes differ from the kept history
+tail at fixed offsets. ``COV_TOP=all`` runs every test.
 
 .. list-table::
    :header-rows: 1

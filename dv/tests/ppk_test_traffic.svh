@@ -290,6 +290,11 @@
     int start;
     int length;
     int job;
+    int known_start [6];
+    int known_length [6];
+    int known_changed [6][4];
+    int known_count [6];
+    int known_job [6];
     tb_cycle_limit = 3000000;
     tb_memory_stress();
     tb_init(2, 5);
@@ -324,6 +329,39 @@
       if (start + length > next) next = start + length;
     end
     tb_drain(1000000, "gap and overlap jobs");
+
+    // Change bytes at known offsets of retransmissions on flow 951. Only changed bytes within
+    // the 64 bytes before the next expected offset, and not before the flow's restart, count.
+    // The third job repeats a byte that the second changed in its trimmed part, and counts it,
+    // because the first copy stays in the history.
+    tb_note("retransmissions that differ from the kept tail at known offsets");
+    known_start = '{0, 120, 190, 100, 1000, 990};
+    known_length = '{200, 120, 60, 100, 20, 40};
+    known_changed = '{'{-1, -1, -1, -1}, '{125, 136, 170, 199}, '{199, 236, -1, -1},
+                      '{150, 186, 190, -1}, '{-1, -1, -1, -1}, '{995, 1000, 1019, -1}};
+    known_count = '{0, 3, 2, 2, 0, 2};
+    for (int k = 0; k < 6; k++) begin
+      tb_payload_len = known_length[k];
+      for (int b = 0; b < known_length[k]; b++) tb_payload[b] = stream[known_start[k]+b];
+      for (int c = 0; c < 4; c++)
+        if (known_changed[k][c] >= 0)
+          tb_payload[known_changed[k][c] - known_start[k]] = ~stream[known_changed[k][c]];
+      tb_submit(0, 32'(flow + 1), 0, tb_slot_epoch[0], (k == 0) ? 1 : 0, 32'(known_start[k]), 32,
+                known_job[k]);
+    end
+    tb_drain(1000000, "retransmissions with known differing bytes");
+
+    // Check the counts against the offsets, beside the scoreboard's check against the model
+    for (int k = 0; k < 6; k++) begin
+      job = known_job[k];
+      if (job_mismatch[job] != known_count[k] || job_status[job][ST_OVERLAP_MISMATCH] != (known_count[k] != 0))
+        tb_error($sformatf("job at %0d length %0d: overlap_mismatch %0d and flag %0d, expected %0d",
+                           known_start[k], known_length[k], job_mismatch[job],
+                           job_status[job][ST_OVERLAP_MISMATCH], known_count[k]));
+      else
+        tb_note($sformatf("job at %0d length %0d: overlap_mismatch %0d as expected", known_start[k],
+                          known_length[k], job_mismatch[job]));
+    end
   endtask
 
   task automatic test_match_limit();
