@@ -765,11 +765,13 @@ The cover points are ``cover property`` statements in ``ppk_cover``, which
 is bound to ``ppk_top`` by ``ppk_cover_bind`` and listed in
 ``rtl/ppk_check.f``. They are counted only in top-level runs, because no
 unit testbench contains ``ppk_top``. The coverage run reports the count of
-each one. With ``COV_TOP=1`` Verilator runs only the smoke subset, which hits
-10 of the 28, so the step fails there. The last column names tests that hit
-each point in Verilator at seed 1. ``gap_overlap`` hits the overlap mismatch
-at every seed with retransmissions whose bytes differ from the kept history
-tail at fixed offsets. ``COV_TOP=all`` runs every test.
+each one. With ``COV_TOP=1`` Verilator runs only the smoke lists of
+``make test``, which were chosen so that every point is hit. The last column
+names the tests of those lists that hit each point in Verilator at seed 1.
+``gap_overlap`` hits the overlap mismatch at every seed with retransmissions
+whose bytes differ from the kept history tail at fixed offsets, and
+``loss_carry`` provokes its DMA error, re-trigger and state loss on purpose.
+``COV_TOP=all`` runs every test.
 
 .. list-table::
    :header-rows: 1
@@ -783,16 +785,17 @@ tail at fixed offsets. ``COV_TOP=all`` runs every test.
        reset, re-trigger, overflow, match limit, budget, context error,
        state loss, result error)
      - ``cover_status_<flag>``
-     - ``malformed``, ``dma_error``, ``gap_overlap``, ``slot_change``,
-       ``counter_window``, ``match_limit``, ``cycle_budget``, ``dr10``,
-       ``two_flow_tracker``, ``overflow_loss``, ``result_error``
+     - ``malformed``, ``loss_carry``, ``gap_overlap``, ``slot_change``,
+       ``overflow_loss``, ``match_limit``, ``cycle_budget``, ``dr10``,
+       ``result_error``
    * - Each descriptor check reason (length, segments, slot, epoch, offset,
        flow)
      - ``cover_reason_<reason>``
      - ``malformed``, and ``dr07`` for the epoch
    * - Each link form into a later component (counter, bitmap, interval)
      - ``cover_link_<form>``
-     - ``counter_window``, ``multi_component``, ``dr02``
+     - ``loss_carry`` for the counter, ``cycle_budget`` for the bitmap
+       and interval
    * - Job ring wrap
      - ``cover_job_ring_wrap``
      - ``malformed``, ``approx_abcd``
@@ -805,7 +808,7 @@ tail at fixed offsets. ``COV_TOP=all`` runs every test.
      - ``gap_overlap``, ``dr10``
    * - Slot load while payload flows to a lane
      - ``cover_load_in_traffic``
-     - ``load_while_scan``
+     - ``approx_abcd``, ``dr10``
 
 The following cover points are not implemented. Their tests check them
 directly instead.

@@ -29,9 +29,12 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
 # The reduced build runs a smoke subset
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window
 
-# Smoke subsets of Verilator and Icarus in make test, the longest Icarus run first
-DV_TESTS_VERILATOR := reg_reset reset_first_cycle malformed approx_abcd
-DV_TESTS_VERILATOR_REDUCED := reg_reset approx_abcd
+# Smoke subsets of Verilator and Icarus in make test, each longest first. With the unit runs,
+# the Verilator lists hit every cover point, which the coverage step of CI requires.
+DV_TESTS_VERILATOR := loss_carry dr07 dr10 gap_overlap match_limit result_error cpl_ring_full \
+                      slot_change cycle_budget approx_abcd overflow_loss reg_reset malformed \
+                      reset_first_cycle
+DV_TESTS_VERILATOR_REDUCED := approx_abcd reg_reset
 DV_TESTS_ICARUS := approx_abcd reg_reset malformed reset_first_cycle
 DV_TESTS_ICARUS_REDUCED := reg_reset
 
