@@ -117,6 +117,16 @@ testbench: its completion collector, ruleset loads and ring setup now run in
 one process each, so Verilator no longer copies them into every test that
 calls them. M06, M07 and M08 now run against the short `job_smoke`.
 
+These CI times were measured before the Verilator smoke list of `make test`
+grew from 4 to 14 tests, which with the unit runs hit every cover point of
+the coverage step. At seed 1, with three runs at once on the shared machine,
+the Verilator runs of `make test` for the ten added tests gave wall times of
+1,269 s together: `loss_carry` 278 s, `dr07` 248 s, `dr10` 226 s,
+`gap_overlap` 101 s, `match_limit` 96 s, `result_error` 94 s,
+`cpl_ring_full` 66 s, `slot_change` 65 s, `cycle_budget` 62 s and
+`overflow_loss` 33 s. On 2 cores they add about ten minutes to `make test`.
+The coverage step on these runs took 6 s.
+
 Outside CI, `make test-all` runs every top-level test in Verilator, and in
 Icarus the reduced build's list and every unit test (the full build's
 whole pass in Icarus runs with `DV_ICARUS_FULL=1`), `make mutants-equiv` proves the mutants that no test can kill
@@ -164,8 +174,8 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean; 40 worst in Verilator on the RTL before the verifier change. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst of `SEED` 1 to 4 by size: 64 bytes 47, 128 bytes 53, 256 bytes 53, 320 bytes 51, 384 bytes 52, 448 bytes 51, 512 bytes 40, 1,024 bytes 40, 1,500 bytes 40. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 58 worst, 38.3 to 39.7 mean at `SEED` 1 to 4. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 88 worst (84 to 88 at `SEED` 1 to 4), because the lane waits for the context after its payload. These cases have run in the simulator only | `make test` with `SEED` 1 to 4; `make test-all` for the Verilator figure |
 | Unit and top-level runs | all pass | `make test` on this release's RTL (commit 88e72ad): 103 passed, 0 failed, with `perf_floor` in the simulator on the known-issue list (its all-`z` case, see below). Every top-level test passes in the simulator, and every unit test in Verilator, Icarus and the simulator | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan` at 14.99 bytes per cycle). Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
-| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 97.9% of lines (6,110 of 6,239) and 95.6% of branches (1,854 of 1,940), met, from the unit runs and Verilator smoke runs of `make test` on commit b0e9845. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_track_alloc` 75.0%, `ppk_desc_check` 80.0%, `ppk_top` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 85.9%, `ppk_result_lane` 88.2% and `ppk_track` 88.2%; in lines and branches: `ppk_irq` 84.8% and 78.6%, `ppk_csr` 89.3% and 85.0%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Cover points | all hit | 10 of 28 in the same run, a miss that fails the step (see the known issues) | `make coverage COV_TOP=1 COV_REUSE=1` |
+| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,261 of 6,351) and 96.8% of branches (1,935 of 1,998), met, from the unit runs and Verilator smoke runs of `make test` on commit 48444d5. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_csr` 88.8% and `ppk_ring_fetch` 89.1%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
+| Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent (M21, proved again on this release's crossbar; M27 and M28, whose proofs were made on the tracker before this release and not rerun), 1 waived (M20, with its reason in the table). M33's line left the verifier lane in its rewrite, and M36 was drawn from the verifier's walk in its place, with the project's drawing script. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator, each run once against its test | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
@@ -191,7 +201,6 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Mutant M20 is waived, and the equivalence proofs of M27 and M28 were made on the tracker before this release | No test reached the candidate order that M20 changes, and the proofs were not rerun on the reworked tracker, although both rows' lines and the logic they rely on are unchanged. M17's line, the lane context's done flag, was removed because the early context load left it without effect |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
-| CI's coverage step (`make coverage COV_TOP=1 COV_REUSE=1`) fails, because the Verilator smoke runs of `make test` hit 10 of the 28 cover points (commit b0e9845) | The smoke list (`reg_reset`, `reset_first_cycle`, `malformed`, `approx_abcd`) reaches malformed jobs, five of the six descriptor check reasons, the job ring wrap, context misses and write-backs and loads in traffic. Eleven further tests hit 17 of the other 18 in Verilator at seed 1, and took 48 to 573 s each on the shared machine. They are named in the cover point table of `doc/test_plan.rst`. No test hits the overlap mismatch at seed 1, and `gap_overlap` hits it at seeds 2 and 3 only because one of the bytes it changes at random then falls in the compared tail |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | An interval or counter end whose allowed starts a failing byte clips to nothing still counts toward OVERFLOW and RETRIGGER when the link's gap minimum is small (unit run `track_small_gap_team`, on the known-issue list: gap 20 to 200, OVERFLOW and RETRIGGER) | The component record gives the tracker the link's horizon and gap width but no gap minimum, so the tracker drops such an end only where the horizon less the gap width and 64 already exceeds the distance from the end to its failing byte (gap 100 to 200 passes in `track_team`). Mending the rest needs the gap minimum of the link out in the record |
