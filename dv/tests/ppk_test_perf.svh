@@ -254,7 +254,6 @@
     ppk_rule rule;
     ppk_component comp;
     string literal [2048];
-    bit used [string];
     longint unsigned start;
     longint unsigned finish;
     longint unsigned bytes;
@@ -283,8 +282,14 @@
 
     tb_note("building 1,024 rules over 2,048 random lower-case literals");
     for (int n = 0; n < 2048; n++) begin
-      do literal[n] = scan_literal(); while (used.exists(literal[n]));
-      used[literal[n]] = 1;
+      bit taken;
+      do begin
+        literal[n] = scan_literal();
+        taken = 1'b0;
+        for (int m = 0; m < n; m++) begin
+          taken = taken || (literal[m] == literal[n]);
+        end
+      end while (taken);
     end
     rs = new(32'h5CA7_0001);
     for (int r = 0; r < 1024; r++) begin

@@ -216,13 +216,15 @@ module ppk_result_lane
 
   // Route each written match to its record of the beat
   always_comb begin
+    logic [EVENTS_PER_CYCLE-1:0][RULE_W-1:0] rules;
+    rules = group_q.rule;
     record_write = '0;
     record_rule = '0;
     for (int index = 0; index < RECORDS; index++) begin
       for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
         if (keep && taken[slot] && ((3'(record_index) + rank[slot]) == 3'(index))) begin
           record_write[index] = 1'b1;
-          record_rule[index] = group_q.rule[slot];
+          record_rule[index] = rules[slot];
         end
       end
     end

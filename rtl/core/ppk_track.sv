@@ -453,14 +453,18 @@ module ppk_track
     /* verilator lint_off UNUSEDSIGNAL */
     ppk_track_slot_t one;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [EVENTS-1:0][RULE_W-1:0] rules;
+    for (int slot = 0; slot < EVENTS; slot++) begin
+      one = slot_d[slot];
+      rules[slot] = one.rule;
+    end
+
+    // Whole-member writes, because Icarus takes no variable index into a struct member
     match_group = '0;
     match_group.tag = cur_tag_q;
     match_group.end_pos = track_pos - POS_W'(end_age[0]);
     match_group.valid = want_match;
-    for (int slot = 0; slot < EVENTS; slot++) begin
-      one = slot_d[slot];
-      match_group.rule[slot] = one.rule;
-    end
+    match_group.rule = rules;
   end
 
   assign match_push = (want_match != '0);

@@ -453,9 +453,18 @@ module ppk_verify_lane
 
   // Count the candidates past the walk until the fanout retires them
   always_comb begin
+    ppk_verify_hit_t [ITEM_LITERALS-1:0] hits;
+    // Whole-record copy, so only the last flag is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_verify_hit_t one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [ITEM_LITERALS-1:0] present;
+    hits = walk_item.hit;
+    present = walk_item.present;
     walk_last = 1'b0;
     for (int literal = 0; literal < ITEM_LITERALS; literal++) begin
-      walk_last = walk_last || (walk_item.present[literal] && walk_item.hit[literal].last);
+      one = hits[literal];
+      walk_last = walk_last || (present[literal] && one.last);
     end
   end
 
