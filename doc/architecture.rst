@@ -1447,12 +1447,9 @@ the same.
      - +351.4 ps
      - +174.3 ps
 
-``make synth-reduced`` gave 1,309,676 cells against 1,272,892 before, with
-every verifier unit at +153.2 ps or more. Its worst slack is −146.0 ps, on
-the payload DMA's path from a candidate register into
-``addr_block_next_q``, which was at +241.6 ps in the run before the change
-although the DMA's RTL is the same. The synthesis left that path's nets of
-56 to 74 loads unbuffered.
+``make synth-reduced`` on the merged RTL gave 1,307,791 cells and a worst
+slack of +32.1 ps, on the lane input's job end from the scan shift
+register, with the verifier's index read step at +32.9 ps.
 
 Tracker
 -------

@@ -1317,7 +1317,6 @@ in the last column are from seed 1.
        multiplexer of 12 was kept.
      - ``make synth-verify``: 535,029 cells, worst slack +65.5 ps in the
        index read step (+52.4 ps before the change), +174.3 ps in the lane's
-       top level with the compare (+351.4 ps before). ``make synth-reduced``:
-       verifier units at +153.2 ps or more, but −146.0 ps on the payload
-       DMA's path, whose RTL is unchanged and which was at +241.6 ps before
-       (a known issue). The full build was not synthesized
+       top level with the compare (+351.4 ps before). ``make synth-reduced`` on
+       the merged RTL: +32.1 ps worst, the index read step at +32.9 ps.
+       The full build was not synthesized

@@ -184,7 +184,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
 | Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +258 ps with 32 entries (220,975 cells) and +27 ps with 128 entries (490,626 cells, a restore path from the context port, which carries the constraints' input delay only when the tracker is synthesized alone), after stage C took over stage D's limits, built against the constraints' period before the shorter synthesis period below | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, first because the run ran out of the machine's memory beside other work and then for lack of a time with the machine idle | `make synth` |
-| Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack −146.0 ps, total negative slack −1,265 ps, 1,309,676 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), on this release's RTL with the history windows freed at the walk. The worst path is the payload DMA's, from a candidate register into `addr_block_next_q`, whose RTL is unchanged; the verifier's units are at +153.2 ps or more, the lane candidate stream's FIFO at +455.1 ps. The same run on the RTL before the window change gave +100.7 ps (the lane candidate stream's watermark), 0 total negative slack, 1,272,892 cells and the DMA at +241.6 ps (see the known issues) | `make synth-reduced` |
+| Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +32.1 ps (the lane input's job end from the scan shift register), total negative slack 0, 1,307,791 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), on this release's merged RTL before its last change, which reads three struct members through copies for Icarus. The verifier's index read step is at +32.9 ps and the payload DMA is not among the 20 worst units (+392.9 ps or more). A run on the verifier change alone, before the DMA, tracker, match path and position changes were merged, gave −146.0 ps on a DMA path whose nets of 56 to 74 loads the synthesis left unbuffered | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
 | Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on an earlier RTL; no routing. Not run on this release's RTL (see the known issues) | `make pnr` |
 | Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (16 s) and no output is unknown in the 32 cycles after reset, on the netlist of `make synth-reduced` above | `make netlist-test`, `make netlist-reset` |
@@ -197,7 +197,6 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Issue | Reason |
 |---|---|
 | The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+100.7 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
-| The reduced build misses the clock by 146.0 ps on the payload DMA's path from a candidate register into `addr_block_next_q` (`make synth-reduced`) | The DMA's RTL is unchanged by the verifier's window change, and the same run on the RTL before that change met the clock with the DMA at +241.6 ps. In the failing run the path's nets drive 56 to 74 loads through small gates with slews of 300 to 470 ps, so the synthesis left them unbuffered; its own layout estimate met the 2,450 ps build period by 87 ps. The reduced build grew by 36,784 cells, and no change of the DMA or of the synthesis was tried |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
