@@ -207,4 +207,5 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | An interval or counter end whose allowed starts a failing byte clips to nothing still counts toward OVERFLOW and RETRIGGER when the link's gap minimum is small (top-level test `interval_clip` and unit run `track_small_gap_team`, both on the known-issue lists: gap 20 to 200, the job sets OVERFLOW and the next job STATE_LOSS) | The component record gives the tracker the link's horizon and gap width but no gap minimum, so the tracker drops such an end only where the horizon less the gap width and 64 already exceeds the distance from the end to its failing byte (gap 100 to 200 passes in `track_team`). Mending the rest needs the gap minimum of the link out in the record, which changes the image format |
 | In the reduced build, a job that fills its 15 tracker entries while the next flow restores 12 to 16 entries can set OVERFLOW (unit run `track_restore_band_team`, on the known-issue list: 15 entries beside a restore of 16) | The tracker offers the up to five free entries picked in one cycle to allocations and the restore, holds them back in the next, and keeps the highest free entry for the restore, so a job's last allocation needs six more free entries than it takes. The full build leaves 34 − 25 = 9 and is not affected. Found by a probe after the restore reserve change; saving at most 11 entries in the reduced build would avoid it, but the tracker unit test saves 13 |
+| The image builder refuses an approximate literal that holds bytes at 0x80 or above, with "literals examined at one position: 35 above 6" | Seen while the top-level test `approx_full` was written, which therefore uses bytes below 0x80. Its suffix edit distance may treat every such byte as equal, but the builder was not examined further |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
