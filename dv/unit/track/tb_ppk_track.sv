@@ -471,16 +471,20 @@ module tb_ppk_track;
 
   // Unpack each group in slot order; a group without a match counts as out of order
   always @(posedge clk) begin
+    logic [EVENTS_PER_CYCLE-1:0] valid;
+    logic [EVENTS_PER_CYCLE-1:0][RULE_W-1:0] rules;
+    valid = track_result_match.valid;
+    rules = track_result_match.rule;
     if (rst_n && track_result_match_valid && result_track_match_ready) begin
-      if (track_result_match.valid == '0) begin
+      if (valid == '0) begin
         got_order_bad++;
       end
       for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
-        if (track_result_match.valid[slot]) begin
+        if (valid[slot]) begin
           if (got_total > 0 && track_result_match.end_pos < POS_W'(got_end[got_total-1])) begin
             got_order_bad++;
           end
-          got_rule[got_total] = int'(track_result_match.rule[slot]);
+          got_rule[got_total] = int'(rules[slot]);
           got_end[got_total]  = int'(track_result_match.end_pos);
           got_total++;
         end
