@@ -177,7 +177,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,261 of 6,351) and 96.8% of branches (1,935 of 1,998), met, from the unit runs and Verilator smoke runs of `make test` on commit 48444d5. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_csr` 88.8% and `ppk_ring_fetch` 89.1%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (M21, proved again on the crossbar of an earlier release; M28, see the known issues), 2 waived (M20 and M27, with their reasons in the table). M27's earlier proof kept the tracker's free entry count, which the restore reserve change replaced. M11, M12, M15, M22 and M31 were run again against their tests after their lines changed and are killed. M33's line left the verifier lane in an earlier rewrite, and M36 was drawn in its place. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (M21, proved again on the crossbar of an earlier release; M28, proved again on this release's tracker in 22 minutes), 2 waived (M20 and M27, with their reasons in the table). M27's earlier proof kept the tracker's free entry count, which the restore reserve change replaced. M11, M12, M15, M22 and M31 were run again against their tests after their lines changed and are killed. M33's line left the verifier lane in an earlier rewrite, and M36 was drawn in its place. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
@@ -200,7 +200,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
-| Mutants M20 and M27 are waived, and the equivalence proof of M28 was made on the tracker of an earlier release | No test reached the candidate order that M20 changes. M27 differs, by reading the allocation logic, only in the reduced build's restore band below, where the RTL itself sets OVERFLOW. M28's line is unchanged, and its proof was started again on this release's tracker (`make mutants-equiv EQUIV_IDS=M28`) but had not finished when this release was made |
+| Mutants M20 and M27 are waived | No test reached the candidate order that M20 changes. M27 differs, by reading the allocation logic, only in the reduced build's restore band below, where the RTL itself sets OVERFLOW |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
