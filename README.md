@@ -98,34 +98,16 @@ at -O0, because at -O1 their C++ builds took most of the run while each test
 runs for seconds. The proofs and the mutants also run at most `nproc` jobs at
 once.
 
-On 2 cores (`taskset -c 0,1 .ci/run` on a clean clone of commit 1a4615d,
-with an empty HOME, while a Verilator run of `make test-all` loaded the
-other six cores), `.ci/run` took 2,425 s (40 minutes) and passed. `make -k
--j2 lint elab test` took 1,983 s (3,954 s of processor time, 103 passed, 0
-failed), coverage 4 s, the proofs 118 s (221 s), the mutants 310 s (615 s)
-and the deliberate test bugs 10 s (19 s). On 8 cores, on a clean clone of
-commit af9323c with the machine otherwise nearly idle, `.ci/run` took 1,158 s
-(19 minutes), of which `make test` took 837 s. That run failed its mutant
-and deliberate-bug steps, because `dv/dv.mk` then read the simulator commands
-from a `tools/` folder that the mutants' copies of the RTL lack, so 13 rows
-and the planted bug were not built. Commit 1a4615d fixes it. Its mutant and
-deliberate-bug steps then took 3.6 minutes together on six cores (`make
-mutants planted`), beside the 2-core run, so the 8-core run takes about 20
-minutes. The 8-core run was not repeated on commit 1a4615d. Most of the time
-saved since the earlier figures of 118 minutes on 2 cores comes from the
-testbench: its completion collector, ruleset loads and ring setup now run in
-one process each, so Verilator no longer copies them into every test that
-calls them. M06, M07 and M08 now run against the short `job_smoke`.
-
-These CI times were measured before the Verilator smoke list of `make test`
-grew from 4 to 14 tests, which with the unit runs hit every cover point of
-the coverage step. At seed 1, with three runs at once on the shared machine,
-the Verilator runs of `make test` for the ten added tests gave wall times of
-1,269 s together: `loss_carry` 278 s, `dr07` 248 s, `dr10` 226 s,
-`gap_overlap` 101 s, `match_limit` 96 s, `result_error` 94 s,
-`cpl_ring_full` 66 s, `slot_change` 65 s, `cycle_budget` 62 s and
-`overflow_loss` 33 s. On 2 cores they add about ten minutes to `make test`.
-The coverage step on these runs took 6 s.
+On 8 cores, on a clean clone of this release's RTL with an empty HOME and
+the machine otherwise nearly idle, `.ci/run` took 1,457 s (24 minutes) and
+passed. `make -k -j8 lint elab test` took 985 s (6,365 s of processor
+time), coverage 6 s, the proofs 99 s (189 s), the mutants 362 s (836 s) and
+the deliberate test bug 5 s (25 s). The 7,421 s of processor time put a
+2-core run at about an hour. That run was not repeated on this release: an
+earlier 2-core run of the release's work was stopped at its first failure,
+an Icarus build of the tracker unit bench, which was then fixed. The ten
+tests that joined the Verilator smoke list so that the coverage step hits
+every cover point took 33 to 278 s each in Verilator.
 
 Outside CI, `make test-all` runs every top-level test in Verilator, and in
 Icarus the reduced build's list and every unit test (the full build's
@@ -173,11 +155,11 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 47, 128 bytes 52, 256 bytes 52, 320 bytes 49, 384 bytes 49, 448 bytes 51, 512 bytes 40, 1,024 bytes 38, 1,500 bytes 39 (53 worst of all sizes at `SEED` 1 to 4 on the DMA change before the merge). 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 55 worst, 39.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 88 worst, because the lane waits for the context after its payload. These cases have run in the simulator only | `make test`; `SEED` 1 to 4 as noted |
-| Unit and top-level runs | all pass | `make test` on this release's RTL (commit 88e72ad): 103 passed, 0 failed, with `perf_floor` in the simulator on the known-issue list (its all-`z` case, see below). Every top-level test passes in the simulator, and every unit test in Verilator, Icarus and the simulator | `make test` |
+| Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 125 passed, 0 failed, with 5 known issues (`perf_floor`'s all-`z` case, `perf_scan_text`, `interval_clip`, and the unit runs `track_small_gap_team` and `track_restore_band_team`). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
-| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,261 of 6,351) and 96.8% of branches (1,935 of 1,998), met, from the unit runs and Verilator smoke runs of `make test` on commit 48444d5. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_csr` 88.8% and `ppk_ring_fetch` 89.1%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
+| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,292 of 6,382) and 97.1% of branches (1,945 of 2,004), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90% on commit 48444d5, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_csr` 88.8% and `ppk_ring_fetch` 89.1%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (M21, proved again on the crossbar of an earlier release; M28, proved again on this release's tracker in 22 minutes), 2 waived (M20 and M27, with their reasons in the table). M27's earlier proof kept the tracker's free entry count, which the restore reserve change replaced. M11, M12, M15, M22 and M31 were run again against their tests after their lines changed and are killed. M33's line left the verifier lane in an earlier rewrite, and M36 was drawn in its place. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent (M21, proved again on the crossbar of an earlier release; M28, proved again on this release's tracker in 22 minutes), 1 waived (M27, with its reason in the table). M27's earlier proof kept the tracker's free entry count, which the restore reserve change replaced. M20, waived before, is now killed by the lane unit test. M11, M12, M15, M22 and M31 were run again after their lines changed and are killed. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
 | Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
@@ -187,7 +169,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +32.1 ps (the lane input's job end from the scan shift register), total negative slack 0, 1,307,791 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), on this release's merged RTL before its last change, which reads three struct members through copies for Icarus. The verifier's index read step is at +32.9 ps and the payload DMA is not among the 20 worst units (+392.9 ps or more). A run on the verifier change alone, before the DMA, tracker, match path and position changes were merged, gave −146.0 ps on a DMA path whose nets of 56 to 74 loads the synthesis left unbuffered | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
 | Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on an earlier RTL; no routing. Not run on this release's RTL (see the known issues) | `make pnr` |
-| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (16 s) and no output is unknown in the 32 cycles after reset, on the netlist of `make synth-reduced` above | `make netlist-test`, `make netlist-reset` |
+| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (10 s) and no output is unknown in the 32 cycles after reset, on the netlist of `make synth-reduced` above | `make netlist-test`, `make netlist-reset` |
 
 Per-unit cells, flops, slack and the worst paths are in the implementation
 section of [doc/architecture.rst](doc/architecture.rst).
@@ -200,7 +182,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
-| Mutants M20 and M27 are waived | No test reached the candidate order that M20 changes. M27 differs, by reading the allocation logic, only in the reduced build's restore band below, where the RTL itself sets OVERFLOW |
+| Mutant M27 is waived | By reading the allocation logic, it differs only in the reduced build's restore band below, where the RTL itself sets OVERFLOW, so no passing test reaches it |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
