@@ -807,8 +807,9 @@ can use is not live and is left out: one whose newest end lies the link's
 horizon (gap maximum plus longest match of the next component) or more
 before the job's last byte, and one with a byte after its newest end that
 fails the link's class and lies 63 or more bytes before the job's last
-byte. Live entries beyond 25 (16 in the reduced build) are dropped and
-OVERFLOW is set on the job that dropped them. After a DMA_ERROR or BUDGET
+byte. An entry whose intervals are all clipped to nothing is saved unless
+one of these holds. Live entries beyond 25 (16 in the reduced build) are
+dropped and OVERFLOW is set on the job that dropped them. After a DMA_ERROR or BUDGET
 abort the next expected offset is the offset after the last scanned byte.
 When the job has FLOW_END, the context is invalidated instead and its slot
 reference released.
@@ -981,7 +982,7 @@ Header (beat 0):
    * - [31:0]
      - magic, 0x494B5050
    * - [63:32]
-     - version, 2
+     - version, 3
    * - [95:64]
      - key, for the index hash, the class-3 row and the fingerprint
    * - [111:96]
@@ -1021,8 +1022,9 @@ The class's share is columns B to B + 2^b − 1 of the literal region. A
 column is a column of the region, so its bank is (region base + column)
 mod 64. The fields of a class whose present bit is clear are ignored.
 
-LOAD fails with BAD_MAGIC on a wrong magic or a version other than 2, so an
-image of version 1 is refused. It fails with BAD_COUNT when:
+LOAD fails with BAD_MAGIC on a wrong magic or a version other than 3, so
+images of versions 1 and 2, whose component records have another layout, are
+refused. It fails with BAD_COUNT when:
 
 * a count lies outside its range, or the image has no rule store words;
 * the literal or rule store word count is neither below 64 nor 64 times a
@@ -1206,19 +1208,52 @@ Rule store words
 
 The rule store words of an image fill its rule region, word w of the image
 at region word w. A word holds two component records of 16 bytes each,
-record 2w in bits [127:0] of word w. Component record fields: [11:0] rule,
-[15:12] component index k, [16] last component, [20:19] form of the link
-into this component (the form of the previous component's entry), [32:21]
-gap minimum of the link into it, [44:33] gap maximum, [48:45] its byte
-class, [49] class enable, [51:50] form of the link out (0 counter, 1 bitmap,
-2 intervals), [64:52] horizon out (gap maximum of the link out plus the
-longest match of the next component), [80:65] offset anchor, [96:81] depth
-anchor (0 none), [112:97] within anchor (0 none), [116:113] byte class of
-the link out, [117] its class enable, [127:118] gap maximum minus gap
-minimum of the link out, limited to 1,023. The fields of the link out are
-zero in a last component's record. The records of one literal are
-contiguous, at most 8, and each component of each rule appears in the list
-of exactly its literal.
+record 2w in bits [127:0] of word w. The fields of the link out are zero in
+a last component's record, and the bits not listed are zero. The records of
+one literal are contiguous, at most 8, and each component of each rule
+appears in the list of exactly its literal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Component record field
+   * - [11:0]
+     - rule
+   * - [15:12]
+     - component index k
+   * - [16]
+     - last component
+   * - [20:19]
+     - form of the link into this component (the form of the previous
+       component's entry)
+   * - [32:21]
+     - gap minimum of the link into it
+   * - [44:33]
+     - gap maximum of the link into it
+   * - [48:45]
+     - byte class of the link into it
+   * - [49]
+     - class enable of the link into it
+   * - [51:50]
+     - form of the link out (0 counter, 1 bitmap, 2 intervals)
+   * - [64:52]
+     - horizon out: gap maximum of the link out plus the longest match of
+       the next component
+   * - [80:65]
+     - offset anchor
+   * - [97:81]
+     - end limit, 0 for none: the least of offset plus depth (when depth is
+       not zero) and within (when within is not zero). The component's end
+       must lie below it.
+   * - [101:98]
+     - byte class of the link out
+   * - [102]
+     - class enable of the link out
+   * - [114:103]
+     - gap minimum of the link out
+   * - [126:115]
+     - gap maximum minus gap minimum of the link out
 
 Match semantics
 ---------------
@@ -1257,13 +1292,15 @@ force, and what a clean job reports.
 Each link has one of three forms, chosen by the image builder:
 
 * counter: the entry holds one end of component k. A second end while the
-  entry is live sets RETRIGGER and is not kept. The image marks a link as a
-  counter only where the pattern before it cannot end twice within the link's
-  span, and the engine flags, never silently misses, a re-trigger.
+  first still counts (see below) sets RETRIGGER and is not kept. The image
+  marks a link as a counter only where the pattern before it cannot end
+  twice within the link's span, and the engine flags, never silently misses,
+  a re-trigger.
 * bitmap: every end of the last 64 positions, for links whose horizon is at
   most 63.
 * intervals: up to four merged intervals of allowed starts of component k+1.
-  A fifth disjoint interval sets OVERFLOW.
+  Intervals that overlap or abut are one interval. A fifth disjoint interval
+  that counts sets OVERFLOW.
 
 For the bitmap form the class is tested when the event of component k+1
 arrives, against the gap its start defines. For the counter and interval
@@ -1271,13 +1308,28 @@ forms, a byte that fails the class clips the allowed starts of the entry's
 existing ends to positions at or before that byte, before any end at that
 position or later is added. Either way the result is the definition above.
 
+When a new end of component k arrives, an interval (or the counter's end)
+no longer counts when one of these holds:
+
+* failing bytes at or before the new end have clipped it to nothing;
+* its latest allowed start lies the longest match of component k+1 or more
+  before the new end, so no substring of component k+1 that starts in it can
+  end at or after the new end.
+
 Each lane's tracker table has 128 entries (32 in the reduced build). It
 keeps 34 of them (17 in the reduced build) free for the next flow's restored
 entries, so the current job can use the other 94 (15). The lane's job before
 it keeps its entries until its save frees them, and while that save runs the
 job waits for them rather than take fewer. A job that needs an entry beyond
-its 94 sets OVERFLOW. An overflowing or re-triggered job is not clean, and
-its later jobs carry STATE_LOSS as described under Flow contexts.
+its 94 sets OVERFLOW. An entry is in use from its first end until the
+tracker's last applied position lies more than the horizon plus 8 positions
+after its newest end, or more than 71 positions after a failing byte of its
+class that follows its newest end. That position runs up to four positions
+ahead of the ends that the tracker takes in, so an end can still find such
+an entry in use up to 75 positions after the failing byte. This also holds
+for an entry whose intervals are all clipped to nothing earlier. An overflowing or
+re-triggered job is not clean, and its later jobs carry STATE_LOSS as
+described under Flow contexts.
 
 The reduced build also holds 32 approximate literals per ruleset instead of
 64, as its approximate matcher keeps 32 patterns in each of its two banks. A
