@@ -63,6 +63,7 @@ package ppk_pkg;
   localparam int unsigned CLASSES = 16;
   localparam int unsigned CLASS_W = $clog2(CLASSES);
   localparam int unsigned ANCHOR_W = 16;
+  localparam int unsigned END_LIMIT_W = ANCHOR_W + 1;
   localparam int unsigned MAX_LIT_LEN = 64;
   localparam int unsigned LIT_LEN_W = 7;
   localparam int unsigned FANOUT_MAX = 8;
@@ -383,7 +384,7 @@ package ppk_pkg;
   localparam int unsigned FP_W = 24;
   localparam int unsigned FP_BYTES = 8;
   localparam int unsigned INDEX_ROWS_LOG2_MAX = 11;
-  localparam int unsigned IMAGE_VERSION = 2;
+  localparam int unsigned IMAGE_VERSION = 3;
 
   // Index layout of one length class, as the image header carries it
   typedef struct packed {
@@ -455,11 +456,12 @@ package ppk_pkg;
   } ppk_form_e;
 
   typedef struct packed {
-    logic [9:0] gap_span_out;
+    logic reserved_top;
+    logic [GAP_W-1:0] gap_span_out;
+    logic [GAP_W-1:0] gap_min_out;
     logic class_en_out;
     logic [CLASS_W-1:0] class_out;
-    logic [ANCHOR_W-1:0] within_end;
-    logic [ANCHOR_W-1:0] depth_end;
+    logic [END_LIMIT_W-1:0] end_limit;
     logic [ANCHOR_W-1:0] offset_start;
     logic [HORIZON_W-1:0] horizon_out;
     ppk_form_e form_out;

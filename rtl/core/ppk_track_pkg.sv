@@ -10,7 +10,7 @@ package ppk_track_pkg;
   localparam int unsigned BITMAP_W = 72;
   localparam int unsigned HIST_W = 128;
   localparam int unsigned SAVE_HIST_W = 64;
-  localparam int unsigned MERGE_W = 10;
+  localparam int unsigned MERGE_W = GAP_W;
   localparam int unsigned ENTRY_W = (TRACK_ENTRIES > 1) ? $clog2(TRACK_ENTRIES) : 1;
   localparam int unsigned ENTRY_CNT_W = $clog2(TRACK_ENTRIES + 1);
   localparam int unsigned EVENT_W = $clog2(EVENTS_PER_CYCLE);
@@ -28,6 +28,9 @@ package ppk_track_pkg;
 
   // Largest end minus start of one substring (exact literal of 64 bytes)
   localparam int unsigned REACH = MAX_LIT_LEN - 1;
+
+  // Oldest first end a merge keeps: widest gap + 1, longest match, and 64 for the slack
+  localparam int unsigned SPAN_REACH = 4224;
 
   // History ages that can still hold a failing byte after a live entry's newest end: an entry
   // is freed once such a byte is more than REACH + SLACK old at an advance, and the next
@@ -61,6 +64,7 @@ package ppk_track_pkg;
 
   // Entry key and the outgoing link's parameters
   typedef struct packed {
+    logic [GAP_W-1:0]     gap_min;
     logic [MERGE_W-1:0]   merge_width;
     logic                 class_en;
     logic [CLASS_W-1:0]   class_id;
@@ -153,6 +157,41 @@ package ppk_track_pkg;
         (!span.cap_valid || (start_age >= cap_age));
   endfunction
 
+  // Find a run that no longer counts at a new end: a failing byte at or before the end clips
+  // it to nothing, or its latest allowed start lies the longest match of the next component
+  // or more before the end. A cap after the end wraps negative and clips nothing yet. The key
+  // gives the longest match as the horizon less the gap maximum.
+  // Only the link's gap fields are read from the key
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic span_gone(input ppk_track_span_t run, input logic [POSM_W-1:0] end_pos,
+                                     input ppk_track_key_t key);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [POSM_W-1:0] cap_age;
+    logic [POSM_W-1:0] last_age;
+    logic [POSM_W-1:0] cap_span;
+    logic [POSM_W-1:0] longest;
+    logic              cap_before;
+    cap_age = pos_diff(end_pos, run.cap);
+    last_age = pos_diff(end_pos, run.last);
+    cap_span = pos_diff(run.cap, run.first);
+    longest = POSM_W'(key.horizon) - POSM_W'(key.gap_min) - POSM_W'(key.merge_width);
+    cap_before = run.cap_valid && !cap_age[POSM_W-1];
+    return !run.valid || (last_age > POSM_W'(key.horizon)) ||
+        (cap_before && ((cap_span <= POSM_W'(key.gap_min)) || (cap_age >= longest)));
+  endfunction
+
+  function automatic logic [SPANS-1:0] spans_gone(input logic [BODY_W-1:0] body,
+                                                  input logic [POSM_W-1:0] end_pos,
+                                                  input ppk_track_key_t key);
+    ppk_track_span_t [SPANS-1:0] span;
+    logic            [SPANS-1:0] gone;
+    span = body;
+    for (int index = 0; index < SPANS; index++) begin
+      gone[index] = span_gone(span[index], end_pos, key);
+    end
+    return gone;
+  endfunction
+
   // Cap the open runs at the oldest failing byte after the newest end, which every open run
   // shares because a write caps every run up to its own position
   function automatic logic [BODY_W-1:0] lazy_caps(input logic [BODY_W-1:0] body,
@@ -233,7 +272,8 @@ package ppk_track_pkg;
     key.horizon = rec.horizon_out;
     key.class_id = rec.class_out;
     key.class_en = rec.class_en_out;
-    key.merge_width = MERGE_W'(rec.gap_span_out);
+    key.merge_width = rec.gap_span_out;
+    key.gap_min = rec.gap_min_out;
     return key;
   endfunction
 
