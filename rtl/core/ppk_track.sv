@@ -118,10 +118,7 @@ module ppk_track
   ppk_track_key_t   [       EVENTS-1:0]                    write_key;
   logic                                                    step_seen_q;
   logic             [       POSM_W-1:0]                    step_pos_q;
-  logic             [       POSM_W-1:0]                    step_pos_d;
   logic             [              2:0]                    last_delta;
-  logic                                                    expire_valid;
-  logic             [       POSM_W-1:0]                    expire_next;
   logic             [      CLASSES-1:0]                    cross_valid;
   logic             [      CLASSES-1:0][              1:0] cross_offset;
   logic             [TRACK_ENTRIES-1:0]                    release_mask;
@@ -225,8 +222,6 @@ module ppk_track
       .next_pos        (cur_base_q),
       .applied_advance (applied_advance),
       .hist            (hist),
-      .expire_valid    (expire_valid),
-      .expire_next     (expire_next),
       .entries         (entries),
       .entry_valid     (entry_valid),
       .cand_valid      (cand_valid),
@@ -255,9 +250,8 @@ module ppk_track
       .entry_load      (entry_load)
   );
 
-  // Keep the position of the last advance of the job, from which the entries are expired as
-  // they were at each advance, and the size of that advance. The position is only read once
-  // the job has advanced, so a job start need not hold it.
+  // Keep the position of the last advance of the job and the size of that advance. The
+  // position is only read once the job has advanced, so a job start need not hold it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_seen_q <= 1'b0;
@@ -276,13 +270,7 @@ module ppk_track
     end
   end
 
-  assign step_pos_d = applied_advance.valid ? POSM_W'(track_pos) : step_pos_q;
   assign last_delta = step_seen_q ? 3'(POSM_W'(track_pos) - step_pos_q) : 3'd0;
-  assign expire_valid = applied_advance.valid || step_seen_q;
-
-  // Give stage C the age since the last advance that the next cycle will see, because the
-  // applied position of that cycle is the scheduler's position of this one
-  assign expire_next = pos_diff(POSM_W'(cur_base_q), step_pos_d);
 
   // ==========================================================================
   // Entry table

@@ -12,8 +12,9 @@
 // | [220:208] | horizon of the link out                                  |
 // | [224:221] | class of the link out                                    |
 // | [225]     | class enable of the link out                             |
-// | [235:226] | merge width of the link out                              |
-// | [255:236] | zero                                                     |
+// | [237:226] | merge width of the link out (gap maximum less minimum)   |
+// | [249:238] | gap minimum of the link out                              |
+// | [255:250] | zero                                                     |
 //
 // A run holds, from bit 0: first end (14), last end (14), first failing byte
 // of the link class after the last end (14), cap valid, run valid. Offsets

@@ -23,8 +23,6 @@ module ppk_track_stages
     input  ppk_track_advance_t                                           applied_advance,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [CLASSES-1:0][HIST_W-1:0]                 hist,
-    input  logic                                                         expire_valid,
-    input  logic               [POSM_W-1:0]                              expire_next,
 
     // Entries and free candidates
     input  ppk_track_entry_t   [TRACK_ENTRIES-1:0]                       entries,
@@ -134,16 +132,11 @@ module ppk_track_stages
   logic               [       EVENTS-1:0][       BODY_W-1:0]             place_body_d_q;
   logic               [       EVENTS-1:0]                                write_d;
   logic               [       POSM_W-1:0]                                group_end_c;
-  logic               [       EVENTS-1:0][       POSM_W-1:0]             horizon_c;
-  logic               [       EVENTS-1:0][       POSM_W-1:0]             horizon_aged_c;
-  logic               [       POSM_W-1:0]                                reach_aged_c;
   logic               [       EVENTS-1:0][       POSM_W-1:0]             group_end_d_q;
   logic               [       POSM_W-1:0]                                group_age_end_d_q;
-  logic               [       EVENTS-1:0][       POSM_W-1:0]             horizon_d_q;
-  logic               [       EVENTS-1:0][       POSM_W-1:0]             horizon_aged_d_q;
-  logic               [       POSM_W-1:0]                                reach_aged_d_q;
-  logic               [       EVENTS-1:0][       POSM_W-1:0]             expire_horizon;
-  logic               [       POSM_W-1:0]                                expire_reach;
+  logic               [       EVENTS-1:0][        SPANS-1:0]             place_gone_c;
+  logic               [       EVENTS-1:0][        SPANS-1:0]             place_gone_d_q;
+  logic               [       EVENTS-1:0][        SPANS-1:0]             write_gone;
   logic               [        AGE_W-1:0]                                group_age_d;
   logic               [       EVENTS-1:0]                                slot_retrigger;
   logic               [       EVENTS-1:0]                                slot_overflow;
@@ -194,7 +187,6 @@ module ppk_track_stages
 
   always_comb begin
     logic            [POS_W:0]                start_pos;
-    logic            [POS_W:0]                depth_limit;
     logic                                     end_ok;
     // The event's own tag is checked at the group
     /* verilator lint_off UNUSEDSIGNAL */
@@ -221,9 +213,7 @@ module ppk_track_stages
       one.class_en = rec.class_en_in;
       one.class_id = rec.class_in;
       one.end_pos = POSM_W'(item.end_pos);
-      depth_limit = (POS_W + 1)'(rec.offset_start) + (POS_W + 1)'(rec.depth_end);
-      end_ok = ((rec.depth_end == '0) || ({1'b0, item.end_pos} < depth_limit)) &&
-          ((rec.within_end == '0) || (item.end_pos < POS_W'(rec.within_end)));
+      end_ok = (rec.end_limit == '0) || (item.end_pos < POS_W'(rec.end_limit));
       start_back[0] = item.lit_len - LIT_LEN_W'(2);
       start_back[1] = item.lit_len - LIT_LEN_W'(1);
       start_back[2] = item.lit_len;
@@ -544,7 +534,9 @@ module ppk_track_stages
 
   // Bring the own component's entry up to date at this position and this cycle's advance, or
   // take it from the group in stage D when that group writes the same key in this cycle,
-  // either into the entry or as a new one. That write is up to date already.
+  // either into the entry or as a new one. That write is up to date already. Mark the runs
+  // that no longer count at the group's end, so stage D only selects; a write taken over
+  // brings its own marks for this group's end.
   always_comb begin
     // Whole-record copies, so only some fields are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -569,6 +561,7 @@ module ppk_track_stages
       fail_pos = pick_pos(applied_advance.fail_first, class_pick);
       place_newest_c[slot] = place_newest_c_q[slot];
       place_body_c[slot] = place_body_c_q[slot];
+      place_gone_c[slot] = '0;
       span = '0;
       run = '0;
       if (key.form != FORM_BITMAP) begin
@@ -583,11 +576,13 @@ module ppk_track_stages
           span[index] = run;
         end
         place_body_c[slot] = BODY_W'(span);
+        place_gone_c[slot] = spans_gone(BODY_W'(span), one.end_pos, key);
       end
       for (int source = 0; source < EVENTS; source++) begin
         if (write_d[source] && match_row[source]) begin
           place_newest_c[slot] = write_newest[source];
           place_body_c[slot] = write_body[source];
+          place_gone_c[slot] = write_gone[source];
         end
       end
     end
@@ -641,21 +636,6 @@ module ppk_track_stages
     end
   end
 
-  // Add the expiry limits for stage D, with and without the age since the last advance, which
-  // the advance of that cycle resets
-  always_comb begin
-    // Whole-record copy, so only the horizon is read
-    /* verilator lint_off UNUSEDSIGNAL */
-    ppk_track_slot_t one;
-    /* verilator lint_on UNUSEDSIGNAL */
-    for (int slot = 0; slot < EVENTS; slot++) begin
-      one = slot_c_q[slot];
-      horizon_c[slot] = POSM_W'(one.out_key.horizon) + POSM_W'(SLACK);
-      horizon_aged_c[slot] = horizon_c[slot] + expire_next;
-    end
-    reach_aged_c = POSM_W'(REACH + SLACK) + expire_next;
-  end
-
   always_ff @(posedge clk) begin
     if (group_c_q) begin
       slot_d_q <= slot_c_q;
@@ -664,13 +644,11 @@ module ppk_track_stages
       same_key_d_q <= same_key_c;
       place_newest_d_q <= place_newest_c;
       place_body_d_q <= place_body_c;
+      place_gone_d_q <= place_gone_c;
       cap_valid_d_q <= cap_valid_c;
       cap_d_q <= cap_c;
       group_end_d_q <= {EVENTS{group_end_c}};
       group_age_end_d_q <= group_end_c;
-      horizon_d_q <= horizon_c;
-      horizon_aged_d_q <= horizon_aged_c;
-      reach_aged_d_q <= reach_aged_c;
     end
   end
 
@@ -702,14 +680,6 @@ module ppk_track_stages
     for (int slot = 0; slot < EVENTS; slot++) begin
       end_age[slot] = group_age_d;
     end
-  end
-
-  // Choose the expiry limits by this cycle's advance
-  always_comb begin
-    for (int slot = 0; slot < EVENTS; slot++) begin
-      expire_horizon[slot] = applied_advance.valid ? horizon_d_q[slot] : horizon_aged_d_q[slot];
-    end
-    expire_reach = applied_advance.valid ? POSM_W'(REACH + SLACK) : reach_aged_d_q;
   end
 
   // Add this cycle's advance to the first failing byte after each end
@@ -829,17 +799,16 @@ module ppk_track_stages
         .alloc           (want_alloc[slot]),
         .stored_newest   (place_newest_d_q[slot]),
         .stored_body     (place_body_d_q[slot]),
+        .stored_gone     (place_gone_d_q[slot]),
         .insert_end      (group_end_d_q[slot]),
         .insert_cap_valid(cap_valid[slot]),
         .insert_cap      (cap[slot]),
-        .cur_pos         (POSM_W'(track_pos)),
-        .expire_valid    (expire_valid),
-        .expire_horizon  (expire_horizon[slot]),
-        .expire_reach    (expire_reach),
         .fail_valid      (fail_valid),
         .fail_pos        (fail_pos),
+        .next_end        (group_end_c),
         .newest          (write_newest[slot]),
         .body            (write_body[slot]),
+        .body_gone       (write_gone[slot]),
         .retrigger       (slot_retrigger[slot]),
         .overflow        (slot_overflow[slot])
     );

@@ -11,17 +11,16 @@ module ppk_track_update
     input  logic                          alloc,
     input  logic           [  POSM_W-1:0] stored_newest,
     input  logic           [  BODY_W-1:0] stored_body,
+    input  logic           [   SPANS-1:0] stored_gone,
     input  logic           [  POSM_W-1:0] insert_end,
     input  logic                          insert_cap_valid,
     input  logic           [  POSM_W-1:0] insert_cap,
-    input  logic           [  POSM_W-1:0] cur_pos,
-    input  logic                          expire_valid,
-    input  logic           [  POSM_W-1:0] expire_horizon,
-    input  logic           [  POSM_W-1:0] expire_reach,
     input  logic                          fail_valid,
     input  logic           [  POSM_W-1:0] fail_pos,
+    input  logic           [  POSM_W-1:0] next_end,
     output logic           [  POSM_W-1:0] newest,
     output logic           [  BODY_W-1:0] body,
+    output logic           [   SPANS-1:0] body_gone,
     output logic                          retrigger,
     output logic                          overflow
 );
@@ -30,46 +29,43 @@ module ppk_track_update
   ppk_track_span_t [   SPANS-1:0] span_fresh;
   ppk_track_span_t [   SPANS-1:0] span_merged;
   ppk_track_span_t [   SPANS-1:0] span_live;
+  ppk_track_span_t [   SPANS-1:0] span_kept;
+  logic            [   SPANS-1:1] merge_shift;
   logic            [BITMAP_W-1:0] bitmap_live;
   logic            [  POSM_W-1:0] bitmap_shift;
   logic                           merge_overflow;
-  logic            [  POSM_W-1:0] start_floor;
   logic                           counter_live;
-  logic            [  POSM_W-1:0] counter_age;
-  logic            [  POSM_W-1:0] counter_cap_age;
-  // Whole-record copy, so only some fields are read
+  logic            [   SPANS-1:0] kept_gone;
+  // Whole-run copy, so only some fields are read
   /* verilator lint_off UNUSEDSIGNAL */
-  ppk_track_span_t                counter_run;
+  ppk_track_span_t                body_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Take the least gap minimum of the link out that the horizon and merge width allow, since
-  // the record carries none: the horizon less the merge width and the longest literal, or none
-  // once the merge width is limited
-  always_comb begin
-    logic [HORIZON_W:0] floor;
-    floor = (HORIZON_W + 1)'(key.horizon) - (HORIZON_W + 1)'(key.merge_width) -
-        (HORIZON_W + 1)'(MAX_LIT_LEN);
-    start_floor = (floor[HORIZON_W] || (key.merge_width == '1)) ? '0 : POSM_W'(floor);
-  end
+  // Cap open runs at the first failing byte of this cycle's advance
+  function automatic logic [BODY_W-1:0] cap_open(input logic [BODY_W-1:0] runs,
+                                                 input logic fail_any,
+                                                 input logic [POSM_W-1:0] fail_first);
+    ppk_track_span_t [SPANS-1:0] span;
+    ppk_track_span_t             run;
+    span = runs;
+    for (int index = 0; index < SPANS; index++) begin
+      run = span[index];
+      if (fail_any && run.valid && !run.cap_valid) begin
+        run.cap_valid = 1'b1;
+        run.cap = fail_first;
+      end
+      span[index] = run;
+    end
+    return BODY_W'(span);
+  endfunction
 
-  // Drop the runs that no event in flight can use, from a copy whose open runs are capped up
-  // to this position. Expiry is judged from the position of the last advance, as the entries
-  // did at each advance, so that the counter and overflow tests below see the same runs. The
-  // limits come with the age since that advance already added, from stage C. A run capped
-  // before its first allowed start holds no start at all.
+  // Drop the runs that no longer count at the new end, as stage C found them on this copy
   always_comb begin
     ppk_track_span_t run;
-    run = '0;
     span_base = stored_body;
     for (int index = 0; index < SPANS; index++) begin
       run = span_base[index];
-      if (expire_valid && ((pos_diff(cur_pos, run.last) > expire_horizon) ||
-          (run.cap_valid && (pos_diff(cur_pos, run.cap) > expire_reach)))) begin
-        run.valid = 1'b0;
-      end
-      if (run.cap_valid && (pos_diff(run.cap, run.first) <= start_floor)) begin
-        run.valid = 1'b0;
-      end
+      run.valid = run.valid && !stored_gone[index];
       span_base[index] = run;
     end
   end
@@ -78,22 +74,17 @@ module ppk_track_update
   ppk_track_interval u_interval (
       .span_in    (span_base),
       .merge_width(key.merge_width),
-      .horizon    (key.horizon),
+      .gap_min    (key.gap_min),
       .end_pos    (insert_end),
       .cap_valid  (insert_cap_valid),
       .cap        (insert_cap),
       .span_out   (span_merged),
+      .shift      (merge_shift),
       .overflow   (merge_overflow)
   );
 
-  // Keep the counter's end while it is live. The insert trails the processed position, so
-  // the cap can lie after the new end, where it wraps negative and must not count.
-  assign counter_run = span_base[0];
-  assign counter_age = pos_diff(insert_end, counter_run.last);
-  assign counter_cap_age = pos_diff(insert_end, counter_run.cap);
-  assign counter_live = counter_run.valid && (counter_age <= POSM_W'(key.horizon)) &&
-      !(counter_run.cap_valid && !counter_cap_age[POSM_W-1] &&
-        (counter_cap_age > POSM_W'(REACH)));
+  // Keep the counter's end while it counts
+  assign counter_live = span_base[0].valid;
 
   always_comb begin
     span_fresh = '0;
@@ -111,8 +102,6 @@ module ppk_track_update
 
   // Update the runs for the entry's own form
   always_comb begin
-    ppk_track_span_t run;
-    run = '0;
     span_live = span_base;
     retrigger = 1'b0;
     overflow = 1'b0;
@@ -126,25 +115,17 @@ module ppk_track_update
       span_live = span_merged;
       overflow  = merge_overflow && !alloc;
     end
-
-    // Cap open runs at the first failing byte of this cycle's advance
-    if (fail_valid) begin
-      for (int index = 0; index < SPANS; index++) begin
-        run = span_live[index];
-        if (run.valid && !run.cap_valid) begin
-          run.cap_valid = 1'b1;
-          run.cap = fail_pos;
-        end
-        span_live[index] = run;
-      end
+    if (alloc) begin
+      span_live = span_fresh;
     end
+    span_live = cap_open(span_live, fail_valid, fail_pos);
   end
 
   // Start an allocated entry with the new end alone, already capped by this cycle's failure
   always_comb begin
     newest = insert_end;
     if (alloc) begin
-      body = (key.form == FORM_BITMAP) ? BODY_W'(1) : BODY_W'(span_fresh);
+      body = (key.form == FORM_BITMAP) ? BODY_W'(1) : BODY_W'(span_live);
     end else if (key.form == FORM_BITMAP) begin
       body = BODY_W'(bitmap_live);
     end else begin
@@ -152,6 +133,36 @@ module ppk_track_update
       if (retrigger) begin
         newest = stored_newest;
       end
+    end
+  end
+
+  // Find the written runs that no longer count at the end of the group behind, for its copy.
+  // The runs kept from the stored copy are tested before the merge picks them, and only the
+  // new or extended run after it.
+  assign span_kept = cap_open(span_base, fail_valid, fail_pos);
+
+  always_comb begin
+    for (int index = 0; index < SPANS; index++) begin
+      kept_gone[index] = span_gone(span_kept[index], next_end, key);
+    end
+  end
+
+  always_comb begin
+    logic [SPANS-1:1] pick_newer;
+    // Whole-run copy, so only the valid flag is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_span_t  run;
+    /* verilator lint_on UNUSEDSIGNAL */
+    body_first = span_live[0];
+    pick_newer = '0;
+    if ((key.form != FORM_COUNTER) && !alloc) begin
+      pick_newer = merge_shift;
+    end
+    body_gone[0] = span_gone(body_first, next_end, key);
+    for (int index = 1; index < SPANS; index++) begin
+      run = span_live[index];
+      body_gone[index] = !run.valid ||
+          (pick_newer[index] ? kept_gone[index-1] : kept_gone[index]);
     end
   end
 
