@@ -36,13 +36,10 @@ module ppk_track_check
     input logic               [EVENTS_PER_CYCLE-1:0][TRACK_ENTRIES-1:0]    place_hit_d,
     input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           place_newest_d_q,
     input logic               [EVENTS_PER_CYCLE-1:0][BODY_W-1:0]           place_body_d_q,
-    input ppk_track_advance_t                                              applied_advance,
-    input logic                                                            step_seen_q,
-    input logic               [          POSM_W-1:0]                       step_pos_q,
-    input logic               [          POSM_W-1:0]                       expire_next,
     input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           group_end_d_q,
-    input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           expire_horizon,
-    input logic               [          POSM_W-1:0]                       expire_reach,
+    input logic                                                            group_b_q,
+    input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                       slot_b_q,
+    input logic               [EVENTS_PER_CYCLE-1:0][TRACK_ENTRIES-1:0]    look_hit_b,
     input logic                                                            group_c_q,
     input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                       slot_c_q,
     input logic               [EVENTS_PER_CYCLE-1:0][CLASSES-1:0]          out_class_c_q,
@@ -63,10 +60,11 @@ module ppk_track_check
   logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key_q;
   logic [        TAG_W-1:0]                    written_tag_q;
   logic                                        stale_copy;
-  logic [       POSM_W-1:0]                    expire_next_q;
-  logic [       POSM_W-1:0]                    expire_age;
-  logic                                        wrong_limit;
+  logic                                        wrong_end;
   logic                                        wrong_class;
+  logic                                        run_order;
+  logic                                        run_reach;
+  logic                                        wrong_link;
 
   // Remember the last match end of the running job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,24 +245,10 @@ module ppk_track_check
   assert property (@(posedge clk) disable iff (!rst_n) !stale_copy)
   else $error("update stage works on a stale copy of its entry");
 
-  // The age that stage C adds to the expiry limits is the one that stage D then sees
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expire_next_q <= '0;
-    end else begin
-      expire_next_q <= expire_next;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    expire_next_q == POSM_W'(POSM_W'(track_pos_q) - step_pos_q))
-  else $error("expiry age of stage C out of step with the applied position");
-
-  // Stage D's registered end and expiry limits are those of its own group and cycle
+  // Stage D's registered end is that of its own group
   always_comb begin
     ppk_track_slot_t   one;
     logic [POSM_W-1:0] group_end;
-    logic [POSM_W-1:0] horizon_limit;
     group_end = '0;
     for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
       one = slot_d_q[slot];
@@ -272,23 +256,79 @@ module ppk_track_check
         group_end = group_end | one.end_pos;
       end
     end
-    expire_age = applied_advance.valid ? '0 : POSM_W'(POSM_W'(track_pos_q) - step_pos_q);
-    wrong_limit = (applied_advance.valid || step_seen_q) &&
-        (expire_reach != POSM_W'(REACH + SLACK) + expire_age);
+    wrong_end = 1'b0;
     for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
-      one = slot_d_q[slot];
       if (group_end_d_q[slot] != group_end) begin
-        wrong_limit = 1'b1;
-      end
-      horizon_limit = POSM_W'(one.out_key.horizon) + POSM_W'(SLACK) + expire_age;
-      if ((applied_advance.valid || step_seen_q) && (expire_horizon[slot] != horizon_limit)) begin
-        wrong_limit = 1'b1;
+        wrong_end = 1'b1;
       end
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) group_d_q |-> !wrong_limit)
-  else $error("update stage with another group's end or expiry limit");
+  assert property (@(posedge clk) disable iff (!rst_n) group_d_q |-> !wrong_end)
+  else $error("update stage with another group's end");
+
+  // Runs of an entry are kept newest first, apart, and within reach of its newest end, so that
+  // no run age wraps
+  always_comb begin
+    ppk_track_entry_t            held;
+    ppk_track_span_t [SPANS-1:0] span;
+    logic            [POSM_W-1:0] distance;
+    run_order = 1'b0;
+    run_reach = 1'b0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      held = entries[index];
+      span = held.body;
+      if (held.valid && (held.key.form != FORM_BITMAP)) begin
+        for (int newer = 0; newer < SPANS; newer++) begin
+          distance = POSM_W'(held.newest - span[newer].first);
+          if (span[newer].valid && (distance > POSM_W'(SPAN_REACH + SLACK) +
+                                                POSM_W'(held.key.horizon))) begin
+            run_reach = 1'b1;
+          end
+          distance = POSM_W'(span[newer].last - span[newer].first);
+          if (span[newer].valid && (distance > POSM_W'(SPAN_REACH))) begin
+            run_reach = 1'b1;
+          end
+          for (int older = newer + 1; older < SPANS; older++) begin
+            distance = POSM_W'(span[newer].first - span[older].last);
+            if (span[newer].valid && span[older].valid &&
+                ((distance == '0) || distance[POSM_W-1])) begin
+              run_order = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !run_order)
+  else $error("runs of an entry out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !run_reach)
+  else $error("run of an entry reaches too far back");
+
+  // The entry that a link-in event reads was written from a record with the same link
+  always_comb begin
+    ppk_track_slot_t          one;
+    ppk_track_entry_t         held;
+    logic [TRACK_ENTRIES-1:0] look_row;
+    wrong_link = 1'b0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_b_q[slot];
+      look_row = look_hit_b[slot];
+      for (int index = 0; index < TRACK_ENTRIES; index++) begin
+        held = entries[index];
+        if (group_b_q && one.valid && look_row[index] &&
+            ((held.key.gap_min != one.gap_min) ||
+             (held.key.merge_width != MERGE_W'(one.gap_max - one.gap_min)))) begin
+          wrong_link = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !wrong_link)
+  else $error("entry read with another link than its record gave");
 
   assert property (@(posedge clk) disable iff (!rst_n) cap_pos_q == POSM_W'(track_pos_q))
   else $error("stage C position copy out of step with the applied position");
