@@ -61,7 +61,8 @@
 
       violation = "";
       header = this.image_beat(0);
-      if (header[31:0] != 32'h494B_5050 || header[63:32] != IMAGE_VERSION) return "image header: not version 2";
+      if (header[31:0] != 32'h494B_5050 || header[63:32] != IMAGE_VERSION)
+        return $sformatf("image header: not version %0d", IMAGE_VERSION);
       words = header[175:160];
       rule_words_image = header[191:176];
       approx = header[143:128];

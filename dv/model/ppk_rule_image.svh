@@ -77,6 +77,15 @@
       return entry;
     endfunction
 
+    // Take the lesser of the depth and within bounds on the component's end, 0 for none
+    function int end_limit(int comp);
+      int limit;
+      limit = 0;
+      if (cc_depth[comp] != 0) limit = cc_offset[comp] + cc_depth[comp];
+      if (cc_within[comp] != 0 && (limit == 0 || cc_within[comp] < limit)) limit = cc_within[comp];
+      return limit;
+    endfunction
+
     function void write_image();
       ppk_bytes data;
       bit [255:0] beat;
@@ -196,14 +205,13 @@
             lit = cc_lit[next_comp];
             rec[51:50] = cc_form[next_comp];
             rec[64:52] = cc_gap_max[next_comp] + lt_len[lt_base + lit] + (lt_kind[lt_base + lit] == KIND_APPROX ? 1 : 0);
-            rec[116:113] = cc_class_id[next_comp];
-            rec[117] = cc_class_en[next_comp];
-            rec[127:118] = (cc_gap_max[next_comp] - cc_gap_min[next_comp] > 1023) ? 1023 :
-                           cc_gap_max[next_comp] - cc_gap_min[next_comp];
+            rec[101:98] = cc_class_id[next_comp];
+            rec[102] = cc_class_en[next_comp];
+            rec[114:103] = cc_gap_min[next_comp];
+            rec[126:115] = cc_gap_max[next_comp] - cc_gap_min[next_comp];
           end
           rec[80:65] = cc_offset[comp];
-          rec[96:81] = cc_depth[comp];
-          rec[112:97] = cc_within[comp];
+          rec[97:81] = this.end_limit(comp);
           beat[128 * half +: 128] = rec;
         end
         this.put_beat(beat);

@@ -41,7 +41,7 @@ package ppk_rule_pkg;
   localparam int MAX_RECORDS = 2 * RULE_STORE_WORDS;
   localparam int KEY_TRIES = 64;
   localparam bit [31:0] KEY_STEP = 32'h9E37_79B9;
-  localparam int IMAGE_VERSION = 2;
+  localparam int IMAGE_VERSION = 3;
   localparam int MAX_RULESETS = 1024;
   localparam int FORM_COUNTER = 0;
   localparam int FORM_BITMAP = 1;

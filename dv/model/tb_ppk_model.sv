@@ -863,6 +863,104 @@ module tb;
     refuse("a rule placement no key can fix", set, "rule store banks at one position: ");
   endtask
 
+  // Find the record of component k of a rule, all ones when the image has none
+  function automatic bit [127:0] record_of(ppk_ruleset set, int id, int k);
+    bit [127:0] rec;
+    for (int i = 0; i < 2 * set.rule_words(); i++) begin
+      rec = set.record(i);
+      if (rec[11:0] == 12'(id) && rec[15:12] == 4'(k)) return rec;
+    end
+    return '1;
+  endfunction
+
+  // Check that the zero bits of every record of an image are clear
+  function automatic bit zero_bits_clear(ppk_ruleset set);
+    bit [127:0] rec;
+    for (int i = 0; i < 2 * set.rule_words(); i++) begin
+      rec = set.record(i);
+      if (rec[18:17] != 0 || rec[127]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Check the end limit of the anchors and the link out's fields of the component record
+  task automatic record_fields();
+    ppk_ruleset set;
+    ppk_rule rule;
+    ppk_component comp;
+    bit [127:0] rec;
+    ppk_pkg::ppk_comp_rec_t engine_rec;
+    string message;
+    string name[7] = '{"offset only", "depth only", "within only", "within below offset plus depth",
+                       "within above offset plus depth", "offset plus depth above 65,535",
+                       "largest offset and depth"};
+    int offset[7] = '{40, 50, 50, 50, 50, 60000, 65535};
+    int depth[7] = '{0, 100, 0, 100, 100, 10000, 65535};
+    int within_limit[7] = '{0, 0, 300, 120, 200, 0, 0};
+    int limit[7] = '{0, 150, 300, 120, 150, 70000, 131070};
+
+    // Build one anchored rule per case and two linked rules
+    set = new();
+    for (int i = 0; i < 7; i++) begin
+      rule = new(200 + i);
+      comp = literal(LIT_EXACT, $sformatf("anchor%0d", i));
+      comp.offset = offset[i];
+      comp.depth = depth[i];
+      comp.within_limit = within_limit[i];
+      rule.add(comp);
+      set.add(rule);
+    end
+    rule = new(210);
+    rule.add(literal(LIT_EXACT, "ab"));
+    comp = literal(LIT_EXACT, "cd", 20, 200);
+    comp.class_en = 1;
+    comp.class_id = 3;
+    rule.add(comp);
+    set.add(rule);
+    rule = new(211);
+    rule.add(literal(LIT_EXACT, "ef"));
+    rule.add(literal(LIT_EXACT, "gh", 0, 3000));
+    set.add(rule);
+    rule = new(212);
+    rule.add(literal(LIT_EXACT, "ij"));
+    rule.add(literal(LIT_EXACT, "kl", 1000, 4095));
+    set.add(rule);
+    message = set.build();
+    check(message == "", "record field ruleset builds", message);
+
+    // Check the end limit of each anchor case
+    for (int i = 0; i < 7; i++) begin
+      rec = record_of(set, 200 + i, 0);
+      check(rec[80:65] == offset[i] && rec[97:81] == limit[i], $sformatf("end limit, %s", name[i]),
+            $sformatf("offset %0d limit %0d, expected %0d", rec[80:65], rec[97:81], limit[i]));
+    end
+
+    // Check the link out of the first component and the link in of the last
+    rec = record_of(set, 210, 0);
+    check(!rec[16] && rec[51:50] == FORM_INTERVAL && rec[64:52] == 202 && rec[101:98] == 3 && rec[102] &&
+          rec[114:103] == 20 && rec[126:115] == 180, "link out, gap 20 to 200 in class 3", $sformatf("%h", rec));
+    rec = record_of(set, 210, 1);
+    check(rec[16] && rec[20:19] == FORM_INTERVAL && rec[32:21] == 20 && rec[44:33] == 200 && rec[48:45] == 3 &&
+          rec[49] && rec[127:50] == 0, "link in of the last component, link out zero", $sformatf("%h", rec));
+    rec = record_of(set, 211, 0);
+    check(rec[114:103] == 0 && rec[126:115] == 3000 && rec[64:52] == 3002 && !rec[102],
+          "exact gap width 3,000 of gap 0 to 3,000", $sformatf("%h", rec));
+    rec = record_of(set, 212, 0);
+    check(rec[114:103] == 1000 && rec[126:115] == 3095 && rec[64:52] == 4097,
+          "gap minimum 1,000 and width 3,095 of gap 1,000 to 4,095", $sformatf("%h", rec));
+    check(zero_bits_clear(set), "zero bits of every record clear");
+
+    // Decode records through the engine's own record type
+    engine_rec = ppk_pkg::ppk_comp_rec_t'(record_of(set, 210, 0));
+    check(engine_rec.gap_min_out == 20 && engine_rec.gap_span_out == 180 && engine_rec.class_out == 3 &&
+          engine_rec.class_en_out && engine_rec.horizon_out == 202 && engine_rec.form_out == ppk_pkg::FORM_INTERVAL,
+          "engine decode of the link out");
+    engine_rec = ppk_pkg::ppk_comp_rec_t'(record_of(set, 205, 0));
+    check(engine_rec.offset_start == 60000 && engine_rec.end_limit == 70000 && engine_rec.reserved_flags == 0 &&
+          !engine_rec.reserved_top, "engine decode of the end limit");
+    check(ppk_pkg::IMAGE_VERSION == IMAGE_VERSION && IMAGE_VERSION == 3, "image version 3 in the builder and the engine");
+  endtask
+
   initial begin
     string message;
     string text;
@@ -1296,7 +1394,7 @@ module tb;
     message = big.build();
     check(message == "", "forty-rule image builds", message);
     beat = big.image_beat(0);
-    check(beat[31:0] == 32'h494B_5050 && beat[63:32] == 2 && beat[95:64] == big.key_used(), "header magic, version, key");
+    check(beat[31:0] == 32'h494B_5050 && beat[63:32] == 3 && beat[95:64] == big.key_used(), "header magic, version, key");
     check(beat[111:96] == 49 && beat[127:112] == 40 && beat[143:128] == 1, "header counts",
           $sformatf("literals %0d rules %0d approx %0d", beat[111:96], beat[127:112], beat[143:128]));
     check(beat[159:144] == 0 && beat[175:160] == big.lit_words() && beat[191:176] == big.rule_words() &&
@@ -1349,6 +1447,8 @@ module tb;
       check(rec[11:0] == 117 && rec[15:12] == 0 && !rec[16] && rec[80:65] == 17 && rec[51:50] == FORM_BITMAP &&
             rec[64:52] == 19 + 2, "component record of sig17", $sformatf("%h", rec));
     end
+    check(zero_bits_clear(big), "zero bits of the forty-rule records clear");
+    record_fields();
 
     // Check that every literal fires its bucket at its last byte
     $display("-- prefilter");
