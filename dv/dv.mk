@@ -25,11 +25,13 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             malformed_stream dr23 dr24 dr27 overflow_loss result_error cpl_ring_full \
             result_error_formed release_order desc_error dr52 php_ruleset slot_change approx_one_byte \
             perf_floor_load approx_full offset_top class_restore interval_clip restore_reserve \
-            wrr_fetch_order wrr_dispatch_share
+            wrr_fetch_order wrr_dispatch_share clip_gap_sweep clip_middle clip_counter clip_save \
+            wide_merge anchor_limits wide_save image_version run_wrap run_adjacent run_cap_after \
+            run_trim held_empty_table held_empty_save
 
 # The reduced build runs a smoke subset and the cases that its sizes change
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full restore_reserve \
-                    wrr_dispatch_share
+                    wrr_dispatch_share held_empty_table held_empty_save
 
 # Smoke subsets of Verilator and Icarus in make test, each longest first. With the unit runs,
 # the Verilator lists hit every cover point, which the coverage step of CI requires.
@@ -82,14 +84,6 @@ DV_KNOWN_ISSUES := verilator/full/perf_floor \
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
-
-# Known issue of the RTL that a test of the specification finds, with its reason. The
-# Verilator run is listed for the same cause and has not been run.
-#   interval_clip: the component record carries no gap minimum of the link out, so the
-#                   tracker cannot tell an interval that a failing byte clipped to nothing
-#                   when the gap minimum is small, and the job sets OVERFLOW and the next
-#                   job STATE_LOSS
-DV_KNOWN_ISSUES += team/full/interval_clip verilator/full/interval_clip
 
 # Sources, made absolute so that every run can start in the build folder
 DV_TB_FILES := $(DV_ROOT)/dv/model/ppk_rule_pkg.sv $(DV_ROOT)/dv/model/ppk_ref_pkg.sv \

@@ -269,7 +269,10 @@ module ppk_tb_top;
   `include "ppk_test_verifier.svh"
   `include "ppk_test_edge.svh"
   `include "ppk_test_track.svh"
+  `include "ppk_test_clip.svh"
   `include "ppk_test_arbiter.svh"
+  `include "ppk_test_wide.svh"
+  `include "ppk_test_runs.svh"
 
   task automatic tb_finish();
     int total;
@@ -365,6 +368,20 @@ module ppk_tb_top;
   `PPK_TEST(restore_reserve)
   `PPK_TEST(wrr_fetch_order)
   `PPK_TEST(wrr_dispatch_share)
+  `PPK_TEST(clip_gap_sweep)
+  `PPK_TEST(clip_middle)
+  `PPK_TEST(clip_counter)
+  `PPK_TEST(clip_save)
+  `PPK_TEST(wide_merge)
+  `PPK_TEST(anchor_limits)
+  `PPK_TEST(wide_save)
+  `PPK_TEST(image_version)
+  `PPK_TEST(run_wrap)
+  `PPK_TEST(run_adjacent)
+  `PPK_TEST(run_cap_after)
+  `PPK_TEST(run_trim)
+  `PPK_TEST(held_empty_table)
+  `PPK_TEST(held_empty_save)
 
   initial begin
     int seed_state;

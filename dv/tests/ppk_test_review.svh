@@ -376,6 +376,109 @@
     tb_wait_load(slot, rs, LOAD_BAD_MAGIC, tb_slot_epoch[slot]);
   endtask
 
+  // Plant a literal ending at stream position last in a job of its own, and check its match count
+  task automatic version_anchor_job(input int flow, input string text, input int last, input int expected);
+    int job;
+    tb_random_payload(32, "-");
+    tb_plant(text, 10);
+    tb_submit(flow % 2, 32'(flow), 0, tb_slot_epoch[0], 3, 32'(last - text.len() + 1 - 10), 16, job);
+    tb_drain(20000, $sformatf("%s ending at %0d", text, last));
+    if (job_status[job] != 0 || job_match_count[job] != expected)
+      tb_error($sformatf("%s ending at %0d: status 0x%04h with %0d matches, expected status 0 and %0d", text, last,
+                         job_status[job], job_match_count[job], expected));
+  endtask
+
+  // LOAD refuses an image whose header says version 2, then takes the version 3 image
+  task automatic test_image_version();
+    ppk_ruleset rs;
+    ppk_rule rule;
+    ppk_component comp;
+    logic [63:0] image;
+    string text;
+    string name[6] = '{"AAnc", "BBnc", "CCnc", "DDnc", "EEnc", "FFnc"};
+    int offset[6] = '{50, 50, 60000, 0, 0, 65535};
+    int depth[6] = '{100, 100, 10000, 30, 0, 65535};
+    int within_limit[6] = '{120, 200, 0, 0, 40, 0};
+    int limit[6] = '{120, 150, 70000, 30, 40, 131070};
+    int job;
+    tb_cycle_limit = 600000;
+    tb_memory_stress();
+    tb_init(2, 5);
+
+    // Build anchored rules and two interval links
+    rs = new(32'h1A6E_0003);
+    for (int b = 0; b < 256; b++)
+      if ((b >= "a" && b <= "z") || (b >= "A" && b <= "Z") || b == "-") rs.set_byte_class(b, 16'hFFFF);
+      else if (b == ".") rs.set_byte_class(b, 16'h0000);
+    for (int c = 0; c < 6; c++) begin
+      rule = new(10 + c);
+      comp = tb_comp(LIT_EXACT, name[c], 0, 0);
+      comp.offset = offset[c];
+      comp.depth = depth[c];
+      comp.within_limit = within_limit[c];
+      rule.add(comp);
+      rs.add(rule);
+    end
+    tb_rule2(rs, 20, LIT_EXACT, "ab", LIT_EXACT, "cd", 20, 200, LINK_INTERVAL, 3);
+    tb_rule2(rs, 21, LIT_EXACT, "ef", LIT_EXACT, "gh", 0, 3000, LINK_INTERVAL, -1);
+    text = tb_build(rs, "anchored ruleset");
+    if (text != "") tb_error($sformatf("builder refused the anchored ruleset: %s", text));
+
+    tb_note("LOAD of the image with version 2 in its header");
+    image = IMAGE_AREA;
+    for (int b = 0; b < rs.image_size() / 32; b++) u_mem.write_word(image + 32 * b, rs.image_beat(b), '1);
+    u_mem.write32(image + 4, 32'd2);
+    reg_write(sl_reg(0, SL_IMAGE_LO), image[31:0]);
+    reg_write(sl_reg(0, SL_IMAGE_HI), image[63:32]);
+    reg_write(sl_reg(0, SL_IMAGE_LEN), 32'(rs.image_size()));
+    reg_write(sl_reg(0, SL_LIT_REGION), 32'd5 | (32'(rs.lit_words()) << 16));
+    reg_write(sl_reg(0, SL_RULE_REGION), 32'd7 | (32'(rs.rule_words()) << 16));
+    reg_write(sl_reg(0, SL_CMD), SLOT_CMD_LOAD);
+    tb_wait_load(0, rs, LOAD_BAD_MAGIC, tb_slot_epoch[0]);
+
+    tb_note("LOAD of the same image with version 3");
+    tb_load_regions(0, rs, 5, rs.lit_words(), 7, rs.rule_words(), LOAD_OK, 1);
+
+    tb_note("anchored literals before the offset, at the last end below the limit and at the limit");
+    for (int c = 0; c < 6; c++) begin
+      if (offset[c] > 0) version_anchor_job(3100 + 3 * c, name[c], offset[c] + 2, 0);
+      version_anchor_job(3101 + 3 * c, name[c], limit[c] - 1, 1);
+      version_anchor_job(3102 + 3 * c, name[c], limit[c], 0);
+    end
+
+    tb_note("gap of 19, 20 and 20 with a failing byte before 'cd'");
+    tb_set_payload({"ab", {19{"-"}}, "cd"});
+    tb_submit(0, 32'd3120, 0, tb_slot_epoch[0], 3, 32'd0, 16, job);
+    tb_drain(20000, "gap of 19");
+    if (job_status[job] != 0 || job_match_count[job] != 0)
+      tb_error($sformatf("gap of 19: status 0x%04h with %0d matches, expected none", job_status[job],
+                         job_match_count[job]));
+    tb_set_payload({"ab", {20{"-"}}, "cd"});
+    tb_submit(0, 32'd3121, 0, tb_slot_epoch[0], 3, 32'd0, 16, job);
+    tb_drain(20000, "gap of 20");
+    if (job_status[job] != 0 || job_match_count[job] != 1 || u_mem.read64(job_result_addr[job]) != 64'h14_0000_0017)
+      tb_error($sformatf("gap of 20: status 0x%04h with %0d matches, expected rule 20 at 23", job_status[job],
+                         job_match_count[job]));
+    tb_set_payload({"ab", {10{"-"}}, ".", {9{"-"}}, "cd"});
+    tb_submit(0, 32'd3122, 0, tb_slot_epoch[0], 3, 32'd0, 16, job);
+    tb_drain(20000, "gap of 20 with a failing byte");
+    if (job_status[job] != 0 || job_match_count[job] != 0)
+      tb_error($sformatf("gap of 20 with a failing byte: status 0x%04h with %0d matches, expected none",
+                         job_status[job], job_match_count[job]));
+
+    tb_note("'ef' at 0 and 1,500 of a gap up to 3,000, then 'gh' at 1,000 and 4,400");
+    tb_random_payload(4410, "-");
+    tb_plant("ef", 0);
+    tb_plant("ef", 1500);
+    tb_plant("gh", 1000);
+    tb_plant("gh", 4400);
+    tb_submit(1, 32'd3123, 0, tb_slot_epoch[0], 3, 32'd0, 16, job);
+    tb_drain(100000, "wide gap");
+    if (job_status[job] != 0 || job_match_count[job] != 2)
+      tb_error($sformatf("wide gap: status 0x%04h with %0d matches, expected status 0 and 2", job_status[job],
+                         job_match_count[job]));
+  endtask
+
   // DR-17: a loss in one job is carried to the later jobs of the flow
   task automatic test_loss_carry();
     ppk_ruleset rs;
