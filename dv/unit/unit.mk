@@ -41,15 +41,11 @@ UNIT_RUNS := \
   dispatch_team:dispatch:dispatch-unit-team
 
 # Known issues of the unit runs, each with its reason:
-#   track_small_gap_team: an interval or counter end clipped to nothing by a failing byte still
-#                   counts toward OVERFLOW and RETRIGGER when the link's gap minimum is below
-#                   its horizon less its gap width and 64, because the component record gives
-#                   the tracker no gap minimum of the link out
 #   track_restore_band_team: in the reduced build a job that fills its 15 entries while the
 #                   next flow restores 12 to 16 can find no free entry to allocate and sets
 #                   OVERFLOW, because the entries offered in one cycle are held back in the
 #                   next and the highest free entry is kept for the restore
-UNIT_KNOWN_ISSUES := unit/track_small_gap_team unit/track_restore_band_team
+UNIT_KNOWN_ISSUES := unit/track_restore_band_team
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

@@ -593,6 +593,13 @@ module tb_ppk_rsm;
             ), region(100, 8));
     wait_settled(2);
     check(rsm_all_slot_status[2].error == LOAD_BAD_MAGIC, "version 1 image refused with BAD_MAGIC");
+    header.version = 32'd2;
+    write_image(800, 3, header, 1 + 192 + 8 + 4);
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd800 * WORD_BYTES, image_bytes(0, 8, 4), region(300, 16
+            ), region(100, 8));
+    wait_settled(2);
+    check(rsm_all_slot_status[2].error == LOAD_BAD_MAGIC && rsm_all_slot_status[2].state == SLOT_FREE,
+          "version 2 image refused with BAD_MAGIC");
 
     $display("word counts and class layouts");
     build_image(800, 3, 32'h00000003, 0, 2, 4, IMAGE_MAGIC);

@@ -9,7 +9,7 @@ module tb_ppk_track;
   localparam int MAXR = 128;
   localparam int MAXC = 4;
   localparam int MAXL = 64;
-  localparam int MAXP = 4096;
+  localparam int MAXP = 16640;
   localparam int MAXE = 16384;
   localparam int MAXM = 4096;
   localparam int FLOWS = 2;
@@ -271,6 +271,7 @@ module tb_ppk_track;
   function automatic ppk_comp_rec_t make_record(input int rule, input int comp);
     ppk_comp_rec_t rec;
     int            width;
+    int            limit;
     rec = '0;
     rec.rule = RULE_W'(rule);
     rec.comp = COMP_W'(comp);
@@ -286,14 +287,17 @@ module tb_ppk_track;
       rec.form_out = ppk_form_e'(link_form[rule][comp+1]);
       rec.horizon_out = HORIZON_W'(link_max[rule][comp+1] + longest(rule, comp + 1));
       width = link_max[rule][comp+1] - link_min[rule][comp+1];
-      if (width > 1023) width = 1023;
       rec.class_out = 4'(link_class[rule][comp+1]);
       rec.class_en_out = link_class_en[rule][comp+1];
-      rec.gap_span_out = 10'(width);
+      rec.gap_span_out = GAP_W'(width);
+      rec.gap_min_out = GAP_W'(link_min[rule][comp+1]);
     end
     rec.offset_start = ANCHOR_W'(anchor_offset[rule][comp]);
-    rec.depth_end = ANCHOR_W'(anchor_depth[rule][comp]);
-    rec.within_end = ANCHOR_W'(anchor_within[rule][comp]);
+    limit = 0;
+    if (anchor_depth[rule][comp] != 0) limit = anchor_offset[rule][comp] + anchor_depth[rule][comp];
+    if (anchor_within[rule][comp] != 0 && (limit == 0 || anchor_within[rule][comp] < limit))
+      limit = anchor_within[rule][comp];
+    rec.end_limit = END_LIMIT_W'(limit);
     return rec;
   endfunction
 
@@ -810,7 +814,7 @@ module tb_ppk_track;
     run_job("gap of digits with a non-digit, intervals", 7, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1,
             0, 0);
     link_form[0][1] = int'(FORM_COUNTER);
-    run_job("gap of digits with a non-digit, counter", 7, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 0, 1,
+    run_job("gap of digits with a non-digit, counter", 7, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 0, 0,
             0);
   endtask
 
@@ -1742,6 +1746,134 @@ module tb_ppk_track;
     end
   endtask
 
+  // Leave room in an interval list whose middle runs a failing byte clipped to nothing
+  task automatic test_middle_hole();
+    string text;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cdefghijklmnopqrstuv", 0, 10, 12, int'(FORM_INTERVAL), 1, CLASS_LOWER);
+    text = "abxabxabxabxabxxabxxabxxab.abxxab";
+    for (int i = 0; i < 10; i++) text = {text, "x"};
+    text = {text, "cdefghijklmnopqrstuv"};
+    set_flow(0, 2400, text);
+    run_job("runs clipped to nothing between two live runs", 54, TRACK_CLEAR, 0, 0, flow_len[0] - 1,
+            1, 0, 0);
+
+    // Match from the oldest run, which the push must keep over the three emptied ones
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "y.abzzzzzzzzzzzz", 0, 20, 22, int'(FORM_INTERVAL), 1, CLASS_LOWER);
+    set_flow(0, 2500, "abxxxabxxxabxxxabxxxxxxy.abzzzzzzzzzzzzxx");
+    run_job("oldest live run behind three runs clipped to nothing", 54, TRACK_CLEAR, 0, 0,
+            flow_len[0] - 1, 1, 0, 0);
+  endtask
+
+  // Count a run whose failing byte lies after the new end, which the update may already see
+  task automatic test_cap_after_end();
+    string text;
+    string tail;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    tail = "aby.";
+    for (int i = 0; i < 56; i++) tail = {tail, "z"};
+    comp_set(1, tail, 0, 0, 10, int'(FORM_INTERVAL), 1, CLASS_LOWER);
+    text = "";
+    for (int i = 0; i < 139; i++) text = {text, "x"};
+    for (int i = 0; i < 3; i++) begin
+      text = {text, "ab."};
+      for (int j = 0; j < 7; j++) text = {text, "x"};
+    end
+    for (int i = 0; i < 17; i++) text = {text, "x"};
+    text = {text, "ab"};
+    for (int i = 0; i < 10; i++) text = {text, "x"};
+    text = {text, tail, "xx"};
+    set_flow(0, 2600, text);
+    run_job("four live runs, the newest capped after the new end", 55, TRACK_CLEAR, 0, 0,
+            flow_len[0] - 1, 1, 0, 1);
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 20, 200, int'(FORM_COUNTER), 1, CLASS_LOWER);
+    text = "abxab.";
+    for (int i = 0; i < 30; i++) text = {text, "x"};
+    text = {text, "cd"};
+    set_flow(0, 3000, text);
+    run_job("counter end clipped only after the second end", 56, TRACK_CLEAR, 0, 0,
+            flow_len[0] - 1, 1, 1, 0);
+    text = "ab.ab";
+    for (int i = 0; i < 30; i++) text = {text, "x"};
+    text = {text, "cd"};
+    set_flow(0, 3100, text);
+    run_job("counter end clipped before the second end", 57, TRACK_CLEAR, 0, 0, flow_len[0] - 1,
+            1, 0, 0);
+
+    // Put the failing byte at the first allowed start and one before it, with a long next
+    // literal so that only the emptiness test can tell the two apart
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cdefghij", 0, 5, 20, int'(FORM_COUNTER), 1, CLASS_LOWER);
+    set_flow(0, 3200, "abxxxx.abxxxxxxcdefghij");
+    run_job("counter end clipped at its first allowed start less one", 67, TRACK_CLEAR, 0, 0,
+            flow_len[0] - 1, 1, 0, 0);
+    set_flow(0, 3300, "abxxxxx.abxxxxxxcdefghij");
+    run_job("counter end clipped after its first allowed start", 68, TRACK_CLEAR, 0, 0,
+            flow_len[0] - 1, 0, 1, 0);
+  endtask
+
+  // Judge a merged run by its newest end that a failing byte left a start
+  task automatic test_clipped_newest();
+    string text;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 4, 56, int'(FORM_INTERVAL), 1, CLASS_LOWER);
+    text = "ababab.";
+    for (int i = 0; i < 3; i++) text = {text, "abxxxxxx."};
+    for (int i = 0; i < 27; i++) text = {text, "x"};
+    text = {text, "abxxxxcd"};
+    set_flow(0, 3200, text);
+    run_job("merged run clipped back past the horizon", 58, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1,
+            0, 0);
+  endtask
+
+  // Merge intervals that abut at a failing end byte when the gap minimum is 0
+  task automatic test_abutting();
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "a.", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 0, 200, int'(FORM_INTERVAL), 1, CLASS_LOWER);
+    set_flow(0, 3300, "a.a.a.a.a.xxcd");
+    run_job("abutting intervals", 59, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+
+    // Keep the runs apart when a gap minimum leaves a hole after the failing end byte
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "a.", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cdefghij", 0, 2, 10, int'(FORM_INTERVAL), 1, CLASS_LOWER);
+    set_flow(0, 3400, "a.xxxa.cdefghijcdefghij");
+    run_job("intervals apart by the gap minimum", 59, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+  endtask
+
+  // Keep a run merged over more than 2^14 positions usable
+  task automatic test_long_run();
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "ab", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "cd", 0, 10, 1000, int'(FORM_INTERVAL), 1, CLASS_LOWER);
+    set_flow(0, 0, "cd");
+    flow_len[0] = 16388;
+    for (int i = 0; i < 16386; i++) begin
+      flow_byte[0][i] = ((i % 400) == 0) ? "a" : ((i % 400) == 1) ? "b" : "x";
+    end
+    flow_byte[0][16386] = "c";
+    flow_byte[0][16387] = "d";
+    run_job("run merged over 16,386 positions", 60, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+  endtask
+
   task automatic test_random(input int rounds);
     string text;
     int    comps;
@@ -1822,6 +1954,8 @@ module tb_ppk_track;
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
     end
+
+    // Run the clipped intervals with a small gap minimum alone
     if ($test$plusargs("small_gap_min")) begin
       test_clipped_runs(20, "ends clipped to nothing with a small gap minimum");
       $display("%0d passed, %0d failed", passed, failed);
@@ -1853,6 +1987,12 @@ module tb_ppk_track;
     test_restore_collisions();
     test_restore_beside_job();
     test_clipped_runs(100, "ends clipped to nothing");
+    test_clipped_runs(20, "ends clipped to nothing with a small gap minimum");
+    test_middle_hole();
+    test_cap_after_end();
+    test_clipped_newest();
+    test_abutting();
+    test_long_run();
     test_save_limit();
     test_prev_save_pending();
     test_fail_leaves_history();

@@ -63,7 +63,7 @@ team:
 	@grep -q " 0 failed" $(BUILD)/team.log
 	@! grep -q "^ERROR" $(BUILD)/team.log
 
-# Run only the intervals clipped to nothing with a small gap minimum, a known issue
+# Run only the intervals clipped to nothing with a small gap minimum
 team-small-gap:
 	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+small_gap_min
 
