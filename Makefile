@@ -90,11 +90,11 @@ formal-refcount:
 
 formal-interval:
 	@mkdir -p $(BUILD)/formal
-	@echo "formal: interval merge"
-	cd formal/interval && sby -f interval.sby -d $(BUILD)/formal/interval > /dev/null 2>&1 || \
-	  { tail -n 20 $(BUILD)/formal/interval/logfile.txt; exit 1; }
-	@grep -q "DONE (PASS" $(BUILD)/formal/interval/logfile.txt
-	@echo "formal: interval merge passed at its bound"
+	@echo "formal: interval runs and OVERFLOW"
+	cd formal/interval && sby -f -j 2 interval.sby --prefix $(BUILD)/formal/interval > /dev/null 2>&1 || \
+	  { tail -n 20 $(BUILD)/formal/interval_*/logfile.txt; exit 1; }
+	@for log in $(BUILD)/formal/interval_*/logfile.txt; do grep -q "DONE (PASS" $$log || exit 1; done
+	@echo "formal: interval runs and OVERFLOW passed at their bounds"
 
 formal-dispatch:
 	@mkdir -p $(BUILD)/formal
