@@ -46,13 +46,15 @@ apply_one() {
       print $out "$_\n" for @lines;' "$path"
 }
 
-# A top-level run counts as built once every test log shows the testbench's start line
+# A top-level run counts as built once every test log shows the testbench's start line and
+# the testbench knows the test, since a misspelt name fails like a kill
 top_started() {
   local log logs=0
   for log in "$1"/build/test/top/*/*/*.log; do
     [[ -e $log ]] || continue
     logs=$((logs + 1))
     grep -Eq '^[a-z0-9_]+: seed [0-9]+$' "$log" || return 1
+    ! grep -q 'no test named' "$log" || return 1
   done
   [[ $logs -gt 0 ]]
 }

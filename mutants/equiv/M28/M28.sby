@@ -14,7 +14,7 @@ abc pdr
 [script]
 # Read the original tracker. The file list names its files from the repository root, so
 # [files] places it beside rtl/ and -F reads it relative to itself.
-read_slang --ignore-assertions --top ppk_track -F gold/ppk.f
+read_slang --ignore-assertions --unroll-limit 100000 --top ppk_track -F gold/ppk.f
 prep -top ppk_track
 flatten
 memory_map
@@ -33,7 +33,7 @@ rename ppk_track gold
 design -stash gold
 
 # Read and cut the mutant the same way
-read_slang --ignore-assertions --top ppk_track -F gate/ppk.f
+read_slang --ignore-assertions --unroll-limit 100000 --top ppk_track -F gate/ppk.f
 prep -top ppk_track
 flatten
 memory_map
