@@ -1133,19 +1133,11 @@ build) and its two known-issue runs.
        width (180) allow is below zero, so no emptied run is dropped and the
        fifth disjoint run sets OVERFLOW.
      - serious
-     - Not mended. The exact test needs the gap minimum of the link out,
-       which the component record does not carry. Freeing room for it means
-       taking the link-in form and class out of the record and reading them
-       from the link-in entry in stage B, which moves the history select
-       behind the entry read and leaves the ends forwarded from stage D
-       without a class when their entry is not yet written, and it changes
-       the image format. The bound that is built drops a run only where the
-       horizon less the merge width and 64 exceeds the distance from its
-       first end to its cap.
-     - ``track_team``: gap 100 to 200, counter and intervals form (passes,
-       and fails on the tracker before the change with RETRIGGER and with
-       OVERFLOW). ``track_small_gap_team``: gap 20 to 200 (fails, on the
-       known-issue list)
+     - Mended by the change reviewed as DR-103 to DR-112: the component
+       record of image version 3 carries the gap minimum of the link out,
+       and the tracker drops a run clipped to nothing exactly.
+     - ``track_team`` and ``track_small_gap_team`` (pass), top-level
+       ``interval_clip`` (passes)
    * - DR-94
      - Job P ends with all its usable entries and its save is held. The
        next job C, of another flow, sets OVERFLOW at its first end, because
@@ -1320,3 +1312,145 @@ in the last column are from seed 1.
        top level with the compare (+351.4 ps before). ``make synth-reduced`` on
        the merged RTL: +32.1 ps worst, the index read step at +32.9 ps.
        The full build was not synthesized
+
+Gap minimum of the link out
+---------------------------
+
+The plan to add the gap minimum of the link out to the component record,
+fold the depth and within anchors into one end limit, drop a run whose cap
+lies before its first allowed start and let any run that no longer counts
+make room for a new one was reviewed by a reviewer who had no part in it,
+from the plan and the RTL before the change (DR-103 to DR-111). The
+reviewer's runs were made in the simulator on the full build at seed 1, with
+probe tests that later became the top-level tests named below. DR-112 was
+found by the interval proof after the change. The anchors fold and the
+emptiness test (cap less first end at most the gap minimum) were worked
+through for every case and found exact. Unless stated otherwise, the tests
+named pass in the simulator on the merged RTL, full build, seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-103
+     - A merged run keeps its first end for as long as new ends arrive
+       within the merge width, so the first end's age wraps at 2^14 and
+       ``span_hit`` turns down a start that the run allows. Rule 'ab' then
+       'cd', intervals form, gap 10 to 1,000, 'ab' every 400 bytes from
+       offset 0 and 'cd' at 16,386 gave status 0 and no match. An exact merge
+       width up to 4,095 makes such runs more common.
+     - serious
+     - A merge keeps the run's first end at most 4,224 positions before the
+       new end, more than any start in flight can need. The checker asserts
+       that a valid run's span stays within that bound plus the horizon.
+     - ``run_wrap`` (one job, across a save, and ends 4,000 apart), and the
+       tracker unit case over 16,386 positions
+   * - DR-104
+     - With an unchanged image version, an image in the old record layout
+       would load and be misread: offset 50 with depth 100 reads as an end
+       limit of 100, so ends 100 to 149 are missed on a clean job.
+     - moderate
+     - The image version is 3 and LOAD refuses versions 1 and 2 with
+       BAD_MAGIC.
+     - ``image_version``, and the slot manager's unit test
+   * - DR-105
+     - The save counts an entry whose every interval a failing byte has
+       clipped to nothing. 26 rules "Aq" to "Zq", each followed by a second
+       literal at gap 60 to 200 in class 3, and the job "AqBq…Zq." set
+       OVERFLOW at the save.
+     - moderate
+     - Not mended in the RTL. Finding such an entry at the save needs the
+       first failing byte after each entry's newest end, a search of the
+       class history for every entry scanned. The interface specification
+       now says that an entry clipped to nothing is saved unless the save's
+       two tests drop it.
+     - ``held_empty_save``: OVERFLOW with 25 saved entries as specified,
+       and clean with none saved when 63 bytes follow the failing byte
+       (both builds)
+   * - DR-106
+     - A table entry clipped to nothing keeps its place until 72 positions
+       after the failing byte. 96 rules on the one-byte literals 'A' to 'L'
+       and the job "ABCDEF.GHIJKL" set OVERFLOW with 48 entries that still
+       allow a start.
+     - moderate
+     - Not mended in the RTL, for the cost of a compare of every entry
+       against its class's failing byte at each advance. The interface
+       specification now says how long such an entry is in use, and that an
+       end can find it in use up to 75 positions after the failing byte.
+     - ``held_empty_table``: OVERFLOW as specified, and clean with the new
+       ends 76 positions after the failing byte (both builds)
+   * - DR-107
+     - The specification's counter rule (RETRIGGER while the entry is live)
+       took its sense of live from the save, and it did not say which
+       intervals count toward the four.
+     - moderate
+     - Match semantics now lists when an interval or the counter's end no
+       longer counts at a new end, with failing bytes at or before the new
+       end only, and says that abutting intervals are one.
+     - ``clip_counter``, ``clip_gap_sweep``, ``clip_middle``, and the
+       tracker unit cases of a counter end clipped before and after the
+       second end
+   * - DR-108
+     - Dropping the first run that no longer counts hides no fifth interval
+       only if each run keeps the exemption for a cap after the new end.
+       Gap 0 to 10 into a 60-byte literal, runs capped at 141, 151 and 161,
+       an open run at 188 and a new end at 200 with a failing byte at 202
+       already applied: without the exemption the open run would be dropped
+       and a start at 199 lost.
+     - minor
+     - Every run's test treats a cap after the new end as no clip, and the
+       marks are formed in stage C on the capped copy.
+     - ``run_cap_after`` (OVERFLOW with all four runs counting, clean
+       without the end at 140), the tracker unit case of the same runs
+   * - DR-109
+     - Abutting intervals were not merged when the byte at each end fails
+       the class and the gap minimum is 0. 'a.' then 'cd', gap 0 to 200, and
+       "a.a.a.a.a.xxcd" set OVERFLOW although the intervals form one.
+     - minor
+     - A new end merges into the newest run when that run's cap is the new
+       end and the gap minimum is 0, and takes the new end's cap.
+     - ``run_adjacent``, and the tracker unit case
+   * - DR-110
+     - The emptiness compare, four tests and a priority before the run
+       shift would lengthen stage D's update into the table and the
+       forwarding, the tracker's worst path before its retiming.
+     - moderate
+     - Stage C marks the runs that no longer count on its capped copy and
+       registers the marks, and stage D only folds them into the valid
+       bits.
+     - ``make synth-track``: stage D above +204 ps in both table sizes,
+       worst of the stages +176.7 ps (128 entries) and +66.4 ps (32
+       entries), both in stage C, before the change of DR-112
+   * - DR-111
+     - The plan left out the proof harness, the checker, the architecture
+       and save layout text, both record builders' limit of 1,023, and the
+       equivalence proof of mutant M28 made on the old stage A.
+     - moderate
+     - The harness ties the key to the link and counts the intervals of
+       Match semantics, the checker asserts run order, the run span bound
+       and that an entry's gap minimum and merge width agree with the
+       record of each event that reads it, and the documents and builders
+       follow the new record.
+     - ``make formal-interval``, ``make mutants`` and ``make
+       mutants-equiv`` for M28
+   * - DR-112
+     - A run does not show which of its ends a failing byte left without a
+       start, so a rule that ages an interval by its newest end with a start
+       cannot be met exactly. Gap 1 to 5 into a 3-byte literal, ends at 0,
+       2, 3, 5 and 7, failing bytes at 3, 5, 7 and 9: the end at 2 merged
+       into the run of the end at 0 before the byte at 3 clipped it, so the
+       run still counted at the end at 9 and OVERFLOW was set with four
+       intervals.
+     - moderate
+     - Match semantics now counts an interval while a substring of
+       component k+1 that starts at its latest allowed start can end at or
+       after the new end. The latest allowed start is the lesser of the
+       run's cap and its last end plus the gap maximum and 1, which the run
+       holds exactly.
+     - ``make formal-interval``: OVERFLOW exactly when a fifth interval
+       counts, to depth 10, and the answers to depth 8
