@@ -686,7 +686,7 @@ with its regions captured, and loads run one at a time.
 ``ppk_rsm_load`` first checks that the length is a multiple of 32 and lies
 between the smallest and the largest image, and fails with BAD_LENGTH
 without a read otherwise. It then reads the header and checks, in this
-order, magic and version 2, the counts and class layouts, the total length,
+order, magic and version 3, the counts and class layouts, the total length,
 the region fit and the overlap with every other slot that is not FREE. The
 layout checks of the four classes are formed in parallel in the check
 cycle: six compares of share pairs for overlap, and for each class the
@@ -1500,10 +1500,10 @@ new group can enter every cycle:
        of stage B and tests its ends, and the ends still on their way into
        it, against each start with the gap bounds and the class history of
        stage B, which also blocks the open runs (see below); cap the
-       link-out entry's open runs up to this cycle's advance, and find the
-       first failing byte of the link-out class after the group's end up to
-       the same point; register the group's end and the expiry limits for
-       stage D
+       link-out entry's open runs up to this cycle's advance, mark the runs
+       that no longer count at the group's end, and find the first failing
+       byte of the link-out class after the group's end up to the same
+       point; register the marks and the group's end for stage D
    * - D, update
      - a satisfied last component becomes a match, and any other satisfied
        component updates its own entry in ``ppk_track_update`` (one per
@@ -1517,13 +1517,9 @@ Stage C selects the link-out class history and the advance's failing bytes
 by the one-hot of stage B, so its cap searches do not start behind a class
 decoder, and it counts their ages from its own copy of the applied
 position, which is loaded from the scheduler's position every cycle. For
-stage D, stage C registers the group's end, one copy for each update, and
-two pairs of expiry limits: the horizon plus 8 positions for each event and
-71 positions for the caps, each with and without the age since the job's
-last advance. The age is the one that stage D will see, because the applied
-position of the next cycle is the scheduler's position of this one. Stage D
-takes the limits without the age when its own cycle applies an advance, so
-it has no adder ahead of the expiry compares.
+stage D, stage C registers the group's end, one copy for each update, and a
+mark for each run of the link-out entry that no longer counts at that end
+(see Entries), so stage D has no compare ahead of its run selects.
 
 The test in stage C sees the entry as it was in stage B, so it misses the
 ends that the groups one and two cycles ahead are still writing. Those ends
@@ -1539,7 +1535,9 @@ rule and component in that cycle, into the entry or as a new allocation,
 stage B takes that write instead of the table, and stage C does the same
 with the write of the group in stage D one cycle later. A write taken over
 is capped up to the advance of its own cycle already, so stage C caps only
-the copy read from the table. A group never holds two events of one rule
+the copy read from the table. Stage C also takes the marks of such a write,
+which stage D finds for the end of the group in stage C: for each run it
+keeps, before the merge picks it, and for the new or extended run after. A group never holds two events of one rule
 and component, because its events share one end position and each component
 is in the record list of exactly one literal, so each entry has at most one
 write a cycle.
@@ -1557,13 +1555,14 @@ Entries
 
 ``ppk_track_table`` holds the entries in flop arrays indexed by entry
 number: a valid bit, a tag, the key of the link out (rule, component,
-form, horizon, class, merge width), the newest end and a 176-bit body, used
+form, horizon, class, merge width, gap minimum), the newest end and a
+176-bit body, used
 as one run for the counter form, a 72-bit bitmap or four runs for the
 interval form. A run holds its first and last end and the first failing
 byte of the link class after its last end (the cap). Positions are kept
-modulo 2^14. The ages and caps that the cap searches and the expiry tests
-count from the applied position, and the distances from a new end that the
-update and the merge test, are subtracted with log-depth carries
+modulo 2^14. The ages and caps that the cap searches count from the
+applied position, and the distances from a new end that stage C and the
+merge test, are subtracted with log-depth carries
 (``pos_diff`` of ``ppk_track_pkg``), because synthesis maps a plain
 subtraction as a ripple carry. Apart from the lookup compares of stage A,
 the only logic of an entry is its write select and its free test. Every update is done by the
@@ -1589,22 +1588,31 @@ up to date only where an entry is read:
      - In stage C, shifted left by the position of stage B less the newest
        end; in stage D, a new end e shifts it by e less the newest end and
        sets bit 0
-   * - Runs that no event in flight can use are kept.
-     - In stage D, runs whose last end is more than the horizon plus 8
-       positions old, or whose cap is more than 71 positions old, are
-       dropped before the merge. Both are judged from the position of the
-       job's last advance, as if the entry had been expired at each advance.
-       A run whose cap lies before its first allowed start holds no start
-       and is dropped too. The record gives no gap minimum of the link out,
-       so the least one that the key allows is taken: the horizon less the
-       merge width and 64, or none when the merge width is limited to
-       1,023.
+   * - Runs that no longer count are kept.
+     - In stage C, against the group's end, by the two rules of Match
+       semantics in the interface specification; stage D drops them before
+       the merge. A run whose cap lies at or before the end and no more than
+       the gap minimum after its first end holds no start. Its latest
+       allowed start is the lesser of its cap and its last end plus the gap
+       maximum and 1, so the run stops counting once its last end is more
+       than the horizon old or its cap is the longest match (the horizon
+       less the gap maximum) old. A cap after the end clips nothing yet.
 
-``ppk_track_interval`` merges a new end into the four runs. Because an
-insert trails the applied position, a run can already carry a failing byte
-after the new end, and such a cap never makes the run dead for the
-counter's re-trigger test or the interval overflow test. The failing bytes
-of the cycle's own advance cap the open runs after the merge.
+``ppk_track_interval`` merges a new end into the newest run when the hole
+between them is at most the merge width plus 1 and no failing byte lies
+before the new end, or, with a gap minimum of 0, when the run's cap is the
+new end itself, since the two intervals then abut. A merge keeps the run's
+first end no more than 4,224 positions (the widest gap and one end, the
+longest match, and 64 for the slack) before the new end, so no run reaches
+back far enough for its ages to wrap, and no start in flight sees the
+difference. Otherwise the new end is pushed as run 0 and the runs newer than
+the first one that no longer counts move down a place, which drops that
+run. OVERFLOW is set only when all four count, and then the oldest is
+dropped. Because an insert trails the applied position, a run can already
+carry a failing byte after the new end, and such a cap makes the run stop
+counting neither here nor for the counter form, which sets RETRIGGER only
+while its one run counts. The failing bytes of the cycle's own advance cap
+the open runs after the merge.
 
 An entry of the current job frees itself at an advance when its newest end
 can serve no event in flight: a counter or interval entry whose newest end
@@ -1663,7 +1671,7 @@ the open runs and places the bitmap at the job's last position from the
 kept set, so a saved entry beat has the
 layout that the interface specification gives for the context: the body in
 bits [175:0], the newest end in [189:176] and the link-out key in
-[235:190], with the rest zero.
+[249:190], with the rest zero.
 
 In the four cycles after the request the save tests a quarter of the table
 a cycle and counts the job's entries that the flow's next job can still
@@ -2071,6 +2079,43 @@ a gain. The full half, not run on the RTL just before these changes, gives
 +27 ps, from the ``lane_track_ctx`` port into ``body_q``, +29 ps between
 registers, from the class FIFO's read pointer into ``cur_next_q``, and
 +238 ps for ``u_stages``, with 490,626 cells and 58,713 flops.
+
+With the runs that no longer count marked in stage C and the expiry
+compares gone from stage D, ``make synth-track`` gives these figures. Its
+report holds the worst path of each unit and the 20 worst paths between
+registers, and the stage D paths appear in neither after the change, so
+only a bound is given for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Stage D, full tables (ps)
+     - +195.7 (``track_pos_q`` through the update into ``place_body_c_q``)
+     - more than +204.3
+   * - Stage D, reduced tables (ps)
+     - +395.8 (into ``place_body_d_q``)
+     - more than +315.1
+   * - Worst slack of ``u_stages``, full tables (ps)
+     - +195.7 (stage D)
+     - +176.7 (cap search and marks of stage C into ``place_gone_d_q``)
+   * - Worst slack of ``u_stages``, reduced tables (ps)
+     - +395.8 (stage D)
+     - +66.4 (cap search and marks of stage C into ``place_gone_d_q``)
+   * - Cells and registers, full tables
+     - 509,853 and 60,325
+     - 508,122 and 60,220
+   * - Cells and registers, reduced tables
+     - 222,153 and 32,961
+     - 226,995 and 32,856
+
+Once a run was counted by its latest allowed start (DR-112), ``make
+synth-track`` gave +220.4 ps worst slack with full tables (507,519 cells,
+``u_stages`` at +289.8 ps) and +177.9 ps with reduced tables (228,292
+cells), the latter from the stage C copy of the applied position into
+``place_gone_d_q``.
 
 Worst paths
 ~~~~~~~~~~~
@@ -2652,7 +2697,7 @@ the match list of every job from the specification by brute force, and its
 scoreboard checks each completion. Assertion checkers in ``rtl/check`` are
 bound to the units for every simulation. The proofs are in ``formal``:
 ``formal/dispatch`` proves dispatch order and progress, ``formal/refcount``
-the slot reference counts, and ``formal/interval`` the interval merge, each
+the slot reference counts, and ``formal/interval`` the interval runs and their OVERFLOW, each
 at small sizes. The simulator, synthesis and their commands are described
 in ``tools/README.rst``.
 

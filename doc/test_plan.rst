@@ -228,6 +228,39 @@ model's don't-care flags.
        then 'ab', 40 'x' and 'cd', gap 20 to 200 and class 3, clean with one
        match and no STATE_LOSS on the next job
      - ``interval_clip``
+   * - Intervals clipped by failing bytes for gap minimums 0, 1, 2, 5, 20, 63,
+       64, 100 and 1,000, each with gap maximums of the minimum, the minimum
+       plus 2 and the minimum plus 200 (and 4,095 for minimum 5): eight ends
+       emptied by a '.' at or before the end plus the minimum, then one to
+       five live ends, and ends that keep starts among emptied ones. The test
+       counts the disjoint non-empty intervals from the rule and the payload
+       and expects OVERFLOW where five are held and a clean job with the
+       reference's matches where at most four are. The specification does
+       not say when an interval leaves the table, so each case must give the
+       same answer whether only the starts still usable are held or every
+       end within the link's horizon. The 'c' of 'cd' lacks the class, so
+       the match of each job checks that a failing byte exactly at the end
+       plus one plus the minimum keeps that one start
+     - ``clip_gap_sweep``
+   * - Ends whose intervals are kept, emptied, emptied and kept in order,
+       then two more kept ends, and then a live end once the first has
+       passed its horizon, for gap minimums 4, 5, 20 and 63: clean, because
+       at most four intervals are non-empty, and the same without the two
+       emptied ends
+     - ``clip_middle``
+   * - A counter-form link whose first end a failing byte clips to nothing,
+       then a second end within the link's span, for gap minimums 1, 5, 20
+       and 63: clean with the reference's match, because the emptied entry
+       holds no allowed start. With the first end left live, the second
+       sets RETRIGGER
+     - ``clip_counter``
+   * - The patterns of ``clip_gap_sweep`` split into two jobs of one flow at
+       up to 80 points near the last ends, so that the second job restores
+       the first job's clipped intervals: each job's status follows the
+       count of its own ends against the state carried over, with OVERFLOW
+       on the job that adds a fifth interval and STATE_LOSS on the job
+       after it
+     - ``clip_save``
    * - A job using 92 of its 94 tracker entries (13 of 15 in the reduced
        build) while the next flow's 20 (10) saved entries are restored:
        both jobs clean (run in both builds)
@@ -240,6 +273,67 @@ model's don't-care flags.
        completions within 0.1 of its weight share and at most 16
        completions of one ring in a row (run in both builds)
      - ``wrr_dispatch_share``
+   * - Links in intervals form of gap 0 to 3,000, 500 to 4,095, 0 to 1,024,
+       0 to 1,023, 0 to 4,095, 3,065 to 4,095 and 3,000 to 3,100, with ends
+       that overlap, abut (gap width + 1 apart) or lie apart (width + 2), and
+       the next literal at the gap limits and in the holes: OVERFLOW exactly
+       when the intervals held at once, counted by the test from the Match
+       semantics, exceed four, and every clean job's matches equal to both
+       the test's count and the model's
+     - ``wide_merge``
+   * - Anchors at their limits: depth alone, within alone, within below and
+       above offset + depth, offset + depth of 69,999 and 131,069, offset
+       alone and depth 1, each literal at its first allowed start and last
+       allowed end and one byte past them, one job each and in one flow from
+       offset 0 to 70,100, each literal at offsets above 65,535 whose low 16
+       or 17 bits lie inside its limits, and anchored second components
+       across a job boundary: matches equal to both the test's count and the
+       model's
+     - ``anchor_limits``
+   * - Interval state saved at a job's end and completed by the flow's next
+       job: merged intervals of widths 3,000 and 4,095, a one-byte hole at gap
+       500 to 4,095, gap minimums of 20 and 500 with class failures before and
+       after the boundary, 'Mn.' five times on each side of it, and a fifth
+       end that abuts or lies apart from four restored intervals, checked as
+       ``wide_merge`` is
+     - ``wide_save``
+   * - A LOAD of an otherwise valid image whose header says version 2:
+       BAD_MAGIC with the slot FREE, then the same image as version 3
+       loads. On it, anchored literals ending at the last position below
+       the end limit match and ones at the limit or starting before the
+       offset do not, for depth alone, within alone, within below and above
+       offset plus depth, and offset plus depth above 65,535. Gaps of 19
+       and 20 on a link of 20 to 200, and a link of 0 to 3,000 with ends
+       1,500 apart
+     - ``image_version``
+   * - A run of 'ab' ends every 400 bytes from offset 0 to 16,000, gap 10 to
+       1,000, and 'cd' at 16,386: clean with rule 1 at 16,387, in one job and
+       cut into two jobs of one flow, and the same with 'ab' every 4,000 and
+       gap 10 to 4,010, and from offset 400
+     - ``run_wrap``
+   * - Abutting intervals whose end bytes fail the class: 'a.' then 'cd',
+       gap 0 to 200, 'a.' 5, 12 and 40 times, then 'xxcd': clean with one
+       match
+     - ``run_adjacent``
+   * - Gap 0 to 10 into a 60-byte literal, with capped ends at 140, 150 and
+       160, an open end at 188 and a new end at 200 whose failing byte at
+       202 follows it: OVERFLOW. Without the end at 140: clean with the
+       match at 258
+     - ``run_cap_after``
+   * - A run of ends 1, 3 and 5 of which the '.' at 6 leaves only end 1,
+       with three capped runs and a new end at 62, gap 4 to 56: clean with
+       one match, because the run's age is taken from end 1, as on the same
+       payload with end 1 alone
+     - ``run_trim``
+   * - 48 entries (8 in the reduced build) clipped to nothing by a '.' and
+       48 (8) new ends right after it: OVERFLOW. The same with the new ends
+       76 positions after the '.': clean (run in both builds)
+     - ``held_empty_table``
+   * - 26 entries (15 in the reduced build) clipped to nothing by a '.' as
+       the job's last byte: OVERFLOW with 25 entries saved and STATE_LOSS on
+       the next job (15 saved and clean in the reduced build). The same with
+       63 bytes after the '.': clean with none saved (run in both builds)
+     - ``held_empty_save``
 
 Performance tests
 -----------------
@@ -924,13 +1018,17 @@ Mutants and deliberate test bugs
 --------------------------------
 
 ``make mutants`` applies each row of ``mutants/table.tsv`` to a copy of the
-RTL and runs the test the row names. The rows were drawn by
+RTL and runs the test the row names. The rows up to M36 were drawn by
 ``mutants/draw.sh`` from a fixed list of operators, and a later draw only adds
 rows: when a design change removes a row's line, the row leaves the table and
-a draw restricted to the changed units (``-q``) brings it back to 30 rows. A
-row that survives must be killed by a new test or proved equivalent
-(``make mutants-equiv``), and at most two rows may be waived with a reason in
-the table.
+a draw restricted to the changed units (``-q``) brings it back to 30 rows.
+Rows M37 to M47 were written by hand for the tracker's interval counting: the
+push that drops the first run no longer counted, OVERFLOW, the merge of
+abutting intervals, the bound on a merged run's first end, the run marks of
+stage C and of the update, the anchors' end limit and the gap minimum in the
+entry key. A row that survives must be killed by a new test or proved
+equivalent (``make mutants-equiv``), and at most two rows may be waived with a
+reason in the table.
 
 Each row names the shortest test known to kill it, and a row moved to a
 shorter test was run once against it and killed there. The lane, tracker
@@ -938,7 +1036,8 @@ and matcher rows run their unit testbench in the simulator, which builds a
 unit far sooner than Verilator does. The verifier rows run the verifier unit
 test in Verilator. The crossbar row, which is proved equivalent, runs the store unit test.
 The front, memory and result rows, and the context manager's row, run a short
-top-level test in the simulator. A row that a shorter test did not kill keeps
+top-level test in the simulator, and so does the tracker row M46
+(``clip_gap_sweep``), which the tracker unit test does not kill. A row that a shorter test did not kill keeps
 the test it was drawn with, as the ruleset manager's row does, and so does
 every other row that survives. A run that times out or fails to build gives
 no verdict, so it fails ``make mutants``.
