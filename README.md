@@ -98,16 +98,17 @@ at -O0, because at -O1 their C++ builds took most of the run while each test
 runs for seconds. The proofs and the mutants also run at most `nproc` jobs at
 once.
 
-On 8 cores, on a clean clone of this release's RTL with an empty HOME and
-the machine otherwise nearly idle, `.ci/run` took 1,457 s (24 minutes) and
-passed. `make -k -j8 lint elab test` took 985 s (6,365 s of processor
-time), coverage 6 s, the proofs 99 s (189 s), the mutants 362 s (836 s) and
-the deliberate test bug 5 s (25 s). The 7,421 s of processor time put a
-2-core run at about an hour. That run was not repeated on this release: an
-earlier 2-core run of the release's work was stopped at its first failure,
-an Icarus build of the tracker unit bench, which was then fixed. The ten
-tests that joined the Verilator smoke list so that the coverage step hits
-every cover point took 33 to 278 s each in Verilator.
+On 6 cores of the machine (the other two running a second CI run), on a
+clean clone of this release's RTL with an empty HOME, `.ci/run` took 1,489 s
+(25 minutes) and passed. `make -k -j6 lint elab test` took 983 s (5,873 s of
+processor time), coverage 5 s, the proofs 160 s (272 s), the mutants 336 s
+(760 s) and the deliberate test bug 5 s (21 s). On 2 cores, on commit
+cb6ccf0, the whole run took 3,928 s (65 minutes): `make -k -j2
+lint elab test` 3,321 s, the proofs 228 s and the mutants 365 s. That run
+failed, because its five Icarus tests stopped at start on a fault of the
+testbench that commit 7d814e8 mends, so the figure lacks their few seconds.
+The ten tests that joined the Verilator smoke list so that the coverage step
+hits every cover point took 33 to 278 s each in Verilator.
 
 Outside CI, `make test-all` runs every top-level test in Verilator, and in
 Icarus the reduced build's list and every unit test (the full build's
@@ -149,27 +150,27 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Lane floor on 64-byte jobs alternating between two slots (`perf_floor`) | at least 0.25 bytes per cycle per lane | 2.5284 on the lowest lane; 0.270 when its waits for payload, context and table banks are counted, about 210 cycles a job at 180 cycles' memory latency | `make test` |
 | Lane floor with six rule matches at every byte (`perf_floor`), `z` to `zzzzzz` on all-`z` jobs of 1,200 bytes, one a lane, result capacity 0 | at least 0.25 bytes per cycle per lane | 0.3295 on every lane, each lane's own bytes over its counted cycles, none of them held by the tracker (0.1660 with one match a cycle to the result writer). With every match written, reported without a target: 0.1662 on the lowest lane, the manager port's bound of four records a cycle for the four lanes | `make -f dv/dv.mk`, target `team/full/perf_floor.result` |
 | Lane floor with loads running (test `perf_floor_load`), four lanes at one bank while a 2,048-literal ruleset is loaded again and again | at least 0.25 bytes per cycle per lane, reported beside the floor | 0.2519 on the lowest lane; 32 literal store writes and 3 rule store writes took bank 40 in 8,546 cycles | `make test` |
-| Image builder (model unit test `model_verilator`, `model_icarus`, `model_team`) | accepts rulesets within the limits, refuses one past each limit with a message naming it | 141 checks, 0 failures in each simulator. Accepts 256 `.php` paths of 9 to 40 bytes, the three URIs (3 examined, 2 words), the eight short `.php` names (4 examined, 2 words) and the `perf_scan` mix at 8,192 literals; refuses one past each limit; its placement check, run on every build, finds each broken image of the test | `make test` |
+| Image builder (model unit test `model_verilator`, `model_icarus`, `model_team`) | accepts rulesets within the limits, refuses one past each limit with a message naming it | 165 checks, 0 failures in each simulator, among them the component record's end limit for depth and within alone and together, the link out's gap minimum and its exact gap width. Accepts 256 `.php` paths of 9 to 40 bytes, the three URIs (3 examined, 2 words), the eight short `.php` names (4 examined, 2 words) and the `perf_scan` mix at 8,192 literals; refuses one past each limit; its placement check, run on every build, finds each broken image of the test | `make test` |
 | Both `.php` rulesets under traffic (test `php_ruleset`) | every job matches the model | passes with 432 scoreboard checks. The combined set is refused with 7 literals examined above 6, so the test runs it as two rulesets | `make test` |
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles, also on a slot of 32-byte approximate literals | `make test` |
 | Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 47, 128 bytes 52, 256 bytes 52, 320 bytes 49, 384 bytes 49, 448 bytes 51, 512 bytes 40, 1,024 bytes 38, 1,500 bytes 39 (53 worst of all sizes at `SEED` 1 to 4 on the DMA change before the merge). 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 55 worst, 39.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 88 worst, because the lane waits for the context after its payload. These cases have run in the simulator only | `make test`; `SEED` 1 to 4 as noted |
-| Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 125 passed, 0 failed, with 5 known issues (`perf_floor`'s all-`z` case, `perf_scan_text`, `interval_clip`, and the unit runs `track_small_gap_team` and `track_restore_band_team`). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
+| Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 143 passed, 0 failed, with 3 known issues (`perf_floor`'s all-`z` case, `perf_scan_text` and the unit run `track_restore_band_team`). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
-| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,292 of 6,382) and 97.1% of branches (1,945 of 2,004), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90% on commit 48444d5, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_csr` 88.8% and `ppk_ring_fetch` 89.1%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
+| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,304 of 6,394) and 97.0% of branches (1,941 of 2,000), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90% on commit 48444d5, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_csr` 88.8% and `ppk_ring_fetch` 89.1%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent (M21, proved again on the crossbar of an earlier release; M28, proved again on this release's tracker in 22 minutes), 1 waived (M27, with its reason in the table). M27's earlier proof kept the tracker's free entry count, which the restore reserve change replaced. M20, waived before, is now killed by the lane unit test. M11, M12, M15, M22 and M31 were run again after their lines changed and are killed. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 41 rows: 38 killed, 1 proved equivalent (M21, proved again on the crossbar of an earlier release), 2 waived (M27 and M28, with their reasons in the table). M28's proof reached its 3,600 s limit undecided on this release's tracker (`make mutants-equiv EQUIV_IDS=M28`). The tracker rows were run again on this release's tracker, and M37 to M47, written for its interval counting, are killed, M46 by `clip_gap_sweep` and the others by the tracker unit test. M27's earlier proof kept the tracker's free entry count, which the restore reserve change replaced. M20, waived before, is now killed by the lane unit test. M11, M12, M15, M22 and M31 were run again after their lines changed and are killed. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
-| Interval merge | proved | bounded proof through the tracker's update unit, depth 12 | `make formal` |
+| Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 4 min 59 s side by side on 8 cores with other work running | `make formal-interval` |
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
-| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +258 ps with 32 entries (220,975 cells) and +27 ps with 128 entries (490,626 cells, a restore path from the context port, which carries the constraints' input delay only when the tracker is synthesized alone), after stage C took over stage D's limits, built against the constraints' period before the shorter synthesis period below | `make synth-track` |
+| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +177.9 ps with 32 entries (228,292 cells, stage C's copy of the applied position into the registered marks of runs that no longer count) and +220.4 ps with 128 entries (507,519 cells), on this release's merged RTL | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, first because the run ran out of the machine's memory beside other work and then for lack of a time with the machine idle | `make synth` |
-| Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +32.1 ps (the lane input's job end from the scan shift register), total negative slack 0, 1,307,791 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), on this release's merged RTL before its last change, which reads three struct members through copies for Icarus. The verifier's index read step is at +32.9 ps and the payload DMA is not among the 20 worst units (+392.9 ps or more). A run on the verifier change alone, before the DMA, tracker, match path and position changes were merged, gave −146.0 ps on a DMA path whose nets of 56 to 74 loads the synthesis left unbuffered | `make synth-reduced` |
+| Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +81.9 ps (the tracker's stage C, from its copy of the applied position to the registered marks of runs that no longer count), total negative slack 0, 1,312,853 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), on this release's merged RTL | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
 | Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on an earlier RTL; no routing. Not run on this release's RTL (see the known issues) | `make pnr` |
-| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (10 s) and no output is unknown in the 32 cycles after reset, on the netlist of `make synth-reduced` above | `make netlist-test`, `make netlist-reset` |
+| Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (11 s) and no output is unknown in the 32 cycles after reset, on the netlist of `make synth-reduced` above | `make netlist-test`, `make netlist-reset` |
 
 Per-unit cells, flops, slack and the worst paths are in the implementation
 section of [doc/architecture.rst](doc/architecture.rst).
@@ -178,16 +179,16 @@ section of [doc/architecture.rst](doc/architecture.rst).
 
 | Issue | Reason |
 |---|---|
-| The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+100.7 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
+| The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+81.9 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
-| Mutant M27 is waived | By reading the allocation logic, it differs only in the reduced build's restore band below, where the RTL itself sets OVERFLOW, so no passing test reaches it |
+| Mutants M27 and M28 are waived | By reading the allocation logic, M27 differs only in the reduced build's restore band below, where the RTL itself sets OVERFLOW, so no passing test reaches it. M28 only narrows the cast of a 7-bit value that both casts zero-extend, and its miter of the whole tracker, proved on the tracker before the exact interval count, reached its 3,600 s limit undecided on this one |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
-| An interval or counter end whose allowed starts a failing byte clips to nothing still counts toward OVERFLOW and RETRIGGER when the link's gap minimum is small (top-level test `interval_clip` and unit run `track_small_gap_team`, both on the known-issue lists: gap 20 to 200, the job sets OVERFLOW and the next job STATE_LOSS) | The component record gives the tracker the link's horizon and gap width but no gap minimum, so the tracker drops such an end only where the horizon less the gap width and 64 already exceeds the distance from the end to its failing byte (gap 100 to 200 passes in `track_team`). Mending the rest needs the gap minimum of the link out in the record, which changes the image format |
 | In the reduced build, a job that fills its 15 tracker entries while the next flow restores 12 to 16 entries can set OVERFLOW (unit run `track_restore_band_team`, on the known-issue list: 15 entries beside a restore of 16) | The tracker offers the up to five free entries picked in one cycle to allocations and the restore, holds them back in the next, and keeps the highest free entry for the restore, so a job's last allocation needs six more free entries than it takes. The full build leaves 34 − 25 = 9 and is not affected. Found by a probe after the restore reserve change; saving at most 11 entries in the reduced build would avoid it, but the tracker unit test saves 13 |
+| A tracker entry whose intervals a failing byte has clipped to nothing still holds its place in the table, and is saved with the context, until the two tests of the specification free or drop it (top-level tests `held_empty_table` and `held_empty_save`, which pass because they expect the specified OVERFLOW: 48 such entries beside 48 new ends, or 26 of them at a job's end, set OVERFLOW) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance, and leaving it out of the save needs a search of the class history for each entry scanned. The interface specification states how long such an entry is held (Match semantics) and that it is saved (Flow contexts). Found in the review of the record change (DR-105, DR-106) |
 | The image builder refuses an approximate literal that holds bytes at 0x80 or above, with "literals examined at one position: 35 above 6" | Seen while the top-level test `approx_full` was written, which therefore uses bytes below 0x80. Its suffix edit distance may treat every such byte as equal, but the builder was not examined further |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
