@@ -45,10 +45,11 @@ package ppk_track_pkg;
   localparam int unsigned USABLE_ENTRIES = TRACK_ENTRIES - EVENT_RESERVE;
 
   // Keep no more entries in a save than a restore can take beside a job that holds all of its
-  // own. The highest free entry is picked for a restore and never goes to an allocation, so one
-  // reserved entry can be out of the job's reach.
-  localparam int unsigned SAVE_ENTRIES = (CTX_MAX_ENTRIES < EVENT_RESERVE - 1) ?
-      CTX_MAX_ENTRIES : EVENT_RESERVE - 1;
+  // own. The five entries offered in one cycle are held back from the next cycle's picks and the
+  // highest free entry goes to the restore, so a job's last allocation needs seven free entries.
+  localparam int unsigned SAVE_ENTRIES =
+      (CTX_MAX_ENTRIES < EVENT_RESERVE - EVENTS_PER_CYCLE - 2) ?
+      CTX_MAX_ENTRIES : EVENT_RESERVE - EVENTS_PER_CYCLE - 2;
 
   // One merged run of ends, with the first failing byte of the link class after it
   typedef struct packed {
