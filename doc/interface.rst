@@ -657,7 +657,7 @@ Status flags:
    * - 7
      - OVERFLOW
      - Interval overflow, tracker table overflow, or live tracker entries
-       beyond 25 dropped at this job's context save
+       beyond 25 (11 in the reduced build) dropped at this job's context save
    * - 8
      - MATCH_LIMIT
      - More matches than the limit; later ones were dropped
@@ -754,7 +754,7 @@ The first 32 bytes are the header, which software may read:
    * - [23:16]
      - epoch of that ruleset
    * - [31:24]
-     - number of tracker entries saved, at most 25 (16 in the reduced build)
+     - number of tracker entries saved, at most 25 (11 in the reduced build)
    * - [63:32]
      - generation
    * - [95:64]
@@ -808,7 +808,7 @@ horizon (gap maximum plus longest match of the next component) or more
 before the job's last byte, and one with a byte after its newest end that
 fails the link's class and lies 63 or more bytes before the job's last
 byte. An entry whose intervals are all clipped to nothing is saved unless
-one of these holds. Live entries beyond 25 (16 in the reduced build) are
+one of these holds. Live entries beyond 25 (11 in the reduced build) are
 dropped and OVERFLOW is set on the job that dropped them. After a DMA_ERROR or BUDGET
 abort the next expected offset is the offset after the last scanned byte.
 When the job has FLOW_END, the context is invalidated instead and its slot
