@@ -40,12 +40,8 @@ UNIT_RUNS := \
   rsm_reduced_team:rsm:team-reduced \
   dispatch_team:dispatch:dispatch-unit-team
 
-# Known issues of the unit runs, each with its reason:
-#   track_restore_band_team: in the reduced build a job that fills its 15 entries while the
-#                   next flow restores 12 to 16 can find no free entry to allocate and sets
-#                   OVERFLOW, because the entries offered in one cycle are held back in the
-#                   next and the highest free entry is kept for the restore
-UNIT_KNOWN_ISSUES := unit/track_restore_band_team
+# Known issues of the unit runs, each with its reason
+UNIT_KNOWN_ISSUES :=
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

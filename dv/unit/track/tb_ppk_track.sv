@@ -96,6 +96,7 @@ module tb_ppk_track;
   ppk_ctx_beat_t                          saved_beat                [   32];
   int                                     saved_count;
   bit                                     saved_dropped;
+  ppk_ctx_beat_t                          band_context              [   32];
 
   // Context beat offered in the cycle that the next job is taken
   bit                                     start_beat_valid;
@@ -108,6 +109,7 @@ module tb_ppk_track;
   int                                     match_ready_pct;
   int                                     stall_pct;
   bit                                     mark_lag;
+  bit                                     event_beat_full;
 
   ppk_track #(
       .LANE_INDEX(0)
@@ -439,7 +441,9 @@ module tb_ppk_track;
     next = 0;
     while (next < event_total) begin
       idle_cycles();
-      size = mark_lag ? 1 : $urandom_range(EVENTS_PER_CYCLE, 1);
+      if (mark_lag) size = 1;
+      else if (event_beat_full) size = EVENTS_PER_CYCLE;
+      else size = $urandom_range(EVENTS_PER_CYCLE, 1);
       verify_track_event_valid = '0;
       for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
         item = '0;
@@ -1319,7 +1323,7 @@ module tb_ppk_track;
     int    split;
     int    uses;
     old_letters = "ABCDEFGHIJKLMN";
-    new_letters = "QRSTUVWXYabc";
+    new_letters = "QRSTUVWXYa";
     rules_clear();
     for (int rule = 0; rule < old_letters.len(); rule++) begin
       rule_add(2);
@@ -1351,7 +1355,8 @@ module tb_ppk_track;
     restore_job(34);
     run_job("next job after the capped links", 34, TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
     save_job(34);
-    check($sformatf("save of the next job: %0d entries", saved_count), !saved_dropped);
+    check($sformatf("save of the next job: %0d entries", saved_count),
+          !saved_dropped && saved_count == new_letters.len() + 1);
 
     // Sweep the cap around the last age at which a 64-byte literal from the failing byte
     // still ends in the next job
@@ -1553,53 +1558,84 @@ module tb_ppk_track;
     end
   endtask
 
-  // A job that fills its usable entries while the next flow restores as many entries as a save
-  // keeps, which leaves fewer free entries than the picks of one cycle can hold back
-  task automatic test_restore_band();
+  // Add the next flow's rules, then the job's: a literal each, or for a burst four rules that
+  // share the literal before the last one
+  task automatic band_rules(input int entries, input bit burst);
+    string upper;
+    string lower;
+    int    flow_a_rules;
+    int    spread;
+    int    letter;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    lower = "abcdefghijklmnopqrstuvwxyz";
+    flow_a_rules = TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE;
+    spread = flow_a_rules - EVENTS_PER_CYCLE - 1;
+    rules_clear();
+    for (int rule = 0; rule < entries; rule++) begin
+      rule_add(2);
+      comp_set(0, lower.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "QQ", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    for (int rule = 0; rule < flow_a_rules; rule++) begin
+      letter = rule;
+      if (burst && rule >= spread) letter = (rule < flow_a_rules - 1) ? spread : spread + 1;
+      rule_add(2);
+      comp_set(0, upper.substr(letter, letter), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "ZZ", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+  endtask
+
+  // Run the job beside a restore of the next flow's context that starts after the delay
+  task automatic band_job(input string name, input int combined, input int delay);
+    saved_total = combined;
+    for (int i = 0; i < combined; i++) saved_beat[i] = band_context[i];
+    fork
+      run_job(name, 67, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+      begin
+        repeat (delay) @(negedge clk);
+        restore_job(68);
+      end
+    join
+    save_job(67);
+    save_job(68);
+  endtask
+
+  // A job that fills its usable entries while the next flow restores the given number of
+  // entries. Its last allocation must find a candidate two cycles after four entries were
+  // taken at once, which the burst case gives.
+  task automatic test_restore_band(input int entries);
     string         upper;
     string         lower;
     string         text_a;
     string         text_b;
     ppk_ctx_beat_t first_save[32];
     int            first_total;
-    int            half;
+    int            first_rules;
     int            combined;
     int            flow_a_rules;
+    int            spread;
     int            saved_stall;
     ppk_ctx_beat_t beat;
     upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
     lower = "abcdefghijklmnopqrstuvwxyz";
-    half = ppk_track_pkg::SAVE_ENTRIES / 2;
+    first_rules = entries / 2;
     flow_a_rules = TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE;
+    spread = flow_a_rules - EVENTS_PER_CYCLE - 1;
     saved_stall = stall_pct;
     stall_pct = 0;
-    rules_clear();
-    for (int rule = 0; rule < 2 * half; rule++) begin
-      rule_add(2);
-      comp_set(0, lower.substr(rule, rule), 0, 0, 0, 0, 0, 0);
-      comp_set(1, "QQ", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
-    end
-    for (int rule = 0; rule < flow_a_rules; rule++) begin
-      rule_add(2);
-      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
-      comp_set(1, "ZZ", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
-    end
+    band_rules(entries, 0);
     text_b = "";
-    for (int rule = 0; rule < 2 * half; rule++) text_b = {text_b, lower.substr(rule, rule), "."};
-    text_a = "";
-    for (int i = 0; i < 40; i++) text_a = {text_a, "."};
-    for (int rule = 0; rule < flow_a_rules; rule++) text_a = {text_a, upper.substr(rule, rule), "."};
-    for (int i = 0; i < 20; i++) text_a = {text_a, "."};
-    set_flow(0, 11200, text_a);
+    for (int rule = 0; rule < entries; rule++) text_b = {text_b, lower.substr(rule, rule), "."};
     set_flow(1, 11600, text_b);
 
     // Build the next flow's context from the saves of two of its jobs
-    run_job("first half of the next flow's context", 65, TRACK_CLEAR, 1, 0, 2 * half - 1, 1, 0, 0);
+    run_job($sformatf("first %0d entries of the next flow's context", first_rules), 65, TRACK_CLEAR,
+            1, 0, 2 * first_rules - 1, 1, 0, 0);
     save_job(65);
     first_total = saved_total;
     for (int i = 0; i < saved_total; i++) first_save[i] = saved_beat[i];
-    run_job("second half of the next flow's context", 66, TRACK_CLEAR, 1, 2 * half, 4 * half - 1, 1,
-            0, 0);
+    run_job($sformatf("last %0d entries of the next flow's context", entries - first_rules), 66,
+            TRACK_CLEAR, 1, 2 * first_rules, 2 * entries - 1, 1, 0, 0);
     save_job(66);
     combined = saved_total;
     for (int i = 4; i < first_total; i++) begin
@@ -1611,21 +1647,42 @@ module tb_ppk_track;
     for (int i = 0; i < combined; i++) begin
       beat = saved_beat[i];
       beat.last = (i == combined - 1);
-      saved_beat[i] = beat;
+      band_context[i] = beat;
     end
-    saved_total = combined;
-    check($sformatf("next flow's context of %0d entries", combined - 4),
-          combined - 4 == 2 * half);
-    fork
-      run_job($sformatf("%0d entries while %0d are restored", flow_a_rules, combined - 4), 67,
-              TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
-      begin
-        repeat (4) @(negedge clk);
-        restore_job(68);
+    check($sformatf("next flow's context of %0d entries", combined - 4), combined - 4 == entries);
+
+    // Spread the job's ends and start the restore at each delay, so that its last entries
+    // meet each of the job's allocations
+    text_a = "";
+    for (int i = 0; i < 40; i++) text_a = {text_a, "."};
+    for (int rule = 0; rule < flow_a_rules; rule++) text_a = {text_a, upper.substr(rule, rule), "."};
+    for (int i = 0; i < 20; i++) text_a = {text_a, "."};
+    set_flow(0, 11200, text_a);
+    for (int delay = 4; delay <= 40; delay += 2) begin
+      band_job($sformatf("%0d entries while %0d are restored %0d cycles after the start",
+                         flow_a_rules, entries, delay), combined, delay);
+    end
+
+    // Send full event beats and take four entries at one end, then the last one a few
+    // positions on. Up to three more ends of the first rule move the four into one beat.
+    band_rules(entries, 1);
+    event_beat_full = 1;
+    for (int pad = 0; pad < EVENTS_PER_CYCLE; pad++) begin
+      for (int gap = 1; gap <= 6; gap++) begin
+        text_a = "";
+        for (int i = 0; i < 60; i++) text_a = {text_a, "."};
+        for (int rule = 0; rule < spread; rule++) text_a = {text_a, upper.substr(rule, rule), "."};
+        for (int i = 0; i < pad; i++) text_a = {text_a, "A."};
+        text_a = {text_a, "...", upper.substr(spread, spread)};
+        for (int i = 1; i < gap; i++) text_a = {text_a, "."};
+        text_a = {text_a, upper.substr(spread + 1, spread + 1)};
+        for (int i = 0; i < 20; i++) text_a = {text_a, "."};
+        set_flow(0, 11200, text_a);
+        band_job($sformatf("%0d entries, four at once and one %0d on, while %0d are restored",
+                           flow_a_rules, gap, entries), combined, 4);
       end
-    join
-    save_job(67);
-    save_job(68);
+    end
+    event_beat_full = 0;
     stall_pct = saved_stall;
   endtask
 
@@ -1948,9 +2005,10 @@ module tb_ppk_track;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // Run a known issue alone
+    // Run the restore band alone
     if ($test$plusargs("restore_band")) begin
-      test_restore_band();
+      test_restore_band(ppk_track_pkg::SAVE_ENTRIES);
+      test_restore_band(ppk_track_pkg::SAVE_ENTRIES - 1);
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
     end

@@ -67,7 +67,7 @@ team:
 team-small-gap:
 	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+small_gap_min
 
-# Run only a job that fills its entries beside a restore of a whole save, a known issue
+# Run only a job that fills its entries beside a restore of a whole save
 team-restore-band:
 	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+restore_band
 
