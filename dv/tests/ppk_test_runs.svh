@@ -300,10 +300,9 @@
     tb_memory_stress();
     tb_init(2, 5);
 
-    // 26 entries against a save of 25 in the full build. The reduced build saves 16 but
-    // gives a job 15, so there the save is only checked to keep its 15 entries.
-    rules = (LANES > 1) ? 26 : 15;
-    saved_max = (LANES > 1) ? 25 : 16;
+    // One entry more than a save keeps, 25 in the full build and 11 in the reduced build
+    saved_max = (LANES > 1) ? 25 : 11;
+    rules = saved_max + 1;
     loss = rules > saved_max;
     rs = new(32'h2A11_0007);
     track_letter_classes(rs);
@@ -317,8 +316,8 @@
 
     // The '.' as the job's last byte empties every entry, but the save leaves out only
     // entries past the horizon or with a failing byte 63 or more bytes before the job's last
-    // byte (interface specification, Flow contexts), so all are saved and in the full build
-    // the 26th sets OVERFLOW
+    // byte (interface specification, Flow contexts), so every entry counts and the one
+    // beyond the save's limit is dropped with OVERFLOW
     tb_note($sformatf("%0d ends of 'Aq' onwards, all clipped to nothing by '.' as the last byte", rules));
     tb_set_payload({text, "."});
     tb_submit(0, 32'd3160, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);

@@ -186,9 +186,9 @@
     tb_drain(20000, "job B1");
     if (job_status[job] != 0) tb_error($sformatf("job B1: status 0x%04h, expected 0", job_status[job]));
 
-    // A1 ends its flow when it holds more entries than a context saves, so that only
-    // the table itself can set OVERFLOW
-    a_flags = (a_rules > 25) ? 3 : 1;
+    // A1 ends its flow when it holds more entries than a context saves (25, or 11 in the
+    // reduced build), so that only the table itself can set OVERFLOW
+    a_flags = (a_rules > ((LANES > 1) ? 25 : 11)) ? 3 : 1;
     tb_note($sformatf("job A1 opens %0d entries while job B2 waits behind it", a_rules));
     tb_hold_doorbell = 1;
     text = "";
