@@ -1659,13 +1659,14 @@ save are waited for and never refused. At a job start, entries of tags
 other than the new job and the one before it are dropped.
 
 The save takes the set of kept history of its own tag at the request,
-streams the four class failure beats and up to 25 entries (16 in the
-reduced build) and then frees the job's entries. The reduced build keeps 16,
-one less than its reserve, because the highest free entry is always picked
-for a restore and never given to an allocation. The entries offered in one
-cycle are also held back in the next, so a reduced-build job near its 15
-entries beside a restore of more than 11 can find no candidate and set
-OVERFLOW. The save picks the lowest
+streams the four class failure beats and up to 25 entries (11 in the
+reduced build) and then frees the job's entries. The reduced build keeps 11
+so that a restore always fits beside a job that fills its 15. The up to
+five entries offered in one cycle are skipped by the next cycle's picks,
+and the highest free entry goes to the restore, so a job's last allocation
+needs seven free entries. With the job's last entry still free, the
+reserve of 17 leaves room for a restore of 11, and the full build's 34
+leave room for 28, more than a save holds. The save picks the lowest
 counted entry still to send into a register a beat ahead, and there caps
 the open runs and places the bitmap at the job's last position from the
 kept set, so a saved entry beat has the
@@ -1684,7 +1685,7 @@ positions before it, because a start in the next job lies at most 63
 positions before its end. The context holds only 64 positions of class
 history, so the next job would never free such an entry at its failing
 byte, and the entry would hold a table entry and a place in each later save
-until its horizon. Only more than 25 (16) counted entries set OVERFLOW. The
+until its horizon. Only more than 25 (11) counted entries set OVERFLOW. The
 last class failure beat waits for the count, which makes the save one cycle
 longer.
 
