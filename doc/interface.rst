@@ -653,7 +653,7 @@ Status flags:
        dropped
    * - 6
      - RETRIGGER
-     - A counter-form link saw a second end while live
+     - A counter-form link saw a second end while its first still counted
    * - 7
      - OVERFLOW
      - Interval overflow, tracker table overflow, or live tracker entries
@@ -809,8 +809,9 @@ before the job's last byte, and one with a byte after its newest end that
 fails the link's class and lies 63 or more bytes before the job's last
 byte. An entry whose intervals are all clipped to nothing is saved unless
 one of these holds. Live entries beyond 25 (16 in the reduced build) are
-dropped and OVERFLOW is set on the job that dropped them. After a DMA_ERROR or BUDGET
-abort the next expected offset is the offset after the last scanned byte.
+dropped and OVERFLOW is set on the job that dropped them. After a DMA_ERROR
+or BUDGET abort the next expected offset is the offset after the last
+scanned byte.
 When the job has FLOW_END, the context is invalidated instead and its slot
 reference released.
 When a job sets RETRIGGER, OVERFLOW, DMA_ERROR or BUDGET, the saved
@@ -1326,10 +1327,10 @@ tracker's last applied position lies more than the horizon plus 8 positions
 after its newest end, or more than 71 positions after a failing byte of its
 class that follows its newest end. That position runs up to four positions
 ahead of the ends that the tracker takes in, so an end can still find such
-an entry in use up to 75 positions after the failing byte. This also holds
-for an entry whose intervals are all clipped to nothing earlier. An overflowing or
-re-triggered job is not clean, and its later jobs carry STATE_LOSS as
-described under Flow contexts.
+an entry in use up to 75 positions after the failing byte. An entry whose
+intervals have all been clipped to nothing is in use by the same rule. An
+overflowing or re-triggered job is not clean, and its later jobs carry
+STATE_LOSS as described under Flow contexts.
 
 The reduced build also holds 32 approximate literals per ruleset instead of
 64, as its approximate matcher keeps 32 patterns in each of its two banks. A
