@@ -1668,25 +1668,23 @@ entries beside a restore of more than 11 can find no candidate and set
 OVERFLOW. The save picks the lowest
 counted entry still to send into a register a beat ahead, and there caps
 the open runs and places the bitmap at the job's last position from the
-kept set, so a saved entry beat has the
-layout that the interface specification gives for the context: the body in
-bits [175:0], the newest end in [189:176] and the link-out key in
-[249:190], with the rest zero.
+kept set. A saved entry beat holds the body in bits [175:0], the newest end
+in [189:176] and the link-out key in [249:190], with the rest zero. The
+interface specification leaves this format private to the engine, and
+``ppk_track_save.sv`` lists its fields.
 
 In the four cycles after the request the save tests a quarter of the table
 a cycle and counts the job's entries that the flow's next job can still
-use. A one-hot step register selects the quarter, and the ages from the
-job's last position are subtracted with log-depth carries. The save leaves
-out an entry whose newest end lies its horizon or more
-before the job's last position, and a counter or interval entry whose first
-failing byte of the link class after the newest end lies 63 or more
-positions before it, because a start in the next job lies at most 63
-positions before its end. The context holds only 64 positions of class
-history, so the next job would never free such an entry at its failing
-byte, and the entry would hold a table entry and a place in each later save
-until its horizon. Only more than 25 (16) counted entries set OVERFLOW. The
-last class failure beat waits for the count, which makes the save one cycle
-longer.
+use, by the two tests of Flow contexts in the interface specification. A
+one-hot step register selects the quarter, and the ages from the job's last
+position are subtracted with log-depth carries. The failing byte test
+takes 63 positions as its limit because a start in the next job lies at
+most 63 positions before its end. It is needed because the context holds
+only 64 positions of class history, so the next job would never free such
+an entry at its failing byte, and the entry would hold a table entry and a
+place in each later save until its horizon. Only more than 25 (16) counted
+entries set OVERFLOW. The last class failure beat waits for the count,
+which makes the save one cycle longer.
 
 Matches
 ~~~~~~~
@@ -2080,18 +2078,24 @@ a gain. The full half, not run on the RTL just before these changes, gives
 registers, from the class FIFO's read pointer into ``cur_next_q``, and
 +238 ps for ``u_stages``, with 490,626 cells and 58,713 flops.
 
-With the runs that no longer count marked in stage C and the expiry
-compares gone from stage D, ``make synth-track`` gives these figures. Its
-report holds the worst path of each unit and the 20 worst paths between
-registers, and the stage D paths appear in neither after the change, so
-only a bound is given for them.
+With a run counted by its latest allowed start and its marks formed in
+stage C, ``make synth-track`` gives a worst slack of +220.4 ps with the full
+tables (507,519 cells, ``u_stages`` at +289.8 ps) and +177.9 ps with the
+reduced ones (228,292 cells). The reduced tables' worst path runs from the
+stage C copy of the applied position into ``place_gone_d_q``.
+
+The next table gives two runs of ``make synth-track`` without the count by
+latest allowed start (DR-112), one with the expiry compares in stage D and
+one with the marks of stage C in their place. Its report holds the worst
+path of each unit and the 20 worst paths between registers. With the marks,
+the stage D paths appear in neither, so only a bound is given for them.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Before
-     - After
+     - Expiry compares in stage D
+     - Marks in stage C
    * - Stage D, full tables (ps)
      - +195.7 (``track_pos_q`` through the update into ``place_body_c_q``)
      - more than +204.3
@@ -2110,12 +2114,6 @@ only a bound is given for them.
    * - Cells and registers, reduced tables
      - 222,153 and 32,961
      - 226,995 and 32,856
-
-Once a run was counted by its latest allowed start (DR-112), ``make
-synth-track`` gave +220.4 ps worst slack with full tables (507,519 cells,
-``u_stages`` at +289.8 ps) and +177.9 ps with reduced tables (228,292
-cells), the latter from the stage C copy of the applied position into
-``place_gone_d_q``.
 
 Worst paths
 ~~~~~~~~~~~
@@ -2697,9 +2695,9 @@ the match list of every job from the specification by brute force, and its
 scoreboard checks each completion. Assertion checkers in ``rtl/check`` are
 bound to the units for every simulation. The proofs are in ``formal``:
 ``formal/dispatch`` proves dispatch order and progress, ``formal/refcount``
-the slot reference counts, and ``formal/interval`` the interval runs and their OVERFLOW, each
-at small sizes. The simulator, synthesis and their commands are described
-in ``tools/README.rst``.
+the slot reference counts, and ``formal/interval`` the interval runs and
+their OVERFLOW, each at small sizes. The simulator, synthesis and their
+commands are described in ``tools/README.rst``.
 
 The dispatcher's proofs run at two rings, four-entry windows, four job tags
 and three flows. Its progress proof assumes every port ready, releases
