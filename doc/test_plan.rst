@@ -235,12 +235,13 @@ model's don't-care flags.
        five live ends, and ends that keep starts among emptied ones. The test
        counts the disjoint non-empty intervals from the rule and the payload
        and expects OVERFLOW where five are held and a clean job with the
-       reference's matches where at most four are. The specification does
-       not say when an interval leaves the table, so each case must give the
-       same answer whether only the starts still usable are held or every
-       end within the link's horizon. The 'c' of 'cd' lacks the class, so
-       the match of each job checks that a failing byte exactly at the end
-       plus one plus the minimum keeps that one start
+       reference's matches where at most four are. It takes two bounds on
+       that count, the intervals whose starts a 'cd' ending after the new
+       end can still use and those of every end within the link's horizon,
+       and each case is built so that both give the same answer. The 'c' of
+       'cd' lacks the class, so the match of each job checks that a failing
+       byte exactly at the end plus one plus the minimum keeps that one
+       start
      - ``clip_gap_sweep``
    * - Ends whose intervals are kept, emptied, emptied and kept in order,
        then two more kept ends, and then a live end once the first has
@@ -1018,29 +1019,29 @@ Mutants and deliberate test bugs
 --------------------------------
 
 ``make mutants`` applies each row of ``mutants/table.tsv`` to a copy of the
-RTL and runs the test the row names. The rows up to M36 were drawn by
-``mutants/draw.sh`` from a fixed list of operators, and a later draw only adds
-rows: when a design change removes a row's line, the row leaves the table and
-a draw restricted to the changed units (``-q``) brings it back to 30 rows.
-Rows M37 to M47 were written by hand for the tracker's interval counting: the
-push that drops the first run no longer counted, OVERFLOW, the merge of
-abutting intervals, the bound on a merged run's first end, the run marks of
-stage C and of the update, the anchors' end limit and the gap minimum in the
-entry key. A row that survives must be killed by a new test or proved
-equivalent (``make mutants-equiv``), and at most two rows may be waived with a
-reason in the table.
+RTL and runs the test the row names. The rows up to M36 come from
+``mutants/draw.sh``, which draws from a fixed list of operators, and a later
+draw only adds rows: when a design change removes a row's line, the row leaves
+the table and a draw restricted to the changed units (``-q``) brings it back
+to 30 rows. Rows M37 to M47 are written by hand and cover the tracker's
+interval counting: the push that drops the first run that no longer counts,
+OVERFLOW, the merge of abutting intervals, the bound on a merged run's first
+end, the run marks of stage C and of the update, the anchors' end limit and
+the gap minimum in the entry key. A row that survives must be killed by a new
+test or proved equivalent (``make mutants-equiv``), and at most two rows may
+be waived with a reason in the table.
 
 Each row names the shortest test known to kill it, and a row moved to a
-shorter test was run once against it and killed there. The lane, tracker
-and matcher rows run their unit testbench in the simulator, which builds a
-unit far sooner than Verilator does. The verifier rows run the verifier unit
-test in Verilator. The crossbar row, which is proved equivalent, runs the store unit test.
-The front, memory and result rows, and the context manager's row, run a short
-top-level test in the simulator, and so does the tracker row M46
-(``clip_gap_sweep``), which the tracker unit test does not kill. A row that a shorter test did not kill keeps
-the test it was drawn with, as the ruleset manager's row does, and so does
-every other row that survives. A run that times out or fails to build gives
-no verdict, so it fails ``make mutants``.
+shorter test was run once against it and killed there. The lane, tracker and
+matcher rows run their unit testbench in the simulator, which builds a unit
+far sooner than Verilator does. The verifier rows run the verifier unit test
+in Verilator. The crossbar row, which is proved equivalent, runs the store
+unit test. The front, memory and result rows, and the context manager's row,
+run a short top-level test in the simulator, and so does the tracker row M46
+(``clip_gap_sweep``), which the tracker unit test does not kill. A row that a
+shorter test did not kill keeps the test it was drawn with, as the ruleset
+manager's row does, and so does every other row that survives. A run that
+times out or fails to build gives no verdict, so it fails ``make mutants``.
 
 ``mutants/planted.tsv`` holds deliberate test bugs in the same form. Each
 reverts a design fix whose directed test must catch it, and ``make planted``
