@@ -183,12 +183,12 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
-| Mutants M27 and M28 are waived | By reading the allocation logic, M27 differs only in the reduced build's restore band below, where the RTL itself sets OVERFLOW, so no passing test reaches it. M28 only narrows the cast of a 7-bit value that both casts zero-extend, and its miter of the whole tracker, proved on the tracker before the exact interval count, reached its 3,600 s limit undecided on this one |
+| Mutants M27 and M28 are waived | By reading the allocation logic, M27 differs only in the reduced build's restore band below, where the RTL itself sets OVERFLOW, so no passing test reaches it. M28 only narrows the cast of a 7-bit value that both casts zero-extend, and its miter of the whole tracker ends undecided at its 3,600 s limit (`make mutants-equiv EQUIV_IDS=M28`) |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | In the reduced build, a job that fills its 15 tracker entries while the next flow restores 12 to 16 entries can set OVERFLOW (unit run `track_restore_band_team`, on the known-issue list: 15 entries beside a restore of 16) | The tracker offers the up to five free entries picked in one cycle to allocations and the restore, holds them back in the next, and keeps the highest free entry for the restore, so a job's last allocation needs six more free entries than it takes. The full build leaves 34 − 25 = 9 and is not affected. Found by a probe after the restore reserve change; saving at most 11 entries in the reduced build would avoid it, but the tracker unit test saves 13 |
-| A tracker entry whose intervals a failing byte has clipped to nothing still holds its place in the table, and is saved with the context, until the two tests of the specification free or drop it (top-level tests `held_empty_table` and `held_empty_save`, which pass because they expect the specified OVERFLOW: 48 such entries beside 48 new ends, or 26 of them at a job's end, set OVERFLOW) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance, and leaving it out of the save needs a search of the class history for each entry scanned. The interface specification states how long such an entry is held (Match semantics) and that it is saved (Flow contexts). Found in the review of the record change (DR-105, DR-106) |
+| A tracker entry whose intervals a failing byte has clipped to nothing still holds its place in the table, and is saved with the context, until the two tests of the specification free or drop it (top-level tests `held_empty_table` and `held_empty_save`, which pass because they expect the specified OVERFLOW: 48 such entries beside 48 new ends, or 26 of them at a job's end, set OVERFLOW) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance, and leaving it out of the save needs a search of the class history for each entry scanned. The interface specification states how long such an entry is held (Match semantics) and that it is saved (Flow contexts). The design review gives both cases (DR-105, DR-106) |
 | The image builder refuses an approximate literal that holds bytes at 0x80 or above, with "literals examined at one position: 35 above 6" | Seen while the top-level test `approx_full` was written, which therefore uses bytes below 0x80. Its suffix edit distance may treat every such byte as equal, but the builder was not examined further |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
