@@ -68,8 +68,7 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 # Known issues, as simulator/build/test, each with its reason:
 #   perf_floor in Verilator: the all-z case at the bound, as in the simulator (0.2498)
 #   the four perf tests in Icarus: they meet their targets in the simulator, but have not
-#                   run in Icarus since the verifier, tracker, context load and scan rate
-#                   changes
+#                   been run in Icarus on the present RTL and perf_scan
 #   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
 #                   bound, each lane's grant share is 0.250, and the cycles of job start
 #                   and end leave the lanes at 0.2497 to 0.2500 bytes per cycle
