@@ -175,7 +175,8 @@ and their findings start at DR-23.
      - serious
      - A failing byte clips the allowed starts of existing counter and
        interval ends before any later end is added.
-     - tracker unit test ``test_digits``, interval merge proof (bounded, depth 12)
+     - tracker unit test ``test_digits``, and the interval proof (``make
+       formal-interval``)
    * - DR-20
      - A failed context write-back releases the entry, and a later miss
        reads the stale copy, releasing a slot reference twice.
@@ -304,8 +305,8 @@ and their findings start at DR-23.
      - serious
      - The update stage masks the place hit with the entry's valid flag and
        decides there between inserting and allocating a new entry.
-     - tracker unit test with an entry expiring in each cycle of an insert
-       in flight; not yet run
+     - tracker unit test ``test_expiry_in_flight``, with an entry expiring
+       in each cycle of an insert in flight
    * - DR-31
      - A freed entry taken by a restore of the next job within one cycle
        would be seen as valid by the update stage, which would write an end
@@ -1115,7 +1116,8 @@ restore reserve was reviewed from its plan by a reviewer who had the plan,
 the interface specification and the component record, but not the tracker
 RTL (DR-93 to DR-96), and DR-97 was found by a probe afterwards. The tests
 named are the tracker unit test in the simulator (``track_team``, reduced
-build) and its two known-issue runs.
+build) and its two runs of one case each, ``track_small_gap_team`` and
+``track_restore_band_team``.
 
 .. list-table::
    :header-rows: 1
