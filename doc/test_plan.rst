@@ -262,8 +262,10 @@ model's don't-care flags.
        after it
      - ``clip_save``
    * - A job using 92 of its 94 tracker entries (13 of 15 in the reduced
-       build) while the next flow's 20 (10) saved entries are restored:
-       both jobs clean (run in both builds)
+       build) while the next flow's 20 (10) saved entries are restored, in
+       the lane that ran the saving job and holds the slot's tables, with
+       the next job started from a cached switch: both jobs clean (run in
+       both builds)
      - ``restore_reserve``
    * - Ring fetch order with weights 3, 3 and 1 and the descriptor read
        data held: bursts in ring order 0 0 1 1 2 2

@@ -3,6 +3,16 @@
   localparam int REF_FLOWS = 65536;
   localparam int PLACEMENT_RULESETS = 4096;
 
+  // Tracker entries of the interface specification: those a job can use, and those a
+  // context saves
+`ifdef PPK_REDUCED
+  localparam int TRACK_USABLE = 15;
+  localparam int TRACK_SAVE_LIMIT = 16;
+`else
+  localparam int TRACK_USABLE = 94;
+  localparam int TRACK_SAVE_LIMIT = 25;
+`endif
+
   ppk_scoreboard u_sb ();
 
   ppk_ruleset        slot_rs [SLOTS];

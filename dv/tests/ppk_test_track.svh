@@ -146,6 +146,46 @@
     return $sformatf("%c%c%c%cQ", 8'("A" + (r * 7 + 3) % 26), 8'("A" + r % 26), 8'("A" + r / 26), 8'("A" + (r * 11) % 26));
   endfunction
 
+  // Clear every lane's scan and bank counters and the largest cached switch, with the
+  // engine idle
+  task automatic track_lanes_clear(input string what);
+    int lanes;
+    lanes = LANES;
+    tb_wait_idle(50000, {what, ": idle before the lane counters are cleared"});
+    for (int lane = 0; lane < lanes; lane++) begin
+      reg_write(lane_perf_reg(lane, LS_SCAN), 32'h0);
+      reg_write(lane_perf_reg(lane, LS_BANK), 32'h0);
+    end
+    reg_write(perf_reg(PERF_SWITCH_MAX), 32'h0);
+  endtask
+
+  // Find the one lane that scanned since the clear, with its cycles of waiting for table
+  // banks and the largest cached switch; lane_used is -1 unless exactly one lane scanned
+  task automatic track_lane_scanned(input string what, output int lane_used, output logic [31:0] bank_cycles,
+                                    output logic [31:0] switch_cycles);
+    int lanes;
+    int scanned;
+    logic [31:0] count;
+    lanes = LANES;
+    lane_used = -1;
+    scanned = 0;
+    bank_cycles = 0;
+    tb_wait_idle(50000, {what, ": idle before the lane counters are read"});
+    for (int lane = 0; lane < lanes; lane++) begin
+      reg_read(lane_perf_reg(lane, LS_SCAN), count);
+      if (count != 0) begin
+        scanned++;
+        lane_used = lane;
+        reg_read(lane_perf_reg(lane, LS_BANK), bank_cycles);
+      end
+    end
+    tb_perf(PERF_SWITCH_MAX, switch_cycles);
+    if (scanned != 1) begin
+      tb_error($sformatf("%s: %0d lanes scanned, expected one", what, scanned));
+      lane_used = -1;
+    end
+  endtask
+
   // A job's tracker room does not depend on the next flow's restored entries
   task automatic test_restore_reserve();
     ppk_ruleset rs;
@@ -157,6 +197,10 @@
     int b_job;
     int job;
     int a_flags;
+    int b_lane;
+    int pair_lane;
+    logic [31:0] bank_cycles;
+    logic [31:0] switch_cycles;
     string text;
     tb_cycle_limit = 400000;
     tb_memory_stress();
@@ -179,16 +223,20 @@
     tb_load(0, rs);
 
     tb_note($sformatf("job B1 opens %0d entries and saves them", b_rules));
+    track_lanes_clear("job B1");
     text = "";
     for (int r = 0; r < b_rules; r++) text = {text, track_upper(r), "."};
     tb_set_payload(text);
     tb_submit(0, 32'd3000, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
     tb_drain(20000, "job B1");
     if (job_status[job] != 0) tb_error($sformatf("job B1: status 0x%04h, expected 0", job_status[job]));
+    track_lane_scanned("job B1", b_lane, bank_cycles, switch_cycles);
+    tb_note($sformatf("job B1 ran on lane %0d, which filled the slot's tables in %0d cycles", b_lane, bank_cycles));
 
     // A1 ends its flow when it holds more entries than a context saves, so that only
     // the table itself can set OVERFLOW
-    a_flags = (a_rules > 25) ? 3 : 1;
+    a_flags = (a_rules > TRACK_SAVE_LIMIT) ? 3 : 1;
+    track_lanes_clear("jobs A1 and B2");
     tb_note($sformatf("job A1 opens %0d entries while job B2 waits behind it", a_rules));
     tb_hold_doorbell = 1;
     text = "";
@@ -203,6 +251,16 @@
     tb_hold_doorbell = 0;
     tb_doorbells();
     tb_drain(40000, "jobs A1 and B2");
+
+    // Check that B2 waited in the lane that ran A1 and holds the slot's tables, and started
+    // from a cached switch, which PERF[11] counts only when B2's context was in place as A1
+    // ended
+    track_lane_scanned("jobs A1 and B2", pair_lane, bank_cycles, switch_cycles);
+    tb_note($sformatf("A1 and B2 ran on lane %0d with %0d cycles of bank waits and a cached switch of %0d cycles",
+                      pair_lane, bank_cycles, switch_cycles));
+    if (pair_lane != b_lane || bank_cycles != 0 || switch_cycles == 0)
+      tb_error($sformatf("jobs A1 and B2: lane %0d, %0d bank wait cycles, cached switch %0d, expected lane %0d, none and above 0, so the case did not arise",
+                         pair_lane, bank_cycles, switch_cycles, b_lane));
 
     tb_note($sformatf("A1 status 0x%04h, B2 status 0x%04h with %0d matches", job_status[a_job], job_status[b_job],
                       job_match_count[b_job]));
