@@ -336,6 +336,20 @@ model's don't-care flags.
        the next job (15 saved and clean in the reduced build). The same with
        63 bytes after the '.': clean with none saved (run in both builds)
      - ``held_empty_save``
+   * - Seeded rounds of two to four flows of two or three jobs on one lane,
+       with two jobs outstanding so that each job waits in the lane while
+       the job before it runs. A job completes some of its restored links,
+       opens new ends in intervals form up to its usable entries (94, or
+       15 in the reduced build) counted with its restored ones, and carries
+       up to 25 ends to the flow's next job (15 in the reduced build, the
+       lower of a context's save and a job's usable entries), or ends its
+       flow with its new ends live. Edge rounds put a job at its usable entries beside a
+       restore of that carry, at its usable entries from its first byte
+       while the job before saves that carry, and at 6 live ends beside a
+       restore of 10: every job clean with the model's matches, one lane
+       and a cached switch in each round, and each saved context holding
+       the ends carried (run in both builds)
+     - ``restore_random``
 
 Performance tests
 -----------------

@@ -273,6 +273,7 @@ module ppk_tb_top;
   `include "ppk_test_arbiter.svh"
   `include "ppk_test_wide.svh"
   `include "ppk_test_runs.svh"
+  `include "ppk_test_restore.svh"
 
   task automatic tb_finish();
     int total;
@@ -382,6 +383,7 @@ module ppk_tb_top;
   `PPK_TEST(run_trim)
   `PPK_TEST(held_empty_table)
   `PPK_TEST(held_empty_save)
+  `PPK_TEST(restore_random)
 
   initial begin
     int seed_state;
