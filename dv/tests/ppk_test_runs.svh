@@ -301,7 +301,7 @@
     tb_init(2, 5);
 
     // One entry more than a save keeps, 25 in the full build and 11 in the reduced build
-    saved_max = (LANES > 1) ? 25 : 11;
+    saved_max = TRACK_SAVE_LIMIT;
     rules = saved_max + 1;
     loss = rules > saved_max;
     rs = new(32'h2A11_0007);
