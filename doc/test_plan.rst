@@ -334,6 +334,31 @@ model's don't-care flags.
        the next job (15 saved and clean in the reduced build). The same with
        63 bytes after the '.': clean with none saved (run in both builds)
      - ``held_empty_save``
+   * - Gap 0 to 10 into a 60-byte literal, with capped ends at 140, 150 and
+       160, an open end at 188 and a new end at 200 or 201, for one rule and
+       for four rules written by one group: OVERFLOW at 200, and clean at
+       201, where the cap at 141 is 60 positions back
+     - ``probe_gap_cap_reach``
+   * - A counter end whose starts a '.' clips to 4 to 6, then a second end 2
+       to 5 positions after the '.', into an exact and an approximate 4-byte
+       literal: RETRIGGER while a next literal starting at 6 can end at or
+       after the second end, clean with the reference's match after that
+     - ``probe_gap_counter``
+   * - Gap 0 to 0 into a 60-byte literal, open ends at 100, 110 and 120,
+       then 'abab' whose ends are written by groups in consecutive cycles:
+       OVERFLOW when the last end is 60 after 100, clean at 61
+     - ``probe_gap_forward``
+   * - 60 random rulesets of one or two links from 'ab' (intervals, counter
+       or bitmap form, gap minimums up to 40 and widths up to 60, exact or
+       approximate next literals, some starting with 'ab'), each with 12
+       random flows of ends, failing bytes and next literals, cut into one
+       to three jobs at offsets that often wrap 2^14. Each job up to a
+       flow's first flagged one must carry exactly the OVERFLOW and
+       RETRIGGER that the test counts from Match semantics at every end,
+       and a clean job the reference's matches. ``probe_gap_random_wide``
+       does the same on 10 rulesets with gaps up to 4,095 and streams of up
+       to 12,000 bytes
+     - ``probe_gap_random``, ``probe_gap_random_wide``
 
 Performance tests
 -----------------

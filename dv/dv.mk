@@ -27,7 +27,8 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             perf_floor_load approx_full offset_top class_restore interval_clip restore_reserve \
             wrr_fetch_order wrr_dispatch_share clip_gap_sweep clip_middle clip_counter clip_save \
             wide_merge anchor_limits wide_save image_version run_wrap run_adjacent run_cap_after \
-            run_trim held_empty_table held_empty_save
+            run_trim held_empty_table held_empty_save probe_gap_cap_reach probe_gap_counter probe_gap_forward \
+            probe_gap_random probe_gap_random_wide
 
 # The reduced build runs a smoke subset and the cases that its sizes change
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full restore_reserve \

@@ -273,6 +273,7 @@ module ppk_tb_top;
   `include "ppk_test_arbiter.svh"
   `include "ppk_test_wide.svh"
   `include "ppk_test_runs.svh"
+  `include "ppk_test_probe_gap.svh"
 
   task automatic tb_finish();
     int total;
@@ -382,6 +383,11 @@ module ppk_tb_top;
   `PPK_TEST(run_trim)
   `PPK_TEST(held_empty_table)
   `PPK_TEST(held_empty_save)
+  `PPK_TEST(probe_gap_cap_reach)
+  `PPK_TEST(probe_gap_counter)
+  `PPK_TEST(probe_gap_forward)
+  `PPK_TEST(probe_gap_random)
+  `PPK_TEST(probe_gap_random_wide)
 
   initial begin
     int seed_state;
