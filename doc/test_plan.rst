@@ -359,6 +359,11 @@ model's don't-care flags.
        does the same on 10 rulesets with gaps up to 4,095 and streams of up
        to 12,000 bytes
      - ``probe_gap_random``, ``probe_gap_random_wide``
+   * - 26 entries (15 in the reduced build) of links into 2-byte literals,
+       whose latest allowed start a '.' puts 4 bytes before the job's last
+       byte: clean with none saved, because no component of the next job
+       can use them (a known issue, see ``DV_KNOWN_ISSUES``)
+     - ``probe_gap_save_unusable``
 
 Performance tests
 -----------------

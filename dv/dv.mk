@@ -28,7 +28,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             wrr_fetch_order wrr_dispatch_share clip_gap_sweep clip_middle clip_counter clip_save \
             wide_merge anchor_limits wide_save image_version run_wrap run_adjacent run_cap_after \
             run_trim held_empty_table held_empty_save probe_gap_cap_reach probe_gap_counter probe_gap_forward \
-            probe_gap_random probe_gap_random_wide
+            probe_gap_random probe_gap_random_wide probe_gap_save_unusable
 
 # The reduced build runs a smoke subset and the cases that its sizes change
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full restore_reserve \
@@ -78,10 +78,15 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   On lower-case payload the prefilter passes about half the positions
 #                   for 2,048 lower-case literals, and a lane's verifier takes one
 #                   candidate a cycle
+#   probe_gap_save_unusable in every simulator: the save keeps entries that no component of
+#                   the next job can use, which Flow contexts calls not live, and sets
+#                   OVERFLOW with 25 of 26 such entries saved
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
-                   team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text
+                   team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text \
+                   team/full/probe_gap_save_unusable verilator/full/probe_gap_save_unusable \
+                   icarus/full/probe_gap_save_unusable
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

@@ -388,6 +388,7 @@ module ppk_tb_top;
   `PPK_TEST(probe_gap_forward)
   `PPK_TEST(probe_gap_random)
   `PPK_TEST(probe_gap_random_wide)
+  `PPK_TEST(probe_gap_save_unusable)
 
   initial begin
     int seed_state;

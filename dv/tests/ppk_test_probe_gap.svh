@@ -388,3 +388,36 @@
     tb_init(2, 5);
     probe_random(10, 1);
   endtask
+
+  // Save entries whose intervals are not clipped to nothing but whose starts all end before
+  // the job's last byte, so that no component of the next job can use them
+  task automatic test_probe_gap_save_unusable();
+    ppk_ruleset rs;
+    string text;
+    int rules;
+    int job;
+    tb_cycle_limit = 300000;
+    tb_memory_stress();
+    tb_init(2, 5);
+    // Take one more entry than a save keeps in the full build, and in the reduced build the
+    // job's share, which a save keeps
+    rules = (LANES > 1) ? 26 : 15;
+    rs = new(32'h9B0B_0060);
+    track_letter_classes(rs);
+    text = "";
+    for (int r = 0; r < rules; r++) begin
+      tb_rule2(rs, r + 1, LIT_EXACT, $sformatf("%cq", 8'("A" + r)), LIT_EXACT, $sformatf("z%c", 8'("a" + r)), 0, 200,
+               LINK_INTERVAL, 3);
+      text = {text, $sformatf("%cq", 8'("A" + r))};
+    end
+    tb_load(0, rs);
+
+    // End the job 4 bytes after the '.', so each entry's latest start is 4 bytes back
+    text = {text, ".xxxx"};
+    tb_note($sformatf("%0d ends, '.' after the last, then 4 bytes: starts end 4 bytes before the last byte", rules));
+    tb_set_payload(text);
+    tb_submit(0, 32'd9400, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+    tb_drain(20000, "the job");
+    probe_check("entries no next job can use at the save", job, 16'h0);
+    runs_saved("entries no next job can use at the save", 9400, 0, 0);
+  endtask
