@@ -274,6 +274,7 @@ module ppk_tb_top;
   `include "ppk_test_wide.svh"
   `include "ppk_test_runs.svh"
   `include "ppk_test_restore.svh"
+  `include "ppk_test_count.svh"
 
   task automatic tb_finish();
     int total;
@@ -384,6 +385,12 @@ module ppk_tb_top;
   `PPK_TEST(held_empty_table)
   `PPK_TEST(held_empty_save)
   `PPK_TEST(restore_random)
+  `PPK_TEST(count_cap_reach)
+  `PPK_TEST(count_counter)
+  `PPK_TEST(count_forward)
+  `PPK_TEST(count_random)
+  `PPK_TEST(count_random_wide)
+  `PPK_TEST(save_unusable)
 
   initial begin
     int seed_state;
