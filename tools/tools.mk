@@ -24,6 +24,10 @@ PNR_SYNTH = SYNTH_THREADS=$(SYNTH_JOBS) SYNTH_PERIOD=$(SYNTH_PERIOD) SYNTH_STAGE
 PNR_LAYOUT = PNR_EXE=$(PNR_EXE) PNR_CORES=$(PNR_JOBS) nice -n 10 tools/pnr.sh layout
 PNR_EQUIV = EQUIV_BLACKBOX="$(ELAB_BLACKBOX)" EQUIV_MODELS="$(ELAB_MODELS)" nice -n 10 tools/pnr.sh equiv
 
+# RTL against RTL: gold, gate, work folder, top, black boxes, then defines
+RTL_EQUIV = $(abspath tools/rtl_equiv.sh)
+export RTL_EQUIV
+
 # Netlist runs in the team simulator, cell timing off
 NETLIST_SIM_FLAGS = -nospecify
 NETLIST_TEST_STATE ?=
