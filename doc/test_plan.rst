@@ -1030,6 +1030,11 @@ entry key. A row that survives must be killed by a new test or proved
 equivalent (``make mutants-equiv``), and at most two rows may be waived with a
 reason in the table.
 
+The proofs of ``make mutants-equiv`` pair the registers of the two sides. The
+crossbar row M21 is proved on a crossbar of two banks. M28 is proved on the
+tracker of each build with its other units as black boxes, so the stages that
+it changes are read with the parameters the tracker gives them.
+
 Each row names the shortest test known to kill it, and a row moved to a
 shorter test was run once against it and killed there. The lane, tracker
 and matcher rows run their unit testbench in the simulator, which builds a

@@ -17,7 +17,8 @@ mutants:
 	  TEAM_SIM='$(TEAM_SIM)' DV_TEAM_STATE='$(TEAM_SIM_RANDOM_STATE) $(TEAM_SIM_FIRST_ERROR)' \
 	  $(MUTANT_DIR)/run.sh -j $(MUTANT_JOBS) $(MUTANT_IDS)
 
-# Equivalence proofs of the rows marked equivalent, one eqy or sby run a row
+# Equivalence proofs of the rows marked equivalent, one eqy run, sby run or equivalence
+# check a row
 #
 #   make mutants-equiv                  every proof in mutants/equiv
 #   make mutants-equiv EQUIV_IDS=M21    the named rows
@@ -30,8 +31,9 @@ EQUIV_JOBS ?= $(shell nproc)
 mutants-equiv: $(addprefix mutants-equiv-,$(EQUIV_IDS))
 
 # Prove each row against a copy of the RTL taken at the start, so both sides see one version.
-# A row's folder holds either an eqy file or an sby file, which reads gold/ and gate/ from the
-# work folder.
+# A row's folder holds an eqy file, an sby file or an .equiv file (mutants/equiv.sh), each of
+# which reads gold/ and gate/ from the work folder. The last line of a passed check is
+# "equiv: proved", which a failed step never reaches.
 $(addprefix mutants-equiv-,$(EQUIV_IDS)): mutants-equiv-%:
 	@echo "equiv: $*, work folder $(EQUIV_BUILD)/$*"
 	rm -rf $(EQUIV_BUILD)/$*
@@ -45,10 +47,13 @@ $(addprefix mutants-equiv-,$(EQUIV_IDS)): mutants-equiv-%:
 	elif [ -f $$proof.sby ]; then \
 	  echo "equiv: $*, sby $$proof.sby"; \
 	  TMPDIR=/tmp nice sby -f $$proof.sby -d work > proof.log 2>&1; \
+	elif [ -f $$proof.equiv ]; then \
+	  echo "equiv: $*, equivalence checking $$proof.equiv"; \
+	  $(MUTANT_DIR)/equiv.sh $$proof.equiv . 2>&1 | tee proof.log; \
 	else \
-	  echo "equiv: $* has no eqy or sby file" > proof.log; false; \
+	  echo "equiv: $* has no eqy, sby or .equiv file" > proof.log; false; \
 	fi || { tail -n 20 proof.log; echo "equiv: $* not proved"; exit 1; }
-	@grep -q "DONE (PASS" $(EQUIV_BUILD)/$*/proof.log || { echo "equiv: $* not proved"; exit 1; }
+	@grep -Eq 'DONE \(PASS|^equiv: proved$$' $(EQUIV_BUILD)/$*/proof.log || { echo "equiv: $* not proved"; exit 1; }
 	@echo "equiv: $* proved"
 
 # Deliberate test bugs: each row of mutants/planted.tsv is applied to a copy of the RTL and
