@@ -132,13 +132,16 @@
     tb_set_payload("xxxxcdxxxx");
     tb_submit(0, 32'd2900, 0, tb_slot_epoch[0], 0, 32'd68, 16, next);
     tb_drain(20000, "the next job");
-    tb_note($sformatf("first job status 0x%04h with %0d matches, next job status 0x%04h", job_status[first],
-                      job_match_count[first], job_status[next]));
+    tb_note($sformatf("first job status 0x%04h with %0d matches, next job status 0x%04h with %0d matches",
+                      job_status[first], job_match_count[first], job_status[next], job_match_count[next]));
     if (job_status[first] != 0 || job_match_count[first] != 1 || u_mem.read64(job_result_addr[first]) != 64'h1_0000_0043)
       tb_error($sformatf("first job: status 0x%04h with %0d matches, expected status 0 and rule 1 at 67",
                          job_status[first], job_match_count[first]));
-    if (job_status[next] != 0)
-      tb_error($sformatf("next job: status 0x%04h, expected 0", job_status[next]));
+
+    // Expect the 'ab' at 24 to reach the 'cd' at 72 of the next job as well
+    if (job_status[next] != 0 || job_match_count[next] != 1 || u_mem.read64(job_result_addr[next]) != 64'h1_0000_0049)
+      tb_error($sformatf("next job: status 0x%04h with %0d matches, expected status 0 and rule 1 at 73",
+                         job_status[next], job_match_count[next]));
   endtask
 
   // Upper-case literal of five letters for rule r
