@@ -334,6 +334,14 @@ model's don't-care flags.
        the next job (15 saved and clean in the reduced build). The same with
        63 bytes after the '.': clean with none saved (run in both builds)
      - ``held_empty_save``
+   * - The stream of ``interval_clip`` cut into two jobs of one flow at 10,
+       11, 12, 24 and 25, so that the first job's emptied intervals are
+       restored into the second, from the context cache and, after jobs of
+       three times as many other flows as the cache holds and a FLUSH, from
+       memory with one context miss for each second job: every job clean, no
+       match in the first job and rule 1 at 67 in the second and at 73 in
+       the flow's next job (run in both builds)
+     - ``clip_restore``
 
 Performance tests
 -----------------

@@ -144,6 +144,134 @@
                          job_status[next], job_match_count[next]));
   endtask
 
+  // Cuts of the stream of interval_clip into two jobs, and each flow's jobs, the flows
+  // restored from the cache first and then those restored from memory
+  int clip_restore_cuts [5] = '{10, 11, 12, 24, 25};
+  int clip_restore_first [10];
+  int clip_restore_second [10];
+  int clip_restore_third [10];
+
+  function automatic void clip_restore_check(input string what, input int job, input int count,
+                                             input int end_offset);
+    logic [63:0] record;
+    record = u_mem.read64(job_result_addr[job]);
+    tb_note($sformatf("%s: status 0x%04h with %0d matches", what, job_status[job], job_match_count[job]));
+    if (job_status[job] != 0 || job_match_count[job] != 32'(count)
+        || (count > 0 && record != {32'd1, 32'(end_offset)}))
+      tb_error($sformatf("%s: status 0x%04h with %0d matches, expected status 0 and %0d matches%s", what,
+                         job_status[job], job_match_count[job], count,
+                         (count > 0) ? $sformatf(", rule 1 at %0d", end_offset) : ""));
+  endfunction
+
+  // Intervals emptied by a class failure and carried to the flow's next job take no
+  // interval place there
+
+  task automatic test_clip_restore();
+    ppk_ruleset rs;
+    string text;
+    int cuts;
+    int job;
+    bit valid;
+    bit loss_valid;
+    int slot;
+    int epoch;
+    int saved;
+    int tail_count;
+    logic [31:0] generation;
+    logic [31:0] next_offset;
+    logic [31:0] loss_offset;
+    logic [31:0] flow_id;
+    logic [31:0] misses_before;
+    logic [31:0] misses_after;
+    tb_cycle_limit = 1500000;
+    tb_memory_stress();
+    tb_init(2, 5);
+    rs = new(32'h1C11_0002);
+    track_letter_classes(rs);
+    tb_rule2(rs, 1, LIT_EXACT, "ab", LIT_EXACT, "cd", 20, 200, LINK_INTERVAL, 3);
+    tb_load(0, rs);
+
+    text = "";
+    for (int i = 0; i < 8; i++) text = {text, "ab."};
+    text = {text, "ab"};
+    for (int i = 0; i < 40; i++) text = {text, "x"};
+    text = {text, "cd"};
+    cuts = 5;
+
+    // Run each flow's three jobs back to back, so the state stays in the cache
+    tb_note("'ab.' eight times, 'ab', 40 'x' and 'cd' in two jobs of a flow, restored from the cache");
+    for (int c = 0; c < cuts; c++) begin
+      tb_set_payload(text.substr(0, clip_restore_cuts[c] - 1));
+      tb_submit(c % 2, 32'(4100 + c), 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+      clip_restore_first[c] = job;
+      tb_set_payload(text.substr(clip_restore_cuts[c], text.len() - 1));
+      tb_submit(c % 2, 32'(4100 + c), 0, tb_slot_epoch[0], 0, 32'(clip_restore_cuts[c]), 16, job);
+      clip_restore_second[c] = job;
+      tb_set_payload("xxxxcdxxxx");
+      tb_submit(c % 2, 32'(4100 + c), 0, tb_slot_epoch[0], 0, 32'd68, 16, job);
+      clip_restore_third[c] = job;
+    end
+    tb_drain(100000, "the flows restored from the cache");
+
+    // Save the first jobs, then push their contexts out of the cache
+    tb_note("the same, with the first job's context pushed out of the cache and read back");
+    for (int c = 0; c < cuts; c++) begin
+      tb_set_payload(text.substr(0, clip_restore_cuts[c] - 1));
+      tb_submit(c % 2, 32'(4110 + c), 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+      clip_restore_first[cuts + c] = job;
+    end
+    tb_drain(100000, "the first jobs");
+    tb_note($sformatf("%0d jobs of other flows to push the contexts out", 3 * CTX_CACHE_ENTRIES));
+    for (int f = 0; f < 3 * CTX_CACHE_ENTRIES; f++) begin
+      tb_random_payload(32, "klmnop");
+      tb_submit(f % 2, 32'(4200 + f), 0, tb_slot_epoch[0], 1, 32'd0, 4, job);
+    end
+    tb_drain(600000, "the jobs of other flows");
+    rows_flush("after the jobs of other flows");
+
+    // Check that the emptied entry went to memory
+    for (int c = 0; c < cuts; c++) begin
+      rows_header(4110 + c, valid, loss_valid, slot, epoch, saved, generation, next_offset, loss_offset, flow_id,
+                  tail_count);
+      tb_note($sformatf("flow %0d cut at %0d: context valid %0d, %0d entries saved, next offset %0d", 4110 + c,
+                        clip_restore_cuts[c], valid, saved, next_offset));
+      if (!valid || saved < 1 || loss_valid || next_offset != 32'(clip_restore_cuts[c]))
+        tb_error($sformatf("flow %0d: context valid %0d with %0d entries, loss %0d and next offset %0d, expected valid with the 'ab' entry, no loss and offset %0d",
+                           4110 + c, valid, saved, loss_valid, next_offset, clip_restore_cuts[c]));
+    end
+
+    // Read the contexts back, one miss each
+    tb_perf(PERF_CTX_MISSES, misses_before);
+    for (int c = 0; c < cuts; c++) begin
+      tb_set_payload(text.substr(clip_restore_cuts[c], text.len() - 1));
+      tb_submit(c % 2, 32'(4110 + c), 0, tb_slot_epoch[0], 0, 32'(clip_restore_cuts[c]), 16, job);
+      clip_restore_second[cuts + c] = job;
+    end
+    tb_drain(100000, "the second jobs");
+    tb_perf(PERF_CTX_MISSES, misses_after);
+    tb_note($sformatf("%0d context misses for the %0d second jobs", misses_after - misses_before, cuts));
+    if (misses_after - misses_before != 32'(cuts))
+      tb_error($sformatf("%0d context misses for %0d second jobs, so not every context came from memory",
+                         misses_after - misses_before, cuts));
+    for (int c = 0; c < cuts; c++) begin
+      tb_set_payload("xxxxcdxxxx");
+      tb_submit(c % 2, 32'(4110 + c), 0, tb_slot_epoch[0], 0, 32'd68, 16, job);
+      clip_restore_third[cuts + c] = job;
+    end
+    tb_drain(100000, "the third jobs");
+
+    // Expect every job clean, with the one match in the second and third jobs
+    for (int m = 0; m < 2; m++)
+      for (int c = 0; c < cuts; c++) begin
+        clip_restore_check($sformatf("%s, cut at %0d, bytes 0 to %0d", (m == 0) ? "cache" : "memory",
+                                     clip_restore_cuts[c], clip_restore_cuts[c] - 1), clip_restore_first[m * cuts + c], 0, 0);
+        clip_restore_check($sformatf("%s, cut at %0d, bytes %0d to 67", (m == 0) ? "cache" : "memory",
+                                     clip_restore_cuts[c], clip_restore_cuts[c]), clip_restore_second[m * cuts + c], 1, 67);
+        clip_restore_check($sformatf("%s, cut at %0d, next job", (m == 0) ? "cache" : "memory",
+                                     clip_restore_cuts[c]), clip_restore_third[m * cuts + c], 1, 73);
+      end
+  endtask
+
   // Upper-case literal of five letters for rule r
   function automatic string track_upper(input int r);
     return $sformatf("%c%c%c%cQ", 8'("A" + (r * 7 + 3) % 26), 8'("A" + r % 26), 8'("A" + r / 26), 8'("A" + (r * 11) % 26));
