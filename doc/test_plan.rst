@@ -74,8 +74,9 @@ The model's fragment is ``dv/model/model.mk``, and ``make test`` runs it as
 ``model_verilator``, ``model_icarus`` and ``model_team``.
 
 Top-level tests are run by ``make top``. The simulator runs every test of
-``DV_TESTS`` in ``dv/dv.mk`` on the full build and a smoke subset on the
-reduced build. In ``make test`` Verilator and Icarus run smoke subsets,
+``DV_TESTS`` in ``dv/dv.mk`` on the full build and, on the reduced build,
+a smoke subset with the cases that its sizes change and the tracker's
+interval cases. In ``make test`` Verilator and Icarus run smoke subsets,
 because Verilator simulates the full build at a few hundred cycles a second
 and Icarus at 4 to 16. ``make test-all`` runs every test of ``DV_TESTS`` in
 Verilator, less the tests listed with their reason in ``DV_SKIP_VERILATOR``
@@ -226,7 +227,8 @@ model's don't-care flags.
      - ``class_restore``
    * - Intervals clipped to nothing by a failing byte: 'ab.' eight times,
        then 'ab', 40 'x' and 'cd', gap 20 to 200 and class 3, clean with one
-       match and no STATE_LOSS on the next job
+       match, and the flow's next job clean with rule 1 at 73, without
+       STATE_LOSS (run in both builds)
      - ``interval_clip``
    * - Intervals clipped by failing bytes for gap minimums 0, 1, 2, 5, 20, 63,
        64, 100 and 1,000, each with gap maximums of the minimum, the minimum
@@ -240,26 +242,26 @@ model's don't-care flags.
        same answer whether only the starts still usable are held or every
        end within the link's horizon. The 'c' of 'cd' lacks the class, so
        the match of each job checks that a failing byte exactly at the end
-       plus one plus the minimum keeps that one start
+       plus one plus the minimum keeps that one start (run in both builds)
      - ``clip_gap_sweep``
    * - Ends whose intervals are kept, emptied, emptied and kept in order,
        then two more kept ends, and then a live end once the first has
        passed its horizon, for gap minimums 4, 5, 20 and 63: clean, because
        at most four intervals are non-empty, and the same without the two
-       emptied ends
+       emptied ends (run in both builds)
      - ``clip_middle``
    * - A counter-form link whose first end a failing byte clips to nothing,
        then a second end within the link's span, for gap minimums 1, 5, 20
        and 63: clean with the reference's match, because the emptied entry
        holds no allowed start. With the first end left live, the second
-       sets RETRIGGER
+       sets RETRIGGER (run in both builds)
      - ``clip_counter``
    * - The patterns of ``clip_gap_sweep`` split into two jobs of one flow at
        up to 80 points near the last ends, so that the second job restores
        the first job's clipped intervals: each job's status follows the
        count of its own ends against the state carried over, with OVERFLOW
        on the job that adds a fifth interval and STATE_LOSS on the job
-       after it
+       after it (run in both builds)
      - ``clip_save``
    * - A job using 92 of its 94 tracker entries (13 of 15 in the reduced
        build) while the next flow's 20 (10) saved entries are restored:
@@ -279,7 +281,7 @@ model's don't-care flags.
        the next literal at the gap limits and in the holes: OVERFLOW exactly
        when the intervals held at once, counted by the test from the Match
        semantics, exceed four, and every clean job's matches equal to both
-       the test's count and the model's
+       the test's count and the model's (run in both builds)
      - ``wide_merge``
    * - Anchors at their limits: depth alone, within alone, within below and
        above offset + depth, offset + depth of 69,999 and 131,069, offset
@@ -288,14 +290,14 @@ model's don't-care flags.
        offset 0 to 70,100, each literal at offsets above 65,535 whose low 16
        or 17 bits lie inside its limits, and anchored second components
        across a job boundary: matches equal to both the test's count and the
-       model's
+       model's (run in both builds)
      - ``anchor_limits``
    * - Interval state saved at a job's end and completed by the flow's next
        job: merged intervals of widths 3,000 and 4,095, a one-byte hole at gap
        500 to 4,095, gap minimums of 20 and 500 with class failures before and
        after the boundary, 'Mn.' five times on each side of it, and a fifth
        end that abuts or lies apart from four restored intervals, checked as
-       ``wide_merge`` is
+       ``wide_merge`` is (run in both builds)
      - ``wide_save``
    * - A LOAD of an otherwise valid image whose header says version 2:
        BAD_MAGIC with the slot FREE, then the same image as version 3
@@ -304,26 +306,26 @@ model's don't-care flags.
        offset do not, for depth alone, within alone, within below and above
        offset plus depth, and offset plus depth above 65,535. Gaps of 19
        and 20 on a link of 20 to 200, and a link of 0 to 3,000 with ends
-       1,500 apart
+       1,500 apart (run in both builds)
      - ``image_version``
    * - A run of 'ab' ends every 400 bytes from offset 0 to 16,000, gap 10 to
        1,000, and 'cd' at 16,386: clean with rule 1 at 16,387, in one job and
        cut into two jobs of one flow, and the same with 'ab' every 4,000 and
-       gap 10 to 4,010, and from offset 400
+       gap 10 to 4,010, and from offset 400 (run in both builds)
      - ``run_wrap``
    * - Abutting intervals whose end bytes fail the class: 'a.' then 'cd',
        gap 0 to 200, 'a.' 5, 12 and 40 times, then 'xxcd': clean with one
-       match
+       match (run in both builds)
      - ``run_adjacent``
    * - Gap 0 to 10 into a 60-byte literal, with capped ends at 140, 150 and
        160, an open end at 188 and a new end at 200 whose failing byte at
        202 follows it: OVERFLOW. Without the end at 140: clean with the
-       match at 258
+       match at 258 (run in both builds)
      - ``run_cap_after``
    * - A run of ends 1, 3 and 5 of which the '.' at 6 leaves only end 1,
        with three capped runs and a new end at 62, gap 4 to 56: clean with
        one match, because the run's age is taken from end 1, as on the same
-       payload with end 1 alone
+       payload with end 1 alone (run in both builds)
      - ``run_trim``
    * - 48 entries (8 in the reduced build) clipped to nothing by a '.' and
        48 (8) new ends right after it: OVERFLOW. The same with the new ends
