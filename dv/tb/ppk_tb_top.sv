@@ -391,6 +391,7 @@ module ppk_tb_top;
   `PPK_TEST(count_random)
   `PPK_TEST(count_random_wide)
   `PPK_TEST(save_unusable)
+  `PPK_TEST(clip_restore)
 
   initial begin
     int seed_state;
