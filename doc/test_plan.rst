@@ -53,7 +53,8 @@ so a valid that is lowered and raised again at one edge stays low.
    * - track
      - ``tb_ppk_track``
      - ``ppk_track`` with entries, intervals, links, classes and save, in the
-       reduced build
+       reduced build, and the next flow's restore beside a held save also in
+       the full build
    * - lane
      - ``tb_lane``
      - ``ppk_lane`` with input, decoder, prefilter, history, candidates,
@@ -334,6 +335,14 @@ model's don't-care flags.
        the next job (15 saved and clean in the reduced build). The same with
        63 bytes after the '.': clean with none saved (run in both builds)
      - ``held_empty_save``
+   * - A job of 94 live entries (15 in the reduced build) whose context save
+       waits for a FLUSH that the held write data channel stops in the
+       middle of its context, while the current flow's 25 (11) restored
+       entries are in the table and the next flow continues from 25 (11)
+       saved entries: the current and the next job clean with 25 (11)
+       matches each, and the job before OVERFLOW for the entries its save
+       drops (run in both builds)
+     - ``restore_gate``
 
 Performance tests
 -----------------

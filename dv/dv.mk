@@ -27,11 +27,11 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             perf_floor_load approx_full offset_top class_restore interval_clip restore_reserve \
             wrr_fetch_order wrr_dispatch_share clip_gap_sweep clip_middle clip_counter clip_save \
             wide_merge anchor_limits wide_save image_version run_wrap run_adjacent run_cap_after \
-            run_trim held_empty_table held_empty_save
+            run_trim held_empty_table held_empty_save restore_gate
 
 # The reduced build runs a smoke subset and the cases that its sizes change
 DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full restore_reserve \
-                    wrr_dispatch_share held_empty_table held_empty_save
+                    wrr_dispatch_share held_empty_table held_empty_save restore_gate
 
 # Smoke subsets of Verilator and Icarus in make test, each longest first. With the unit runs,
 # the Verilator lists hit every cover point, which the coverage step of CI requires.
@@ -77,10 +77,15 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   On lower-case payload the prefilter passes about half the positions
 #                   for 2,048 lower-case literals, and a lane's verifier takes one
 #                   candidate a cycle
+#   restore_gate in the simulator, both builds: the next flow's restore beats reach the
+#                   tracker while the job before holds its usable entries for a save that a
+#                   write-back holds up, and those that find no free entry are dropped, so
+#                   the next job sets OVERFLOW and loses matches
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
-                   team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text
+                   team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text \
+                   team/full/restore_gate team/reduced/restore_gate
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

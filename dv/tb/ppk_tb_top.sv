@@ -382,6 +382,7 @@ module ppk_tb_top;
   `PPK_TEST(run_trim)
   `PPK_TEST(held_empty_table)
   `PPK_TEST(held_empty_save)
+  `PPK_TEST(restore_gate)
 
   initial begin
     int seed_state;

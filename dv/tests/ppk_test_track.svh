@@ -141,6 +141,130 @@
       tb_error($sformatf("next job: status 0x%04h, expected 0", job_status[next]));
   endtask
 
+  // The next flow's restore while the job before still holds its entries for a save that a
+  // context write-back holds up
+  task automatic test_restore_gate();
+    ppk_ruleset rs;
+    ppk_rule rule;
+    ppk_component comp;
+    int limit;
+    int usable;
+    int before_job;
+    int current_job;
+    int next_job;
+    int job;
+    int lanes_used;
+    string text;
+    string second;
+    logic [31:0] data;
+    tb_cycle_limit = 400000;
+    tb_memory_stress();
+    tb_init(1, 5);
+
+    // A whole context each for the current and the next flow, and the job before's usable entries
+    limit = (LANES > 1) ? 25 : 11;
+    usable = (LANES > 1) ? 94 : 15;
+    tb_note($sformatf("%0d rules of an upper-case literal, then zq and a letter within 3,000 bytes",
+                      limit + usable));
+    rs = new(32'h2E5E_0002);
+    for (int r = 0; r < limit + usable; r++) begin
+      rule = new(r);
+      rule.add(tb_comp(LIT_EXACT, track_upper(r), 0, 0));
+      comp = tb_comp(LIT_EXACT, $sformatf("zq%c", 8'("a" + r / 8)), 0, 3000);
+      comp.form = LINK_INTERVAL;
+      rule.add(comp);
+      rs.add(rule);
+    end
+    tb_load(0, rs);
+
+    // The cache takes its lowest free entry and a FLUSH writes back the lowest dirty entry
+    // first, so flow 3103's context goes ahead of flow 3100's
+    tb_note("flows 3103, 3100, 3101 and 3102 start in this order");
+    text = "";
+    for (int r = 0; r < 11; r++) text = {text, track_upper(r), "."};
+    tb_set_payload(text);
+    tb_submit(0, 32'd3103, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+    tb_drain(20000, "flow 3103 first job");
+    tb_set_payload("........");
+    tb_submit(0, 32'd3100, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+    tb_drain(20000, "flow 3100 first job");
+    text = "";
+    for (int r = 0; r < limit; r++) text = {text, track_upper(r), "."};
+    tb_set_payload(text);
+    for (int flow = 3101; flow <= 3102; flow++) begin
+      tb_submit(0, 32'(flow), 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+      tb_drain(20000, $sformatf("flow %0d first job", flow));
+      if (job_status[job] != 0) tb_error($sformatf("flow %0d first job: status 0x%04h, expected 0", flow, job_status[job]));
+    end
+    reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+    reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+
+    tb_note("flows 3103 and 3100 continue, so that their contexts are the dirty ones");
+    tb_set_payload(".");
+    tb_submit(0, 32'd3103, 0, tb_slot_epoch[0], 0, 32'd66, 16, job);
+    tb_drain(20000, "flow 3103 second job");
+    tb_set_payload("........");
+    tb_submit(0, 32'd3100, 0, tb_slot_epoch[0], 0, 32'd8, 16, job);
+    tb_drain(20000, "flow 3100 second job");
+
+    // Hold the write data channel. The FLUSH reads flow 3103's 18 beats into the write
+    // buffers and stops in the middle of flow 3100's context.
+    tb_note("write data held, FLUSH writes back flows 3103 and 3100");
+    u_mem.w_ready_pct = 0;
+    reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+    repeat (200) @(posedge clk);
+    for (int lane = 0; lane < LANES; lane++) reg_write(lane_perf_reg(lane, 0), 32'd0);
+
+    tb_note($sformatf("flow 3100 opens %0d entries, then flow 3101 continues behind it", usable));
+    tb_hold_doorbell = 1;
+    text = "";
+    for (int i = 0; i < 40; i++) text = {text, "."};
+    for (int r = limit; r < limit + usable; r++) text = {text, track_upper(r), "."};
+    for (int i = 0; i < 20; i++) text = {text, "."};
+    tb_set_payload(text);
+    tb_submit(0, 32'd3100, 0, tb_slot_epoch[0], 0, 32'd16, 16, before_job);
+    second = "";
+    for (int letter = 0; letter <= (limit - 1) / 8; letter++) second = {second, $sformatf("zq%c.", 8'("a" + letter))};
+    tb_set_payload(second);
+    tb_submit(0, 32'd3101, 0, tb_slot_epoch[0], 0, 32'(6 * limit), 64, current_job);
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+
+    // The lane has ended flow 3100's job and started its save, so it takes the next job
+    repeat (6000) @(posedge clk);
+    tb_note("flow 3102 continues while the save of flow 3100 waits for the write-back");
+    tb_set_payload(second);
+    tb_submit(0, 32'd3102, 0, tb_slot_epoch[0], 0, 32'(6 * limit), 64, next_job);
+    repeat (3000) @(posedge clk);
+
+    tb_note("write data released");
+    tb_memory_stress();
+    tb_drain(60000, "the three jobs");
+    reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+
+    lanes_used = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      reg_read(lane_perf_reg(lane, 0), data);
+      if (data != 0) lanes_used++;
+    end
+    tb_note($sformatf("job before 0x%04h, current job 0x%04h with %0d matches, next job 0x%04h with %0d matches, %0d lanes scanned",
+                      job_status[before_job], job_status[current_job], job_match_count[current_job],
+                      job_status[next_job], job_match_count[next_job], lanes_used));
+    if (lanes_used != 1)
+      tb_error($sformatf("the three jobs scanned in %0d lanes, expected one", lanes_used));
+
+    // The job before saves the first of its live entries and drops the rest
+    if (job_status[before_job] != 16'h0080)
+      tb_error($sformatf("job before: status 0x%04h, expected 0x0080 for its %0d live entries", job_status[before_job],
+                         usable));
+    if (job_status[current_job] != 0 || job_match_count[current_job] != 32'(limit))
+      tb_error($sformatf("current job: status 0x%04h with %0d matches, expected 0 with %0d", job_status[current_job],
+                         job_match_count[current_job], limit));
+    if (job_status[next_job] != 0 || job_match_count[next_job] != 32'(limit))
+      tb_error($sformatf("next job: status 0x%04h with %0d matches, expected 0 with %0d", job_status[next_job],
+                         job_match_count[next_job], limit));
+  endtask
+
   // Upper-case literal of five letters for rule r
   function automatic string track_upper(input int r);
     return $sformatf("%c%c%c%cQ", 8'("A" + (r * 7 + 3) % 26), 8'("A" + r % 26), 8'("A" + r / 26), 8'("A" + (r * 11) % 26));

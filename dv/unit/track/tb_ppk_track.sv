@@ -97,6 +97,9 @@ module tb_ppk_track;
   int                                     saved_count;
   bit                                     saved_dropped;
   ppk_ctx_beat_t                          band_context              [   32];
+  ppk_ctx_beat_t                          gate_context              [   32];
+  int                                     gate_total;
+  int                                     drop_total;
 
   // Context beat offered in the cycle that the next job is taken
   bit                                     start_beat_valid;
@@ -498,6 +501,11 @@ module tb_ppk_track;
         end
       end
     end
+  end
+
+  // Count the restore beats that found no free entry
+  always @(posedge clk) begin
+    if (rst_n && dut.load_drop) drop_total++;
   end
 
   // Run one job and check its matches and flags
@@ -1783,6 +1791,107 @@ module tb_ppk_track;
     stall_pct = saved_stall;
   endtask
 
+  // Two-letter upper-case literal of rule r
+  function automatic string gate_literal(input int r);
+    return $sformatf("%c%c", 8'("A" + r / 26), 8'("A" + r % 26));
+  endfunction
+
+  // The next flow restores a whole context while the job before still holds its usable
+  // entries for a held save and the current job holds a whole restored context
+  task automatic test_restore_gate();
+    string lower;
+    string text_a;
+    string text_b1;
+    string text_b2;
+    string second;
+    int    limit;
+    int    usable;
+    int    saved_stall;
+    int    before_held;
+    int    drops;
+    ppk_track_pkg::ppk_track_entry_t held;
+    lower = "abcdefghijklmnopqrstuvwxyz";
+    limit = ppk_track_pkg::SAVE_ENTRIES;
+    usable = ppk_track_pkg::USABLE_ENTRIES;
+    saved_stall = stall_pct;
+    stall_pct = 0;
+    rules_clear();
+    for (int rule = 0; rule < limit + usable; rule++) begin
+      second = "yy";
+      if (rule < limit) second = {"z", lower.substr(rule, rule)};
+      rule_add(2);
+      comp_set(0, gate_literal(rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, second, 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    text_b1 = "";
+    text_b2 = "";
+    for (int rule = 0; rule < limit; rule++) begin
+      text_b1 = {text_b1, gate_literal(rule), "."};
+      text_b2 = {text_b2, "z", lower.substr(rule, rule), "."};
+    end
+    text_a = "";
+    for (int i = 0; i < 40; i++) text_a = {text_a, "."};
+    for (int rule = limit; rule < limit + usable; rule++) text_a = {text_a, gate_literal(rule), "."};
+    for (int i = 0; i < 20; i++) text_a = {text_a, "."};
+    set_flow(0, 12400, text_a);
+    set_flow(1, 12000, {text_b1, text_b2});
+
+    // Save a whole context for the current flow and the next one
+    run_job($sformatf("context of %0d entries", limit), 84, TRACK_CLEAR, 1, 0, text_b1.len() - 1,
+            1, 0, 0);
+    save_job(84);
+    check($sformatf("save of %0d entries", saved_count), saved_count == limit && !saved_dropped);
+    gate_total = saved_total;
+    for (int i = 0; i < saved_total; i++) gate_context[i] = saved_beat[i];
+
+    // Fill the job before while the current flow restores
+    fork
+      run_job($sformatf("job before with %0d entries while the current flow restores", usable),
+              85, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+      begin
+        repeat (4) @(negedge clk);
+        restore_job(86);
+      end
+    join
+    before_held = 0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      held = dut.entries[index];
+      if (held.valid && (held.tag == TAG_W'(85))) before_held++;
+    end
+    check($sformatf("job before holds %0d entries at its end", before_held), before_held == usable);
+
+    // Hold the save of the job before, run the current job and restore the next flow
+    drops = drop_total;
+    fork
+      save_job_held(85, 300);
+      begin
+        repeat (2) @(negedge clk);
+        run_job("current flow behind the held save", 86, TRACK_KEEP, 1, text_b1.len(),
+                flow_len[1] - 1, 1, 0, 0);
+      end
+      begin
+        while (!(dut.job_active_q && (dut.cur_tag_q == TAG_W'(86)))) @(negedge clk);
+        for (int i = 0; i < gate_total; i++) begin
+          lane_track_ctx = gate_context[i];
+          lane_track_ctx.tag = TAG_W'(87);
+          lane_track_ctx_valid = 1'b1;
+          @(posedge clk);
+          while (!track_lane_ctx_ready) @(posedge clk);
+          @(negedge clk);
+          lane_track_ctx_valid = 1'b0;
+        end
+      end
+    join
+    drops = drop_total - drops;
+    check($sformatf("next flow restored beside the held save, %0d beats dropped", drops),
+          drops == 0);
+    save_job(86);
+    run_job("next flow after the held save", 87, TRACK_KEEP, 1, text_b1.len(), flow_len[1] - 1, 1,
+            0, 0);
+    save_job(87);
+    stall_pct = saved_stall;
+  endtask
+
   // Ends whose allowed starts a failing byte right after them clips to nothing, before one end
   // that matches, in the counter and interval forms
   task automatic test_clipped_runs(input int gap_min, input string name);
@@ -1978,6 +2087,7 @@ module tb_ppk_track;
   initial begin
     int seed;
     passed = 0;
+    drop_total = 0;
     failed = 0;
     match_ready_pct = 70;
     stall_pct = 20;
@@ -2009,6 +2119,13 @@ module tb_ppk_track;
     if ($test$plusargs("restore_band")) begin
       test_restore_band(ppk_track_pkg::SAVE_ENTRIES);
       test_restore_band(ppk_track_pkg::SAVE_ENTRIES - 1);
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+
+    // Run the next flow's restore beside a held save alone
+    if ($test$plusargs("restore_gate")) begin
+      test_restore_gate();
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
     end
@@ -2053,6 +2170,7 @@ module tb_ppk_track;
     test_long_run();
     test_save_limit();
     test_prev_save_pending();
+    test_restore_gate();
     test_fail_leaves_history();
     test_random(20);
     repeat (20) @(negedge clk);

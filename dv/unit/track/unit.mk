@@ -1,5 +1,5 @@
 # Tracker unit test, run from a build folder
-#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|team|team-small-gap|team-restore-band|lint] [SEED=n]
+#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|team|team-small-gap|team-restore-band|team-restore-gate|lint] [SEED=n]
 
 ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(abspath $(ROOT)/../build/track)
@@ -29,7 +29,8 @@ CHECK := $(ROOT)/rtl/check/ppk_handshake_check.sv \
 
 TB := $(ROOT)/dv/unit/track/tb_ppk_track.sv
 
-.PHONY: all lint verilator icarus team team-small-gap team-restore-band clean
+.PHONY: all lint verilator icarus team team-small-gap team-restore-band team-restore-gate \
+  team-restore-gate-full clean
 
 all: lint verilator icarus
 
@@ -70,6 +71,14 @@ team-small-gap:
 # Run only a job that fills its entries beside a restore of a whole save
 team-restore-band:
 	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+restore_band
+
+# Run only the next flow's restore beside a held save, in the reduced and the full build
+team-restore-gate:
+	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+restore_gate
+
+team-restore-gate-full:
+	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+restore_gate \
+	  DEFS=
 
 clean:
 	rm -rf $(BUILD)/obj_dir $(BUILD)/tb.vvp $(BUILD)/*.log
