@@ -101,6 +101,7 @@ module ppk_track
   logic               [       EVENTS-1:0][        AGE_W-1:0]             end_age;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                  alloc_denied;
+  logic               [  ENTRY_CNT_W+1:0]                                held_used;
   ppk_track_insert_t  [       EVENTS-1:0]                                insert;
 
   // --------------------------------------------------------------------------
@@ -131,6 +132,10 @@ module ppk_track
   logic             [TRACK_ENTRIES-1:0]                    next_entry_q;
   logic             [TRACK_ENTRIES-1:0]                    entry_held;
   logic                                                    load_held;
+  logic                                                    load_current;
+  logic                                                    load_hold;
+  logic             [              1:0]                    take_q;
+  logic                                                    over_q;
   logic             [  ENTRY_CNT_W-1:0]                    held_count;
   logic                                                    load_valid;
   ppk_track_entry_t                                        load_entry;
@@ -240,6 +245,7 @@ module ppk_track
       .end_age         (end_age),
       .alloc_denied    (alloc_denied),
       .entry_room      (entry_room),
+      .held_used       (held_used),
       .insert          (insert),
       .entry_insert_hit(entry_insert_hit),
       .write_alloc     (write_alloc),
@@ -348,8 +354,26 @@ module ppk_track
   end
 
   assign entry_held = entry_valid & ~next_entry_q;
-  assign load_held = load_valid && (job_take ? (load_tag == lane_track_job.tag) :
-      (job_active_q && (load_tag == cur_tag_q)));
+  assign load_current = job_take ? (lane_track_ctx.tag == lane_track_job.tag) :
+      (job_active_q && (lane_track_ctx.tag == cur_tag_q));
+  assign load_held = load_valid && load_current;
+
+  // Hold the next job's entry beats while the current job and the job before hold more than
+  // their usable entries. The count is registered to keep the adders off the ready path, and it
+  // holds a taken job's restored entries as the job's own only three cycles after the take, so
+  // the cycle of a job take and the two after it are held as well.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_q <= 1'b0;
+      take_q <= '0;
+    end else begin
+      over_q <= (held_used > (ENTRY_CNT_W + 2)'(USABLE_ENTRIES));
+      take_q <= {take_q[0], job_take};
+    end
+  end
+
+  assign load_hold = (lane_track_ctx.index >= CTX_BEAT_W'(CTX_ENTRY_BEAT)) && !load_current &&
+      (job_take || (take_q != '0) || over_q);
 
   // Pick free entries for the next cycle
   ppk_track_alloc u_alloc (
@@ -415,6 +439,7 @@ module ppk_track
       .track_lane_save_dropped  (track_lane_save_dropped),
       .save_allowed             (save_allowed),
       .entries                  (entries),
+      .load_hold                (load_hold),
       .load_cand_valid          (load_cand_valid),
       .load_valid               (load_valid),
       .load_entry               (load_entry),

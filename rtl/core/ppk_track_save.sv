@@ -54,6 +54,7 @@ module ppk_track_save
     output logic                                 track_lane_save_dropped,
     input  logic                                 save_allowed,
     input  ppk_track_entry_t [TRACK_ENTRIES-1:0] entries,
+    input  logic                                 load_hold,
     input  logic                                 load_cand_valid,
     output logic                                 load_valid,
     output ppk_track_entry_t                     load_entry,
@@ -136,7 +137,8 @@ module ppk_track_save
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [       BODY_W-1:0] pick_body;
 
-  // Take context beats every cycle so a full table can never stall the load
+  // Take context beats every cycle out of reset, except the next job's entry beats that the
+  // table has no room for yet
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
@@ -145,8 +147,8 @@ module ppk_track_save
     end
   end
 
-  assign track_lane_ctx_ready = ready_q;
-  assign ctx_take = lane_track_ctx_valid && ready_q && !lane_track_ctx.error;
+  assign track_lane_ctx_ready = ready_q && !load_hold;
+  assign ctx_take = lane_track_ctx_valid && track_lane_ctx_ready && !lane_track_ctx.error;
   assign ctx_entry = ctx_take && (lane_track_ctx.index >= CTX_BEAT_W'(CTX_ENTRY_BEAT));
   assign restore_valid = ctx_take && (lane_track_ctx.index >= CTX_BEAT_W'(CTX_FAIL_BEAT)) &&
       (lane_track_ctx.index < CTX_BEAT_W'(CTX_ENTRY_BEAT));

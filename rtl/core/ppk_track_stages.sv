@@ -47,6 +47,7 @@ module ppk_track_stages
     output logic               [EVENTS_PER_CYCLE-1:0][AGE_W-1:0]         end_age,
     output logic                                                         alloc_denied,
     output logic                                                         entry_room,
+    output logic               [ENTRY_CNT_W+1:0]                         held_used,
     output ppk_track_insert_t  [EVENTS_PER_CYCLE-1:0]                    insert,
     output logic               [TRACK_ENTRIES-1:0][EVENTS_PER_CYCLE-1:0] entry_insert_hit,
     output logic               [EVENTS_PER_CYCLE-1:0]                    write_alloc,
@@ -707,13 +708,13 @@ module ppk_track_stages
   // Leave the reserved entries to the next flow's restore. The held count misses the entries
   // allocated last cycle, and each slot's rank adds those allocated before it in this one.
   always_comb begin
-    logic [ENTRY_CNT_W+1:0] used;
-    used = (ENTRY_CNT_W + 2)'(held_count);
+    held_used = (ENTRY_CNT_W + 2)'(held_count);
     for (int slot = 0; slot < EVENTS; slot++) begin
-      used = used + (ENTRY_CNT_W + 2)'(alloc_made_q[slot]);
+      held_used = held_used + (ENTRY_CNT_W + 2)'(alloc_made_q[slot]);
     end
     for (int rank = 0; rank < EVENTS; rank++) begin
-      alloc_room[rank] = (used + (ENTRY_CNT_W + 2)'(rank)) < (ENTRY_CNT_W + 2)'(USABLE_ENTRIES);
+      alloc_room[rank] = (held_used + (ENTRY_CNT_W + 2)'(rank)) <
+          (ENTRY_CNT_W + 2)'(USABLE_ENTRIES);
     end
   end
 
