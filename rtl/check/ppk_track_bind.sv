@@ -39,7 +39,13 @@ bind ppk_track ppk_track_check u_track_check (
     .slot_c_q                (u_stages.slot_c_q),
     .out_class_c_q           (u_stages.out_class_c_q),
     .save_scan_q             (u_save.scan_q),
-    .cap_pos_q               (u_stages.cap_pos_q)
+    .cap_pos_q               (u_stages.cap_pos_q),
+    .ctx_valid               (lane_track_ctx_valid),
+    .ctx_ready               (track_lane_ctx_ready),
+    .ctx_beat                (lane_track_ctx),
+    .load_current            (load_current),
+    .load_drop               (load_drop),
+    .entry_held              (entry_held)
 );
 
 bind ppk_track ppk_handshake_check #(
@@ -70,6 +76,16 @@ bind ppk_track ppk_handshake_check #(
     .valid(track_lane_save_valid),
     .ready(lane_track_save_ready),
     .data (track_lane_save)
+);
+
+bind ppk_track ppk_handshake_check #(
+    .WIDTH($bits(ppk_pkg::ppk_ctx_beat_t))
+) u_ctx_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(lane_track_ctx_valid),
+    .ready(track_lane_ctx_ready),
+    .data (lane_track_ctx)
 );
 
 bind ppk_track ppk_handshake_check #(

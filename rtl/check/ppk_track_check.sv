@@ -44,7 +44,13 @@ module ppk_track_check
     input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                       slot_c_q,
     input logic               [EVENTS_PER_CYCLE-1:0][CLASSES-1:0]          out_class_c_q,
     input logic               [ SAVE_SCAN_STEPS:0]                       save_scan_q,
-    input logic               [          POSM_W-1:0]                       cap_pos_q
+    input logic               [          POSM_W-1:0]                       cap_pos_q,
+    input logic                                                            ctx_valid,
+    input logic                                                            ctx_ready,
+    input ppk_ctx_beat_t                                                   ctx_beat,
+    input logic                                                            load_current,
+    input logic                                                            load_drop,
+    input logic               [   TRACK_ENTRIES-1:0]                       entry_held
 );
 
   logic                                        seen_q;
@@ -65,6 +71,8 @@ module ppk_track_check
   logic                                        run_order;
   logic                                        run_reach;
   logic                                        wrong_link;
+  logic [  ENTRY_CNT_W-1:0]                    held_total;
+  logic                                        next_entry_beat;
 
   // Remember the last match end of the running job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,5 +359,21 @@ module ppk_track_check
   // The save's scan step is one-hot, since its slices are taken by an AND-OR
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(save_scan_q))
   else $error("save scan in two slices at once");
+
+  // The next job's entry beats are taken only while the current job and the job before hold
+  // no more than their usable entries, which leaves room for a whole saved context
+  assign held_total = ENTRY_CNT_W'($countones(entry_held));
+  assign next_entry_beat = ctx_valid && ctx_ready && !ctx_beat.error && !load_current &&
+      (ctx_beat.index >= CTX_BEAT_W'(CTX_ENTRY_BEAT));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    next_entry_beat |-> (held_total <= ENTRY_CNT_W'(USABLE_ENTRIES)))
+  else $error("next job's entry taken while the table holds more than the usable entries");
+
+  // A restore beat within the save limit always finds a free entry. Only memory that the engine
+  // did not write can hold a context of more entries.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_drop |-> (ctx_beat.index >= CTX_BEAT_W'(CTX_ENTRY_BEAT + SAVE_ENTRIES)))
+  else $error("restore beat within the save limit dropped");
 
 endmodule
