@@ -77,15 +77,10 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   On lower-case payload the prefilter passes about half the positions
 #                   for 2,048 lower-case literals, and a lane's verifier takes one
 #                   candidate a cycle
-#   restore_gate in the simulator, both builds: the next flow's restore beats reach the
-#                   tracker while the job before holds its usable entries for a save that a
-#                   write-back holds up, and those that find no free entry are dropped, so
-#                   the next job sets OVERFLOW and loses matches
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
-                   team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text \
-                   team/full/restore_gate team/reduced/restore_gate
+                   team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

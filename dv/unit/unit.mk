@@ -31,6 +31,7 @@ UNIT_RUNS := \
   track_small_gap_team:track:team-small-gap \
   track_restore_gate_team:track:team-restore-gate \
   track_restore_gate_full_team:track:team-restore-gate-full \
+  track_prev_save_late_team:track:team-prev-save-late \
   track_team:track:team \
   verify_team:verify:verify-sim \
   lane_team:lane:sim-team \
@@ -43,12 +44,12 @@ UNIT_RUNS := \
   dispatch_team:dispatch:dispatch-unit-team
 
 # Known issues of the unit runs, each with its reason:
-#   track_icarus, track_verilator, track_team, track_restore_gate_team and
-#   track_restore_gate_full_team: the next flow's restore beats are taken while the job
-#                   before still holds its usable entries for a held save beside the current
-#                   job's restored context, and those that find no free entry are dropped
-UNIT_KNOWN_ISSUES := unit/track_icarus unit/track_verilator unit/track_team \
-                     unit/track_restore_gate_team unit/track_restore_gate_full_team
+#   track_prev_save_late_team: a job that needs an entry while the job before holds its usable
+#                   entries and the save of the job before has not been asked for yet sets
+#                   OVERFLOW, because the tracker waits for those entries only while their save
+#                   runs. It cannot wait for a save it has not been asked for, since its unit
+#                   bench runs jobs that are never saved.
+UNIT_KNOWN_ISSUES := unit/track_prev_save_late_team
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

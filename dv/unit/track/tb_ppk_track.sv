@@ -1727,6 +1727,43 @@ module tb_ppk_track;
     join
   endtask
 
+  // The same, with the save of the job before asked for only once the current job needs an
+  // entry, as when the lane's save unit still writes the context of the job before that
+  task automatic test_prev_save_late();
+    string upper;
+    string text;
+    upper = "ABCDEFGHIJKLMNOPQRSTUVWXYZ";
+    rules_clear();
+    for (int rule = 0; rule < TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE; rule++) begin
+      rule_add(2);
+      comp_set(0, upper.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+      comp_set(1, "zz", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    end
+    rule_add(2);
+    comp_set(0, "q", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "w", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    text = "";
+    for (int rule = 0; rule < TRACK_ENTRIES - ppk_track_pkg::EVENT_RESERVE; rule++) begin
+      text = {text, upper.substr(rule, rule), "."};
+    end
+    set_flow(0, 10600, text);
+    set_flow(1, 10900, "q.........w");
+    run_job("job before, holding its usable entries until a late save", 61, TRACK_CLEAR, 0, 0,
+            flow_len[0] - 1, 1, 0, 0);
+    fork
+      begin
+        repeat (200) @(negedge clk);
+        save_job(61);
+      end
+      begin
+        repeat (4) @(negedge clk);
+        run_job("first end before the job before's save is asked for", 63, TRACK_CLEAR, 1, 0,
+                flow_len[1] - 1, 1, 0, 0);
+      end
+    join
+    save_job(63);
+  endtask
+
   // The next flow's entries are restored while the current job fills its usable entries,
   // which must not be taken from it
   task automatic test_restore_beside_job();
@@ -1809,6 +1846,8 @@ module tb_ppk_track;
     int    saved_stall;
     int    before_held;
     int    drops;
+    time   saved_at;
+    time   restored_at;
     ppk_track_pkg::ppk_track_entry_t held;
     lower = "abcdefghijklmnopqrstuvwxyz";
     limit = ppk_track_pkg::SAVE_ENTRIES;
@@ -1863,7 +1902,10 @@ module tb_ppk_track;
     // Hold the save of the job before, run the current job and restore the next flow
     drops = drop_total;
     fork
-      save_job_held(85, 300);
+      begin
+        save_job_held(85, 300);
+        saved_at = $time;
+      end
       begin
         repeat (2) @(negedge clk);
         run_job("current flow behind the held save", 86, TRACK_KEEP, 1, text_b1.len(),
@@ -1880,9 +1922,12 @@ module tb_ppk_track;
           @(negedge clk);
           lane_track_ctx_valid = 1'b0;
         end
+        restored_at = $time;
       end
     join
     drops = drop_total - drops;
+    check("next flow's entries restored once the job before's save has freed its entries",
+          restored_at > saved_at);
     check($sformatf("next flow restored beside the held save, %0d beats dropped", drops),
           drops == 0);
     save_job(86);
@@ -2126,6 +2171,13 @@ module tb_ppk_track;
     // Run the next flow's restore beside a held save alone
     if ($test$plusargs("restore_gate")) begin
       test_restore_gate();
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+
+    // Run the job whose job before is saved late alone
+    if ($test$plusargs("prev_save_late")) begin
+      test_prev_save_late();
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
     end

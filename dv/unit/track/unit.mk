@@ -1,5 +1,5 @@
 # Tracker unit test, run from a build folder
-#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|team|team-small-gap|team-restore-band|team-restore-gate|lint] [SEED=n]
+#   make -f <repo>/dv/unit/track/unit.mk [verilator|icarus|team|team-small-gap|team-restore-band|team-restore-gate|team-prev-save-late|lint] [SEED=n]
 
 ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(abspath $(ROOT)/../build/track)
@@ -30,7 +30,7 @@ CHECK := $(ROOT)/rtl/check/ppk_handshake_check.sv \
 TB := $(ROOT)/dv/unit/track/tb_ppk_track.sv
 
 .PHONY: all lint verilator icarus team team-small-gap team-restore-band team-restore-gate \
-  team-restore-gate-full clean
+  team-restore-gate-full team-prev-save-late clean
 
 all: lint verilator icarus
 
@@ -79,6 +79,10 @@ team-restore-gate:
 team-restore-gate-full:
 	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+restore_gate \
 	  DEFS=
+
+# Run only a job that needs an entry before the save of the job before is asked for
+team-prev-save-late:
+	$(MAKE) --no-print-directory -f $(ROOT)/dv/unit/track/unit.mk team TEAM_PLUSARGS=+prev_save_late
 
 clean:
 	rm -rf $(BUILD)/obj_dir $(BUILD)/tb.vvp $(BUILD)/*.log
