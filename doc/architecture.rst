@@ -808,7 +808,9 @@ clears the tracker, since the job cannot have started yet.
 
 Tail beats 1 and 2 are kept per job. Class failure and entry beats go on to
 the tracker through a two-entry FIFO, except the entry beats of a job that
-clears the tracker. Once the job's bank holds its slot, the tail is folded
+clears the tracker. The tracker holds the next job's entry beats in that
+FIFO while the job before still waits for its save (see Save and restore).
+Once the job's bank holds its slot, the tail is folded
 four bytes per cycle through a flop copy of the decoder's folded values,
 starting as tail beat 1 arrives. The second half waits for tail beat 2. The
 fold takes 16 cycles, and the job can start when it ends.
@@ -1657,6 +1659,22 @@ when the events of the groups in flight that could allocate, and four more,
 fit in the 94 (15), so the entries that the job before still holds for its
 save are waited for and never refused. At a job start, entries of tags
 other than the new job and the one before it are dropped.
+
+At a job start the table can hold the job before's 94 entries (15 in the
+reduced build) for its save and the new job's 25 (11) restored ones, which
+leaves no room for the next flow's 25 (11). An entry beat of a job that has
+not started is therefore refused while the current job and the job before
+hold more than 94 (15). The count is the one the allocations use,
+registered so that no adder lies on the context port's ready. It holds a
+started job's restored entries as the job's own only three cycles after the
+start, so such beats are also refused in the cycle of a start and the two
+after it. Class failure beats and the current job's beats are never
+refused. A refused beat waits in the lane's context FIFO and the manager's
+load FIFO, which stops reading the cache banks while it is full. The save
+of the job before uses neither, so it always goes on and frees the entries.
+With at most 94 (15) held and a context of at most 25 (11), a restore beat
+always finds a free entry, and only a context of more entries than a save
+keeps, which the engine never writes, can lose one.
 
 The save takes the set of kept history of its own tag at the request,
 streams the four class failure beats and up to 25 entries (11 in the
