@@ -190,5 +190,6 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | In the reduced build, a job that fills its 15 tracker entries while the next flow restores 12 to 16 entries can set OVERFLOW (unit run `track_restore_band_team`, on the known-issue list: 15 entries beside a restore of 16) | The tracker offers the up to five free entries picked in one cycle to allocations and the restore, holds them back in the next, and keeps the highest free entry for the restore, so a job's last allocation needs six more free entries than it takes. The full build leaves 34 − 25 = 9 and is not affected. Found by a probe after the restore reserve change; saving at most 11 entries in the reduced build would avoid it, but the tracker unit test saves 13 |
 | A tracker entry whose intervals a failing byte has clipped to nothing still holds its place in the table, and is saved with the context, until the two tests of the specification free or drop it (top-level tests `held_empty_table` and `held_empty_save`, which pass because they expect the specified OVERFLOW: 48 such entries beside 48 new ends, or 26 of them at a job's end, set OVERFLOW) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance, and leaving it out of the save needs a search of the class history for each entry scanned. The interface specification states how long such an entry is held (Match semantics) and that it is saved (Flow contexts). Found in the review of the record change (DR-105, DR-106) |
+| A job that needs a tracker entry while the job before holds its usable entries, and before the lane has asked for the save of the job before, sets OVERFLOW (unit run `track_prev_save_late_team`, on the known-issue list: 15 entries held, the save asked for 200 cycles after the next job starts) | The tracker waits for the entries of the job before only while their save runs, because its unit bench runs jobs that are never saved and a wait for a save not yet asked for would hang there. The lane asks for the save once its save unit has finished the context of the job before that one, which a write-back that the write channel holds up can delay. Found by a probe in the review of the reduced save limit (DR-94) |
 | The image builder refuses an approximate literal that holds bytes at 0x80 or above, with "literals examined at one position: 35 above 6" | Seen while the top-level test `approx_full` was written, which therefore uses bytes below 0x80. Its suffix edit distance may treat every such byte as equal, but the builder was not examined further |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
