@@ -372,7 +372,9 @@ module ppk_track
     end
   end
 
-  assign load_hold = (lane_track_ctx.index >= CTX_BEAT_W'(CTX_ENTRY_BEAT)) && !load_current &&
+  // Refuse only a valid beat, since the lane's FIFO data has no reset
+  assign load_hold = lane_track_ctx_valid &&
+      (lane_track_ctx.index >= CTX_BEAT_W'(CTX_ENTRY_BEAT)) && !load_current &&
       (job_take || (take_q != '0) || over_q);
 
   // Pick free entries for the next cycle
