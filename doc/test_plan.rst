@@ -53,7 +53,8 @@ so a valid that is lowered and raised again at one edge stays low.
    * - track
      - ``tb_ppk_track``
      - ``ppk_track`` with entries, intervals, links, classes and save, in the
-       reduced build
+       reduced build, and the next flow's restore beside a held save also in
+       the full build
    * - lane
      - ``tb_lane``
      - ``ppk_lane`` with input, decoder, prefilter, history, candidates,
@@ -347,8 +348,8 @@ model's don't-care flags.
        up to 25 ends to the flow's next job (11 in the reduced build), or
        ends its flow with its new ends live. Edge rounds put a job at its
        usable entries beside a restore of that carry, at its usable entries
-       from its first byte
-       while the job before saves that carry, and at 6 live ends beside a
+       from its first byte while the job before saves that carry, and at 6
+       live ends beside a
        restore of 10: every job clean with the model's matches, one lane
        and a cached switch in each round, and each saved context holding
        the ends carried (run in both builds)
@@ -391,6 +392,14 @@ model's don't-care flags.
        match in the first job and rule 1 at 67 in the second and at 73 in
        the flow's next job (run in both builds)
      - ``clip_restore``
+   * - A job of 94 live entries (15 in the reduced build) whose context save
+       waits for a FLUSH that the held write data channel stops in the
+       middle of its context, while the current flow's 25 (11) restored
+       entries are in the table and the next flow continues from 25 (11)
+       saved entries: the current and the next job clean with 25 (11)
+       matches each, and the job before OVERFLOW for the entries its save
+       drops (run in both builds)
+     - ``restore_gate``
 
 Performance tests
 -----------------

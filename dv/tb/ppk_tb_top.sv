@@ -392,6 +392,7 @@ module ppk_tb_top;
   `PPK_TEST(count_random_wide)
   `PPK_TEST(save_unusable)
   `PPK_TEST(clip_restore)
+  `PPK_TEST(restore_gate)
 
   initial begin
     int seed_state;

@@ -29,6 +29,9 @@ UNIT_RUNS := \
   verify_read_icarus:verify_read:verify-read-icarus \
   track_restore_band_team:track:team-restore-band \
   track_small_gap_team:track:team-small-gap \
+  track_restore_gate_team:track:team-restore-gate \
+  track_restore_gate_full_team:track:team-restore-gate-full \
+  track_prev_save_late_team:track:team-prev-save-late \
   track_team:track:team \
   verify_team:verify:verify-sim \
   lane_team:lane:sim-team \
@@ -40,8 +43,13 @@ UNIT_RUNS := \
   rsm_reduced_team:rsm:team-reduced \
   dispatch_team:dispatch:dispatch-unit-team
 
-# Known issues of the unit runs, each with its reason
-UNIT_KNOWN_ISSUES :=
+# Known issues of the unit runs, each with its reason:
+#   track_prev_save_late_team: a job that needs an entry while the job before holds its usable
+#                   entries and the save of the job before has not been asked for yet sets
+#                   OVERFLOW, because the tracker waits for those entries only while their save
+#                   runs. It cannot wait for a save it has not been asked for, since its unit
+#                   bench runs jobs that are never saved.
+UNIT_KNOWN_ISSUES := unit/track_prev_save_late_team
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 
