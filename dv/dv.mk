@@ -29,7 +29,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             wide_merge anchor_limits wide_save image_version run_wrap run_adjacent run_cap_after \
             run_trim held_empty_table held_empty_save restore_random \
             count_cap_reach count_counter count_forward \
-            count_random count_random_wide save_unusable clip_restore
+            count_random count_random_wide save_unusable clip_restore perf_latency_save
 
 # The reduced build runs a smoke subset, the cases that its sizes change and the tracker's
 # interval cases
@@ -84,12 +84,13 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #   save_unusable in every simulator: the save keeps entries that no component of
 #                   the next job can use, which Flow contexts calls not live, and sets
 #                   OVERFLOW with 25 of 26 such entries saved
+#   perf_latency_save in the simulator: jobs that save tracker entries take up to 152 cycles
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
                    team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text \
                    team/full/save_unusable verilator/full/save_unusable \
-                   icarus/full/save_unusable
+                   icarus/full/save_unusable team/full/perf_latency_save
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

@@ -275,6 +275,7 @@ module ppk_tb_top;
   `include "ppk_test_runs.svh"
   `include "ppk_test_restore.svh"
   `include "ppk_test_count.svh"
+  `include "ppk_test_latency.svh"
 
   task automatic tb_finish();
     int total;
@@ -392,6 +393,7 @@ module ppk_tb_top;
   `PPK_TEST(count_random_wide)
   `PPK_TEST(save_unusable)
   `PPK_TEST(clip_restore)
+  `PPK_TEST(perf_latency_save)
 
   initial begin
     int seed_state;
