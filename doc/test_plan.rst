@@ -174,7 +174,7 @@ Features
    * - Scan rate, lane floor, flow switch and completion latency
      - none
      - ``perf_scan``, ``perf_scan_text``, ``perf_floor``, ``perf_switch``,
-       ``perf_latency``
+       ``perf_latency``, ``perf_latency_save``
 
 Corner cases of the requirements
 --------------------------------
@@ -544,6 +544,32 @@ read of every counter register at the same delay after the handshake.
        complete at most 96 cycles after its last payload beat, and the test
        fails if the prefilter reports a candidate. These job sets are drawn
        from the run's ``SEED``.
+   * - ``perf_latency_save``
+     - Completion latency of jobs that save tracker entries, each alone on an
+       idle lane with reads and writes at 180 cycles, after a warm-up that
+       puts both slots' tables in every lane. Every job is timed from its last
+       payload read beat to its completion record's write address and held
+       to 96 cycles, whether or not it is clean, because the target names no
+       exception. Slot 0 holds 26 rules of a 2-byte literal linked as
+       intervals with a gap of 0 to 3,000 and no class. A job of 256 bytes
+       with the ends 8 bytes apart from its start, and jobs of 1,500 bytes
+       with them at the start and ending 5 bytes before the last byte, leave
+       0, 1, 12, 25 and 26 live entries. Each must save up to 25 of them, and
+       the one with 26 must set OVERFLOW alone. The flow's next job of 128
+       bytes holds the next literals and is timed too. It must match every
+       saved entry, or carry STATE_LOSS after the OVERFLOW. Slot 1 holds 94
+       rules whose first literals are the twelve 4-byte windows of
+       ``ABCDEFGHIJKLMNO``, eight rules a window, linked with a gap of 20 to
+       200 and a class that '.' fails. Runs of 3, 6 and 12 windows (24, 48
+       and 94 entries) are followed by a '.', which clips every entry to
+       nothing, and lies 4, 48 or 66 bytes before the last byte of a job of
+       256 or 1,500 bytes. The status and the saved entry count are printed.
+       Every case runs with the flow's context cached and, after 192 jobs of
+       other flows and a FLUSH, the live cases and those with 94 clipped
+       entries again with it not cached, each of which must miss once. Each
+       job prints its lane's end, verifier, tracker, bank and context
+       cycles. Jobs that save entries miss the target (a known issue, see
+       ``DV_KNOWN_ISSUES``).
 
 Design review cases
 -------------------
