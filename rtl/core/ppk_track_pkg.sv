@@ -83,6 +83,13 @@ package ppk_track_pkg;
     logic [BODY_W-1:0] body;
   } ppk_track_entry_t;
 
+  // Entry as a context beat holds it, from bit 0
+  typedef struct packed {
+    ppk_track_key_t    key;
+    logic [POSM_W-1:0] newest;
+    logic [BODY_W-1:0] body;
+  } ppk_track_saved_t;
+
   // Insert of one end into an entry, from the update stage; the end itself is the group's
   typedef struct packed {
     logic              alloc;

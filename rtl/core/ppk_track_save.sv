@@ -25,12 +25,15 @@
 // newest end, so both are brought to this form on the way out and a bitmap
 // is moved back on the way in.
 //
-// An entry that no event of the next job can use is left out: its newest end
-// lies a horizon or more before the job's last position, or the first failing
-// byte of its link class after the newest end lies 63 or more positions
-// before it. The context keeps only 64 positions of class history, so the
-// next job could never free such an entry at its failing byte, and it would
-// take room in the table and in the next save until its horizon.
+// A counter or intervals entry is saved when a component of the flow's next
+// job can still use it, and a bitmap while its newest end lies less than a
+// horizon before the job's last position. The scan passes as candidates the
+// entries within the horizon whose link class has no failing byte after the
+// newest end 63 or more positions back. Each candidate is then capped and kept
+// only if one of its runs still counts at an end at the next expected offset.
+// A candidate that fails costs a cycle and sends no beat, so the newest beat
+// waits in a hold register until the next live candidate or the end of the
+// candidates shows whether it is the last.
 
 module ppk_track_save
   import ppk_pkg::*;
@@ -98,28 +101,44 @@ module ppk_track_save
   logic             [   SCAN_STEPS:0]   scan_q;
   logic                                 scan_done;
   logic             [TRACK_ENTRIES-1:0] live_q;
-  logic             [   SCAN_WIDTH-1:0] slice_owned;
   logic             [   SCAN_WIDTH-1:0] slice_live;
-  logic             [  ENTRY_CNT_W-1:0] live_count_q;
-  logic             [  ENTRY_CNT_W-1:0] live_total;
+  logic             [TRACK_ENTRIES-1:0] scanned;
+  logic             [TRACK_ENTRIES-1:0] cand;
+  logic                                 cand_any;
   logic             [      CLASSES-1:0] old_found;
   logic             [CLASSES-1:0][OLD_W-1:0] old_first;
+  logic             [       POSM_W-1:0] end_pos_q;
+  logic                                 running;
   logic                                 hist_send;
+  logic                                 hist_hold;
+  ppk_ctx_beat_t                        hist_beat;
   logic             [              7:0] count_q;
+  logic                                 count_full;
   logic                                 dropped_q;
-  logic             [              7:0] sent_q;
   logic             [              1:0] hist_beat_q;
   logic                                 out_valid_q;
   ppk_ctx_beat_t                        out_q;
   ppk_ctx_beat_t                        out_d;
   logic                                 out_load;
+  ppk_ctx_beat_t                        hold_q;
+  ppk_ctx_beat_t                        hold_d;
+  logic                                 hold_send;
+  logic                                 hold_last;
+  logic                                 none_left;
+  logic                                 capped_valid_q;
+  ppk_track_saved_t                     capped_q;
+  ppk_track_saved_t                     pick_saved;
+  logic                                 capped_load;
+  logic                                 capped_live;
+  logic                                 capped_take;
+  logic                                 entry_send;
+  logic                                 entry_over;
   logic                                 request_take;
   logic             [      ENTRY_W-1:0] pick_index;
   // A saved entry takes its tag again at the restore
   /* verilator lint_off UNUSEDSIGNAL */
   ppk_track_entry_t                     pick_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [       WORD_W-1:0] pick_word;
   logic                                 ctx_take;
   logic                                 ctx_entry;
   logic                                 set_q;
@@ -128,9 +147,7 @@ module ppk_track_save
   /* verilator lint_off UNUSEDSIGNAL */
   ppk_track_entry_t                     pick_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [              7:0] picked_q;
   logic                                 pick_load;
-  logic                                 pick_take;
   // The form and class steer the conversion, the rest is copied
   /* verilator lint_off UNUSEDSIGNAL */
   ppk_track_key_t                       pick_key;
@@ -208,15 +225,12 @@ module ppk_track_save
     logic [POSM_W-1:0] newest_age;
     logic              past_horizon;
     logic              past_class;
-    live_total = live_count_q;
     for (int slot = 0; slot < SCAN_WIDTH; slot++) begin
       entry = '0;
-      slice_owned[slot] = 1'b0;
       // Take the slice by the one-hot step, as an AND-OR and not a priority chain
       for (int step = 0; step < SCAN_STEPS; step++) begin
         if ((step * SCAN_WIDTH + slot < TRACK_ENTRIES) && scan_q[step]) begin
           entry = entry | entries[step*SCAN_WIDTH+slot];
-          slice_owned[slot] = slice_owned[slot] | owned_q[step*SCAN_WIDTH+slot];
         end
       end
       newest_age = pos_diff(saved_pos, entry.newest);
@@ -225,7 +239,6 @@ module ppk_track_save
           old_found[entry.key.class_id] &&
           (newest_age > POSM_W'(REACH) + POSM_W'(old_first[entry.key.class_id]));
       slice_live[slot] = !past_horizon && !past_class;
-      live_total = live_total + ENTRY_CNT_W'(slice_owned[slot] && slice_live[slot]);
     end
   end
 
@@ -234,13 +247,10 @@ module ppk_track_save
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_q <= (SCAN_STEPS + 1)'(1) << SCAN_STEPS;
-      live_count_q <= '0;
     end else if (request_take) begin
       scan_q <= (SCAN_STEPS + 1)'(1);
-      live_count_q <= '0;
     end else if (!scan_done) begin
       scan_q <= scan_q << 1;
-      live_count_q <= live_total;
     end
   end
 
@@ -254,40 +264,67 @@ module ppk_track_save
     end
   end
 
-  // Pick the lowest entry still to send into a register, a beat ahead of the output
+  // Take the next expected offset a cycle after the request, because saved_pos follows set_q,
+  // which the request loads
+  always_ff @(posedge clk) begin
+    if (scan_q[0]) begin
+      end_pos_q <= saved_pos + POSM_W'(1);
+    end
+  end
+
+  // Offer the entries of each slice as soon as it is scanned, which is in index order
+  always_comb begin
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      scanned[index] = |(scan_q >> (index / SCAN_WIDTH + 1));
+    end
+  end
+
+  assign cand = pending_q & live_q & scanned;
+  assign cand_any = |cand;
+
+  // Pick the lowest candidate still to send
   always_comb begin
     pick_index = '0;
     for (int index = TRACK_ENTRIES - 1; index >= 0; index--) begin
-      if (pending_q[index] && live_q[index]) begin
+      if (cand[index]) begin
         pick_index = ENTRY_W'(index);
       end
     end
     pick_entry = entries[pick_index];
   end
 
-  // Hold the last history beat until the scan has counted the entries to send
-  assign save_beat = hist_beat_q;
-  assign out_load  = !out_valid_q || lane_track_save_ready;
-  assign hist_send = (state_q == SAVE_HIST) && out_load &&
-      ((hist_beat_q != 2'(HIST_BEATS - 1)) || scan_done);
-  assign pick_take = (state_q == SAVE_ENTRY) && out_load && pick_valid_q;
-  assign pick_load = ((state_q == SAVE_HIST) || (state_q == SAVE_ENTRY)) && scan_done &&
-      (picked_q != count_q) && (!pick_valid_q || pick_take);
+  // Move the beats along the pick, capped, hold and output registers
+  assign running = (state_q == SAVE_HIST) || (state_q == SAVE_ENTRY);
+  assign out_load = !out_valid_q || lane_track_save_ready;
+  assign hist_send = (state_q == SAVE_HIST) && (hist_beat_q != 2'(HIST_BEATS - 1)) && out_load;
+  assign hist_hold = (state_q == SAVE_HIST) && (hist_beat_q == 2'(HIST_BEATS - 1));
+  assign count_full = (count_q == 8'(SAVE_ENTRIES));
+  assign none_left = scan_done && !cand_any && !pick_valid_q && !capped_valid_q;
+  assign entry_send = (state_q == SAVE_ENTRY) && out_load && capped_live && !count_full;
+  assign entry_over = (state_q == SAVE_ENTRY) && out_load && capped_live && count_full;
+  assign hold_last = none_left || entry_over;
+  assign hold_send = (state_q == SAVE_ENTRY) && out_load && (capped_live || none_left);
+  assign capped_take = capped_valid_q && (!capped_live || entry_send || entry_over);
+  assign capped_load = running && pick_valid_q && (!capped_valid_q || capped_take);
+  assign pick_load = running && cand_any && (!pick_valid_q || capped_load);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
-      picked_q <= '0;
+      capped_valid_q <= 1'b0;
+    end else if (!running) begin
+      pick_valid_q <= 1'b0;
+      capped_valid_q <= 1'b0;
     end else begin
-      if (request_take) begin
-        picked_q <= '0;
-      end else if (pick_load) begin
-        picked_q <= picked_q + 8'd1;
-      end
       if (pick_load) begin
         pick_valid_q <= 1'b1;
-      end else if (pick_take || (state_q == SAVE_IDLE)) begin
+      end else if (capped_load) begin
         pick_valid_q <= 1'b0;
+      end
+      if (capped_load) begin
+        capped_valid_q <= 1'b1;
+      end else if (capped_take) begin
+        capped_valid_q <= 1'b0;
       end
     end
   end
@@ -308,8 +345,24 @@ module ppk_track_save
       pick_body = lazy_caps(pick_q.body, pick_key.class_en, saved_rows[pick_key.class_id],
                             saved_pos, pick_q.newest);
     end
-    pick_word = WORD_W'({pick_q.key, pick_q.newest, pick_body});
   end
+
+  always_comb begin
+    pick_saved.key = pick_q.key;
+    pick_saved.newest = pick_q.newest;
+    pick_saved.body = pick_body;
+  end
+
+  always_ff @(posedge clk) begin
+    if (capped_load) begin
+      capped_q <= pick_saved;
+    end
+  end
+
+  // Keep a capped entry that a start of the next job can still use. A bitmap passed the
+  // horizon test of the scan, which is its whole test.
+  assign capped_live = capped_valid_q && ((capped_q.key.form == FORM_BITMAP) ||
+                                          !(&spans_gone(capped_q.body, end_pos_q, capped_q.key)));
 
   // Read the history kept for the job being saved
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,12 +375,22 @@ module ppk_track_save
   end
 
   assign save_set = set_q;
+  assign save_beat = hist_beat_q;
+
+  // Build the class failure beat of this step
+  always_comb begin
+    hist_beat = '0;
+    hist_beat.tag = tag_q;
+    hist_beat.index = CTX_BEAT_W'(CTX_FAIL_BEAT) + CTX_BEAT_W'(hist_beat_q);
+    hist_beat.data = save_data;
+  end
 
   // Build the next beat
   always_comb begin
     state_d = state_q;
     pending_d = pending_q;
     out_d = out_q;
+    hold_d = hold_q;
     release_mask = '0;
     case (state_q)
       SAVE_IDLE: begin
@@ -337,30 +400,26 @@ module ppk_track_save
       end
       SAVE_HIST: begin
         if (hist_send) begin
-          out_d = '0;
-          out_d.tag = tag_q;
-          out_d.index = CTX_BEAT_W'(CTX_FAIL_BEAT) + CTX_BEAT_W'(hist_beat_q);
-          out_d.data = save_data;
-          out_d.last = (hist_beat_q == 2'(HIST_BEATS - 1)) && (count_q == '0);
-          if (hist_beat_q == 2'(HIST_BEATS - 1)) begin
-            if (count_q == '0) begin
-              state_d = SAVE_DRAIN;
-            end else begin
-              state_d = SAVE_ENTRY;
-            end
-          end
+          out_d = hist_beat;
+        end
+        if (hist_hold) begin
+          hold_d = hist_beat;
+          state_d = SAVE_ENTRY;
         end
       end
       SAVE_ENTRY: begin
-        if (pick_take) begin
-          out_d = '0;
-          out_d.tag = tag_q;
-          out_d.index = CTX_BEAT_W'(CTX_ENTRY_BEAT) + CTX_BEAT_W'(sent_q);
-          out_d.data = pick_word;
-          out_d.last = (sent_q + 8'd1 == count_q);
-          if (sent_q + 8'd1 == count_q) begin
-            state_d = SAVE_DRAIN;
-          end
+        if (hold_send) begin
+          out_d = hold_q;
+          out_d.last = hold_last;
+        end
+        if (entry_send) begin
+          hold_d = '0;
+          hold_d.tag = tag_q;
+          hold_d.index = CTX_BEAT_W'(CTX_ENTRY_BEAT) + CTX_BEAT_W'(count_q);
+          hold_d.data = WORD_W'(capped_q);
+        end
+        if (hold_send && hold_last) begin
+          state_d = SAVE_DRAIN;
         end
       end
       default: begin
@@ -381,26 +440,28 @@ module ppk_track_save
       state_q <= SAVE_IDLE;
       out_valid_q <= 1'b0;
       hist_beat_q <= '0;
-      sent_q <= '0;
       count_q <= '0;
       dropped_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (out_load) begin
-        out_valid_q <= hist_send || pick_take;
+        out_valid_q <= hist_send || hold_send;
       end
       if (request_take) begin
         hist_beat_q <= '0;
-        sent_q <= '0;
       end else if (hist_send) begin
         hist_beat_q <= hist_beat_q + 2'd1;
-      end else if (pick_take) begin
-        sent_q <= sent_q + 8'd1;
       end
-      if (scan_q[SCAN_STEPS-1]) begin
-        count_q <= (live_total > ENTRY_CNT_W'(SAVE_ENTRIES)) ?
-            8'(SAVE_ENTRIES) : 8'(live_total);
-        dropped_q <= (live_total > ENTRY_CNT_W'(SAVE_ENTRIES));
+      if (request_take) begin
+        count_q <= '0;
+        dropped_q <= 1'b0;
+      end else begin
+        if (entry_send) begin
+          count_q <= count_q + 8'd1;
+        end
+        if (entry_over) begin
+          dropped_q <= 1'b1;
+        end
       end
     end
   end
@@ -415,6 +476,9 @@ module ppk_track_save
     end
     if (out_load) begin
       out_q <= out_d;
+    end
+    if (hist_hold || entry_send) begin
+      hold_q <= hold_d;
     end
   end
 
