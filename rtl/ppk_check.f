@@ -20,6 +20,7 @@ rtl/check/ppk_rsm_check.sv
 rtl/check/ppk_rsm_slots_check.sv
 rtl/check/ppk_store_check.sv
 rtl/check/ppk_track_check.sv
+rtl/check/ppk_track_save_check.sv
 rtl/check/ppk_verify_check.sv
 rtl/check/ppk_verify_read_check.sv
 rtl/check/ppk_cover_bind.sv
@@ -30,4 +31,5 @@ rtl/check/ppk_memory_bind.sv
 rtl/check/ppk_prim_bind.sv
 rtl/check/ppk_slot_result_bind.sv
 rtl/check/ppk_track_bind.sv
+rtl/check/ppk_track_save_bind.sv
 rtl/check/ppk_verify_bind.sv

@@ -25,7 +25,9 @@ RTL := $(ROOT)/rtl/core/ppk_pkg.sv \
 
 CHECK := $(ROOT)/rtl/check/ppk_handshake_check.sv \
          $(ROOT)/rtl/check/ppk_track_check.sv \
-         $(ROOT)/rtl/check/ppk_track_bind.sv
+         $(ROOT)/rtl/check/ppk_track_bind.sv \
+         $(ROOT)/rtl/check/ppk_track_save_check.sv \
+         $(ROOT)/rtl/check/ppk_track_save_bind.sv
 
 TB := $(ROOT)/dv/unit/track/tb_ppk_track.sv
 
