@@ -802,14 +802,16 @@ a miss, and handled as follows:
   context read before the failure.
 
 At the end of the job the state is saved: header, tail, class failures and
-the live tracker entries. An entry that no component of the flow's next job
-can use is not live and is left out: one whose newest end lies the link's
-horizon (gap maximum plus longest match of the next component) or more
-before the job's last byte, and one with a byte after its newest end that
-fails the link's class and lies 63 or more bytes before the job's last
-byte. An entry whose intervals are all clipped to nothing is saved unless
-one of these holds. Live entries beyond 25 (11 in the reduced build) are
-dropped and OVERFLOW is set on the job that dropped them. After a DMA_ERROR
+the live tracker entries. A counter or intervals entry is live when a
+component of the flow's next job can still use it: one of its intervals, or
+the counter's end, would still count at an end at the next expected offset
+by the rules of Match semantics, with the failing bytes up to the job's last
+byte applied. A bitmap entry is live while its newest end lies less than the
+link's horizon (gap maximum plus longest match of the next component) before
+the job's last byte, also when a failing byte leaves the next job no start
+from it. Entries that are not live are left out. Live entries beyond 25
+(11 in the reduced build) are dropped and OVERFLOW is set on the job that
+dropped them. After a DMA_ERROR
 or BUDGET abort the next expected offset is the offset after the last
 scanned byte.
 When the job has FLOW_END, the context is invalidated instead and its slot
