@@ -390,11 +390,15 @@
   endtask
 
   // Save entries whose intervals are not clipped to nothing but whose starts all end before
-  // the job's last byte, so that no component of the next job can use them
+  // the job's last byte, so that no component of the next job can use them, and the same
+  // with one entry among them that a longer next literal can still use
   task automatic test_save_unusable();
     ppk_ruleset rs;
+    ppk_ruleset mixed;
     string text;
+    string second;
     int rules;
+    int usable;
     int job;
     tb_cycle_limit = 300000;
     tb_memory_stress();
@@ -402,15 +406,22 @@
     // Take one more entry than a save keeps in the full build, and in the reduced build the
     // job's share, which a save keeps
     rules = (LANES > 1) ? 26 : 15;
+    usable = rules / 2;
     rs = new(32'h9B0B_0060);
+    mixed = new(32'h9B0B_0061);
     track_letter_classes(rs);
+    track_letter_classes(mixed);
     text = "";
     for (int r = 0; r < rules; r++) begin
       tb_rule2(rs, r + 1, LIT_EXACT, $sformatf("%cq", 8'("A" + r)), LIT_EXACT, $sformatf("z%c", 8'("a" + r)), 0, 200,
                LINK_INTERVAL, 3);
+      // Start one next literal at the '.', so it ends in the next job
+      second = (r == usable) ? ".xxxxQQ" : $sformatf("z%c", 8'("a" + r));
+      tb_rule2(mixed, r + 1, LIT_EXACT, $sformatf("%cq", 8'("A" + r)), LIT_EXACT, second, 0, 200, LINK_INTERVAL, 3);
       text = {text, $sformatf("%cq", 8'("A" + r))};
     end
     tb_load(0, rs);
+    tb_load(1, mixed);
 
     // End the job 4 bytes after the '.', so each entry's latest start is 4 bytes back
     text = {text, ".xxxx"};
@@ -420,4 +431,17 @@
     tb_drain(20000, "the job");
     count_check("entries no next job can use at the save", job, 16'h0);
     runs_saved("entries no next job can use at the save", 9400, 0, 0);
+
+    // Save only the entry of rule usable + 1, whose 7-byte literal from the '.' ends at 'QQ'
+    tb_note($sformatf("the same with a 7-byte next literal for rule %0d: one entry of %0d usable", usable + 1,
+                      rules));
+    tb_set_payload(text);
+    tb_submit(0, 32'd9401, 1, tb_slot_epoch[1], 1, 32'd0, 16, job);
+    tb_drain(20000, "the job");
+    count_check("one usable entry at the save", job, 16'h0);
+    runs_saved("one usable entry at the save", 9401, 1, 0);
+    tb_set_payload("QQxx");
+    tb_submit(0, 32'd9401, 1, tb_slot_epoch[1], 2, 32'(text.len()), 16, job);
+    tb_drain(20000, "the next job");
+    runs_expect("the flow's next job", job, 16'h0, 1, usable + 1, text.len() + 1);
   endtask

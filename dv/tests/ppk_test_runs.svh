@@ -287,23 +287,19 @@
     runs_expect("second group after the first is freed", job, 16'h0, 0, 0, 0);
   endtask
 
-  // Entries emptied by a failing byte are saved unless that byte is 63 or more bytes old
+  // Entries emptied by a failing byte are left out of the save
   task automatic test_held_empty_save();
     ppk_ruleset rs;
     string text;
     int text_len;
     int rules;
-    int saved_max;
     int job;
-    bit loss;
     tb_cycle_limit = 300000;
     tb_memory_stress();
     tb_init(2, 5);
 
     // One entry more than a save keeps, 25 in the full build and 11 in the reduced build
-    saved_max = TRACK_SAVE_LIMIT;
-    rules = saved_max + 1;
-    loss = rules > saved_max;
+    rules = TRACK_SAVE_LIMIT + 1;
     rs = new(32'h2A11_0007);
     track_letter_classes(rs);
     text = "";
@@ -314,22 +310,21 @@
     end
     tb_load(0, rs);
 
-    // The '.' as the job's last byte empties every entry, but the save leaves out only
-    // entries past the horizon or with a failing byte 63 or more bytes before the job's last
-    // byte (interface specification, Flow contexts), so every entry counts and the one
-    // beyond the save's limit is dropped with OVERFLOW
+    // The '.' as the job's last byte empties every entry, so no component of the next job can
+    // use one (interface specification, Flow contexts) and none is saved
     tb_note($sformatf("%0d ends of 'Aq' onwards, all clipped to nothing by '.' as the last byte", rules));
     tb_set_payload({text, "."});
     tb_submit(0, 32'd3160, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
     tb_drain(20000, "the job");
-    runs_expect_flags("emptied entries at the save", job, loss ? 16'h0080 : 16'h0);
-    runs_saved("emptied entries at the save", 3160, loss ? saved_max : rules, loss);
+    runs_expect_flags("emptied entries at the save", job, 16'h0);
+    runs_saved("emptied entries at the save", 3160, 0, 0);
     tb_set_payload("xxxx");
     tb_submit(0, 32'd3160, 0, tb_slot_epoch[0], 2, 32'(2 * rules + 1), 16, job);
     tb_drain(20000, "the next job");
-    runs_expect("the flow's next job", job, loss ? 16'h0800 : 16'h0, 0, 0, 0);
+    runs_expect("the flow's next job", job, 16'h0, 0, 0, 0);
 
-    // The same with the '.' 63 bytes before the last byte, where no entry is saved
+    // The same with the '.' 63 bytes before the last byte, where the scan already leaves every
+    // entry out
     text = {text, "."};
     for (int i = 0; i < 63; i++) text = {text, "x"};
     tb_note($sformatf("the same with 63 'x' after the '.'"));

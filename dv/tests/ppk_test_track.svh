@@ -163,8 +163,8 @@
                          (count > 0) ? $sformatf(", rule 1 at %0d", end_offset) : ""));
   endfunction
 
-  // Intervals emptied by a class failure and carried to the flow's next job take no
-  // interval place there
+  // Intervals emptied by a class failure before the save are not carried to the flow's next
+  // job, and one carried and emptied there takes no interval place
 
   task automatic test_clip_restore();
     ppk_ruleset rs;
@@ -176,6 +176,7 @@
     int slot;
     int epoch;
     int saved;
+    int live;
     int tail_count;
     logic [31:0] generation;
     logic [31:0] next_offset;
@@ -229,15 +230,17 @@
     tb_drain(600000, "the jobs of other flows");
     rows_flush("after the jobs of other flows");
 
-    // Check that the emptied entry went to memory
+    // Check that the context went to memory with the 'ab' entry only where the first job ends
+    // in an 'ab' that no '.' has emptied, since an emptied entry is not live
     for (int c = 0; c < cuts; c++) begin
       rows_header(4110 + c, valid, loss_valid, slot, epoch, saved, generation, next_offset, loss_offset, flow_id,
                   tail_count);
+      live = (text[clip_restore_cuts[c] - 1] == "b") ? 1 : 0;
       tb_note($sformatf("flow %0d cut at %0d: context valid %0d, %0d entries saved, next offset %0d", 4110 + c,
                         clip_restore_cuts[c], valid, saved, next_offset));
-      if (!valid || saved < 1 || loss_valid || next_offset != 32'(clip_restore_cuts[c]))
-        tb_error($sformatf("flow %0d: context valid %0d with %0d entries, loss %0d and next offset %0d, expected valid with the 'ab' entry, no loss and offset %0d",
-                           4110 + c, valid, saved, loss_valid, next_offset, clip_restore_cuts[c]));
+      if (!valid || saved != live || loss_valid || next_offset != 32'(clip_restore_cuts[c]))
+        tb_error($sformatf("flow %0d: context valid %0d with %0d entries, loss %0d and next offset %0d, expected valid with %0d entries, no loss and offset %0d",
+                           4110 + c, valid, saved, loss_valid, next_offset, live, clip_restore_cuts[c]));
     end
 
     // Read the contexts back, one miss each
