@@ -1263,10 +1263,12 @@ module tb_ppk_track;
   endtask
 
   // Entries whose runs are all capped by a failing byte more than 71 positions old are freed,
-  // even though their horizon is far, so a clean job of many such rules keeps room
+  // even though their horizon is far, so a clean job of many such rules keeps room. The save
+  // keeps exactly the entries that a start of the next job can use.
   task automatic test_capped_free();
     string text;
     string letters;
+    int    uses;
     letters = "ABCDEFGHIJKLMNOPQRST";
     rules_clear();
     for (int rule = 0; rule < letters.len(); rule++) begin
@@ -1281,8 +1283,9 @@ module tb_ppk_track;
     set_flow(0, 5200, text);
     run_job("entries freed by old failing bytes", 28, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
     save_job(28);
-    check($sformatf("save after old failing bytes: %0d entries", saved_count),
-          !saved_dropped && saved_count < 12);
+    next_job_uses(0, flow_len[0] - 1, uses);
+    check($sformatf("save after old failing bytes: %0d entries, %0d usable", saved_count, uses),
+          !saved_dropped && saved_count == uses);
   endtask
 
   // Count the two-component rules whose first component ends in the job at an end that a
@@ -1359,7 +1362,7 @@ module tb_ppk_track;
     save_job(33);
     next_job_uses(0, split - 1, uses);
     check($sformatf("save of capped links: %0d entries, %0d still usable", saved_count, uses),
-          !saved_dropped && saved_count >= uses && saved_total == 4 + saved_count);
+          !saved_dropped && saved_count == uses && saved_total == 4 + saved_count);
     restore_job(34);
     run_job("next job after the capped links", 34, TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
     save_job(34);
@@ -1384,11 +1387,195 @@ module tb_ppk_track;
         save_job(35);
         next_job_uses(0, split - 1, uses);
         check($sformatf("save with the cap %0d before the end: %0d entries, %0d usable", age,
-                        saved_count, uses), !saved_dropped && saved_count >= uses);
+                        saved_count, uses), !saved_dropped && saved_count == uses);
         restore_job(36);
         run_job($sformatf("next job, cap %0d before, form %0d", age, form), 36, TRACK_KEEP, 0,
                 split, flow_len[0] - 1, 1, 0, 0);
         save_job(36);
+      end
+    end
+  endtask
+
+  // Save with the output ready on a random share of the cycles
+  task automatic save_job_random(input int tag, input int ready_pct);
+    lane_track_save_tag = TAG_W'(tag);
+    lane_track_save_req_valid = 1'b1;
+    @(posedge clk);
+    while (!track_lane_save_req_ready) @(posedge clk);
+    @(negedge clk);
+    lane_track_save_req_valid = 1'b0;
+    saved_total = 0;
+    forever begin
+      lane_track_save_ready = ($urandom_range(99) < ready_pct);
+      @(posedge clk);
+      if (track_lane_save_valid && lane_track_save_ready) begin
+        saved_beat[saved_total] = track_lane_save;
+        saved_count = int'(track_lane_save_count);
+        saved_dropped = track_lane_save_dropped;
+        saved_total++;
+        if (track_lane_save.last) break;
+      end
+      @(negedge clk);
+    end
+    @(negedge clk);
+    lane_track_save_ready = 1'b0;
+  endtask
+
+  // Save by one of three output patterns: always ready, held for 20 cycles, or ready on half
+  // the cycles
+  task automatic save_job_style(input int tag, input int style);
+    case (style)
+      0: save_job(tag);
+      1: save_job_held(tag, 20);
+      default: save_job_random(tag, 50);
+    endcase
+  endtask
+
+  // Check a save's beats: four class failure beats, then the entries in index order
+  task automatic check_save_beats(input string name, input int count, input bit dropped);
+    bit            ok;
+    ppk_ctx_beat_t beat;
+    ok = (saved_total == 4 + count) && (saved_count == count) && (saved_dropped == dropped);
+    for (int i = 0; i < saved_total && ok; i++) begin
+      beat = saved_beat[i];
+      if (beat.index != CTX_BEAT_W'(CTX_FAIL_BEAT + i)) ok = 0;
+      if (beat.last != (i == saved_total - 1)) ok = 0;
+    end
+    check($sformatf("%s: %0d beats, %0d entries, dropped %0d, expected %0d entries, dropped %0d", name,
+                    saved_total, saved_count, saved_dropped, count, dropped), ok);
+  endtask
+
+  // Sweep the two ways a run stops counting at the next expected offset. Clip: a failing byte
+  // at or before the first end plus the gap minimum leaves no start, one after it leaves one.
+  // Longest match: the next literal, which starts at the failing byte, ends in the next job
+  // only while that byte lies less than its length before the next expected offset.
+  task automatic test_save_boundary();
+    string literal;
+    string text;
+    string next_text;
+    int    split;
+    int    uses;
+    int    case_index;
+    case_index = 0;
+    for (int form = 0; form < 3; form += 2) begin
+      for (int gap_min = 0; gap_min <= 5; gap_min += 5) begin
+        for (int cap = gap_min; cap <= gap_min + 1; cap++) begin
+          if (cap == 0) continue;
+          rules_clear();
+          rule_add(2);
+          comp_set(0, "A", 0, 0, 0, 0, 0, 0);
+          comp_set(1, "\nzzzzzz", 0, gap_min, 200, form, 1, CLASS_LINE);
+          text = "A";
+          for (int i = 1; i < cap; i++) text = {text, "."};
+          text = {text, "\n"};
+          split = text.len();
+          set_flow(0, 7000 + 64 * case_index, {text, "zzzzzz.."});
+          case_index++;
+          run_job($sformatf("failing byte %0d after the end, gap %0d, form %0d", cap, gap_min, form), 90,
+                  TRACK_CLEAR, 0, 0, split - 1, 1, 0, 0);
+          save_job(90);
+          next_job_uses(0, split - 1, uses);
+          check($sformatf("save with the failing byte %0d after the end, gap %0d, form %0d: %0d entries, %0d usable",
+                          cap, gap_min, form, saved_count, uses),
+                !saved_dropped && saved_count == uses && uses == ((cap > gap_min) ? 1 : 0));
+          restore_job(91);
+          run_job($sformatf("next job, failing byte %0d after the end, gap %0d, form %0d", cap, gap_min, form), 91,
+                  TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
+          save_job(91);
+        end
+      end
+      for (int length = 1; length <= 7; length++) begin
+        if (length != 1 && length != 2 && length != 7) continue;
+        literal = "\n";
+        for (int i = 1; i < length; i++) literal = {literal, "z"};
+        for (int tail = length - 2; tail <= length - 1; tail++) begin
+          if (tail < 0) continue;
+          rules_clear();
+          rule_add(2);
+          comp_set(0, "A", 0, 0, 0, 0, 0, 0);
+          comp_set(1, literal, 0, 0, 200, form, 1, CLASS_LINE);
+          text = "A\n";
+          for (int i = 0; i < tail; i++) text = {text, "z"};
+          split = text.len();
+          next_text = "";
+          for (int i = tail + 1; i < length; i++) next_text = {next_text, "z"};
+          set_flow(0, 7000 + 64 * case_index, {text, next_text, ".."});
+          case_index++;
+          run_job($sformatf("%0d-byte literal, failing byte %0d before the end, form %0d", length, tail + 1, form),
+                  90, TRACK_CLEAR, 0, 0, split - 1, 1, 0, 0);
+          save_job(90);
+          next_job_uses(0, split - 1, uses);
+          check($sformatf("save with a %0d-byte literal, failing byte %0d before the end, form %0d: %0d entries, %0d usable",
+                          length, tail + 1, form, saved_count, uses),
+                !saved_dropped && saved_count == uses && uses == ((tail + 2 <= length) ? 1 : 0));
+          restore_job(91);
+          run_job($sformatf("next job, %0d-byte literal, failing byte %0d before, form %0d", length, tail + 1,
+                            form), 91, TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
+          save_job(91);
+        end
+      end
+    end
+  endtask
+
+  // Sequence the save's beats when candidates fail at the pick: live entries followed by
+  // unusable ones, only unusable ones, and one more candidate than the save keeps with the last
+  // unusable or all live, each with the output always ready, held, and ready half the time
+  task automatic test_save_beats();
+    string text;
+    string letters;
+    int    live;
+    int    dead;
+    int    split;
+    int    uses;
+    int    shape;
+    letters = "ABCDEFGHIJKLMNOP";
+    for (int style = 0; style < 3; style++) begin
+      for (shape = 0; shape < 4; shape++) begin
+        case (shape)
+          0: begin
+            live = 3;
+            dead = 3;
+          end
+          1: begin
+            live = 0;
+            dead = 4;
+          end
+          2: begin
+            live = ppk_track_pkg::SAVE_ENTRIES;
+            dead = 1;
+          end
+          default: begin
+            live = ppk_track_pkg::SAVE_ENTRIES + 1;
+            dead = 0;
+          end
+        endcase
+
+        // Ends in index order, the live ones first, then a line break 2 positions after the
+        // last end, which clips the runs of gap minimum 5 and leaves those of 0
+        rules_clear();
+        for (int rule = 0; rule < live + dead; rule++) begin
+          rule_add(2);
+          comp_set(0, letters.substr(rule, rule), 0, 0, 0, 0, 0, 0);
+          comp_set(1, "\nzzzzz", 0, (rule < live) ? 0 : 5, 200, (rule % 2 == 0) ? int'(FORM_INTERVAL) :
+                   int'(FORM_COUNTER), 1, CLASS_LINE);
+        end
+        text = {letters.substr(0, live + dead - 1), ".\n"};
+        split = text.len();
+        set_flow(0, 8000 + 256 * style + 64 * shape, {text, "zzzzz.."});
+        run_job($sformatf("%0d live and %0d unusable ends, output style %0d", live, dead, style), 92,
+                TRACK_CLEAR, 0, 0, split - 1, 1, 0, 0);
+        save_job_style(92, style);
+        check_save_beats($sformatf("save of %0d live and %0d unusable entries, output style %0d", live, dead,
+                                   style), (live > ppk_track_pkg::SAVE_ENTRIES) ?
+                         ppk_track_pkg::SAVE_ENTRIES : live, live > ppk_track_pkg::SAVE_ENTRIES);
+        if (live > ppk_track_pkg::SAVE_ENTRIES) continue;
+        next_job_uses(0, split - 1, uses);
+        check($sformatf("save of %0d live and %0d unusable entries: %0d usable", live, dead, uses),
+              saved_count == uses);
+        restore_job(93);
+        run_job($sformatf("next job after %0d live and %0d unusable ends, output style %0d", live, dead, style),
+                93, TRACK_KEEP, 0, split, flow_len[0] - 1, 1, 0, 0);
+        save_job(93);
       end
     end
   endtask
@@ -2211,6 +2398,8 @@ module tb_ppk_track;
     test_save_held();
     test_capped_free();
     test_capped_save();
+    test_save_boundary();
+    test_save_beats();
     test_restore_collisions();
     test_restore_beside_job();
     test_clipped_runs(100, "ends clipped to nothing");
