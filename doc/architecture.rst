@@ -1684,26 +1684,46 @@ five entries offered in one cycle are skipped by the next cycle's picks,
 and the highest free entry goes to the restore, so a job's last allocation
 needs seven free entries. With the job's last entry still free, the
 reserve of 17 leaves room for a restore of 11, and the full build's 34
-leave room for 28, more than a save holds. The save picks the lowest
-counted entry still to send into a register a beat ahead, and there caps
-the open runs and places the bitmap at the job's last position from the
-kept set. A saved entry beat holds the body in bits [175:0], the newest end
-in [189:176] and the link-out key in [249:190], with the rest zero. The
-interface specification leaves this format private to the engine, and
-``ppk_track_save.sv`` lists its fields.
+leave room for 28, more than a save holds. A saved entry beat holds the
+body in bits [175:0], the newest end in [189:176] and the link-out key in
+[249:190], with the rest zero. The interface specification leaves this
+format private to the engine, and ``ppk_track_save.sv`` lists its fields.
 
-In the four cycles after the request the save tests a quarter of the table
-a cycle and counts the job's entries that the flow's next job can still
-use, by the two tests of Flow contexts in the interface specification. A
-one-hot step register selects the quarter, and the ages from the job's last
-position are subtracted with log-depth carries. The failing byte test
-takes 63 positions as its limit because a start in the next job lies at
-most 63 positions before its end. It is needed because the context holds
-only 64 positions of class history, so the next job would never free such
-an entry at its failing byte, and the entry would hold a table entry and a
-place in each later save until its horizon. Only more than 25 (11) counted
-entries set OVERFLOW. The last class failure beat waits for the count,
-which makes the save one cycle longer.
+In the four cycles after the request the save scans a quarter of the table
+a cycle for candidates. A candidate is an entry of the job whose newest end
+lies less than its horizon before the job's last position and, for the
+counter and intervals forms, whose link class has no failing byte after the
+newest end 63 or more positions back. No start of the next job can use an
+entry that fails either test, and the horizon test is the whole rule for a
+bitmap (Flow contexts in the interface specification). A one-hot step
+register selects the quarter, and the ages from the job's last position are
+subtracted with log-depth carries.
+
+The candidates are picked lowest first, each as soon as its quarter has
+been scanned. A picked entry has its open runs capped and its bitmap placed
+at the job's last position from the kept set, and is registered. There a
+counter or intervals entry is kept only if one of its runs still counts at
+an end at the next expected offset, by the test (``span_gone``) that stage C
+applies at a new end, so an entry clipped to nothing, or one whose latest
+start lies the longest match or more before that offset, sends no beat. The
+next expected offset is registered a cycle after the request, because
+``saved_pos`` follows the kept set that the request selects. Whether a beat
+is the last is known only when the candidates run out, so the newest beat,
+first the last class failure beat and then each entry, waits in a hold
+register until the next candidate passes or none is left. The count is the
+number of entry beats sent, and a candidate that passes after 25 (11)
+entries have been sent sets OVERFLOW and ends the save. The save's checker
+(``ppk_track_save_check``) tests every entry beat against the rule on its
+own, and the count and OVERFLOW against the job's live entries at the
+request.
+
+When the lane takes every beat, a save with no candidate reaches its last
+beat 6 cycles after the request, and one with n entries sent 6 + n cycles
+after it, or up to 2 more when the candidates lie in the last two quarters.
+A candidate that fails adds at most a cycle, so a save of c candidates ends
+within 8 + c cycles. The job's completion waits for the save's last beat,
+which carries its OVERFLOW, so a job whose save tests many candidates that
+fail completes later by about one cycle for each.
 
 Matches
 ~~~~~~~

@@ -6,10 +6,10 @@ units alone with their checkers bound in, and the top-level testbench
 (``ppk_tb_top``) runs whole jobs from doorbell to completion against the
 reference model. Expected matches always come from the model.
 Concurrent assertions on handshakes, FIFOs and invariants sit in checkers
-under ``rtl/check``, bound to 21 units and to the FIFO and skid primitives.
+under ``rtl/check``, bound to 22 units and to the FIFO and skid primitives.
 The submodules without a checker of their own are checked only through
 their parent's assertions and the tests: the tracker's entry, interval,
-link, class and save stages, the lane's decoder, prefilter, history,
+link and class stages, the lane's decoder, prefilter, history,
 candidate, scan, context and save stages, the context manager's command,
 bank, pick, fill, load, save and write-back modules, the ruleset manager's
 load and fill, the verifier's top with its fanout and literal store, and
@@ -335,10 +335,11 @@ model's don't-care flags.
        48 (8) new ends right after it: OVERFLOW. The same with the new ends
        76 positions after the '.': clean (run in both builds)
      - ``held_empty_table``
-   * - 26 entries (15 in the reduced build) clipped to nothing by a '.' as
-       the job's last byte: OVERFLOW with 25 entries saved and STATE_LOSS on
-       the next job (15 saved and clean in the reduced build). The same with
-       63 bytes after the '.': clean with none saved (run in both builds)
+   * - 26 entries (12 in the reduced build), one more than a save keeps,
+       clipped to nothing by a '.' as the job's last byte: clean with none
+       saved and a clean next job. The same with 63 bytes after the '.',
+       where the scan already leaves the entries out: clean with none saved
+       (run in both builds)
      - ``held_empty_save``
    * - Seeded rounds of two to four flows of two or three jobs on one lane,
        with two jobs outstanding so that each job waits in the lane while
@@ -382,15 +383,19 @@ model's don't-care flags.
    * - 26 entries (15 in the reduced build) of links into 2-byte literals,
        whose latest allowed start a '.' puts 4 bytes before the job's last
        byte: clean with none saved, because no component of the next job
-       can use them (a known issue, see ``DV_KNOWN_ISSUES``)
+       can use them. The same with a 7-byte next literal from the '.' for
+       the middle rule: clean with that one entry saved, and its match in
+       the flow's next job (run in both builds)
      - ``save_unusable``
    * - The stream of ``interval_clip`` cut into two jobs of one flow at 10,
-       11, 12, 24 and 25, so that the first job's emptied intervals are
-       restored into the second, from the context cache and, after jobs of
-       three times as many other flows as the cache holds and a FLUSH, from
-       memory with one context miss for each second job: every job clean, no
-       match in the first job and rule 1 at 67 in the second and at 73 in
-       the flow's next job (run in both builds)
+       11, 12, 24 and 25, run with the second job's context from the cache
+       and, after jobs of three times as many other flows as the cache holds
+       and a FLUSH, from memory with one context miss for each second job.
+       Only the cut at 11 ends the first job on an 'ab' that no '.' has
+       emptied, so its context holds that one entry, which the second job's
+       first byte empties, and the other contexts hold none. Every job
+       clean, no match in the first job and rule 1 at 67 in the second and at
+       73 in the flow's next job (run in both builds)
      - ``clip_restore``
    * - A job of 94 live entries (15 in the reduced build) whose context save
        waits for a FLUSH that the held write data channel stops in the
