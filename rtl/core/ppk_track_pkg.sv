@@ -30,7 +30,7 @@ package ppk_track_pkg;
   localparam int unsigned REACH = MAX_LIT_LEN - 1;
 
   // Oldest first end a merge keeps: widest gap + 1, longest match, and 64 for the slack
-  localparam int unsigned SPAN_REACH = 4224;
+  localparam int unsigned SPAN_REACH = (1 << GAP_W) + MAX_LIT_LEN + 64;
 
   // History ages that can still hold a failing byte after a live entry's newest end: an entry
   // is freed once such a byte is more than REACH + SLACK old at an advance, and the next
