@@ -164,6 +164,11 @@ module ppk_track_update
       body_gone[index] = !run.valid ||
           (pick_newer[index] ? kept_gone[index-1] : kept_gone[index]);
     end
+
+    // Mark no runs in a bitmap, whose bits read as runs mean nothing
+    if (key.form == FORM_BITMAP) begin
+      body_gone = '0;
+    end
   end
 
 endmodule
