@@ -55,10 +55,10 @@
   // Count the disjoint non-empty intervals of the 'ab' to 'cd' link over a stream, at
   // every end of 'ab' within positions first to last. An end e allows starts e+1+gap_min
   // to e+1+gap_max, and the first failing byte after it clips them to at or before that
-  // byte. The specification does not say when an interval leaves the table, so two
-  // counts bound it: lower holds only the starts that a 'cd' ending after the new end
-  // can still use, merging touching runs, and upper holds every end within the link's
-  // horizon, merging only runs that share a start.
+  // byte. Two counts bound the one that Match semantics gives: lower holds only the starts
+  // that a 'cd' ending after the new end can still use, merging touching runs, and upper
+  // holds every end within the link's horizon, merging only runs that share a start. Each
+  // case is built so that both give the same outcome, and one where they differ fails.
   task automatic clip_count(input string text, input int first, input int last, input int gap_min, input int gap_max,
                             output int lower, output int upper);
     int oldest;
