@@ -84,8 +84,9 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   for 2,048 lower-case literals, and a lane's verifier takes one
 #                   candidate a cycle
 #   perf_latency_save in every simulator: a job whose flow carries tracker entries completes
-#                   up to 152 cycles after its last payload beat against 96, since the
-#                   lane reports the job only after the tracker's save
+#                   up to 220 cycles after its last payload beat against 96 (94 clipped
+#                   entries, context not cached), since the lane reports the job only after
+#                   the tracker's save, which takes a cycle for each entry it tests
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
