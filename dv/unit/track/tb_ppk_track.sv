@@ -101,6 +101,10 @@ module tb_ppk_track;
   int                                     gate_total;
   int                                     drop_total;
 
+  // Last job run whose save has not been asked for
+  bit                                     unsaved_valid;
+  int                                     unsaved_tag;
+
   // Context beat offered in the cycle that the next job is taken
   bit                                     start_beat_valid;
   ppk_ctx_beat_t                          start_beat;
@@ -514,6 +518,7 @@ module tb_ppk_track;
                          input int want_retrigger, input int want_overflow);
     bit ok;
     bit found;
+    bit taken;
     build_job(flow, first, last);
     got_total = 0;
     got_order_bad = 0;
@@ -521,36 +526,55 @@ module tb_ppk_track;
     lane_track_job.slot = '0;
     lane_track_job.start_pos = POS_W'(flow_base[flow] + first);
     lane_track_job.start = ppk_track_start_e'(start);
-    if (start_beat_valid) begin
-      while (!track_lane_job_ready) @(negedge clk);
-      lane_track_ctx = start_beat;
-      lane_track_ctx_valid = 1'b1;
-      #1;
-      start_beat_met = dut.u_class.restore_valid;
-    end
-    lane_track_job_valid = 1'b1;
-    if (start_beat_valid) begin
-      #1;
-      start_beat_met = start_beat_met && dut.u_class.start_valid;
-    end
-    @(posedge clk);
-    while (!track_lane_job_ready) @(posedge clk);
-    @(negedge clk);
-    lane_track_job_valid = 1'b0;
-    if (start_beat_valid) begin
-      lane_track_ctx_valid = 1'b0;
-      start_beat_valid = 1'b0;
-    end
+    taken = 1'b0;
     fork
-      send_classes(tag, flow, first, last, $urandom_range(3) == 0);
-      send_events(tag, flow, last);
+      begin
+        if (start_beat_valid) begin
+          while (!track_lane_job_ready) @(negedge clk);
+          lane_track_ctx = start_beat;
+          lane_track_ctx_valid = 1'b1;
+          #1;
+          start_beat_met = dut.u_class.restore_valid;
+        end
+        lane_track_job_valid = 1'b1;
+        if (start_beat_valid) begin
+          #1;
+          start_beat_met = start_beat_met && dut.u_class.start_valid;
+        end
+        @(posedge clk);
+        while (!track_lane_job_ready) @(posedge clk);
+        @(negedge clk);
+        lane_track_job_valid = 1'b0;
+        taken = 1'b1;
+        if (start_beat_valid) begin
+          lane_track_ctx_valid = 1'b0;
+          start_beat_valid = 1'b0;
+        end
+        fork
+          send_classes(tag, flow, first, last, $urandom_range(3) == 0);
+          send_events(tag, flow, last);
+        join
+        while (!track_lane_done_valid) @(negedge clk);
+        repeat ($urandom_range(3)) @(negedge clk);
+        lane_track_done_ready = 1'b1;
+        done_seen = track_lane_done;
+        @(negedge clk);
+        lane_track_done_ready = 1'b0;
+      end
+
+      // Save the job before alongside, as the lane saves every job, unless the case has asked
+      // for that save itself by the time the job is taken. The tracker counts a job before on
+      // the same tag as the job's own, and refuses its save until the job ends.
+      begin
+        wait (taken);
+        if (unsaved_valid && (unsaved_tag != tag)) begin
+          unsaved_valid = 1'b0;
+          discard_save(unsaved_tag);
+        end
+      end
     join
-    while (!track_lane_done_valid) @(negedge clk);
-    repeat ($urandom_range(3)) @(negedge clk);
-    lane_track_done_ready = 1'b1;
-    done_seen = track_lane_done;
-    @(negedge clk);
-    lane_track_done_ready = 1'b0;
+    unsaved_valid = 1'b1;
+    unsaved_tag = tag;
 
     ok = 1;
     if (want_overflow < 0 && done_seen.status[ST_OVERFLOW]) begin
@@ -587,6 +611,7 @@ module tb_ppk_track;
   endtask
 
   task automatic save_job(input int tag);
+    if (unsaved_valid && (unsaved_tag == tag)) unsaved_valid = 1'b0;
     lane_track_save_tag = TAG_W'(tag);
     lane_track_save_req_valid = 1'b1;
     @(posedge clk);
@@ -605,6 +630,20 @@ module tb_ppk_track;
         if (track_lane_save.last) break;
       end
     end
+    @(negedge clk);
+    lane_track_save_ready = 1'b0;
+  endtask
+
+  // Save a job whose context the case does not read
+  task automatic discard_save(input int tag);
+    lane_track_save_tag = TAG_W'(tag);
+    lane_track_save_req_valid = 1'b1;
+    @(posedge clk);
+    while (!track_lane_save_req_ready) @(posedge clk);
+    @(negedge clk);
+    lane_track_save_req_valid = 1'b0;
+    lane_track_save_ready = 1'b1;
+    do @(posedge clk); while (!(track_lane_save_valid && track_lane_save.last));
     @(negedge clk);
     lane_track_save_ready = 1'b0;
   endtask
@@ -690,6 +729,7 @@ module tb_ppk_track;
 
   // Save with the output held for a number of cycles after the request is taken
   task automatic save_job_held(input int tag, input int hold);
+    if (unsaved_valid && (unsaved_tag == tag)) unsaved_valid = 1'b0;
     lane_track_save_tag = TAG_W'(tag);
     lane_track_save_req_valid = 1'b1;
     @(posedge clk);
@@ -1750,6 +1790,9 @@ module tb_ppk_track;
     set_flow(1, 10900, "q.........w");
     run_job("job before, holding its usable entries until a late save", 61, TRACK_CLEAR, 0, 0,
             flow_len[0] - 1, 1, 0, 0);
+
+    // Ask for the save of the job before here, 200 cycles late
+    unsaved_valid = 1'b0;
     fork
       begin
         repeat (200) @(negedge clk);
@@ -2133,6 +2176,7 @@ module tb_ppk_track;
     int seed;
     passed = 0;
     drop_total = 0;
+    unsaved_valid = 0;
     failed = 0;
     match_ready_pct = 70;
     stall_pct = 20;
