@@ -43,13 +43,8 @@ UNIT_RUNS := \
   rsm_reduced_team:rsm:team-reduced \
   dispatch_team:dispatch:dispatch-unit-team
 
-# Known issues of the unit runs, each with its reason:
-#   track_prev_save_late_team: a job that needs an entry while the job before holds its usable
-#                   entries and the save of the job before has not been asked for yet sets
-#                   OVERFLOW, because the tracker waits for those entries only while their save
-#                   runs. It cannot wait for a save it has not been asked for, since its unit
-#                   bench runs jobs that are never saved.
-UNIT_KNOWN_ISSUES := unit/track_prev_save_late_team
+# Known issues of the unit runs, each with its reason
+UNIT_KNOWN_ISSUES :=
 
 UNIT_RESULTS := $(foreach run,$(UNIT_RUNS),$(UNIT_BUILD)/$(word 1,$(subst :, ,$(run))).result)
 

@@ -157,6 +157,8 @@ module ppk_track
   logic             [       WORD_W-1:0]                    save_data;
   logic                                                    save_busy;
   logic                                                    save_allowed;
+  logic             [TRACK_ENTRIES-1:0]                    before_entry;
+  logic                                                    before_held_q;
   ppk_match_group_t [ MATCH_GROUPS-1:0]                    match_q;
   logic             [  GROUP_PTR_W-1:0]                    match_write_q;
   logic             [  GROUP_PTR_W-1:0]                    match_read_q;
@@ -206,9 +208,10 @@ module ppk_track
       (GROUP_CNT_W + 1)'(last_c != '0) + (GROUP_CNT_W + 1)'(last_d != '0) +
       (GROUP_CNT_W + 1)'(1) <= (GROUP_CNT_W + 1)'(MATCH_GROUPS);
 
-  // Hold the groups while a save runs and the groups could need entries that the saved job
-  // still holds, so that the job before never takes the current job's usable entries
-  assign issue_room = match_room && (entry_room || !save_busy);
+  // Hold the groups while the job before still holds entries and the groups could need
+  // entries that it holds, so that the job before never takes the current job's usable entries.
+  // The lane asks for the save of every job, which frees them.
+  assign issue_room = match_room && (entry_room || !before_held_q);
 
   // ==========================================================================
   // Group stages: look up, read, test, update
@@ -357,6 +360,29 @@ module ppk_track
   assign load_current = job_take ? (lane_track_ctx.tag == lane_track_job.tag) :
       (job_active_q && (lane_track_ctx.tag == cur_tag_q));
   assign load_held = load_valid && load_current;
+
+  // Find the entries of the job before. The next flow's restored entries are left out, because
+  // they are freed only after the current job ends, and so are the entries that a job take
+  // sweeps. A job before on the current job's tag counts as the job's own.
+  always_comb begin
+    // Whole-record copy, so only the tag is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_entry_t held;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      held = entries[index];
+      before_entry[index] = entry_held[index] && !sweep_mask[index] &&
+          (held.tag != (job_take ? lane_track_job.tag : cur_tag_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      before_held_q <= 1'b0;
+    end else begin
+      before_held_q <= (before_entry != '0);
+    end
+  end
 
   // Hold the next job's entry beats while the current job and the job before hold more than
   // their usable entries. The count is registered to keep the adders off the ready path, and it
