@@ -45,7 +45,12 @@ bind ppk_track ppk_track_check u_track_check (
     .ctx_beat                (lane_track_ctx),
     .load_current            (load_current),
     .load_drop               (load_drop),
-    .entry_held              (entry_held)
+    .entry_held              (entry_held),
+    .next_entry_q            (next_entry_q),
+    .load_held               (load_held),
+    .want_alloc              (u_stages.want_alloc),
+    .alloc_ok                (u_stages.alloc_ok),
+    .before_held_q           (before_held_q)
 );
 
 bind ppk_track ppk_handshake_check #(

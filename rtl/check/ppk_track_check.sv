@@ -50,7 +50,12 @@ module ppk_track_check
     input ppk_ctx_beat_t                                                   ctx_beat,
     input logic                                                            load_current,
     input logic                                                            load_drop,
-    input logic               [   TRACK_ENTRIES-1:0]                       entry_held
+    input logic               [   TRACK_ENTRIES-1:0]                       entry_held,
+    input logic               [   TRACK_ENTRIES-1:0]                       next_entry_q,
+    input logic                                                            load_held,
+    input logic               [EVENTS_PER_CYCLE-1:0]                       want_alloc,
+    input logic               [EVENTS_PER_CYCLE-1:0]                       alloc_ok,
+    input logic                                                            before_held_q
 );
 
   logic                                        seen_q;
@@ -73,6 +78,13 @@ module ppk_track_check
   logic                                        wrong_link;
   logic [  ENTRY_CNT_W-1:0]                    held_total;
   logic                                        next_entry_beat;
+  logic [  ENTRY_CNT_W-1:0]                    own_total;
+  logic [  ENTRY_CNT_W-1:0]                    own_total_q;
+  logic [  ENTRY_CNT_W-1:0]                    own_added_q;
+  logic [  ENTRY_CNT_W-1:0]                    granted;
+  logic                                        before_any;
+  logic                                        before_any_q;
+  logic                                        active_q;
 
   // Remember the last match end of the running job
   always_ff @(posedge clk or negedge rst_n) begin
@@ -375,5 +387,51 @@ module ppk_track_check
   assert property (@(posedge clk) disable iff (!rst_n)
     load_drop |-> (ctx_beat.index >= CTX_BEAT_W'(CTX_ENTRY_BEAT + SAVE_ENTRIES)))
   else $error("restore beat within the save limit dropped");
+
+  // Count the current job's own entries as the allocation test does, a cycle late with that
+  // cycle's allocations and restore, since an entry freed in the last cycle is still counted
+  always_comb begin
+    ppk_track_entry_t held;
+    own_total = '0;
+    before_any = 1'b0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      held = entries[index];
+      if (held.valid && !next_entry_q[index] && (held.tag == cur_tag_q)) begin
+        own_total = own_total + ENTRY_CNT_W'(1);
+      end
+      if (held.valid && !next_entry_q[index] && (held.tag != cur_tag_q)) begin
+        before_any = 1'b1;
+      end
+    end
+    granted = ENTRY_CNT_W'($countones(want_alloc & alloc_ok));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_total_q <= '0;
+      own_added_q <= '0;
+      before_any_q <= 1'b0;
+      active_q <= 1'b0;
+    end else begin
+      own_total_q <= own_total;
+      own_added_q <= granted + ENTRY_CNT_W'(load_held);
+      before_any_q <= before_any;
+      active_q <= job_active_q;
+    end
+  end
+
+  // An allocation is refused only once the job's own entries and those it takes in this cycle
+  // reach its usable entries, never for entries that the job before still holds
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (group_d_q && ((want_alloc & ~alloc_ok) != '0)) |->
+        ((ENTRY_CNT_W + 1)'(own_total_q) + (ENTRY_CNT_W + 1)'(own_added_q) +
+         (ENTRY_CNT_W + 1)'(granted) >= (ENTRY_CNT_W + 1)'(USABLE_ENTRIES)))
+  else $error("allocation refused while the job holds fewer than its usable entries");
+
+  // The groups wait only for entries of the job before, never for the next flow's restored
+  // entries, which are freed only after the current job ends
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (job_active_q && active_q && before_held_q) |-> before_any_q)
+  else $error("groups wait for entries that are not the job before's");
 
 endmodule
