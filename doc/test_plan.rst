@@ -400,6 +400,13 @@ model's don't-care flags.
        matches each, and the job before OVERFLOW for the entries its save
        drops (run in both builds)
      - ``restore_gate``
+   * - A job before of 94 live entries (15 in the reduced build) whose save
+       the lane has not asked for yet, because a FLUSH that the held write
+       data channel stops holds up the save of the job before it. The
+       current job restores 15 (5) entries and opens 10 (5) more: clean
+       with its 15 (5) matches, and the job before OVERFLOW for the entries
+       its save drops (run in both builds)
+     - ``restore_wait``
 
 Performance tests
 -----------------

@@ -393,6 +393,7 @@ module ppk_tb_top;
   `PPK_TEST(save_unusable)
   `PPK_TEST(clip_restore)
   `PPK_TEST(restore_gate)
+  `PPK_TEST(restore_wait)
 
   initial begin
     int seed_state;

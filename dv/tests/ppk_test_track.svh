@@ -536,3 +536,132 @@
     if (job_status[a_job] != 0)
       tb_error($sformatf("job A1 alone: status 0x%04h with %0d live ends, expected 0", job_status[a_job], a_rules));
   endtask
+
+  // A job needs entries while the job before holds its usable entries and the lane has not
+  // yet asked for that job's save, because its save unit still writes the context of the
+  // job before that one
+  task automatic test_restore_wait();
+    ppk_ruleset rs;
+    ppk_rule rule;
+    ppk_component comp;
+    int limit;
+    int usable;
+    int restored;
+    int opened;
+    int earlier_job;
+    int before_job;
+    int current_job;
+    int job;
+    int lane_used;
+    string text;
+    string second;
+    logic [31:0] data;
+    tb_cycle_limit = 400000;
+    tb_memory_stress();
+    tb_init(1, 5);
+
+    // The current job holds fewer than its usable entries, but more than the job before leaves
+    limit = (LANES > 1) ? 25 : 11;
+    usable = (LANES > 1) ? 94 : 15;
+    restored = (LANES > 1) ? 15 : 5;
+    opened = (LANES > 1) ? 10 : 5;
+    tb_note($sformatf("%0d rules of an upper-case literal, then zq and a letter within 3,000 bytes",
+                      limit + usable));
+    rs = new(32'h2E5E_0003);
+    for (int r = 0; r < limit + usable; r++) begin
+      rule = new(r);
+      rule.add(tb_comp(LIT_EXACT, track_upper(r), 0, 0));
+      comp = tb_comp(LIT_EXACT, $sformatf("zq%c", 8'("a" + r / 8)), 0, 3000);
+      comp.form = LINK_INTERVAL;
+      rule.add(comp);
+      rs.add(rule);
+    end
+    tb_load(0, rs);
+
+    // Start flow 3103 first, so that a FLUSH writes its context back ahead of flow 3100's
+    tb_note("flows 3103, 3100 and 3101 start in this order");
+    text = "";
+    for (int r = 0; r < 11; r++) text = {text, track_upper(r), "."};
+    tb_set_payload(text);
+    tb_submit(0, 32'd3103, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+    tb_drain(20000, "flow 3103 first job");
+    tb_set_payload("........");
+    tb_submit(0, 32'd3100, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+    tb_drain(20000, "flow 3100 first job");
+    text = "";
+    for (int r = 0; r < restored; r++) text = {text, track_upper(r), "."};
+    tb_set_payload(text);
+    tb_submit(0, 32'd3101, 0, tb_slot_epoch[0], 1, 32'd0, 16, job);
+    tb_drain(20000, "flow 3101 first job");
+    if (job_status[job] != 0) tb_error($sformatf("flow 3101 first job: status 0x%04h, expected 0", job_status[job]));
+    reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+    reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+
+    tb_note("flows 3103 and 3100 continue, so that their contexts are the dirty ones");
+    tb_set_payload(".");
+    tb_submit(0, 32'd3103, 0, tb_slot_epoch[0], 0, 32'd66, 16, job);
+    tb_drain(20000, "flow 3103 second job");
+    tb_set_payload("........");
+    tb_submit(0, 32'd3100, 0, tb_slot_epoch[0], 0, 32'd8, 16, job);
+    tb_drain(20000, "flow 3100 second job");
+
+    // Hold the write data channel, so that the FLUSH stops in the middle of flow 3100's
+    // context and the save of flow 3100's next job waits for it
+    tb_note("write data held, FLUSH writes back flows 3103 and 3100");
+    u_mem.w_ready_pct = 0;
+    reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
+    repeat (200) @(posedge clk);
+    for (int lane = 0; lane < LANES; lane++) reg_write(lane_perf_reg(lane, LS_SCAN), 32'd0);
+
+    tb_note($sformatf("flow 3100 continues, then flow 3104 opens %0d entries behind it", usable));
+    tb_hold_doorbell = 1;
+    tb_set_payload("........");
+    tb_submit(0, 32'd3100, 0, tb_slot_epoch[0], 0, 32'd16, 16, earlier_job);
+    text = "";
+    for (int i = 0; i < 40; i++) text = {text, "."};
+    for (int r = limit; r < limit + usable; r++) text = {text, track_upper(r), "."};
+    for (int i = 0; i < 20; i++) text = {text, "."};
+    tb_set_payload(text);
+    tb_submit(0, 32'd3104, 0, tb_slot_epoch[0], 1, 32'd0, 16, before_job);
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    repeat (300) @(posedge clk);
+
+    tb_note($sformatf("flow 3101 restores %0d entries and opens %0d while flow 3104 waits for its save",
+                      restored, opened));
+    second = "";
+    for (int letter = 0; letter <= (restored - 1) / 8; letter++) second = {second, $sformatf("zq%c.", 8'("a" + letter))};
+    for (int r = limit; r < limit + opened; r++) second = {second, track_upper(r), "."};
+    tb_set_payload(second);
+    tb_submit(0, 32'd3101, 0, tb_slot_epoch[0], 0, 32'(6 * restored), 64, current_job);
+    repeat (9000) @(posedge clk);
+
+    tb_note("write data released");
+    tb_memory_stress();
+    tb_drain(60000, "the three jobs");
+    reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
+
+    // Check that one lane ran the three jobs
+    lane_used = -1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      reg_read(lane_perf_reg(lane, LS_SCAN), data);
+      if (data != 0) begin
+        if (lane_used >= 0) tb_error("the three jobs scanned in more than one lane");
+        lane_used = lane;
+      end
+    end
+    tb_note($sformatf("flow 3100 0x%04h, job before 0x%04h, current job 0x%04h with %0d matches, lane %0d",
+                      job_status[earlier_job], job_status[before_job], job_status[current_job],
+                      job_match_count[current_job], lane_used));
+    if (lane_used < 0) tb_error("no lane scanned the three jobs");
+
+    // The job before saves the first of its live entries and drops the rest
+    if (job_status[earlier_job] != 0)
+      tb_error($sformatf("flow 3100: status 0x%04h, expected 0", job_status[earlier_job]));
+    if (job_status[before_job] != 16'h0080)
+      tb_error($sformatf("job before: status 0x%04h, expected 0x0080 for its %0d live entries", job_status[before_job],
+                         usable));
+    if (job_status[current_job] != 0 || job_match_count[current_job] != 32'(restored))
+      tb_error($sformatf("current job: status 0x%04h with %0d matches, expected 0 with %0d", job_status[current_job],
+                         job_match_count[current_job], restored));
+  endtask
