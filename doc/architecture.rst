@@ -1654,11 +1654,23 @@ cycle and of the slots ahead of each one. Entries restored for a job that
 has not started carry a flag and are not counted, so the next flow's
 entries never reduce the job's 94, and the other 34 (17) entries stay free
 for them. A flag, and not the tag, marks them because the next job can
-take the tag of the job before. While a save runs, a group is issued only
-when the events of the groups in flight that could allocate, and four more,
-fit in the 94 (15), so the entries that the job before still holds for its
-save are waited for and never refused. At a job start, entries of tags
-other than the new job and the one before it are dropped.
+take the tag of the job before. While the job before still holds entries, a
+group is issued only when the events of the groups in flight that could
+allocate, and four more, fit in the 94 (15), so the entries that the job
+before holds until its save are waited for and never refused. At a job
+start, entries of tags other than the new job and the one before it are
+dropped.
+
+Whether the job before holds an entry is registered each cycle from the
+table, as any held entry whose tag is not the current job's. Entries
+restored for a job that has not started are left out, because they are freed
+only after the current job ends and the wait would then never end. A job
+before on the current job's tag counts as the job's own, since its save is
+refused until the job ends. The wait ends because the lane asks for the
+save of every job, FLOW_END, discard and STATE_RESET jobs included. That
+save can start once the lane's save unit has committed and reported the job
+before it, which a write-back held up on the write channel can delay, but
+none of these steps needs the current job's groups.
 
 At a job start the table can hold the job before's 94 entries (15 in the
 reduced build) for its save and the new job's 25 (11) restored ones, which

@@ -1145,19 +1145,18 @@ build) and its two runs of one case each, ``track_small_gap_team`` and
        next job C, of another flow, sets OVERFLOW at its first end, because
        P's entries count against C until P's save frees them.
      - serious
-     - While a save runs, a group is issued only when the events of the
-       groups in flight that could allocate, and four more, fit in C's 94
-       (15), so C waits for P's save instead. The table cannot hold P's
-       saved entries, C's 94 and the next flow's restore at once, so C
-       cannot go on meanwhile. C does not wait for a save that has not
-       been requested yet, because the tracker's unit bench runs jobs
-       without saves and would hang, so a refusal is still possible when
-       the lane's save unit is busy with the job before P while C fills
-       its entries.
+     - While P still holds entries, a group is issued only when the events
+       of the groups in flight that could allocate, and four more, fit in
+       C's 94 (15), so C waits for P's save instead, whether or not the
+       lane has asked for it yet. The table cannot hold P's saved entries,
+       C's 94 and the next flow's restore at once, so C cannot go on
+       meanwhile. The lane asks for the save of every job, so the wait
+       ends, and the tracker's unit bench saves every job as well.
      - ``track_team``: P with 15 entries and its save held for 200 cycles,
-       then C with one end (passes). Without the wait it sets OVERFLOW. The
-       tracker before this change let C take a 16th entry, so it passed
-       this case and would fail it at two ends
+       then C with one end (passes). ``track_prev_save_late_team``: the
+       same with P's save asked for 200 cycles after C starts (passes).
+       Top-level ``restore_wait``: P's save waits behind a save that a held
+       write-back stops, while C needs entries (passes in both builds)
    * - DR-95
      - The reduced build now keeps 16 entries in a save instead of 25, so a
        flow with 17 to 25 live entries at a job end sets OVERFLOW where it

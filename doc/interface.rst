@@ -1320,8 +1320,8 @@ no longer counts when one of these holds:
 Each lane's tracker table has 128 entries (32 in the reduced build). It
 keeps 34 of them (17 in the reduced build) free for the next flow's restored
 entries, so the current job can use the other 94 (15). The lane's job before
-it keeps its entries until its save frees them, and while that save runs the
-job waits for them rather than take fewer. The next flow's restore waits in
+it keeps its entries until its save frees them, and the job waits for them
+until then rather than take fewer. The next flow's restore waits in
 the same way while the current job and the job before hold more than 94
 (15) entries together, so a restore always finds room for the 25 (11)
 entries that a context holds. A job that needs an entry beyond its 94 sets
