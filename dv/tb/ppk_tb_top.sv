@@ -395,6 +395,7 @@ module ppk_tb_top;
   `PPK_TEST(clip_restore)
   `PPK_TEST(restore_gate)
   `PPK_TEST(perf_latency_save)
+  `PPK_TEST(restore_wait)
 
   initial begin
     int seed_state;
