@@ -620,7 +620,7 @@ and their findings start at DR-23.
        than 25 remaining entries set OVERFLOW.
      - tracker unit test ``test_capped_save``: 14 counter and interval
        links capped 67 positions before the job end, then a next job that
-       allocates 12 entries and must complete and save without OVERFLOW,
+       allocates 10 entries and must complete and save without OVERFLOW,
        and a 64-byte literal from the failing byte with the cap 60 to 66
        positions before the end (passes in Verilator, Icarus and the
        simulator), and top-level test ``dr52``, flows with links capped 64
@@ -1158,17 +1158,15 @@ build) and its two runs of one case each, ``track_small_gap_team`` and
        Top-level ``restore_wait``: P's save waits behind a save that a held
        write-back stops, while C needs entries (passes in both builds)
    * - DR-95
-     - The reduced build now keeps 16 entries in a save instead of 25, so a
-       flow with 17 to 25 live entries at a job end sets OVERFLOW where it
-       saved before.
+     - The reduced build keeps fewer entries in a save than a context holds,
+       so a flow with more live entries at a job end sets OVERFLOW where a
+       larger save would keep them.
      - minor
-     - Kept. A restore of more than 16 entries cannot fit beside a job that
-       holds its 15, with the restore's own candidate entry withheld from
-       allocations. Flow contexts and the tracker's Save and restore give
-       the figure.
-     - ``track_team``: contexts of 16 and 17 live entries, built from two
-       saves and restored into a third job, save 16 and 16 with the drop
-       flag (passes, and the 17 case saved 17 before the change)
+     - Kept, at 11 entries (DR-113). A larger restore cannot always fit
+       beside a job that holds its 15. Flow contexts gives the figure.
+     - ``track_team``: contexts of the save limit and one more, built from
+       two saves and restored into a third job, saved with and without the
+       drop flag (passes)
    * - DR-96
      - A beat that arrives 64 or more positions after the job start falls
        outside the window its shift can place, and a count that wraps at
@@ -1187,15 +1185,10 @@ build) and its two runs of one case each, ``track_small_gap_team`` and
        offered in one cycle, up to five, are held back in the next, and the
        highest free entry is kept for the restore, so with two entries free
        the allocation finds no candidate and A sets OVERFLOW.
-     - minor
-     - Not mended. A job's last allocation needs six more free entries than
-       it takes, so the reduced build would have to keep 11 entries in a
-       save, below the 13 that the tracker unit test saves, or the picks
-       would have to reuse an offered entry that was not taken, which puts
-       the allocation's outcome ahead of the pick search. The full build
-       keeps 9 spare entries beside a restore of 25 and is not affected.
-     - ``track_restore_band_team``: 15 entries beside a restore of 16
-       (fails, on the known-issue list)
+     - moderate
+     - The reduced build saves at most 11 entries, as DR-113 gives.
+     - ``track_restore_band_team``: the job's usable entries beside a
+       restore of exactly the save limit (passes)
 
 Payload DMA pacing
 ------------------
@@ -1365,14 +1358,12 @@ named pass in the simulator on the merged RTL, full build, seed 1.
        literal at gap 60 to 200 in class 3, and the job "AqBq…Zq." set
        OVERFLOW at the save.
      - moderate
-     - Not mended in the RTL. Finding such an entry at the save needs the
-       first failing byte after each entry's newest end, a search of the
-       class history for every entry scanned. The interface specification
-       now says that an entry clipped to nothing is saved unless the save's
-       two tests drop it.
-     - ``held_empty_save``: OVERFLOW with 25 saved entries as specified,
-       and clean with none saved when 63 bytes follow the failing byte
-       (both builds)
+     - The save tests each candidate at the pick and leaves out every
+       counter or intervals entry that no component of the next job can use
+       (DR-123, DR-127 to DR-132).
+     - ``held_empty_save``: one entry more than the save limit, clipped to
+       nothing by the job's last byte, clean with none saved (both builds),
+       and ``save_unusable``
    * - DR-106
      - A table entry clipped to nothing keeps its place until 72 positions
        after the failing byte. 96 rules on the one-byte literals 'A' to 'L'
@@ -1455,3 +1446,277 @@ named pass in the simulator on the merged RTL, full build, seed 1.
        holds exactly.
      - ``make formal-interval``: OVERFLOW exactly when a fifth interval
        counts, to depth 10, and the answers to depth 8
+
+Reduced build's save limit
+--------------------------
+
+The plan to keep at most 11 entries in a reduced-build save was reviewed by a
+reviewer who had no part in it, from the plan and the tracker RTL. The
+reviewer's probes ran the tracker unit bench in the simulator on copies with
+other save limits, and a model of the free entry picks searched every reachable
+state of the picks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-113
+     - With a restore of 12 entries in the reduced build, four ends at one
+       position take the job's last four usable entries (11 held) just after
+       a cycle that took none of the five offered entries. Ten free entries
+       are needed and the allocation is refused.
+     - serious
+     - The reduced build saves at most 11 entries. An allocation inside the
+       usable entries gets a candidate exactly when the restore holds at
+       most the reserve less six entries, 11 in the reduced build and 28 in
+       the full build, whose saves hold 25. The picks model found no failure
+       at 11 in 3.0 million states, also with entries of the job before
+       freed at any cycle, and a failure at 12.
+     - ``track_restore_band_team``: a restore of exactly the save limit and
+       one below, spread and in bursts of four (passes; the burst case sets
+       OVERFLOW in a copy that saves 12)
+   * - DR-114
+     - The save limit change breaks the passing tests that expect a reduced
+       save of 16: ``held_empty_save``, ``restore_reserve`` and the tracker
+       unit test's capped save.
+     - moderate
+     - The tests read the limit of the specification, 11 in the reduced
+       build: ``held_empty_save`` saves one entry more than the limit,
+       ``restore_reserve`` ends the flow of a job that holds more, and the
+       capped save's next job holds 11.
+     - the three tests (pass)
+   * - DR-115
+     - The restore band case restored ``SAVE_ENTRIES / 2`` twice, 10 entries,
+       with one allocation a group, which passes up to a restore of 15.
+     - moderate
+     - The case restores exactly the limit and one below, and adds bursts of
+       four allocations two cycles before the job's last one.
+     - ``track_restore_band_team`` (passes)
+   * - DR-116
+     - A reduced-build flow with 12 to 15 live entries at a job end now
+       drops the entries beyond 11 and sets OVERFLOW on its own job.
+     - minor
+     - Kept. The loss is flagged on the flow that holds the entries, which
+       the requirements allow, and Flow contexts gives the figure.
+     - ``held_empty_save`` (reduced build, passes)
+   * - DR-117
+     - ``ppk_ctx_table`` clamps a restored entry count at 25, not at the
+       build's save limit, so a reduced-build context area holding more than
+       11 entries, which the engine never writes, would restore more.
+     - minor
+     - Not changed. Flow contexts requires context areas that only the
+       engine writes.
+     - reasoned only
+
+Next flow's restore beside the job before
+-----------------------------------------
+
+The save limit's reviewer and a designer found, by reading, that the restore
+of the flow queued behind the current job could find the table full while
+the save of the job before still held its entries. The plan to hold those
+restore beats was then reviewed by a reviewer who had no part in it, from
+the plan and the RTL as it was being written, with probes in the tracker
+unit bench and at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-118
+     - Job P ends holding its usable entries and its save is held up. The
+       current job C holds its restored context of 25 (11) entries, and the
+       next flow N restores 25 (11) beside them: 94 + 25 + 25 is above 128
+       (15 + 11 + 11 above 32), so N's beats find no free entry, are dropped,
+       and N sets OVERFLOW and misses matches. At the top level a FLUSH whose
+       write data is held stops P's save while N's cached context arrives.
+     - serious
+     - The tracker refuses an entry beat of a job it has not taken while the
+       current job and the job before hold more than 94 (15) entries, and in
+       the cycle of a job take and the two after it, while the held count
+       lags. The refused beats wait in the lane's context FIFO and the
+       context manager's load FIFO, which the save of the job before does
+       not use. Match semantics states the wait.
+     - unit runs ``track_restore_gate_team`` and
+       ``track_restore_gate_full_team``, top-level ``restore_gate`` in both
+       builds (pass; each failed before the change)
+   * - DR-119
+     - Can the held beats wait on something that waits on them?
+     - note
+     - None found by reading. Only the lane FIFO and that lane's load FIFO
+       wait behind a held beat. The save of the job before needs the save
+       before it committed, bank writes that are round-robin with the fill
+       port, and no write-back of its own entry. N's take needs C's end,
+       N's header and tail, which come before its entries, and the end of
+       P's save stream. Once P's entries are freed, C holds at most 94 (15)
+       and the gate opens. The result writer's order was only skimmed.
+     - reasoned only
+   * - DR-120
+     - The context port's ready depended on the beat's tag and index while
+       valid was low, and the lane FIFO's data has no reset, so a start from
+       unknown state gave an unknown ready at a job take.
+     - minor
+     - Only a valid beat is refused.
+     - handshake check on the context port in the bound checker
+   * - DR-121
+     - Job P ends with its usable entries, and the lane has not yet asked
+       for its save because its save unit is still writing the context
+       before. The next job C, of another flow, needs one entry and sets
+       OVERFLOW, since the tracker waits for P's entries only while their
+       save runs (the remainder of DR-94).
+     - serious
+     - A group that may need entries waits while any entry of the job before
+       is still held, whether or not its save has been asked for. The lane
+       asks for a save of every job, FLOW_END, discard and STATE_RESET jobs
+       included, and that save needs nothing of the current job, so the
+       wait ends. The tracker unit bench now saves the job before alongside
+       each job, as the lane does.
+     - unit run ``track_prev_save_late_team``, top-level ``restore_wait`` in
+       both builds (pass; each failed before the change)
+   * - DR-122
+     - A wait for the entries of the job before that also counts the next
+       flow's restored entries waits for entries that are freed only after
+       the current job ends.
+     - serious
+     - The wait reads the held entries, which leave out those restored for a
+       job not yet taken, and a job before on the current job's own tag
+       counts as the job's own. The checker asserts that the wait never
+       counts entries restored for a job not yet taken.
+     - bound checker, in every tracker unit and top-level run
+
+Interval counting after the record change
+-----------------------------------------
+
+The tracker's interval counting of the gap minimum change was reviewed on the
+merged RTL by a reviewer who had no part in it, from the interface
+specification, the change and DR-103 to DR-112. The reviewer ran the cases
+below as top-level tests in the simulator, full build, and the counting
+tests in both builds. No case in the counting of intervals or counter ends
+failed: the cap reach, horizon, gap minimum and counter boundaries and the
+2^14 wrap in one job and across a save all behaved as specified, and the
+random tests ``count_random`` and ``count_random_wide`` check OVERFLOW and
+RETRIGGER at every end against a count written from Match semantics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-123
+     - 26 rules 'Aq' to 'Zq', each then a 2-byte literal, gap 0 to 200 and
+       a class that '.' fails, over one job "AqBq...Zq.xxxx" of 57 bytes.
+       Every entry's latest allowed start is the '.', so no component of
+       the next job can use any of them, yet the save keeps 25 with the
+       loss flag, the job sets OVERFLOW and the flow carries STATE_LOSS.
+     - moderate
+     - The save tests each candidate at the pick by the rule of the new
+       end, at the next expected offset (DR-127 to DR-132).
+     - ``save_unusable`` in both builds (passes; failed before the change)
+   * - DR-124
+     - Stage D computes the marks of runs that no longer count on a bitmap
+       entry's bits read as runs and forwards them to stage C. They are
+       harmless only because the bitmap path never reads them.
+     - minor
+     - The marks are cleared for bitmap entries where they are computed.
+     - the tracker unit test and the top-level bitmap tests (pass)
+   * - DR-125
+     - A hand-made component record whose horizon is below its gap minimum
+       and gap width makes the longest match in the run test wrap, so caps
+       never retire runs.
+     - minor
+     - Not changed. It only adds OVERFLOW to that ruleset's own jobs, and
+       the image builder never writes such a record.
+     - reasoned only
+   * - DR-126
+     - The interval proof covers gap minimums 0 to 7, widths 0 to 15, a
+       13-position window and the intervals form only.
+     - note
+     - The counter form, the merged run reach and wide gaps are checked by
+       simulation, in ``count_random_wide`` and the tracker unit test.
+     - ``make formal-interval``
+
+Exact liveness in the save
+--------------------------
+
+The plan to keep in a save only the entries that a component of the flow's
+next job can use was reviewed by a reviewer who had no part in it, from the
+plan, the interface specification and the save, lane and context manager
+RTL. The reviewer ran 74 probe cases in the tracker unit bench in both builds
+against the plan's rule on a trial copy, covering the clip and longest match
+boundaries, exact and approximate next literals, an older run that still
+counts behind an emptied newest run, a next expected offset that wraps 2^14,
+a cap and an end on the job's last byte and a link without a class. The rule
+with the end at the next expected offset was found exact for counter and
+intervals entries. An end at the next job's first byte plus the shortest
+length would drop a literal that straddles the two jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-127
+     - The plan registered the next expected offset at the save request, but
+       the position it reads is chosen by a register that changes in that
+       same cycle, so it held the previous save's position in 147 of 148
+       saves of the tracker unit test.
+     - serious
+     - The end is registered one cycle after the request.
+     - tracker unit test, ``test_save_boundary`` (passes)
+   * - DR-128
+     - A job with many candidates that the test finds unusable, for example
+       94 entries clipped to nothing, takes one cycle per candidate in its
+       save, and the lane reports the job only after the save.
+     - serious
+     - Not bounded. The completion latency of jobs whose flows carry tracker
+       entries misses its target with or without the change and is a known
+       issue. The save takes at most 8 cycles plus one per candidate.
+     - ``perf_latency_save`` (fails, on the known-issue list: up to 220
+       cycles, 152 before the change)
+   * - DR-129
+     - A bitmap entry keeps the horizon rule, so "an entry is live when the
+       next job can use it" would be false for a bitmap whose starts a
+       failing byte has cut off.
+     - moderate
+     - Flow contexts defines the rule for counter and intervals entries and
+       keeps the horizon rule for bitmaps, stating that such a bitmap is
+       saved.
+     - reasoned only
+   * - DR-130
+     - Picking from quarters of the table not yet scanned reads live bits
+       left from the previous save, and a bitmap gets no test at the pick.
+     - moderate
+     - Only scanned quarters are picked from, and the checker tests each
+       bitmap beat against its horizon.
+     - save checker, in every tracker unit and top-level run
+   * - DR-131
+     - A dropped flag counted from the beats that leave the hold register
+       would let a 26th entry out past the context's last beat.
+     - moderate
+     - The count rises as an entry enters the hold. The checker asserts at
+       most 25 (11) entry beats and a count equal to the beats sent.
+     - save checker, ``test_save_beats`` (passes)
+   * - DR-132
+     - The longest match in the new test was a plain subtraction of the key's
+       fields on the path from the capped entry to the pick enables.
+     - minor
+     - The tracker alone was synthesized with the change. The save unit has
+       +372.2 ps (128 entries) and +492.5 ps (32) of slack.
+     - ``make synth-track``
