@@ -215,7 +215,7 @@ model's don't-care flags.
    * - A LOAD of 32 approximate literals, the reduced build's whole table,
        with SL_STATE read back to back: ACTIVE only after the last image
        read beat, then each literal with one edit and the exact rules clean
-       (run in both builds, a known issue in the reduced build)
+       (run in both builds)
      - ``approx_full``
    * - A job whose last byte is at stream offset 0xFFFFFFFF, with 'end' at
        its end, then four jobs of other flows: every record clean and the
