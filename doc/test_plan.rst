@@ -1130,9 +1130,14 @@ to 30 rows. Rows M37 to M47 are written by hand and cover the tracker's
 interval counting: the push that drops the first run that no longer counts,
 OVERFLOW, the merge of abutting intervals, the bound on a merged run's first
 end, the run marks of stage C and of the update, the anchors' end limit and
-the gap minimum in the entry key. A row that survives must be killed by a new
-test or proved equivalent (``make mutants-equiv``), and at most two rows may
-be waived with a reason in the table.
+the gap minimum in the entry key. Rows M48 to M57 are also written by hand
+and cover the sharing of the tracker table between jobs: the hold of the next
+flow's restore while the table holds more than the usable entries, the wait
+for the entries of the job before, the save's liveness test at the pick, its
+entry count, dropped flag and last beat, and the save limit of the reduced
+build. A row that survives must be killed by a new test or proved equivalent
+(``make mutants-equiv``), and at most two rows may be waived with a reason in
+the table.
 
 The proofs of ``make mutants-equiv`` pair the registers of the two sides. The
 crossbar row M21 is proved on a crossbar of two banks. M28 is proved on the
