@@ -98,6 +98,12 @@ package ppk_track_pkg;
     logic [POSM_W-1:0] cap;
   } ppk_track_insert_t;
 
+  // Oldest failing byte after an entry's newest end, as an age from the applied position
+  typedef struct packed {
+    logic       valid;
+    logic [6:0] age;
+  } ppk_track_lazy_t;
+
   // Positions processed in one cycle
   typedef struct packed {
     logic                           valid;
@@ -165,27 +171,42 @@ package ppk_track_pkg;
         (!span.cap_valid || (start_age >= cap_age));
   endfunction
 
-  // Find a run that no longer counts at a new end: a failing byte at or before the end clips
-  // it to nothing, or its latest allowed start lies the longest match of the next component
-  // or more before the end. A cap after the end wraps negative and clips nothing yet. The key
-  // gives the longest match as the horizon less the gap maximum.
-  // Only the link's gap fields are read from the key
+  // Find a run that no longer counts at a new end whatever its cap: it holds no end, or its
+  // last end is more than the horizon old
+  // Only the horizon is read from the key
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic span_gone(input ppk_track_span_t run, input logic [POSM_W-1:0] end_pos,
+  function automatic logic span_past(input ppk_track_span_t run, input logic [POSM_W-1:0] end_pos,
                                      input ppk_track_key_t key);
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [POSM_W-1:0] cap_age;
     logic [POSM_W-1:0] last_age;
-    logic [POSM_W-1:0] cap_span;
+    last_age = pos_diff(end_pos, run.last);
+    return !run.valid || (last_age > POSM_W'(key.horizon));
+  endfunction
+
+  // Find whether a cap clips a run to nothing at a new end, from the cap's age at the end and
+  // its distance from the run's first end: a failing byte at or before the end clips the run
+  // once its first allowed start lies after the cap, or once its latest allowed start lies the
+  // longest match of the next component or more before the end. A cap after the end has a
+  // negative age and clips nothing yet. The key gives the longest match as the horizon less
+  // the gap maximum.
+  // Only the link's gap fields are read from the key
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic cap_clips(input logic cap_valid, input logic [POSM_W-1:0] cap_age,
+                                     input logic [POSM_W-1:0] cap_span,
+                                     input ppk_track_key_t key);
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [POSM_W-1:0] longest;
     logic              cap_before;
-    cap_age = pos_diff(end_pos, run.cap);
-    last_age = pos_diff(end_pos, run.last);
-    cap_span = pos_diff(run.cap, run.first);
     longest = POSM_W'(key.horizon) - POSM_W'(key.gap_min) - POSM_W'(key.merge_width);
-    cap_before = run.cap_valid && !cap_age[POSM_W-1];
-    return !run.valid || (last_age > POSM_W'(key.horizon)) ||
-        (cap_before && ((cap_span <= POSM_W'(key.gap_min)) || (cap_age >= longest)));
+    cap_before = cap_valid && !cap_age[POSM_W-1];
+    return cap_before && ((cap_span <= POSM_W'(key.gap_min)) || (cap_age >= longest));
+  endfunction
+
+  // Find a run that no longer counts at a new end, with its own cap
+  function automatic logic span_gone(input ppk_track_span_t run, input logic [POSM_W-1:0] end_pos,
+                                     input ppk_track_key_t key);
+    return span_past(run, end_pos, key) ||
+        cap_clips(run.cap_valid, pos_diff(end_pos, run.cap), pos_diff(run.cap, run.first), key);
   endfunction
 
   function automatic logic [SPANS-1:0] spans_gone(input logic [BODY_W-1:0] body,
@@ -200,20 +221,15 @@ package ppk_track_pkg;
     return gone;
   endfunction
 
-  // Cap the open runs at the oldest failing byte after the newest end, which every open run
-  // shares because a write caps every run up to its own position
-  function automatic logic [BODY_W-1:0] lazy_caps(input logic [BODY_W-1:0] body,
-                                                  input logic class_en,
-                                                  input logic [CAP_AGES-1:0] fail_row,
-                                                  input logic [POSM_W-1:0] cur_pos,
-                                                  input logic [POSM_W-1:0] newest);
-    ppk_track_span_t [SPANS-1:0] span;
-    ppk_track_span_t             run;
+  // Find the oldest failing byte after the newest end, as its age from the given position
+  function automatic ppk_track_lazy_t lazy_cap_age(input logic [CAP_AGES-1:0] fail_row,
+                                                   input logic [POSM_W-1:0] cur_pos,
+                                                   input logic [POSM_W-1:0] newest);
+    ppk_track_lazy_t             lazy;
     logic            [POSM_W-1:0] newest_age;
     logic            [CAP_AGES-1:0] after;
     logic            [     127:0] found;
     logic            [127:0][6:0] oldest;
-    span = body;
     newest_age = pos_diff(cur_pos, newest);
     for (int age = 0; age < CAP_AGES; age++) begin
       after[age] = fail_row[age] && (POSM_W'(age) < newest_age);
@@ -231,11 +247,28 @@ package ppk_track_pkg;
       end
     end
 
+    lazy.valid = found[0];
+    lazy.age = oldest[0];
+    return lazy;
+  endfunction
+
+  // Cap the open runs at the oldest failing byte after the newest end, which every open run
+  // shares because a write caps every run up to its own position
+  function automatic logic [BODY_W-1:0] lazy_caps(input logic [BODY_W-1:0] body,
+                                                  input logic class_en,
+                                                  input logic [CAP_AGES-1:0] fail_row,
+                                                  input logic [POSM_W-1:0] cur_pos,
+                                                  input logic [POSM_W-1:0] newest);
+    ppk_track_span_t [SPANS-1:0] span;
+    ppk_track_span_t             run;
+    ppk_track_lazy_t             lazy;
+    span = body;
+    lazy = lazy_cap_age(fail_row, cur_pos, newest);
     for (int index = 0; index < SPANS; index++) begin
       run = span[index];
-      if (class_en && found[0] && run.valid && !run.cap_valid) begin
+      if (class_en && lazy.valid && run.valid && !run.cap_valid) begin
         run.cap_valid = 1'b1;
-        run.cap = pos_diff(cur_pos, POSM_W'(oldest[0]));
+        run.cap = pos_diff(cur_pos, POSM_W'(lazy.age));
       end
       span[index] = run;
     end

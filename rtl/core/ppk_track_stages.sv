@@ -549,6 +549,13 @@ module ppk_track_stages
     logic            [      CLASSES-1:0]  class_pick;
     logic                                 fail_valid;
     logic            [       POSM_W-1:0]  fail_pos;
+    ppk_track_lazy_t                      lazy;
+    logic                                 lazy_valid;
+    logic            [       POSM_W-1:0]  group_age;
+    logic            [       POSM_W-1:0]  first_age;
+    logic                                 open;
+    logic                                 clipped;
+    logic            [        SPANS-1:0]  gone;
     ppk_track_span_t [        SPANS-1:0]  span;
     ppk_track_span_t                      run;
     for (int slot = 0; slot < EVENTS; slot++) begin
@@ -565,19 +572,48 @@ module ppk_track_stages
       place_gone_c[slot] = '0;
       span = '0;
       run = '0;
+      lazy = '0;
+      lazy_valid = 1'b0;
+      group_age = '0;
+      first_age = '0;
+      open = 1'b0;
+      clipped = 1'b0;
+      gone = '0;
       if (key.form != FORM_BITMAP) begin
-        span = lazy_caps(place_body_c_q[slot], key.class_en, row[CAP_AGES-1:0], cap_pos_q,
-                         place_newest_c_q[slot]);
+        span = place_body_c_q[slot];
+        lazy = lazy_cap_age(row[CAP_AGES-1:0], cap_pos_q, place_newest_c_q[slot]);
+        lazy_valid = key.class_en && lazy.valid;
+        group_age = pos_diff(cap_pos_q, one.end_pos);
         for (int index = 0; index < SPANS; index++) begin
           run = span[index];
-          if (fail_valid && run.valid && !run.cap_valid) begin
+          open = run.valid && !run.cap_valid;
+
+          // Test a lazy cap by its age, which arrives late, against ages taken from the
+          // position beforehand, so that the cap's own position stays off the marks' path
+          first_age = pos_diff(cap_pos_q, run.first);
+          clipped = cap_clips(run.cap_valid, pos_diff(one.end_pos, run.cap),
+                              pos_diff(run.cap, run.first), key);
+          if (open && lazy_valid) begin
+            clipped = cap_clips(1'b1, pos_diff(POSM_W'(lazy.age), group_age),
+                                pos_diff(first_age, POSM_W'(lazy.age)), key);
+          end else if (open && fail_valid) begin
+            clipped = cap_clips(1'b1, pos_diff(one.end_pos, fail_pos),
+                                pos_diff(fail_pos, run.first), key);
+          end
+          gone[index] = span_past(run, one.end_pos, key) || clipped;
+
+          // Cap the open runs, first from the history and then from this cycle's advance
+          if (open && lazy_valid) begin
+            run.cap_valid = 1'b1;
+            run.cap = pos_diff(cap_pos_q, POSM_W'(lazy.age));
+          end else if (open && fail_valid) begin
             run.cap_valid = 1'b1;
             run.cap = fail_pos;
           end
           span[index] = run;
         end
         place_body_c[slot] = BODY_W'(span);
-        place_gone_c[slot] = spans_gone(BODY_W'(span), one.end_pos, key);
+        place_gone_c[slot] = gone;
       end
       for (int source = 0; source < EVENTS; source++) begin
         if (write_d[source] && match_row[source]) begin
