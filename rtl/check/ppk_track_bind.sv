@@ -31,6 +31,7 @@ bind ppk_track ppk_track_check u_track_check (
     .place_hit_d             (u_stages.place_hit_d),
     .place_newest_d_q        (u_stages.place_newest_d_q),
     .place_body_d_q          (u_stages.place_body_d_q),
+    .place_gone_d_q          (u_stages.place_gone_d_q),
     .group_end_d_q           (u_stages.group_end_d_q),
     .group_b_q               (group_b),
     .slot_b_q                (u_stages.slot_b_q),

@@ -36,6 +36,7 @@ module ppk_track_check
     input logic               [EVENTS_PER_CYCLE-1:0][TRACK_ENTRIES-1:0]    place_hit_d,
     input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           place_newest_d_q,
     input logic               [EVENTS_PER_CYCLE-1:0][BODY_W-1:0]           place_body_d_q,
+    input logic               [EVENTS_PER_CYCLE-1:0][SPANS-1:0]            place_gone_d_q,
     input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           group_end_d_q,
     input logic                                                            group_b_q,
     input ppk_track_slot_t    [EVENTS_PER_CYCLE-1:0]                       slot_b_q,
@@ -71,6 +72,7 @@ module ppk_track_check
   logic [TRACK_ENTRIES-1:0][RULE_W+COMP_W-1:0] written_key_q;
   logic [        TAG_W-1:0]                    written_tag_q;
   logic                                        stale_copy;
+  logic                                        wrong_gone;
   logic                                        wrong_end;
   logic                                        wrong_class;
   logic                                        run_order;
@@ -264,6 +266,24 @@ module ppk_track_check
 
   assert property (@(posedge clk) disable iff (!rst_n) !stale_copy)
   else $error("update stage works on a stale copy of its entry");
+
+  // Stage C tests a lazy cap by its age, and a write taken over brings its own marks, yet the
+  // marks stage D applies are always those of the copy it updates at the group's end
+  always_comb begin
+    ppk_track_slot_t one;
+    wrong_gone = 1'b0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_d_q[slot];
+      if (one.valid && (one.out_key.form != FORM_BITMAP) &&
+          (place_gone_d_q[slot] != spans_gone(place_body_d_q[slot], group_end_d_q[slot],
+                                              one.out_key))) begin
+        wrong_gone = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) group_d_q |-> !wrong_gone)
+  else $error("stage C marks differ from the runs gone in the copy stage D updates");
 
   // Stage D's registered end is that of its own group
   always_comb begin
