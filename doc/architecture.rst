@@ -1521,7 +1521,11 @@ decoder, and it counts their ages from its own copy of the applied
 position, which is loaded from the scheduler's position every cycle. For
 stage D, stage C registers the group's end, one copy for each update, and a
 mark for each run of the link-out entry that no longer counts at that end
-(see Entries), so stage D has no compare ahead of its run selects.
+(see Entries), so stage D has no compare ahead of its run selects. A run
+that takes its cap from the history in stage C is tested by that cap's age,
+as the search gives it, against the ages of the group's end and of the
+run's first end from the applied position, so the marks do not wait for
+the cap's position to be subtracted.
 
 The test in stage C sees the entry as it was in stage B, so it misses the
 ends that the groups one and two cycles ahead are still writing. Those ends
@@ -1715,11 +1719,11 @@ The candidates are picked lowest first, each as soon as its quarter has
 been scanned. A picked entry has its open runs capped and its bitmap placed
 at the job's last position from the kept set, and is registered. There a
 counter or intervals entry is kept only if one of its runs still counts at
-an end at the next expected offset, by the test (``span_gone``) that stage C
-applies at a new end, so an entry clipped to nothing, or one whose latest
-start lies the longest match or more before that offset, sends no beat. The
-next expected offset is registered a cycle after the request, because
-``saved_pos`` follows the kept set that the request selects. Whether a beat
+an end at the next expected offset, by the test (``span_gone``) whose rules
+stage C applies at a new end, so an entry clipped to nothing, or one whose
+latest start lies the longest match or more before that offset, sends no
+beat. The next expected offset is registered a cycle after the request,
+because ``saved_pos`` follows the kept set that the request selects. Whether a beat
 is the last is known only when the candidates run out, so the newest beat,
 first the last class failure beat and then each entry, waits in a hold
 register until the next candidate passes or none is left. The count is the
@@ -2129,11 +2133,16 @@ a gain. The full half, not run on the RTL just before these changes, gives
 registers, from the class FIFO's read pointer into ``cur_next_q``, and
 +238 ps for ``u_stages``, with 490,626 cells and 58,713 flops.
 
-With a run counted by its latest allowed start and its marks formed in
-stage C, ``make synth-track`` gives a worst slack of +220.4 ps with the full
-tables (507,519 cells, ``u_stages`` at +289.8 ps) and +177.9 ps with the
-reduced ones (228,292 cells). The reduced tables' worst path runs from the
-stage C copy of the applied position into ``place_gone_d_q``.
+With its marks formed in stage C and a lazy cap tested by its age,
+``make synth-track`` gives a worst slack of +139.2 ps with the full tables
+(511,065 cells, 60,733 of them registers), from the table's valid bits into
+the allocation candidates ``cand_row_q`` of ``u_alloc``. With the reduced
+tables it gives +177.6 ps (234,212 cells, 33,371 registers), from the
+group's end registered for stage D through the update of stage D and the
+marks of a write that stage C takes over into ``place_gone_d_q``. The same
+path is the worst of ``u_stages`` with the full tables, at +228.2 ps, so
+every path of the stages, the cap search and marks of stage C included, has
+at least +228.2 ps with the full tables and +177.6 ps with the reduced ones.
 
 The next table gives two runs of ``make synth-track`` without the count by
 latest allowed start (DR-112), one with the expiry compares in stage D and
