@@ -1135,7 +1135,11 @@ and cover the sharing of the tracker table between jobs: the hold of the next
 flow's restore while the table holds more than the usable entries, the wait
 for the entries of the job before, the save's liveness test at the pick, its
 entry count, dropped flag and last beat, and the save limit of the reduced
-build. A row that survives must be killed by a new test or proved equivalent
+build. Row M58 swaps the operands of stage C's test of a lazy cap against a
+run's first end, so that a failing byte found after a run's write never clips
+the run to nothing by the gap minimum. Only the checker's comparison of stage
+C's marks with the rule kills it, in ``count_random``, because no test checks
+the extra OVERFLOW that it would cause. A row that survives must be killed by a new test or proved equivalent
 (``make mutants-equiv``), and at most two rows may be waived with a reason in
 the table.
 
