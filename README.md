@@ -156,6 +156,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 47, 128 bytes 52, 256 bytes 52, 320 bytes 49, 384 bytes 49, 448 bytes 51, 512 bytes 40, 1,024 bytes 38, 1,500 bytes 39 (53 worst of all sizes at `SEED` 1 to 4 on the DMA change before the merge). 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 55 worst, 39.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 88 worst, because the lane waits for the context after its payload. These cases have run in the simulator only | `make test`; `SEED` 1 to 4 as noted |
+| Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | missed (see the known issues): 256-byte jobs with 12 live entries 97 to 99 cached, with 25 live entries 122 to 124 cached and 146 to 151 not cached; 94 entries clipped to nothing 190 to 194 cached and up to 220 not cached. 1,500-byte jobs whose ends lie at the job start stay within 65. Seeds 1 and 2, in the simulator only | `make test` |
 | Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 143 passed, 0 failed, with 3 known issues (`perf_floor`'s all-`z` case, `perf_scan_text` and the unit run `track_restore_band_team`). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,304 of 6,394) and 97.0% of branches (1,941 of 2,000), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90% on commit 48444d5, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_csr` 88.8% and `ppk_ring_fetch` 89.1%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
@@ -165,7 +166,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
 | Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 4 min 59 s side by side on 8 cores with other work running | `make formal-interval` |
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
-| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +177.9 ps with 32 entries (228,292 cells, stage C's copy of the applied position into the registered marks of runs that no longer count) and +220.4 ps with 128 entries (507,519 cells), on this release's merged RTL | `make synth-track` |
+| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +139.2 ps with 128 entries (511,065 cells, on the allocation candidate path from the table's valid bits) and +177.6 ps with 32 entries (234,212 cells, stage D's update into the run marks that stage C takes over), on this release's RTL | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, first because the run ran out of the machine's memory beside other work and then for lack of a time with the machine idle | `make synth` |
 | Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +81.9 ps (the tracker's stage C, from its copy of the applied position to the registered marks of runs that no longer count), total negative slack 0, 1,312,853 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), on this release's merged RTL | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
@@ -183,13 +184,14 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
-| Mutants M27 and M28 are waived | By reading the allocation logic, M27 differs only in the reduced build's restore band below, where the RTL itself sets OVERFLOW, so no passing test reaches it. M28 only narrows the cast of a 7-bit value that both casts zero-extend, and its miter of the whole tracker ends undecided at its 3,600 s limit (`make mutants-equiv EQUIV_IDS=M28`) |
+| Mutant M27 is waived | M27 keeps an allocation candidate valid in a cycle that picked no free entry. An allocation inside the job's usable entries always finds a picked entry with the reduced build's save limit of 11 (design review DR-113), so no test reaches the difference. The register-paired equivalence check finds it in states that cannot be reached, and no proof over reachable states has been made |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
 | `result_error_formed` relies on the record being formed exactly five cycles before its write address on an idle port | The specification states at least five cycles, and no port shows the cycle a record is formed |
 | The read step's unit test does not reach positions that alternate between two fully contended sets of banks | The case that needs the rebind with no bubble is described in the architecture, but the test's alternating case runs at 1.995 cycles a position against a bound of 4 |
-| Icarus fails four tests of the reduced list (`reset_alone`, `literal`, `counter_window`, `approx_abcd`) that pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
-| In the reduced build, a job that fills its 15 tracker entries while the next flow restores 12 to 16 entries can set OVERFLOW (unit run `track_restore_band_team`, on the known-issue list: 15 entries beside a restore of 16) | The tracker offers the up to five free entries picked in one cycle to allocations and the restore, holds them back in the next, and keeps the highest free entry for the restore, so a job's last allocation needs six more free entries than it takes. The full build leaves 34 − 25 = 9 and is not affected. Found by a probe after the restore reserve change; saving at most 11 entries in the reduced build would avoid it, but the tracker unit test saves 13 |
-| A tracker entry whose intervals a failing byte has clipped to nothing still holds its place in the table, and is saved with the context, until the two tests of the specification free or drop it (top-level tests `held_empty_table` and `held_empty_save`, which pass because they expect the specified OVERFLOW: 48 such entries beside 48 new ends, or 26 of them at a job's end, set OVERFLOW) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance, and leaving it out of the save needs a search of the class history for each entry scanned. The interface specification states how long such an entry is held (Match semantics) and that it is saved (Flow contexts). The design review gives both cases (DR-105, DR-106) |
-| A job that needs a tracker entry while the job before holds its usable entries, and before the lane has asked for the save of the job before, sets OVERFLOW (unit run `track_prev_save_late_team`, on the known-issue list: 15 entries held, the save asked for 200 cycles after the next job starts) | The tracker waits for the entries of the job before only while their save runs, because its unit bench runs jobs that are never saved and a wait for a save not yet asked for would hang there. The lane asks for the save once its save unit has finished the context of the job before that one, which a write-back that the write channel holds up can delay. Found by a probe in the review of the reduced save limit (DR-94) |
+| Icarus fails the tests of the reduced list that run jobs (seen on `reset_alone`, `literal`, `counter_window`, `approx_abcd`, `held_empty_table` and `interval_clip`), which pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
+| A tracker entry whose intervals a failing byte has clipped to nothing keeps its place in the table until the tracker is more than 71 positions past that byte (top-level test `held_empty_table`, which passes because it expects the specified OVERFLOW: 48 such entries beside 48 new ends) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance. The interface specification states how long such an entry is held (Match semantics), and the save leaves such entries out (Flow contexts). The design review gives the case (DR-106) |
+| A bitmap-form tracker entry is saved while its newest end lies within the link's horizon of the job's last byte, even when a failing byte leaves the next job no start from it, and such entries count toward the 25 (11) that a save keeps | Flow contexts specifies the horizon rule for bitmaps. The save tests counter and intervals entries exactly at the pick, and the same test for bitmaps was not made (DR-129) |
+| Completion latency misses 96 cycles for jobs whose flows carry tracker entries: up to 152 cycles with 25 live entries and up to 220 with 94 entries clipped to nothing (`perf_latency_save`, on the known-issue list) | The lane reports a job only after the tracker's save, which takes about 6 cycles plus one for each candidate entry it tests (DR-128). One live entry already adds 25 to 30 cycles to the lane's end state, and that cost has not been traced further. With the context not cached a 256-byte job with no entries takes 84 to 87 cycles. Found by a test written for the restore and save changes; no change to the completion path was attempted |
+| No test's scoreboard sees a run that a failing byte found after the run's write clips to nothing by the gap minimum in stage C | Mutant M58, which stops that clip, is killed only by the bound checker's comparison of stage C's marks with the rule, in `count_random`. The extra OVERFLOW it would cause is checked by no test. Found by a planted bug in a copy during the stage C timing work |
 | The image builder refuses an approximate literal that holds bytes at 0x80 or above, with "literals examined at one position: 35 above 6" | Seen while the top-level test `approx_full` was written, which therefore uses bytes below 0x80. Its suffix edit distance may treat every such byte as equal, but the builder was not examined further |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
