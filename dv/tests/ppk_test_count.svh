@@ -400,6 +400,7 @@
     int rules;
     int usable;
     int job;
+    int first_len;
     tb_cycle_limit = 300000;
     tb_memory_stress();
     tb_init(2, 5);
@@ -416,7 +417,8 @@
       tb_rule2(rs, r + 1, LIT_EXACT, $sformatf("%cq", 8'("A" + r)), LIT_EXACT, $sformatf("z%c", 8'("a" + r)), 0, 200,
                LINK_INTERVAL, 3);
       // Start one next literal at the '.', so it ends in the next job
-      second = (r == usable) ? ".xxxxQQ" : $sformatf("z%c", 8'("a" + r));
+      if (r == usable) second = ".xxxxQQ";
+      else second = $sformatf("z%c", 8'("a" + r));
       tb_rule2(mixed, r + 1, LIT_EXACT, $sformatf("%cq", 8'("A" + r)), LIT_EXACT, second, 0, 200, LINK_INTERVAL, 3);
       text = {text, $sformatf("%cq", 8'("A" + r))};
     end
@@ -441,7 +443,8 @@
     count_check("one usable entry at the save", job, 16'h0);
     runs_saved("one usable entry at the save", 9401, 1, 0);
     tb_set_payload("QQxx");
-    tb_submit(0, 32'd9401, 1, tb_slot_epoch[1], 2, 32'(text.len()), 16, job);
+    first_len = text.len();
+    tb_submit(0, 32'd9401, 1, tb_slot_epoch[1], 2, 32'(first_len), 16, job);
     tb_drain(20000, "the next job");
     runs_expect("the flow's next job", job, 16'h0, 1, usable + 1, text.len() + 1);
   endtask
