@@ -98,15 +98,14 @@ at -O0, because at -O1 their C++ builds took most of the run while each test
 runs for seconds. The proofs and the mutants also run at most `nproc` jobs at
 once.
 
-On 6 cores of the machine (the other two running a second CI run), on a
-clean clone of this release's RTL with an empty HOME, `.ci/run` took 1,489 s
-(25 minutes) and passed. `make -k -j6 lint elab test` took 983 s (5,873 s of
-processor time), coverage 5 s, the proofs 160 s (272 s), the mutants 336 s
-(760 s) and the deliberate test bug 5 s (21 s). On 2 cores, on commit
-cb6ccf0, the whole run took 3,928 s (65 minutes): `make -k -j2
-lint elab test` 3,321 s, the proofs 228 s and the mutants 365 s. That run
-failed, because its five Icarus tests stopped at start on a fault of the
-testbench that commit 7d814e8 mends, so the figure lacks their few seconds.
+On the machine's 8 cores, on a clean clone of this release's RTL with an
+empty HOME, `.ci/run` took 2,663 s (44 minutes) and passed, while a second
+CI run and a synthesis shared the machine for its first half.
+`make -k -j8 lint elab test` took 2,071 s (7,834 s of processor time),
+coverage 6 s, the proofs 183 s (307 s), the mutants 396 s (1,040 s) and the
+deliberate test bug 7 s (26 s). The 9,213 s of processor time put a 2-core
+run at about 80 minutes, within CI's 120. A 2-core run was not made on this
+release.
 The ten tests that joined the Verilator smoke list so that the coverage step
 hits every cover point took 33 to 278 s each in Verilator.
 
@@ -157,18 +156,18 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 47, 128 bytes 52, 256 bytes 52, 320 bytes 49, 384 bytes 49, 448 bytes 51, 512 bytes 40, 1,024 bytes 38, 1,500 bytes 39 (53 worst of all sizes at `SEED` 1 to 4 on the DMA change before the merge). 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 55 worst, 39.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 88 worst, because the lane waits for the context after its payload. These cases have run in the simulator only | `make test`; `SEED` 1 to 4 as noted |
 | Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | missed (see the known issues): 256-byte jobs with 12 live entries 97 to 99 cached, with 25 live entries 122 to 124 cached and 146 to 151 not cached; 94 entries clipped to nothing 190 to 194 cached and up to 220 not cached. 1,500-byte jobs whose ends lie at the job start stay within 65. Seeds 1 and 2, in the simulator only | `make test` |
-| Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 143 passed, 0 failed, with 3 known issues (`perf_floor`'s all-`z` case, `perf_scan_text` and the unit run `track_restore_band_team`). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
+| Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 176 passed, 0 failed, with 3 known issues (`perf_floor`'s all-`z` case, `perf_scan_text` and `perf_latency_save`). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
-| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,304 of 6,394) and 97.0% of branches (1,941 of 2,000), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90% on commit 48444d5, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_csr` 88.8% and `ppk_ring_fetch` 89.1%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
+| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,367 of 6,457) and 97.1% of branches (1,958 of 2,016), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90% on commit 48444d5, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_csr` 88.8% and `ppk_ring_fetch` 89.1%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 41 rows: 38 killed, 1 proved equivalent (M21, proved again on the crossbar of an earlier release), 2 waived (M27 and M28, with their reasons in the table). M28's proof reached its 3,600 s limit undecided on this release's tracker (`make mutants-equiv EQUIV_IDS=M28`). The tracker rows were run again on this release's tracker, and M37 to M47, written for its interval counting, are killed, M46 by `clip_gap_sweep` and the others by the tracker unit test. M27's earlier proof kept the tracker's free entry count, which the restore reserve change replaced. M20, waived before, is now killed by the lane unit test. M11, M12, M15, M22 and M31 were run again after their lines changed and are killed. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 52 rows: 49 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, 281 s full and 127 s reduced), 1 waived (M27, with its reason in the table). M37 to M58, written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, are killed, M46 by `clip_gap_sweep`, M58 by the bound checker in `count_random` and the others by the tracker unit test. M06, M07 and M08 run against the short `job_smoke`, and the verifier rows against the verifier unit test in Verilator | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
 | Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 4 min 59 s side by side on 8 cores with other work running | `make formal-interval` |
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
 | Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +139.2 ps with 128 entries (511,065 cells, on the allocation candidate path from the table's valid bits) and +177.6 ps with 32 entries (234,212 cells, stage D's update into the run marks that stage C takes over), on this release's RTL | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, first because the run ran out of the machine's memory beside other work and then for lack of a time with the machine idle | `make synth` |
-| Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +81.9 ps (the tracker's stage C, from its copy of the applied position to the registered marks of runs that no longer count), total negative slack 0, 1,312,853 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), on this release's merged RTL | `make synth-reduced` |
+| Reduced build at the slow corner, 2,780 ps | no negative slack | worst slack +141.3 ps (the tracker's stage D update into the run marks that stage C takes over), total negative slack 0, 1,338,796 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), on this release's RTL. The verifier's index read step is at +152.2 ps and its fanout read step at +253.8 ps. A run of the same build before the stage C change gave −9.3 ps on the fanout read step, whose RTL did not change | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
 | Layout of the reduced build | every net routed, no DRC violation, slack met at both corners, routed netlist equivalent | placed and clock tree built (851,809 cells, 184 macros), stopped in the setup repair after clock tree synthesis at −935 ps, on an earlier RTL; no routing. Not run on this release's RTL (see the known issues) | `make pnr` |
 | Reduced build's netlist in the simulator | passes one top-level test, every output known after reset from unknown state | `reg_reset` passes (11 s) and no output is unknown in the 32 cycles after reset, on the netlist of `make synth-reduced` above | `make netlist-test`, `make netlist-reset` |
@@ -180,7 +179,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 
 | Issue | Reason |
 |---|---|
-| The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+81.9 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
+| The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+141.3 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
