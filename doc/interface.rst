@@ -867,11 +867,12 @@ has 64 banks, and store word a is in bank a mod 64 at bank row a / 64. Both
 stores are pooled: each slot names its own region of each, and LOAD fails
 with REGION_FIT when a region runs past its store or is smaller than the
 image needs, and with REGION_OVERLAP when it overlaps the region of another
-slot that is not FREE. The overlap is checked when the load starts, against
-the regions of every other slot that is then not FREE, including a slot whose
-LOAD is queued behind it. Of two overlapping LOADs written back to back, the
-first therefore fails with REGION_OVERLAP and the second is checked once the
-first slot is FREE again.
+slot that is not FREE. The overlap is checked once the image header has been
+read, against the regions of every other slot that is then not FREE,
+including a slot whose LOAD is queued by then. Of two overlapping LOADs
+written back to back, the first fails with REGION_OVERLAP when the second is
+written before the first's header has been read, and the second fails
+otherwise.
 
 A region can start on any word. Word w of a region at base b is store word
 b + w, in bank (b + w) mod 64. The engine treats a region as a grid of 64
