@@ -986,7 +986,7 @@ Header (beat 0):
    * - [31:0]
      - magic, 0x494B5050
    * - [63:32]
-     - version, 3
+     - version, 4
    * - [95:64]
      - key, for the index hash, the class-3 row and the fingerprint
    * - [111:96]
@@ -995,7 +995,13 @@ Header (beat 0):
      - number of rules, 1 to 4,096
    * - [143:128]
      - number of approximate literals, 0 to 64
-   * - [159:144]
+   * - [148:144]
+     - f_1, first prefilter bucket of length class 1, 0 to 16
+   * - [153:149]
+     - f_2, first prefilter bucket of length class 2, 0 to 16
+   * - [158:154]
+     - f_3, first prefilter bucket of length class 3, 0 to 16
+   * - [159]
      - reserved, zero
    * - [175:160]
      - number of literal store words, 64Λ with Λ = 1 to 64, or 0 to 63
@@ -1026,14 +1032,16 @@ The class's share is columns B to B + 2^b − 1 of the literal region. A
 column is a column of the region, so its bank is (region base + column)
 mod 64. The fields of a class whose present bit is clear are ignored.
 
-LOAD fails with BAD_MAGIC on a wrong magic or a version other than 3, so
-images of versions 1 and 2, whose component records have another layout, are
-refused. It fails with BAD_COUNT when:
+LOAD fails with BAD_MAGIC on a wrong magic or a version other than 4, so
+images of versions 1 to 3, whose component records or prefilter buckets have
+another layout, are refused. It fails with BAD_COUNT when:
 
 * a count lies outside its range, or the image has no rule store words;
 * the literal or rule store word count is neither below 64 nor 64 times a
   number of lines in its range;
 * a present class has n outside 1 to 11, or b outside 1 to n;
+* f_1, f_2 and f_3 are not in rising or equal order up to 16, or a present
+  class has no prefilter bucket;
 * a present class has B not a multiple of 2^b, or its share runs past
   column 63 or overlaps the share of another present class;
 * the last row of a present class (row 2^n − 1, placed as described under
@@ -1058,33 +1066,23 @@ bucket has an 8-bit state S that is zero when a flow starts or restarts,
 with v(p−1) taken as zero at the first byte after the restart, and at each
 position S becomes (S shifted left by one) OR entry i(p) bits [8k+7:8k]. A
 zero start lets a literal that ends within the first seven bytes fire. Bucket
-k fires at p when bit 7 of its new state is zero. The image builder must set
-the entries so that every occurrence of every literal of at least two bytes
-fires the literal's bucket at its last byte, and it assigns the buckets by
-length class:
+k fires at p when bit 7 of its new state is zero.
 
-.. list-table::
-   :header-rows: 1
+The header gives each length class c the buckets f_c to f_(c+1) − 1, with
+f_0 = 0 and f_4 = 16. The image builder must set the entries so that every
+occurrence of every literal of at least two bytes fires a bucket of its
+length class at its last byte. A literal of more than 8 bytes is tested on
+its last 8 bytes. Each position where a bucket fires is a candidate, and the
+verifier looks up the index of every present length class that has a firing
+bucket there.
 
-   * - Buckets
-     - Length class
-     - Bucket of a literal of length L
-   * - 0 to 3
-     - 0 (2 bytes)
-     - last folded byte mod 4
-   * - 4 to 7
-     - 1 (3 bytes)
-     - 4 + last folded byte mod 4
-   * - 8 to 11
-     - 2 (4 to 7 bytes)
-     - 8 + L − 4
-   * - 12 to 15
-     - 3 (8 bytes or more)
-     - 12 + last folded byte mod 4
-
-A literal of more than 8 bytes is tested on its last 8 bytes. Each position
-where a bucket fires is a candidate, and the verifier looks up the index of
-every length class that has a firing bucket.
+The builder of the testbench gives each present class a share of the 16
+buckets in proportion to its literals of two bytes or more, at least one,
+and puts each literal into the bucket of its class that its pairs add the
+fewest new entries to, so that literals whose pairs coincide share a bucket.
+Class-2 literals go to a bucket of their own length while the class has a
+bucket for each length in use, because a bucket tests only as many pairs as
+its shortest literal has. Ties go to the bucket with the fewest literals.
 
 Approximate literal n: beat A holds the pattern, byte i in bits [8i+7:8i];
 beat B holds [5:0] length − 1 (4 to 32), [6] nocase, [31:16] first component
