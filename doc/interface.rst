@@ -1076,13 +1076,26 @@ its last 8 bytes. Each position where a bucket fires is a candidate, and the
 verifier looks up the index of every present length class that has a firing
 bucket there.
 
-The builder of the testbench gives each present class a share of the 16
-buckets in proportion to its literals of two bytes or more, at least one,
-and puts each literal into the bucket of its class that its pairs add the
-fewest new entries to, so that literals whose pairs coincide share a bucket.
-Class-2 literals go to a bucket of their own length while the class has a
-bucket for each length in use, because a bucket tests only as many pairs as
-its shortest literal has. Ties go to the bucket with the fewest literals.
+The builder of the testbench fills the table as follows:
+
+* Every present class gets one bucket, and the other buckets are shared
+  among the present classes in proportion to their literals of two bytes
+  or more, by largest remainder with ties to the higher class. The field
+  f_c of an absent class equals f_(c+1). A ruleset with no such literal has
+  f_1 = f_2 = f_3 = 16 and every entry 0xFF.
+* Class 2 gives one of its buckets to each length in use and shares the
+  rest among the lengths in proportion to their literals, when it has at
+  least as many buckets as lengths in use. Otherwise all its buckets take
+  every length.
+* In every bucket, with m the length of its shortest literal and at most 8,
+  the bits of shift positions 0 to 8 − m are clear in every entry, because
+  the pair that ends on a literal's first byte holds the byte before it.
+  The bits of positions 9 − m to 7 are set except where a pair of one of
+  the bucket's literals clears them.
+* Literals are placed in image order. Each goes to the bucket, among those
+  of its class (and length, where class 2 has buckets by length), in which
+  its pairs clear the fewest bits that are still set, and ties go to the
+  bucket with the fewest literals.
 
 Approximate literal n: beat A holds the pattern, byte i in bits [8i+7:8i];
 beat B holds [5:0] length − 1 (4 to 32), [6] nocase, [31:16] first component
