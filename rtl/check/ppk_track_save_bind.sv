@@ -12,5 +12,6 @@ bind ppk_track_save ppk_track_save_check u_save_rule_check (
     .lane_track_save_ready  (lane_track_save_ready),
     .track_lane_save        (track_lane_save),
     .track_lane_save_count  (track_lane_save_count),
+    .track_lane_save_decided(track_lane_save_decided),
     .track_lane_save_dropped(track_lane_save_dropped)
 );

@@ -15,6 +15,7 @@ module ppk_track_save_check
     input logic                                 lane_track_save_ready,
     input ppk_ctx_beat_t                        track_lane_save,
     input logic             [              7:0] track_lane_save_count,
+    input logic                                 track_lane_save_decided,
     input logic                                 track_lane_save_dropped
 );
 
@@ -128,6 +129,15 @@ module ppk_track_save_check
     (beat_take && track_lane_save.last && track_lane_save_dropped) |->
         (sent_total == 8'(SAVE_ENTRIES)))
   else $error("save dropped an entry below its limit");
+
+  // The dropped flag is known from the end of the scan, before the last beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_lane_save_decided |-> (track_lane_save_dropped == expect_dropped))
+  else $error("save decided a dropped flag that differs from the job's live entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (beat_take && track_lane_save.last) |-> track_lane_save_decided)
+  else $error("save ended before deciding its dropped flag");
 
   // Every live entry is sent up to the limit
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -699,9 +699,11 @@ package ppk_pkg;
     ppk_track_start_e start;
   } ppk_track_job_t;
 
+  // Internal: end of a tracker job, fits when the job holds no more entries than a save keeps
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [STATUS_W-1:0] status;
+    logic fits;
   } ppk_track_done_t;
 
   // Internal: slots held in a lane's two table banks

@@ -30,6 +30,7 @@ module ppk_track
     input  logic                                   lane_track_save_ready,
     output ppk_ctx_beat_t                          track_lane_save,
     output logic            [                 7:0] track_lane_save_count,
+    output logic                                   track_lane_save_decided,
     output logic                                   track_lane_save_dropped,
     output logic                                   track_lane_done_valid,
     input  logic                                   lane_track_done_ready,
@@ -64,6 +65,7 @@ module ppk_track
   logic                                                                  retrigger_q;
   logic                                                                  overflow_q;
   logic                                                                  done_valid_q;
+  logic               [  ENTRY_CNT_W-1:0]                                own_count;
   logic                                                                  job_take;
   logic                                                                  done_take;
   logic                                                                  done_set;
@@ -464,6 +466,7 @@ module ppk_track
       .lane_track_save_ready    (lane_track_save_ready),
       .track_lane_save          (track_lane_save),
       .track_lane_save_count    (track_lane_save_count),
+      .track_lane_save_decided  (track_lane_save_decided),
       .track_lane_save_dropped  (track_lane_save_dropped),
       .save_allowed             (save_allowed),
       .entries                  (entries),
@@ -602,11 +605,26 @@ module ppk_track
     end
   end
 
+  // Count the job's own entries while its end is shown. No entry of the job is added from then
+  // on, so a count within the save limit tells the lane that the save drops nothing.
+  always_comb begin
+    // Whole-record copy, so only the valid bit and the tag are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppk_track_entry_t held;
+    /* verilator lint_on UNUSEDSIGNAL */
+    own_count = '0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      held = entries[index];
+      own_count = own_count + ENTRY_CNT_W'(held.valid && (held.tag == cur_tag_q));
+    end
+  end
+
   always_comb begin
     track_lane_done = '0;
     track_lane_done.tag = cur_tag_q;
     track_lane_done.status[ST_RETRIGGER] = retrigger_q;
     track_lane_done.status[ST_OVERFLOW] = overflow_q;
+    track_lane_done.fits = (own_count <= ENTRY_CNT_W'(SAVE_ENTRIES));
   end
 
   assign track_lane_done_valid = done_valid_q;

@@ -29,11 +29,10 @@
 // job can still use it, and a bitmap while its newest end lies less than a
 // horizon before the job's last position. The scan passes as candidates the
 // entries within the horizon whose link class has no failing byte after the
-// newest end 63 or more positions back. Each candidate is then capped and kept
-// only if one of its runs still counts at an end at the next expected offset.
-// A candidate that fails costs a cycle and sends no beat, so the newest beat
-// waits in a hold register until the next live candidate or the end of the
-// candidates shows whether it is the last.
+// newest end 63 or more positions back and one of whose runs, capped, still
+// counts at an end at the next expected offset. Every candidate is sent, but
+// the newest beat waits in a hold register until the next candidate or the end
+// of the candidates shows whether it is the last.
 
 module ppk_track_save
   import ppk_pkg::*;
@@ -54,6 +53,7 @@ module ppk_track_save
     input  logic                                 lane_track_save_ready,
     output ppk_ctx_beat_t                        track_lane_save,
     output logic             [              7:0] track_lane_save_count,
+    output logic                                 track_lane_save_decided,
     output logic                                 track_lane_save_dropped,
     input  logic                                 save_allowed,
     input  ppk_track_entry_t [TRACK_ENTRIES-1:0] entries,
@@ -107,14 +107,14 @@ module ppk_track_save
   logic                                 cand_any;
   logic             [      CLASSES-1:0] old_found;
   logic             [CLASSES-1:0][OLD_W-1:0] old_first;
-  logic             [       POSM_W-1:0] end_pos_q;
+  logic             [       POSM_W-1:0] end_pos;
+  logic             [  ENTRY_CNT_W-1:0] live_count;
   logic                                 running;
   logic                                 hist_send;
   logic                                 hist_hold;
   ppk_ctx_beat_t                        hist_beat;
   logic             [              7:0] count_q;
   logic                                 count_full;
-  logic                                 dropped_q;
   logic             [              1:0] hist_beat_q;
   logic                                 out_valid_q;
   ppk_ctx_beat_t                        out_q;
@@ -129,7 +129,6 @@ module ppk_track_save
   ppk_track_saved_t                     capped_q;
   ppk_track_saved_t                     pick_saved;
   logic                                 capped_load;
-  logic                                 capped_live;
   logic                                 capped_take;
   logic                                 entry_send;
   logic                                 entry_over;
@@ -216,15 +215,20 @@ module ppk_track_save
     end
   end
 
-  // Test one slice of the entries a cycle for a use in the next job
+  // Test one slice of the entries a cycle for a use in the next job, by the whole rule, so the
+  // live count and the dropped flag are known when the scan ends
+  assign end_pos = saved_pos + POSM_W'(1);
+
   always_comb begin
-    // Whole-entry copy, so only the newest end and the key are read
+    // Whole-entry copy, so the valid bit and the tag are not read
     /* verilator lint_off UNUSEDSIGNAL */
     ppk_track_entry_t  entry;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [POSM_W-1:0] newest_age;
+    logic [BODY_W-1:0] capped;
     logic              past_horizon;
     logic              past_class;
+    logic              past_clip;
     for (int slot = 0; slot < SCAN_WIDTH; slot++) begin
       entry = '0;
       // Take the slice by the one-hot step, as an AND-OR and not a priority chain
@@ -238,7 +242,10 @@ module ppk_track_save
       past_class = (entry.key.form != FORM_BITMAP) && entry.key.class_en &&
           old_found[entry.key.class_id] &&
           (newest_age > POSM_W'(REACH) + POSM_W'(old_first[entry.key.class_id]));
-      slice_live[slot] = !past_horizon && !past_class;
+      capped = lazy_caps(entry.body, entry.key.class_en, saved_rows[entry.key.class_id], saved_pos,
+                         entry.newest);
+      past_clip = (entry.key.form != FORM_BITMAP) && (&spans_gone(capped, end_pos, entry.key));
+      slice_live[slot] = !past_horizon && !past_class && !past_clip;
     end
   end
 
@@ -264,14 +271,6 @@ module ppk_track_save
     end
   end
 
-  // Take the next expected offset a cycle after the request, because saved_pos follows set_q,
-  // which the request loads
-  always_ff @(posedge clk) begin
-    if (scan_q[0]) begin
-      end_pos_q <= saved_pos + POSM_W'(1);
-    end
-  end
-
   // Offer the entries of each slice as soon as it is scanned, which is in index order
   always_comb begin
     for (int index = 0; index < TRACK_ENTRIES; index++) begin
@@ -281,6 +280,17 @@ module ppk_track_save
 
   assign cand = pending_q & live_q & scanned;
   assign cand_any = |cand;
+
+  // Count the live entries once the scan is done, which decides the dropped flag
+  always_comb begin
+    live_count = '0;
+    for (int index = 0; index < TRACK_ENTRIES; index++) begin
+      live_count = live_count + ENTRY_CNT_W'(owned_q[index] && live_q[index]);
+    end
+  end
+
+  assign track_lane_save_decided = (state_q != SAVE_IDLE) && scan_done;
+  assign track_lane_save_dropped = (live_count > ENTRY_CNT_W'(SAVE_ENTRIES));
 
   // Pick the lowest candidate still to send
   always_comb begin
@@ -300,11 +310,11 @@ module ppk_track_save
   assign hist_hold = (state_q == SAVE_HIST) && (hist_beat_q == 2'(HIST_BEATS - 1));
   assign count_full = (count_q == 8'(SAVE_ENTRIES));
   assign none_left = scan_done && !cand_any && !pick_valid_q && !capped_valid_q;
-  assign entry_send = (state_q == SAVE_ENTRY) && out_load && capped_live && !count_full;
-  assign entry_over = (state_q == SAVE_ENTRY) && out_load && capped_live && count_full;
+  assign entry_send = (state_q == SAVE_ENTRY) && out_load && capped_valid_q && !count_full;
+  assign entry_over = (state_q == SAVE_ENTRY) && out_load && capped_valid_q && count_full;
   assign hold_last = none_left || entry_over;
-  assign hold_send = (state_q == SAVE_ENTRY) && out_load && (capped_live || none_left);
-  assign capped_take = capped_valid_q && (!capped_live || entry_send || entry_over);
+  assign hold_send = (state_q == SAVE_ENTRY) && out_load && (capped_valid_q || none_left);
+  assign capped_take = entry_send || entry_over;
   assign capped_load = running && pick_valid_q && (!capped_valid_q || capped_take);
   assign pick_load = running && cand_any && (!pick_valid_q || capped_load);
 
@@ -358,11 +368,6 @@ module ppk_track_save
       capped_q <= pick_saved;
     end
   end
-
-  // Keep a capped entry that a start of the next job can still use. A bitmap passed the
-  // horizon test of the scan, which is its whole test.
-  assign capped_live = capped_valid_q && ((capped_q.key.form == FORM_BITMAP) ||
-                                          !(&spans_gone(capped_q.body, end_pos_q, capped_q.key)));
 
   // Read the history kept for the job being saved
   always_ff @(posedge clk or negedge rst_n) begin
@@ -441,7 +446,6 @@ module ppk_track_save
       out_valid_q <= 1'b0;
       hist_beat_q <= '0;
       count_q <= '0;
-      dropped_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (out_load) begin
@@ -454,14 +458,8 @@ module ppk_track_save
       end
       if (request_take) begin
         count_q <= '0;
-        dropped_q <= 1'b0;
-      end else begin
-        if (entry_send) begin
-          count_q <= count_q + 8'd1;
-        end
-        if (entry_over) begin
-          dropped_q <= 1'b1;
-        end
+      end else if (entry_send) begin
+        count_q <= count_q + 8'd1;
       end
     end
   end
@@ -485,7 +483,6 @@ module ppk_track_save
   assign track_lane_save_valid = out_valid_q;
   assign track_lane_save = out_q;
   assign track_lane_save_count = count_q;
-  assign track_lane_save_dropped = dropped_q;
   assign save_busy = (state_q != SAVE_IDLE) || out_valid_q;
 
 endmodule

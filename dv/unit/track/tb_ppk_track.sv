@@ -39,6 +39,7 @@ module tb_ppk_track;
   logic                                   lane_track_save_ready;
   ppk_ctx_beat_t                          track_lane_save;
   logic            [                 7:0] track_lane_save_count;
+  logic                                   track_lane_save_decided;
   logic                                   track_lane_save_dropped;
   logic                                   track_lane_done_valid;
   logic                                   lane_track_done_ready;
@@ -139,6 +140,7 @@ module tb_ppk_track;
       .lane_track_save_ready    (lane_track_save_ready),
       .track_lane_save          (track_lane_save),
       .track_lane_save_count    (track_lane_save_count),
+      .track_lane_save_decided  (track_lane_save_decided),
       .track_lane_save_dropped  (track_lane_save_dropped),
       .track_lane_done_valid    (track_lane_done_valid),
       .lane_track_done_ready    (lane_track_done_ready),
