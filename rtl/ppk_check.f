@@ -12,6 +12,7 @@ rtl/check/ppk_handshake_check.sv
 rtl/check/ppk_irq_check.sv
 rtl/check/ppk_lane_check.sv
 rtl/check/ppk_lane_ctrl_check.sv
+rtl/check/ppk_lane_save_check.sv
 rtl/check/ppk_lane_input_check.sv
 rtl/check/ppk_result_check.sv
 rtl/check/ppk_result_lane_check.sv

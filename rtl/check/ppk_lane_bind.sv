@@ -119,6 +119,20 @@ bind ppk_lane_input ppk_lane_input_check #(
     .beat_last (beat_last)
 );
 
+bind ppk_lane_save ppk_lane_save_check u_save_check (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start_valid  (start_valid),
+    .start_ready  (start_ready),
+    .job_kind     (job_kind),
+    .job_fits     (job_fits),
+    .busy         (busy),
+    .track_decided(track_decided),
+    .track_dropped(track_dropped),
+    .result_valid (result_valid),
+    .result_ready (result_ready)
+);
+
 bind ppk_lane_ctrl ppk_lane_ctrl_check u_ctrl_check (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -81,6 +81,7 @@ module ppk_lane
     output logic                        lane_track_save_ready,
     input  ppk_ctx_beat_t               track_lane_save,
     input  logic            [      7:0] track_lane_save_count,
+    input  logic                        track_lane_save_decided,
     input  logic                        track_lane_save_dropped,
     input  logic                        track_lane_done_valid,
     output logic                        lane_track_done_ready,
@@ -260,6 +261,7 @@ module ppk_lane
   logic           [          31:0]                        save_bytes;
   logic           [          15:0]                        save_mismatch;
   logic                                                   save_entry;
+  logic                                                   save_fits;
   logic                                                   save_streaming;
   logic                                                   save_busy;
 
@@ -351,6 +353,7 @@ module ppk_lane
       .save_bytes      (save_bytes),
       .save_mismatch   (save_mismatch),
       .save_entry      (save_entry),
+      .save_fits       (save_fits),
       .save_streaming  (save_streaming),
       .switch_valid    (lane_csr_switch_valid),
       .switch_cycles   (lane_csr_switch_cycles),
@@ -654,6 +657,7 @@ module ppk_lane
       .job_loss_offset(save_loss_offset),
       .job_bytes      (save_bytes),
       .job_mismatch   (save_mismatch),
+      .job_fits       (save_fits),
       .job_tail       (save_tail[save_entry]),
       .job_tail_len   (save_tail_len[save_entry]),
       .streaming      (save_streaming),
@@ -665,6 +669,7 @@ module ppk_lane
       .track_ready    (lane_track_save_ready),
       .track_beat     (track_lane_save),
       .track_count    (track_lane_save_count),
+      .track_decided  (track_lane_save_decided),
       .track_dropped  (track_lane_save_dropped),
       .ctx_req_valid  (lane_ctx_save_req_valid),
       .ctx_req_ready  (ctx_lane_save_req_ready),

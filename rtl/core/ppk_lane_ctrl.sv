@@ -117,6 +117,7 @@ module ppk_lane_ctrl
     output logic           [        31:0] save_bytes,
     output logic           [        15:0] save_mismatch,
     output logic                          save_entry,
+    output logic                          save_fits,
     input  logic                          save_streaming,
 
     // Performance
@@ -158,6 +159,7 @@ module ppk_lane_ctrl
   logic             [ 1:0]               tracked_q;
   logic             [ 1:0]               saving_q;
   logic             [ 1:0][STATUS_W-1:0] track_status_q;
+  logic             [ 1:0]               track_fits_q;
   ppk_scan_result_t                      result_in;
   ppk_scan_result_t [ 1:0]               result_q;
   logic                                  alloc_ptr_q;
@@ -445,6 +447,7 @@ module ppk_lane_ctrl
       tracked_q <= '0;
       saving_q <= '0;
       track_status_q <= '0;
+      track_fits_q <= '0;
       result_q <= '0;
       verify_ptr_q <= 1'b0;
     end else begin
@@ -464,6 +467,7 @@ module ppk_lane_ctrl
       if (track_done_valid) begin
         tracked_q[verify_ptr_q] <= 1'b1;
         track_status_q[verify_ptr_q] <= track_done.status;
+        track_fits_q[verify_ptr_q] <= track_done.fits;
         verify_ptr_q <= !verify_ptr_q;
       end
       if (save_valid && save_ready) begin
@@ -486,6 +490,7 @@ module ppk_lane_ctrl
   assign save_loss_offset = ctx_loss_offset[retire_ptr_q];
   assign save_bytes = result_q[retire_ptr_q].bytes;
   assign save_mismatch = result_q[retire_ptr_q].mismatch;
+  assign save_fits = track_fits_q[retire_ptr_q];
 
   always_comb begin
     if (ctx_discard[retire_ptr_q]) begin

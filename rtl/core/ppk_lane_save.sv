@@ -24,6 +24,7 @@ module ppk_lane_save
     input  logic           [          15:0]      job_mismatch,
     input  logic           [TAIL_BYTES-1:0][7:0] job_tail,
     input  logic           [           7:0]      job_tail_len,
+    input  logic                                 job_fits,
 
     // Tracker save
     output logic                      track_req_valid,
@@ -36,6 +37,7 @@ module ppk_lane_save
     input  ppk_ctx_beat_t             track_beat,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [      7:0] track_count,
+    input  logic                      track_decided,
     input  logic                      track_dropped,
 
     // Context save
@@ -101,6 +103,8 @@ module ppk_lane_save
   logic            [         7:0] count_q;
   logic                           dropped_q;
   logic                           result_pending_q;
+  logic                           result_sent_q;
+  logic                           early;
   logic                           write;
   logic            [STATUS_W-1:0] status;
   logic                           loss;
@@ -112,6 +116,9 @@ module ppk_lane_save
 
   assign write = (job_q.kind == SAVE_WRITE);
   assign start_ready = (state_q == SAVE_IDLE);
+
+  // Report at the take a job whose save cannot drop an entry, or whose dropped flag is unused
+  assign early = (job_kind != SAVE_WRITE) || job_fits;
 
   // Final status and loss mark
   always_comb begin
@@ -222,12 +229,18 @@ module ppk_lane_save
       count_q <= '0;
       dropped_q <= 1'b0;
       result_pending_q <= 1'b0;
+      result_sent_q <= 1'b0;
     end else begin
       if (result_valid && result_ready) begin
         result_pending_q <= 1'b0;
       end
       if (ctx_done) begin
         ctx_done_q <= 1'b1;
+      end
+      if (track_decided && (state_q != SAVE_IDLE) && !result_sent_q) begin
+        dropped_q <= track_dropped;
+        result_pending_q <= 1'b1;
+        result_sent_q <= 1'b1;
       end
       unique case (state_q)
         SAVE_IDLE: begin
@@ -238,6 +251,8 @@ module ppk_lane_save
             ctx_done_q <= 1'b0;
             count_q <= '0;
             dropped_q <= 1'b0;
+            result_pending_q <= early;
+            result_sent_q <= early;
           end
         end
         SAVE_REQUEST: begin
@@ -254,8 +269,6 @@ module ppk_lane_save
         SAVE_ENTRIES: begin
           if (track_valid && track_ready && track_beat.last) begin
             count_q <= track_count;
-            dropped_q <= track_dropped;
-            result_pending_q <= 1'b1;
             if (write) begin
               state_q <= SAVE_TAIL_LOW;
             end else begin
@@ -284,7 +297,7 @@ module ppk_lane_save
           end
         end
         SAVE_RESULT: begin
-          if (!result_pending_q || result_ready) begin
+          if (result_sent_q && (!result_pending_q || result_ready)) begin
             state_q <= SAVE_IDLE;
           end
         end
@@ -295,8 +308,7 @@ module ppk_lane_save
     end
   end
 
-  // Report the job
-  // Report the job once the dropped flag is in, while the tail and header are still saved
+  // Report the job once the dropped flag is known, while the save goes on
   assign result_valid = result_pending_q;
   assign result.tag = job_q.tag;
   assign result.status = status;

@@ -215,6 +215,7 @@ module ppk_top
   logic              [LANES-1:0]     lane_track_save_ready;
   ppk_ctx_beat_t     [LANES-1:0]     track_lane_save;
   logic              [LANES-1:0][7:0] track_lane_save_count;
+  logic              [LANES-1:0]     track_lane_save_decided;
   logic              [LANES-1:0]     track_lane_save_dropped;
   logic              [LANES-1:0]     track_lane_done_valid;
   logic              [LANES-1:0]     lane_track_done_ready;
@@ -713,6 +714,7 @@ module ppk_top
       .lane_track_save_ready    (lane_track_save_ready[lane]),
       .track_lane_save          (track_lane_save[lane]),
       .track_lane_save_count    (track_lane_save_count[lane]),
+      .track_lane_save_decided  (track_lane_save_decided[lane]),
       .track_lane_save_dropped  (track_lane_save_dropped[lane]),
       .track_lane_done_valid    (track_lane_done_valid[lane]),
       .lane_track_done_ready    (lane_track_done_ready[lane]),
@@ -752,6 +754,7 @@ module ppk_top
       .lane_track_save_ready    (lane_track_save_ready[lane]),
       .track_lane_save          (track_lane_save[lane]),
       .track_lane_save_count    (track_lane_save_count[lane]),
+      .track_lane_save_decided  (track_lane_save_decided[lane]),
       .track_lane_save_dropped  (track_lane_save_dropped[lane]),
       .track_lane_done_valid    (track_lane_done_valid[lane]),
       .lane_track_done_ready    (lane_track_done_ready[lane]),

@@ -82,6 +82,7 @@ module tb_lane;
   logic                        tsave_valid;
   logic                        tsave_ready;
   ppk_ctx_beat_t               tsave;
+  logic                        tsave_decided;
   logic                        tdone_valid;
   logic                        tdone_ready;
   ppk_track_done_t             tdone;
@@ -156,6 +157,7 @@ module tb_lane;
       .lane_track_save_ready    (tsave_ready),
       .track_lane_save          (tsave),
       .track_lane_save_count    (8'd0),
+      .track_lane_save_decided  (tsave_decided),
       .track_lane_save_dropped  (1'b0),
       .track_lane_done_valid    (tdone_valid),
       .lane_track_done_ready    (tdone_ready),
@@ -1105,6 +1107,7 @@ module tb_lane;
             tdone_valid <= 1'b1;
             tdone.tag <= TAG_W'(job_tag_of[j]);
             tdone.status <= '0;
+            tdone.fits <= (pick(2) == 0);
             void'(track_order.pop_front());
             track_wait = 0;
           end
@@ -1127,6 +1130,7 @@ module tb_lane;
   initial begin
     tsave_req_ready = 1'b0;
     tsave_valid = 1'b0;
+    tsave_decided = 1'b0;
     tsave = '0;
     forever begin
       @(posedge clk);
@@ -1138,6 +1142,7 @@ module tb_lane;
         tsave_job = tag_job[tag];
         // Now and then the entries wait, as for a write-back still reading the flow's context
         if (pick(3) == 0) repeat (30 + pick(60)) @(posedge clk);
+        tsave_decided <= 1'b1;
         for (int index = CTX_FAIL_BEAT; index < CTX_ENTRY_BEAT; index++) begin
           tsave.tag   <= tag;
           tsave.index <= CTX_BEAT_W'(index);
@@ -1149,6 +1154,7 @@ module tb_lane;
           while (!tsave_ready) @(posedge clk);
         end
         tsave_valid <= 1'b0;
+        tsave_decided <= 1'b0;
         tsave_job = -1;
       end
     end

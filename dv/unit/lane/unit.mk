@@ -35,6 +35,7 @@ CHECK := \
   $(REPO)/rtl/check/ppk_lane_check.sv \
   $(REPO)/rtl/check/ppk_lane_input_check.sv \
   $(REPO)/rtl/check/ppk_lane_ctrl_check.sv \
+  $(REPO)/rtl/check/ppk_lane_save_check.sv \
   $(REPO)/rtl/check/ppk_prim_bind.sv \
   $(REPO)/rtl/check/ppk_lane_bind.sv
 
