@@ -38,7 +38,7 @@ DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full int
                     wrr_dispatch_share clip_gap_sweep clip_middle clip_counter clip_save wide_merge \
                     anchor_limits wide_save image_version run_wrap run_adjacent run_cap_after run_trim \
                     held_empty_table held_empty_save clip_restore restore_random count_random \
-                    restore_gate save_unusable restore_wait
+                    restore_gate save_unusable restore_wait perf_latency_save
 
 # Smoke subsets of Verilator and Icarus in make test, each longest first. With the unit runs,
 # the Verilator lists hit every cover point, which the coverage step of CI requires.
@@ -83,16 +83,17 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   On lower-case payload the prefilter passes about half the positions
 #                   for 2,048 lower-case literals, and a lane's verifier takes one
 #                   candidate a cycle
-#   perf_latency_save in every simulator: a job whose flow carries tracker entries completes
-#                   up to 220 cycles after its last payload beat against 96 (94 clipped
-#                   entries, context not cached), since the lane reports the job only after
-#                   the tracker's save, which takes a cycle for each entry it tests
+#   perf_latency_save in every simulator and both builds: a job whose flow carries tracker
+#                   entries completes up to 220 cycles after its last payload beat against 96
+#                   (94 clipped entries, context not cached), since the lane reports the job
+#                   only after the tracker's save, which takes a cycle for each entry it tests
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
                    team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text \
                    team/full/perf_latency_save verilator/full/perf_latency_save \
-                   icarus/full/perf_latency_save
+                   icarus/full/perf_latency_save team/reduced/perf_latency_save \
+                   verilator/reduced/perf_latency_save icarus/reduced/perf_latency_save
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

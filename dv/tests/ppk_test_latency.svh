@@ -3,10 +3,19 @@
   localparam int SAVE_FLOW_BASE = 4100;
   localparam int SAVE_WARM_FLOW_BASE = 4300;
   localparam int SAVE_EVICT_FLOW_BASE = 4400;
+  localparam int SAVE_HELD_FLOW_BASE = 4700;
+  localparam int SAVE_HELD_WARM_FLOW_BASE = 4720;
+  localparam int SAVE_HELD_SLOT = 2;
+  localparam int SAVE_HELD_FLOWS = 4;
+  localparam int SAVE_HELD_CASES = 4;
+  localparam int HELD_AT_START = 0;
+  localparam int HELD_AT_END = 1;
+  localparam int HELD_NONE = 2;
   localparam int SAVE_GROUP = 8;
   localparam int SAVE_CAPACITY = 32;
 
   int    save_worst = 0;
+  int    save_last_latency = 0;
   string save_worst_what = "none";
   int    save_misses = 0;
 
@@ -90,6 +99,7 @@
     if (lanes_used != 1) tb_error($sformatf("%s: %0d lanes scanned the job", what, lanes_used));
 
     latency_of(job, latency);
+    save_last_latency = int'(latency);
     line = $sformatf("%s: %0d bytes in %0d segments on lane %0d, status 0x%04h, record write address +%0d",
                      what, job_len[job], latency_segments(job), lane_used, job_status[job], latency);
     line = {line, $sformatf(", lane cycles end %0d, verifier %0d, tracker %0d, bank %0d, context %0d",
@@ -181,6 +191,137 @@
     tb_plant(run, size - 1 - distance - run.len());
     save_time_job(what, flow, 1, cached, job);
     save_count(what, flow, entries);
+  endtask
+
+  // First and next literal of held rule r
+  function automatic string save_held_head(input int r);
+    byte letter;
+    letter = 8'("A" + r);
+    return $sformatf("%c%c%c%c%c", letter, letter, letter, letter, letter);
+  endfunction
+
+  function automatic string save_held_tail(input int r);
+    return $sformatf("zq%c", 8'("a" + r));
+  endfunction
+
+  // Slot 2: one rule per saved entry, a 5-byte upper-case literal then 'zq' and a letter
+  // through intervals of gap 0 to 3,000 with no class
+  task automatic save_load_held();
+    ppk_ruleset rs;
+    rs = new(32'h5A7E_0003);
+    for (int r = 0; r < TRACK_SAVE_LIMIT; r++)
+      tb_rule2(rs, r + 1, LIT_EXACT, save_held_head(r), LIT_EXACT, save_held_tail(r), 0, 3000, LINK_INTERVAL, -1);
+    tb_load(SAVE_HELD_SLOT, rs);
+  endtask
+
+  // Fill size bytes of '.' and place every first literal, each then a '.', at the start or
+  // at the end
+  function automatic void save_held_fill(input int size, input bit at_end);
+    int first;
+    runs_fill(size, ".");
+    first = at_end ? size - 6 * TRACK_SAVE_LIMIT : 0;
+    for (int r = 0; r < TRACK_SAVE_LIMIT; r++) tb_plant(save_held_head(r), first + 6 * r);
+  endfunction
+
+  // Put slot 2's tables in every lane with twelve one-job flows
+  task automatic save_held_warm_up();
+    int job;
+    tb_note($sformatf("warm-up: a job of 300 bytes on each of %0d flows of slot %0d", LATENCY_FLOWS, SAVE_HELD_SLOT));
+    perf_counters_clear();
+    tb_hold_doorbell = 1;
+    for (int f = 0; f < LATENCY_FLOWS; f++) begin
+      runs_fill(300, ".");
+      tb_submit(f % 2, 32'(SAVE_HELD_WARM_FLOW_BASE + f), SAVE_HELD_SLOT, tb_slot_epoch[SAVE_HELD_SLOT], 3, 32'd0,
+                SAVE_CAPACITY, job);
+    end
+    tb_hold_doorbell = 0;
+    tb_doorbells();
+    tb_drain(200000, "slot 2 warm-up jobs");
+    perf_counters_read("slot 2 warm-up");
+    for (int lane = 0; lane < LANES; lane++)
+      if (lane_state_cycles(lane, LS_SCAN) == 0)
+        tb_error($sformatf("lane %0d scanned no slot 2 warm-up job, so it may lack the slot's tables", lane));
+  endtask
+
+  // Start each flow with every first literal and 300 '.', which saves an entry per rule,
+  // and continue it with 300 '.'. Then time jobs on each flow with the context cached, every
+  // one of which leaves an entry per rule for the next.
+  task automatic save_held_cases();
+    int sizes [SAVE_HELD_CASES];
+    int places [SAVE_HELD_CASES];
+    string layout;
+    string what;
+    int flow;
+    int job;
+    int entries;
+    int case_worst;
+    int case_worst_segments;
+    int case_total;
+    int held_worst;
+    string held_worst_what;
+    sizes = '{256, 256, 512, 256};
+    places = '{HELD_AT_START, HELD_AT_END, HELD_AT_END, HELD_NONE};
+    held_worst = 0;
+    held_worst_what = "none";
+
+    // Start and continue the flows
+    for (int f = 0; f < SAVE_HELD_FLOWS; f++) begin
+      flow = SAVE_HELD_FLOW_BASE + f;
+      save_held_fill(6 * TRACK_SAVE_LIMIT + 300, 0);
+      submit_next(0, flow, SAVE_HELD_SLOT, 1, SAVE_CAPACITY);
+      tb_drain(50000, "held flow start job");
+      save_count($sformatf("flow %0d, first job", flow), flow, entries);
+      if (entries != TRACK_SAVE_LIMIT)
+        tb_error($sformatf("flow %0d: %0d entries saved by the first job, expected %0d", flow, entries,
+                           TRACK_SAVE_LIMIT));
+      runs_fill(300, ".");
+      submit_next(0, flow, SAVE_HELD_SLOT, 0, SAVE_CAPACITY);
+      tb_drain(50000, "held flow second job");
+      save_count($sformatf("flow %0d, second job", flow), flow, entries);
+      if (entries != TRACK_SAVE_LIMIT)
+        tb_error($sformatf("flow %0d: %0d entries saved by the second job, expected %0d", flow, entries,
+                           TRACK_SAVE_LIMIT));
+    end
+
+    // Time each case on its own flow in one to four segments
+    for (int c = 0; c < SAVE_HELD_CASES; c++) begin
+      flow = SAVE_HELD_FLOW_BASE + c;
+      case_worst = 0;
+      case_worst_segments = 0;
+      case_total = 0;
+      for (int segments = 1; segments <= SEGMENTS; segments++) begin
+        if (places[c] == HELD_NONE) begin
+          runs_fill(sizes[c], ".");
+          layout = $sformatf("%0d held entries restored, %0d bytes of '.'", TRACK_SAVE_LIMIT, sizes[c]);
+        end else begin
+          save_held_fill(sizes[c], places[c] == HELD_AT_END);
+          layout = $sformatf("%0d held entries restored, %0d bytes, the %0d first literals at the %s",
+                             TRACK_SAVE_LIMIT, sizes[c], TRACK_SAVE_LIMIT, (places[c] == HELD_AT_END) ? "end" : "start");
+        end
+        what = $sformatf("%s, %0d segments", layout, segments);
+        js_segments = segments;
+        save_time_job(what, flow, SAVE_HELD_SLOT, 1, job);
+        tb_job_defaults();
+        save_count(what, flow, entries);
+        if (entries != TRACK_SAVE_LIMIT)
+          tb_error($sformatf("%s: %0d entries saved, expected %0d", what, entries, TRACK_SAVE_LIMIT));
+        case_total += save_last_latency;
+        if (save_last_latency > case_worst) begin
+          case_worst = save_last_latency;
+          case_worst_segments = segments;
+        end
+      end
+      perf_report($sformatf("completion latency, %s, worst of 1 to %0d segments (%0d)", layout, SEGMENTS,
+                            case_worst_segments), real'(case_worst), "cycles", "at most 96");
+      perf_report($sformatf("completion latency, %s, mean of 1 to %0d segments", layout, SEGMENTS),
+                  real'(case_total) / SEGMENTS, "cycles", "none");
+      if (case_worst > held_worst) begin
+        held_worst = case_worst;
+        held_worst_what = layout;
+      end
+    end
+    perf_report($sformatf("completion latency with held entries, worst (%s)", held_worst_what), real'(held_worst),
+                "cycles", "at most 96");
   endtask
 
   // Put both slots' tables in every lane
@@ -276,6 +417,14 @@
         save_clipped_case(flow, windows[2], distances[d], sizes[s], 0);
         flow++;
       end
+
+    // Held entries, context cached, writes answered after 4 cycles
+    tb_note($sformatf("%0d held entries, one job at a time on an idle lane, context cached, writes at 4 cycles",
+                      TRACK_SAVE_LIMIT));
+    u_mem.set_latency(PERF_LATENCY, PERF_LATENCY, 4, 4);
+    save_load_held();
+    save_held_warm_up();
+    save_held_cases();
 
     perf_report($sformatf("completion latency with tracker saves, worst (%s)", save_worst_what), real'(save_worst),
                 "cycles", "at most 96");
