@@ -30,7 +30,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             run_trim held_empty_table held_empty_save restore_random \
             count_cap_reach count_counter count_forward \
             count_random count_random_wide save_unusable clip_restore restore_gate \
-            perf_latency_save restore_wait
+            perf_latency_save restore_wait perf_latency_first
 
 # The reduced build runs a smoke subset, the cases that its sizes change and the tracker's
 # interval cases
@@ -87,13 +87,17 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   entries completes up to 220 cycles after its last payload beat against 96
 #                   (94 clipped entries, context not cached), since the lane reports the job
 #                   only after the tracker's save, which takes a cycle for each entry it tests
+#   perf_latency_first in every simulator: first jobs of new flows whose context fill lands
+#                   after their payload complete up to about 260 cycles after the last beat
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
                    team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text \
                    team/full/perf_latency_save verilator/full/perf_latency_save \
                    icarus/full/perf_latency_save team/reduced/perf_latency_save \
-                   verilator/reduced/perf_latency_save icarus/reduced/perf_latency_save
+                   verilator/reduced/perf_latency_save icarus/reduced/perf_latency_save \
+                   team/full/perf_latency_first verilator/full/perf_latency_first \
+                   icarus/full/perf_latency_first
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators
