@@ -175,7 +175,7 @@ Features
    * - Scan rate, lane floor, flow switch and completion latency
      - none
      - ``perf_scan``, ``perf_scan_text``, ``perf_floor``, ``perf_switch``,
-       ``perf_latency``, ``perf_latency_save``
+       ``perf_latency``, ``perf_latency_save``, ``perf_latency_first``
 
 Corner cases of the requirements
 --------------------------------
@@ -589,8 +589,46 @@ read of every counter register at the same delay after the handshake.
        other flows and a FLUSH, the live cases and those with 94 clipped
        entries again with it not cached, each of which must miss once. Each
        job prints its lane's end, verifier, tracker, bank and context
-       cycles. Jobs that save entries miss the target (a known issue, see
+       cycles.
+
+       Last, with write responses after 4 cycles, slot 2 holds 25 rules (11
+       in the reduced build, its save limit) of a distinct 5-letter
+       upper-case literal linked as intervals with a gap of 0 to 3,000 and
+       no class to ``zq`` and a lower-case letter. Twelve one-job flows of
+       300 '.' put its tables in every lane. Four flows start with a job of
+       every first literal, each followed by '.', then 300 '.', and go on
+       with a job of 300 '.'. Each of these jobs must save an entry per
+       rule. Then jobs of the four flows run one at a time on an idle lane
+       with the context cached: 256 bytes with the first literals, each
+       followed by '.', at the start, 256 bytes with them at the end, 512
+       bytes with them at the end, and 256 bytes of '.' alone. Each runs in
+       one, two, three and four segments and must leave an entry per rule
+       saved for the next. Each job is held to 96 cycles, and each case
+       prints its worst and mean. The test runs in the full and the reduced
+       build. Jobs that save entries miss the target (a known issue, see
        ``DV_KNOWN_ISSUES``).
+   * - ``perf_latency_first``
+     - Completion latency of the first jobs of new flows, whose context fill
+       is read beside the payload of other lanes, with reads at 180 cycles
+       and write responses after 4. Slot 0 holds the one-component rules
+       ``abcd``, ``wxyz1234`` and ``mn``, and twelve jobs of 300 '.' with
+       FLOW_START and FLOW_END put its tables in every lane. Each of eight
+       rounds then starts twelve flows that were never used, so that no
+       context is cached, on four rings of weight 1. Every flow has three
+       jobs in a row on its ring, the first with FLOW_START, and every
+       doorbell is written once all 36 descriptors are in place. Each job
+       is 64 to 1,500 bytes of '.' in one to four segments, with a random
+       literal placed in each KiB with the chance of that KiB's share of
+       the job. Lengths, segment counts and literals are drawn from the
+       run's ``SEED``. Every job's matches are checked against the model,
+       and every job is held to 96 cycles from its last payload read beat
+       to its completion record's write address. The test prints every
+       job's latency, with the accept and last beat cycles of its payload
+       and context bursts for every first job and every job above the
+       target. Each round prints its worst and mean, and the test reports
+       the worst and mean of the first jobs and of every job. First jobs
+       that wait for the whole context fill miss the target (a known issue,
+       see ``DV_KNOWN_ISSUES``).
 
 Design review cases
 -------------------
