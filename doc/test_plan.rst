@@ -612,7 +612,7 @@ read of every counter register at the same delay after the handshake.
        is read beside the payload of other lanes, with reads at 180 cycles
        and write responses after 4. Slot 0 holds the one-component rules
        ``abcd``, ``wxyz1234`` and ``mn``, and twelve jobs of 300 '.' with
-       FLOW_START and FLOW_END put its tables in every lane. Each of eight
+       FLOW_START and FLOW_END put its tables in every lane. Each of 16
        rounds then starts twelve flows that were never used, so that no
        context is cached, on four rings of weight 1. Every flow has three
        jobs in a row on its ring, the first with FLOW_START, and every

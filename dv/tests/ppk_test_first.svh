@@ -7,7 +7,7 @@
   localparam int FIRST_WARM_FLOW_BASE = 4820;
   localparam int FIRST_CAPACITY = 16;
   localparam int FIRST_LITERALS = 3;
-  localparam int FIRST_ROUNDS = 8;
+  localparam int FIRST_ROUNDS = 16;
 
   longint signed first_worst = 0;
   longint signed first_total = 0;
