@@ -132,9 +132,7 @@ context manager's ``ctx_rsm_ref_inc`` at the commit always comes before the
 job's decrement and a draining slot cannot reach zero while a save for it is
 pending. A malformed job takes only the record of step 2. A lane frees its
 queue place after steps 2 and 3, so ``lane_dispatch_job_ready`` counts
-queued and running jobs up to ``LANE_QUEUE``. Until the lanes report the
-save apart, ``ppk_top`` takes the acceptance of ``lane_result_done``, which
-the lane raises after the save, as the save report.
+queued and running jobs up to ``LANE_QUEUE``.
 
 Manager port clients
 ~~~~~~~~~~~~~~~~~~~~
@@ -948,12 +946,19 @@ the next job can be dispatched and its payload and context fetched while the
 save runs. The tracker drops the entries of every tag but the job it takes
 and the one before it, so a job dispatched into a place freed this way
 waits to start until the save has streamed the older job's tracker entries.
-The lane sends ``lane_result_done`` as soon as the tracker's last entry beat
-has passed, because the dropped flag that adds OVERFLOW is known then, and
-sends the tail and header after it. ``ctx_lane_save_done`` is passed to the
-result writer as ``lane_result_saved_valid`` with the job's tag. The result
-writer keeps the flow busy until it has both, so no job of the flow being
-saved is dispatched meanwhile.
+The lane reports the job (``lane_result_done``) without waiting for the
+save's beats. With ``track_lane_done`` the tracker sends ``fits``, set when
+the job holds no more entries than a save keeps, counted over the table in
+the cycle the done is shown. No entry of the job is added after that, so
+such a save cannot drop an entry, and the job is reported in the cycle
+after the save unit takes it. Jobs of the kinds ``SAVE_DISCARD`` and
+``SAVE_DROP`` are reported the same way, because no entry of theirs is
+kept. Any other job is reported when the tracker's save raises
+``track_lane_save_decided`` with the dropped flag, at the end of its scan.
+``ctx_lane_save_done`` is passed to the result writer as
+``lane_result_saved_valid`` with the job's tag. The result writer keeps the
+flow busy until it has both, so no job of the flow being saved is
+dispatched meanwhile.
 
 Approximate matcher
 -------------------
@@ -1706,40 +1711,40 @@ body in bits [175:0], the newest end in [189:176] and the link-out key in
 format private to the engine, and ``ppk_track_save.sv`` lists its fields.
 
 In the four cycles after the request the save scans a quarter of the table
-a cycle for candidates. A candidate is an entry of the job whose newest end
-lies less than its horizon before the job's last position and, for the
-counter and intervals forms, whose link class has no failing byte after the
-newest end 63 or more positions back. No start of the next job can use an
-entry that fails either test, and the horizon test is the whole rule for a
-bitmap (Flow contexts in the interface specification). A one-hot step
-register selects the quarter, and the ages from the job's last position are
-subtracted with log-depth carries.
+a cycle (32 entries, 8 in the reduced build) and tests each entry by the
+whole save rule (Flow contexts in the interface specification). A counter
+or intervals entry passes when its newest end lies less than its horizon
+before the job's last position, its link class has no failing byte after the
+newest end 63 or more positions back, and one of its runs, with the open
+runs capped from the kept set, still counts at an end at the next expected
+offset by the test (``span_gone``) whose rules stage C applies at a new end.
+A bitmap passes on the horizon test alone. A one-hot step register selects
+the quarter, and the ages from the job's last position are subtracted with
+log-depth carries. The next expected offset is taken from ``saved_pos``,
+which follows the kept set that the request selects, so it is valid from the
+first scan step.
 
-The candidates are picked lowest first, each as soon as its quarter has
-been scanned. A picked entry has its open runs capped and its bitmap placed
-at the job's last position from the kept set, and is registered. There a
-counter or intervals entry is kept only if one of its runs still counts at
-an end at the next expected offset, by the test (``span_gone``) whose rules
-stage C applies at a new end, so an entry clipped to nothing, or one whose
-latest start lies the longest match or more before that offset, sends no
-beat. The next expected offset is registered a cycle after the request,
-because ``saved_pos`` follows the kept set that the request selects. Whether a beat
-is the last is known only when the candidates run out, so the newest beat,
-first the last class failure beat and then each entry, waits in a hold
-register until the next candidate passes or none is left. The count is the
-number of entry beats sent, and a candidate that passes after 25 (11)
-entries have been sent sets OVERFLOW and ends the save. The save's checker
-(``ppk_track_save_check``) tests every entry beat against the rule on its
-own, and the count and OVERFLOW against the job's live entries at the
-request.
+Once the last quarter is registered, the count of the job's passing entries
+gives the dropped flag (more than 25, 11 in the reduced build), and the save
+raises ``track_lane_save_decided`` until it ends. The candidates are the
+passing entries, picked lowest first as soon as their quarter has been
+scanned. A picked entry has its open runs capped and its bitmap placed at
+the job's last position, is registered and is sent. Whether a beat is the
+last is known only when the candidates run out, so the newest beat, first
+the last class failure beat and then each entry, waits in a hold register
+until the next candidate arrives or none is left. The count is the number of
+entry beats sent, and a candidate after 25 (11) entries ends the save. The
+save's checker (``ppk_track_save_check``) tests every entry beat against the
+rule on its own, and the count, the decided dropped flag and the beats'
+OVERFLOW against the job's live entries at the request.
 
 When the lane takes every beat, a save with no candidate reaches its last
-beat 6 cycles after the request, and one with n entries sent 6 + n cycles
-after it, or up to 2 more when the candidates lie in the last two quarters.
-A candidate that fails adds at most a cycle, so a save of c candidates ends
-within 8 + c cycles. The job's completion waits for the save's last beat,
-which carries its OVERFLOW, so a job whose save tests many candidates that
-fail completes later by about one cycle for each.
+beat 6 cycles after the request and one with n entries 6 + n cycles after
+it, or up to 2 more when the entries lie in the last two quarters. The
+dropped flag is known 5 cycles after the request in every case. The scan's
+test is 32 copies of the cap test, which bring the save unit to 125,258
+cells in the full build. With the reduced tables its path from the kept set
+into ``live_q`` is the tracker's worst, at +251.4 ps (``make synth-track``).
 
 Matches
 ~~~~~~~
@@ -2133,16 +2138,14 @@ a gain. The full half, not run on the RTL just before these changes, gives
 registers, from the class FIFO's read pointer into ``cur_next_q``, and
 +238 ps for ``u_stages``, with 490,626 cells and 58,713 flops.
 
-With its marks formed in stage C and a lazy cap tested by its age,
-``make synth-track`` gives a worst slack of +139.2 ps with the full tables
-(511,065 cells, 60,733 of them registers), from the table's valid bits into
-the allocation candidates ``cand_row_q`` of ``u_alloc``. With the reduced
-tables it gives +177.6 ps (234,212 cells, 33,371 registers), from the
-group's end registered for stage D through the update of stage D and the
-marks of a write that stage C takes over into ``place_gone_d_q``. The same
-path is the worst of ``u_stages`` with the full tables, at +228.2 ps, so
-every path of the stages, the cap search and marks of stage C included, has
-at least +228.2 ps with the full tables and +177.6 ps with the reduced ones.
+With the save's whole rule tested in its scan, ``make synth-track`` gives a
+worst slack of +210.7 ps with the full tables (604,798 cells, 60,718 of them
+registers), from the table's valid bits into the allocation candidates
+``cand_row_q`` of ``u_alloc``. With the reduced tables it gives +251.4 ps
+(255,281 cells, 33,356 registers), from the save's kept-set select
+``set_q`` into ``live_q``. Before that change the same runs gave +139.2 ps
+(511,065 cells) and +177.6 ps (234,212 cells), with the stage D update into
+``place_gone_d_q`` the worst of ``u_stages`` at +228.2 ps and +177.6 ps.
 
 The next table gives two runs of ``make synth-track`` without the count by
 latest allowed start (DR-112), one with the expiry compares in stage D and

@@ -1685,11 +1685,13 @@ length would drop a literal that straddles the two jobs.
        94 entries clipped to nothing, takes one cycle per candidate in its
        save, and the lane reports the job only after the save.
      - serious
-     - Not bounded. The completion latency of jobs whose flows carry tracker
-       entries misses its target with or without the change and is a known
-       issue. The save takes at most 8 cycles plus one per candidate.
-     - ``perf_latency_save`` (fails, on the known-issue list: up to 220
-       cycles, 152 before the change)
+     - The scan tests the whole rule, so no candidate fails, the dropped
+       flag is known 5 cycles after the request, and the lane reports the
+       job then, or at the save's take when the job's entries fit the save
+       (DR-135). The save takes at most 8 cycles plus one per entry sent.
+     - ``perf_latency_save``: 94 clipped entries 96 to 99 cycles cached
+       (190 to 220 before); the test stays on the known-issue list
+       (DR-134)
    * - DR-129
      - A bitmap entry keeps the horizon rule, so "an entry is live when the
        next job can use it" would be false for a bitmap whose starts a
@@ -1720,3 +1722,59 @@ length would drop a literal that straddles the two jobs.
      - The tracker alone was synthesized with the change. The save unit has
        +372.2 ps (128 entries) and +492.5 ps (32) of slack.
      - ``make synth-track``
+   * - DR-133
+     - Reporting a job before its save could release the flow and its slot
+       reference before the context commit, if the result writer took the
+       acceptance of ``lane_result_done`` as the save report, as the
+       architecture then said.
+     - serious
+     - Checked in ``ppk_top``: the writer's save bit comes from
+       ``ctx_lane_save_done``, so release waits for the commit. The stale
+       sentence was removed from the architecture.
+     - save checker's report assertions; no directed test of a flow's next
+       job submitted with the job before it
+   * - DR-134
+     - The tracker applies one class beat a cycle, the scan's rate, so the
+       26 cycles it waits at the verifier's mark for a first hit, and half a
+       cycle to a cycle at each event, are never made up. The issue's job of
+       106 '.' and then 25 literals misses 96 even with no save on the path.
+     - serious
+     - Not mended: both remedies, two class beats a cycle or events that
+       trail the applied position further, change the stage ages and slack
+       that the tracker's timing rests on. Known issue.
+     - ``perf_latency_save`` (fails, on the known-issue list: 25 restored
+       entries in 256 bytes 92 to 101 cycles)
+   * - DR-135
+     - Without a dropped flag before the save, jobs of up to 25 (11) entries
+       and every job that saves nothing wait 7 + n cycles for it.
+     - serious
+     - The tracker sends ``fits`` with ``track_lane_done``, from a count of
+       the job's entries in the cycle the done is shown, after which no
+       entry of the job is added. The lane reports a fitting job, and every
+       discard or drop, at the save's take.
+     - lane save checker (a job reported at the take is never dropped),
+       mutants M63 and M64
+   * - DR-136
+     - A job queued behind a job with entries on the same lane waits for
+       that job's tracker work and, in the full build, for its save's tail
+       and header, about 108 to 122 cycles after its own last beat.
+     - moderate
+     - Not mended; it follows DR-134 and the lane's one save unit. Known
+       issue.
+     - reasoned only; no test
+   * - DR-137
+     - Jobs whose context is not cached start scanning about 25 cycles after
+       their payload and miss 96 with entries.
+     - moderate
+     - Left to the context fill and the DMA's pacing, which the change does
+       not touch.
+     - ``perf_latency_save``, context not cached: 119 to 126 cycles full,
+       94 to 107 reduced
+   * - DR-138
+     - The plan's text put restored and created entries at the same save
+       cost and named rows to re-text whose lines are gone.
+     - minor
+     - Rows M52, M53 and M55 left the mutant table with their lines, and
+       M59 to M64 cover the new test, the decided flag and the early
+       report.
+     - ``make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"``

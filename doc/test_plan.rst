@@ -1171,13 +1171,17 @@ end, the run marks of stage C and of the update, the anchors' end limit and
 the gap minimum in the entry key. Rows M48 to M57 are also written by hand
 and cover the sharing of the tracker table between jobs: the hold of the next
 flow's restore while the table holds more than the usable entries, the wait
-for the entries of the job before, the save's liveness test at the pick, its
-entry count, dropped flag and last beat, and the save limit of the reduced
-build. Row M58 swaps the operands of stage C's test of a lazy cap against a
+for the entries of the job before, the save's entry count and last beat,
+and the save limit of the reduced build. Row M58 swaps the operands of stage C's test of a lazy cap against a
 run's first end, so that a failing byte found after a run's write never clips
 the run to nothing by the gap minimum. Only the checker's comparison of stage
 C's marks with the rule kills it, in ``count_random``, because no test checks
-the extra OVERFLOW that it would cause. A row that survives must be killed by a new test or proved equivalent
+the extra OVERFLOW that it would cause. Rows M59 to M64 are written by hand
+for the report of a job ahead of its save: the save's whole test in the
+scan, the next expected offset it tests at, the dropped flag and the cycle
+it is decided, the ``fits`` count and the report at the take. The save
+checker kills M59 to M62 in the tracker unit test, and ``dr24`` kills M63
+and M64. A row that survives must be killed by a new test or proved equivalent
 (``make mutants-equiv``), and at most two rows may be waived with a reason in
 the table.
 
