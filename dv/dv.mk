@@ -84,9 +84,10 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   for 2,048 lower-case literals, and a lane's verifier takes one
 #                   candidate a cycle
 #   perf_latency_save in every simulator and both builds: a job whose flow carries tracker
-#                   entries completes up to 220 cycles after its last payload beat against 96
-#                   (94 clipped entries, context not cached), since the lane reports the job
-#                   only after the tracker's save, which takes a cycle for each entry it tests
+#                   entries completes up to 102 cycles after its last payload beat against 96
+#                   with its context cached, and 126 with it not cached, since the tracker
+#                   applies one class beat a cycle and never makes up its wait for the
+#                   verifier's first hit, and an uncached job starts scanning late
 #   perf_latency_first in every simulator: first jobs of new flows complete up to 135
 #                   cycles after their last payload beat against 96 (SEED 1 to 3), since
 #                   such a job waits for the last burst of a context fill it does not use
