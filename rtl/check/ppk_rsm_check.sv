@@ -40,6 +40,23 @@ module ppk_rsm_check
     (load_table_wr_valid && fill_table_rd_valid) |=> load_table_wr_valid)
   else $error("table write dropped while a fill read");
 
+  // Check that no bucket has two classes and every present class has one
+  function automatic logic buckets_sound(input ppk_slot_layout_t layout);
+    ppk_index_class_t               one;
+    logic             [BUCKETS-1:0] taken;
+    logic                           sound;
+    taken = '0;
+    sound = 1'b1;
+    for (int cls = 0; cls < LEN_CLASSES; cls++) begin
+      one = layout.index_class[cls];
+      if (((taken & one.buckets) != '0) || (one.present && (one.buckets == '0))) begin
+        sound = 1'b0;
+      end
+      taken = taken | one.buckets;
+    end
+    return sound;
+  endfunction
+
   // The verifier sees a layout exactly while jobs can hold the slot
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -47,6 +64,12 @@ module ppk_rsm_check
       ((rsm_all_slot_status[slot].state == SLOT_ACTIVE) ||
        (rsm_all_slot_status[slot].state == SLOT_DRAINING)))
     else $error("slot %0d layout out of step with its state", slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rsm_verify_layout[slot].active |-> buckets_sound(
+        rsm_verify_layout[slot]
+    ))
+    else $error("slot %0d gives a bucket to two classes or a present class none", slot);
 
     assert property (@(posedge clk) disable iff (!rst_n)
       (rsm_all_slot_status[slot].state == SLOT_ACTIVE) &&

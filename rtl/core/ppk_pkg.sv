@@ -70,14 +70,11 @@ package ppk_pkg;
   localparam int unsigned FANOUT_CNT_W = 4;
   localparam int unsigned REC_W = 16;
   localparam int unsigned BUCKETS = 16;
+  localparam int unsigned BUCKET_FIRST_W = $clog2(BUCKETS + 1);
   localparam int unsigned SHIFT_DEPTH = 8;
   localparam int unsigned APPROX_MAX_LEN = 32;
   localparam int unsigned APPROX_MIN_LEN = 4;
   localparam int unsigned EVENTS_PER_CYCLE = 4;
-  localparam int unsigned BUCKET_LEN2_LO = 0;
-  localparam int unsigned BUCKET_LEN3_LO = 4;
-  localparam int unsigned BUCKET_MID_LO = 8;
-  localparam int unsigned BUCKET_LONG_LO = 12;
   localparam int unsigned MAX_RULE_SPAN = 66560;
 
   // Stores
@@ -384,7 +381,7 @@ package ppk_pkg;
   localparam int unsigned FP_W = 24;
   localparam int unsigned FP_BYTES = 8;
   localparam int unsigned INDEX_ROWS_LOG2_MAX = 11;
-  localparam int unsigned IMAGE_VERSION = 3;
+  localparam int unsigned IMAGE_VERSION = 4;
 
   // Index layout of one length class, as the image header carries it
   typedef struct packed {
@@ -400,7 +397,9 @@ package ppk_pkg;
     ppk_index_class_hdr_t [LEN_CLASSES-1:0] index_class;
     logic [15:0] rule_words;
     logic [15:0] lit_words;
-    logic [15:0] reserved;
+    logic reserved;
+    // First bucket of length classes 1 to 3, class c at index c - 1
+    logic [LEN_CLASSES-2:0][BUCKET_FIRST_W-1:0] first_bucket;
     logic [15:0] approx_count;
     logic [15:0] rule_count;
     logic [15:0] literal_count;
@@ -570,9 +569,10 @@ package ppk_pkg;
     logic [FLOW_W-1:0] flow_id;
   } ppk_ctx_cmd_t;
 
-  // Internal: index layout of one length class in a slot's literal region
+  // Internal: index layout and prefilter buckets of one length class in a slot
   typedef struct packed {
     logic present;
+    logic [BUCKETS-1:0] buckets;
     logic [5:0] first_column;
     logic [2:0] columns_log2;
     logic [3:0] rows_log2;
@@ -780,6 +780,7 @@ package ppk_pkg;
   // Internal: index layout of one length class, in the form the hash stage uses
   typedef struct packed {
     logic present;
+    logic [BUCKETS-1:0] buckets;
     logic [INDEX_ROWS_LOG2_MAX-1:0] row_mask;
     logic [STORE_BANK_W-1:0] column_mask;
     logic [STORE_BANK_W-1:0] line_shift;

@@ -87,6 +87,8 @@ module ppk_rsm_load
     logic [15:0] base;
   } region_t;
 
+  typedef logic [BUCKET_FIRST_W-1:0] bucket_bound_t;
+
   phase_e                                  phase_q;
   logic                 [      SLOT_W-1:0] slot_q;
   logic                 [            26:0] image_beats_q;
@@ -151,6 +153,7 @@ module ppk_rsm_load
   logic                                    words_bad;
   logic                                    layout_bad;
   ppk_index_class_hdr_t [ LEN_CLASSES-1:0] header_class;
+  bucket_bound_t        [   LEN_CLASSES:0] bucket_bound;
   logic                 [    REGION_W+1:0] image_total;
   logic                                    start_length_ok;
 
@@ -426,7 +429,17 @@ module ppk_rsm_load
         end
       end
     end
+
+    // Refuse a bucket split out of order or past 16, or a present class without a bucket
+    for (int cls = 0; cls < LEN_CLASSES; cls++) begin
+      if ((bucket_bound[cls] > bucket_bound[cls+1]) ||
+          (present[cls] && (bucket_bound[cls] == bucket_bound[cls+1]))) begin
+        layout_bad = 1'b1;
+      end
+    end
   end
+
+  assign bucket_bound = {bucket_bound_t'(BUCKETS), header_q.first_bucket, bucket_bound_t'(0)};
 
   always_ff @(posedge clk) begin
     if (phase_q == PHASE_CHECK) begin
@@ -619,9 +632,21 @@ module ppk_rsm_load
   assign load_rsm_done_error = done_error_q;
   assign load_rsm_done_key   = header_q.key;
 
-  // Pass the class layouts on in the slot's form
+  // Pass the class layouts and bucket masks on in the slot's form
+  // The masks are decoded here once per load because the verifier's hash stage has no room for
+  // the bound compares.
   for (genvar cls = 0; cls < LEN_CLASSES; cls++) begin : g_class
+    logic [BUCKETS-1:0] buckets;
+
+    always_comb begin
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        buckets[bucket] = (bucket_bound_t'(bucket) >= bucket_bound[cls]) &&
+                          (bucket_bound_t'(bucket) < bucket_bound[cls+1]);
+      end
+    end
+
     assign load_rsm_done_index_class[cls].present = header_class[cls].present;
+    assign load_rsm_done_index_class[cls].buckets = buckets;
     assign load_rsm_done_index_class[cls].first_column = header_class[cls].first_column;
     assign load_rsm_done_index_class[cls].columns_log2 = header_class[cls].columns_log2;
     assign load_rsm_done_index_class[cls].rows_log2 = header_class[cls].rows_log2;

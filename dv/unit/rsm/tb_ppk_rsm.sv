@@ -13,6 +13,8 @@ module tb_ppk_rsm;
   localparam int unsigned TABLE_WORDS = IMG_DECODE_BEATS + IMG_PREFILTER_BEATS +
                                         APPROX_LITS * IMG_APPROX_BEATS_PER_LIT;
 
+  typedef logic [LEN_CLASSES-2:0][BUCKET_FIRST_W-1:0] split_t;
+
   logic                              clk;
   logic                              rst_n;
 
@@ -295,6 +297,26 @@ module tb_ppk_rsm;
     return layout;
   endfunction
 
+  function automatic split_t bucket_split(input int unsigned first_1, input int unsigned first_2,
+                                          input int unsigned first_3);
+    return {BUCKET_FIRST_W'(first_3), BUCKET_FIRST_W'(first_2), BUCKET_FIRST_W'(first_1)};
+  endfunction
+
+  // Expected bucket mask of a length class under a split
+  function automatic logic [BUCKETS-1:0] class_buckets(input split_t split, input int cls);
+    int unsigned               low;
+    int unsigned               high;
+    logic        [BUCKETS-1:0] mask;
+    low  = 0;
+    high = BUCKETS;
+    if (cls > 0) low = int'(split[cls-1]);
+    if (cls < LEN_CLASSES - 1) high = int'(split[cls]);
+    for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
+      mask[bucket] = (bucket >= low) && (bucket < high);
+    end
+    return mask;
+  endfunction
+
   function automatic ppk_image_hdr_t image_header(
       input logic [31:0] key, input int unsigned approx, input int unsigned lit_words,
       input int unsigned rule_words, input ppk_index_class_hdr_t [LEN_CLASSES-1:0] layout);
@@ -309,6 +331,7 @@ module tb_ppk_rsm;
     header.lit_words = 16'(lit_words);
     header.rule_words = 16'(rule_words);
     header.index_class = layout;
+    header.first_bucket = bucket_split(4, 8, 12);
     return header;
   endfunction
 
@@ -375,10 +398,11 @@ module tb_ppk_rsm;
     check(bad == 0, $sformatf("store words of image %0d (%0d wrong)", image, bad));
   endtask
 
-  // Compare a slot's layout with the header it was loaded from
+  // Compare a slot's layout and bucket masks with the header it was loaded from
   function automatic logic layout_matches(input int slot, input logic [31:0] key,
                                           input int unsigned lit_base, input int unsigned rule_base,
-                                          input ppk_index_class_hdr_t [LEN_CLASSES-1:0] layout);
+                                          input ppk_index_class_hdr_t [LEN_CLASSES-1:0] layout,
+                                          input split_t split);
     logic                               same;
     ppk_index_class_t [LEN_CLASSES-1:0] loaded;
     loaded = rsm_verify_layout[slot].index_class;
@@ -389,7 +413,8 @@ module tb_ppk_rsm;
       if ((loaded[cls].present != layout[cls].present) ||
           (loaded[cls].rows_log2 != layout[cls].rows_log2) ||
           (loaded[cls].columns_log2 != layout[cls].columns_log2) ||
-          (loaded[cls].first_column != layout[cls].first_column)) begin
+          (loaded[cls].first_column != layout[cls].first_column) ||
+          (loaded[cls].buckets != class_buckets(split, cls))) begin
         same = 1'b0;
       end
     end
@@ -513,7 +538,8 @@ module tb_ppk_rsm;
         "slot 0 active with epoch 1");
     check(store_count - first_log == 12, "slot 0 sent 12 store words");
     check_stores(first_log, 1, 3, 100, 8, 40, 4);
-    check(layout_matches(0, 32'hC0FFEE01, 100, 40, small_layout()), "slot 0 layout");
+    check(layout_matches(0, 32'hC0FFEE01, 100, 40, small_layout(), bucket_split(4, 8, 12)),
+          "slot 0 layout");
     check(outstanding_max > 8, $sformatf("several bursts in flight (%0d beats)", outstanding_max));
     command(0, SLOT_CMD_LOAD, MEM_BASE, image_bytes(3, 8, 4), region(100, 16), region(40, 8));
     check(
@@ -600,6 +626,13 @@ module tb_ppk_rsm;
     wait_settled(2);
     check(rsm_all_slot_status[2].error == LOAD_BAD_MAGIC && rsm_all_slot_status[2].state == SLOT_FREE,
           "version 2 image refused with BAD_MAGIC");
+    header.version = 32'd3;
+    write_image(800, 3, header, 1 + 192 + 8 + 4);
+    command(2, SLOT_CMD_LOAD, MEM_BASE + 64'd800 * WORD_BYTES, image_bytes(0, 8, 4), region(300, 16
+            ), region(100, 8));
+    wait_settled(2);
+    check(rsm_all_slot_status[2].error == LOAD_BAD_MAGIC && rsm_all_slot_status[2].state == SLOT_FREE,
+          "version 3 image refused with BAD_MAGIC");
 
     $display("word counts and class layouts");
     build_image(800, 3, 32'h00000003, 0, 2, 4, IMAGE_MAGIC);
@@ -637,6 +670,24 @@ module tb_ppk_rsm;
     count_case(image_header(32'h3, 0, 7, 4, layout), "a last row on the eighth of seven words");
     count_case(image_header(32'h3, APPROX_LITS + 1, 8, 4, layout),
                "one approximate literal more than the build holds");
+
+    $display("bucket splits");
+    header = image_header(32'h3, 0, 8, 4, small_layout());
+    header.first_bucket = bucket_split(8, 4, 12);
+    count_case(header, "a split out of order");
+    header.first_bucket = bucket_split(4, 8, 17);
+    count_case(header, "class 3 from bucket 17");
+    header.first_bucket = bucket_split(4, 31, 16);
+    count_case(header, "class 2 from bucket 31");
+    header.first_bucket = bucket_split(0, 8, 12);
+    count_case(header, "present class 0 without a bucket");
+    header.first_bucket = bucket_split(4, 8, 8);
+    count_case(header, "present class 2 without a bucket");
+    layout = small_layout();
+    layout[LEN_CLASS_LONG] = class_layout(1'b1, 1, 1, 2);
+    header = image_header(32'h3, 0, 8, 4, layout);
+    header.first_bucket = bucket_split(4, 8, 16);
+    count_case(header, "present class 3 without a bucket");
 
     $display("read error");
     build_image(1200, 4, 32'h00000004, 1, 8, 4, IMAGE_MAGIC);
@@ -686,7 +737,8 @@ module tb_ppk_rsm;
     layout[LEN_CLASS_3] = class_layout(1'b1, 1, 1, 0);
     layout[LEN_CLASS_MID] = class_layout(1'b0, 15, 7, 63);
     header = image_header(32'h5EED0006, 0, 128, 64, layout);
-    header.reserved = 16'hFFFF;
+    header.reserved = 1'b1;
+    header.first_bucket = bucket_split(0, 5, 5);
     write_image(2000, 6, header, 1 + 192 + 128 + 64);
     first_log = store_count;
     command(6, SLOT_CMD_LOAD, MEM_BASE + 64'd2000 * WORD_BYTES, image_bytes(0, 128, 64), region(
@@ -700,12 +752,14 @@ module tb_ppk_rsm;
         ));
     check(store_count - first_log == 192, "slot 6 sent 192 store words");
     check_stores(first_log, 6, 0, 1000, 128, 3001, 64);
-    check(layout_matches(6, 32'h5EED0006, 1000, 3001, layout), "slot 6 layout");
+    check(layout_matches(6, 32'h5EED0006, 1000, 3001, layout, header.first_bucket),
+          "slot 6 layout, absent classes 0 and 2 without a bucket");
     fill_and_check(1 % LANES, 6, 1'b0, 6, 0);
 
     $display("image without literal words");
     layout = '0;
     header = image_header(32'h5EED0007, 2, 0, 4, layout);
+    header.first_bucket = bucket_split(16, 16, 16);
     write_image(2400, 7, header, 1 + 192 + 4 + 4);
     first_log = store_count;
     command(7, SLOT_CMD_LOAD, MEM_BASE + 64'd2400 * WORD_BYTES, image_bytes(2, 0, 4), region(0, 0),
@@ -720,7 +774,8 @@ module tb_ppk_rsm;
         ));
     check(store_count - first_log == 4, "slot 7 sent 4 store words");
     check_stores(first_log, 7, 2, 0, 0, 3100, 4);
-    check(layout_matches(7, 32'h5EED0007, 0, 3100, layout), "slot 7 layout");
+    check(layout_matches(7, 32'h5EED0007, 0, 3100, layout, header.first_bucket),
+          "slot 7 layout, every bucket in class 0");
     header = image_header(32'h5EED0008, 0, 0, 1, layout);
     write_image(2500, 8, header, 1 + 192 + 1);
     first_log = store_count;
@@ -753,7 +808,8 @@ module tb_ppk_rsm;
         ));
     check(store_count - first_log == 12, "slot 3 sent 12 store words");
     check_stores(first_log, 9, APPROX_LITS, 500, 8, 300, 4);
-    check(layout_matches(3, 32'h5EED0009, 500, 300, small_layout()), "slot 3 layout");
+    check(layout_matches(3, 32'h5EED0009, 500, 300, small_layout(), bucket_split(4, 8, 12)),
+          "slot 3 layout");
     fill_and_check(0, 3, 1'b1, 9, APPROX_LITS);
 
     repeat (10) @(negedge clk);
