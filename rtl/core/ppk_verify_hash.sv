@@ -31,15 +31,13 @@ module ppk_verify_hash
     end
   end
 
-  // Fire the classes whose buckets hit
-  assign fired[LEN_CLASS_2] = prefilter && index_class[LEN_CLASS_2].present &&
-                              (buckets[BUCKET_LEN3_LO-1:BUCKET_LEN2_LO] != '0);
-  assign fired[LEN_CLASS_3] = prefilter && index_class[LEN_CLASS_3].present &&
-                              (buckets[BUCKET_MID_LO-1:BUCKET_LEN3_LO] != '0);
-  assign fired[LEN_CLASS_MID] = prefilter && index_class[LEN_CLASS_MID].present &&
-                                (buckets[BUCKET_LONG_LO-1:BUCKET_MID_LO] != '0);
-  assign fired[LEN_CLASS_LONG] = prefilter && index_class[LEN_CLASS_LONG].present &&
-                                 (buckets[BUCKETS-1:BUCKET_LONG_LO] != '0);
+  // Fire the present classes that own a firing bucket
+  always_comb begin
+    for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
+      fired[length_class] = prefilter && index_class[length_class].present &&
+                            ((buckets & index_class[length_class].buckets) != '0);
+    end
+  end
 
   // Form each class's hash value from the last bytes
   assign value[LEN_CLASS_2] = {16'd0, folded[1], folded[0]};
@@ -68,7 +66,7 @@ module ppk_verify_hash
     logic              [      LINE_W-1:0] line;
     logic              [STORE_BANK_W-1:0] column;
     /* verilator lint_off UNUSEDSIGNAL */
-    // The row mask and presence were used on the hash
+    // The row mask, presence and buckets were used on the hash
     ppk_verify_class_t                    layout;
     /* verilator lint_on UNUSEDSIGNAL */
     for (int req = 0; req < INDEX_REQS; req++) begin

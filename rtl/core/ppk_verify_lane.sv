@@ -114,9 +114,9 @@ module ppk_verify_lane
   logic                                                      s3_prefilter;
 
   // History windows of candidates in flight
-  logic               [  TAIL_BYTES*8-1:0]                   window_raw_q      [WINDOWS];
-  logic               [  TAIL_BYTES*8-1:0]                   window_fold_q     [WINDOWS];
-  logic               [     LIT_LEN_W-1:0]                   window_len_q      [WINDOWS];
+  logic               [  TAIL_BYTES*8-1:0]                   window_raw_q       [WINDOWS];
+  logic               [  TAIL_BYTES*8-1:0]                   window_fold_q      [WINDOWS];
+  logic               [     LIT_LEN_W-1:0]                   window_len_q       [WINDOWS];
   logic               [       WINDOWS-1:0]                   window_free_q;
   logic               [         WIN_W-1:0]                   window_next;
   logic               [       WINDOWS-1:0]                   window_next_onehot;
@@ -199,7 +199,7 @@ module ppk_verify_lane
   logic               [          PAIR-1:0]                   fanout_last;
 
   // Progress
-  ppk_watermark_t                                            flight_q          [ FLIGHT];
+  ppk_watermark_t                                            flight_q           [ FLIGHT];
   logic               [      FLIGHT_W-1:0]                   flight_head_q;
   logic               [      FLIGHT_W-1:0]                   flight_tail_q;
   logic               [FLIGHT_COUNT_W-1:0]                   flight_count_q;
@@ -255,6 +255,7 @@ module ppk_verify_lane
     for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
       class_layout = s1_classes[length_class];
       hash_class.present = class_layout.present;
+      hash_class.buckets = class_layout.buckets;
       hash_class.row_mask = ~(ROW_W'({ROW_W{1'b1}}) << class_layout.rows_log2);
       hash_class.column_mask = ~(STORE_BANK_W'({STORE_BANK_W{1'b1}}) << class_layout.columns_log2);
       hash_class.line_shift = STORE_BANK_W'((7'(1) << class_layout.columns_log2) >> 1);
@@ -653,7 +654,7 @@ module ppk_verify_lane
       if (accept) begin
         flight_tail_q <= flight_tail_q + 1'b1;
       end
-      flight_head_q  <= flight_head_q + FLIGHT_W'(fanout_retire) + FLIGHT_W'(walk_drop);
+      flight_head_q <= flight_head_q + FLIGHT_W'(fanout_retire) + FLIGHT_W'(walk_drop);
       flight_count_q <= flight_count_q + FLIGHT_COUNT_W'(accept) - FLIGHT_COUNT_W'(fanout_retire) -
                         FLIGHT_COUNT_W'(walk_drop);
     end

@@ -101,6 +101,10 @@ module tb_verify;
   int unsigned             overflow_rows;
   int unsigned             unplaced;
 
+  // Bucket split of the ruleset
+  int unsigned               first_bucket [LEN_CLASSES+1];
+  logic        [BUCKETS-1:0] class_buckets[  LEN_CLASSES];
+
   // Payload and items per lane
   logic        [      7:0] payload       [       LANES] [   PAYLOAD];
   ppk_cand_t               items         [       LANES] [ MAX_ITEMS];
@@ -560,10 +564,57 @@ module tb_verify;
     end
   endtask
 
+  // Split the buckets at random among the classes, at least one each
+  // The split draws from a generator of its own, so the rest of the run sees the same random
+  // sequence for a given seed.
+  task automatic choose_split();
+    logic        [BUCKETS-1:0] cuts;
+    int unsigned               cut;
+    int unsigned               cut_count;
+    int unsigned               split_seed;
+    int unsigned               cls;
+    split_seed = seed;
+    cuts = '0;
+    cut_count = 0;
+    while (cut_count < LEN_CLASSES - 1) begin
+      cut = 1 + ($unsigned($random(split_seed)) % (BUCKETS - 1));
+      if (!cuts[cut]) begin
+        cuts[cut] = 1'b1;
+        cut_count++;
+      end
+    end
+    first_bucket[0] = 0;
+    first_bucket[LEN_CLASSES] = BUCKETS;
+    cls = 1;
+    for (int bucket = 1; bucket < BUCKETS; bucket++) begin
+      if (cuts[bucket]) begin
+        first_bucket[cls] = bucket;
+        cls++;
+      end
+    end
+    for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        class_buckets[length_class][bucket] = (bucket >= first_bucket[length_class]) &&
+                                              (bucket < first_bucket[length_class+1]);
+      end
+    end
+    $display("  buckets from %0d, %0d, %0d and %0d for classes 0 to 3", first_bucket[0],
+             first_bucket[1], first_bucket[2], first_bucket[3]);
+  endtask
+
+  // One bucket of a length class, picked by a number
+  function automatic logic [BUCKETS-1:0] class_bucket(input int length_class,
+                                                      input int unsigned pick);
+    int unsigned width;
+    width = first_bucket[length_class+1] - first_bucket[length_class];
+    return BUCKETS'(1) << (first_bucket[length_class] + pick % width);
+  endfunction
+
   // Slot layout of one length class
   function automatic ppk_index_class_t class_layout(input int length_class);
     ppk_index_class_t value;
     value.present = 1'b1;
+    value.buckets = class_buckets[length_class];
     value.first_column = 6'(first_column[length_class]);
     value.columns_log2 = 3'(columns_log2[length_class]);
     value.rows_log2 = 4'(rows_log2[length_class]);
@@ -650,6 +701,7 @@ module tb_verify;
     int                    start;
     ppk_cand_t             item;
     logic      [TAG_W-1:0] tag;
+    logic      [     31:0] pick;
     if (copy_from >= 0) begin
       for (int index = 0; index < PAYLOAD; index++) begin
         payload[lane][index] = payload[copy_from][index];
@@ -711,14 +763,23 @@ module tb_verify;
       item.slot = SLOT_W'(2);
       item.pos = POS_W'(pos);
       item.kind = CAND_PREFILTER;
+      // Fire one bucket, one bucket in every class or one in each of a random set of classes
       if (class_mode == 0) begin
-        item.buckets = 16'h1111 << ($urandom % 4);
+        item.buckets = BUCKETS'(1) << ($urandom % BUCKETS);
       end else if (class_mode == 2) begin
-        item.buckets = 16'h1111;
+        for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
+          item.buckets = item.buckets | class_bucket(length_class, pos);
+        end
       end else if (class_mode == 3) begin
         item.buckets = '0;
       end else begin
-        item.buckets = 16'($urandom) & 16'h8421;
+        pick = $urandom;
+        for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
+          if (pick[length_class]) begin
+            item.buckets = item.buckets |
+                class_bucket(length_class, pick >> (8 * length_class + 4));
+          end
+        end
       end
       if (item.buckets != '0) begin
         // Count apart from the index, which Icarus crashes on
@@ -726,7 +787,7 @@ module tb_verify;
         item_count[lane]++;
         for (int index = 0; index < lit_count; index++) begin
           logic fired;
-          fired = ((item.buckets >> (4 * lit_class[index])) & 16'hF) != '0;
+          fired = (item.buckets & class_buckets[lit_class[index]]) != '0;
           if (lit_placed[index] && fired && lit_matches(lane, index, pos)) begin
             expect_records(lane, tag, pos, lit_rec[index], lit_cnt[index], lit_len[index], 3'b010);
           end
@@ -1157,6 +1218,7 @@ module tb_verify;
     plant_shared = 1'b0;
     $display("build ruleset");
     build_ruleset(24);
+    choose_split();
     find_shared_pairs();
     $display("  ruleset built, loading the stores");
     layout[2].active = 1'b1;
