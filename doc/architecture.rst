@@ -686,15 +686,18 @@ with its regions captured, and loads run one at a time.
 ``ppk_rsm_load`` first checks that the length is a multiple of 32 and lies
 between the smallest and the largest image, and fails with BAD_LENGTH
 without a read otherwise. It then reads the header and checks, in this
-order, magic and version 3, the counts and class layouts, the total length,
-the region fit and the overlap with every other slot that is not FREE. The
-layout checks of the four classes are formed in parallel in the check
-cycle: six compares of share pairs for overlap, and for each class the
+order, magic and version 4, the counts, class layouts and bucket split, the
+total length, the region fit and the overlap with every other slot that is
+not FREE. The layout checks of the four classes are formed in parallel in
+the check cycle: six compares of share pairs for overlap, for each class the
 region word of its last row, 64 × (2^(n−b) − 1) + B + 2^b − 1, against the
-literal word count. A passing image has its 320 resident table words
-written (zero past its approximate literals), then its literal and rule
-store words, and the slot becomes ACTIVE with its epoch increased. After an
-error the loader drains the outstanding read data before it reports.
+literal word count, and the order of the split with a bucket for every
+present class. The split is decoded into a 16-bit bucket mask per class,
+which the slot layout keeps, so the verifier never decodes it. A passing
+image has its 320 resident table words written (zero past its approximate
+literals), then its literal and rule store words, and the slot becomes
+ACTIVE with its epoch increased. After an error the loader drains the
+outstanding read data before it reports.
 
 Reads are bursts of up to eight beats within a 256-byte block, issued
 against the credit of a 64-beat ``ppk_ram_1r1w`` buffer, with a two-entry
@@ -1032,8 +1035,8 @@ retires the candidate.
    * - history
      - the 64 raw and folded bytes arrive and are kept in the window
    * - hash
-     - for every present length class whose buckets fired (0 to 3, 4 to 7,
-       8 to 11, 12 to 15), its home row and the row after it, eight row
+     - for every present length class with a firing bucket in its mask
+       from the slot layout, its home row and the row after it, eight row
        requests in all with their addresses and one-hot banks, and the
        fingerprints fp(4) to fp(8). The class-3 row takes the mixed bytes
        s4 to s7
