@@ -565,19 +565,20 @@ module tb_verify;
   endtask
 
   // Split the buckets at random among the classes, at least one each
-  // The split draws from a generator of its own, so the rest of the run sees the same random
-  // sequence for a given seed.
+  // The split comes from a generator of its own, written out, because a seeded $random moves
+  // the shared generator in Verilator and would change every later draw of the run.
   task automatic choose_split();
     logic        [BUCKETS-1:0] cuts;
+    logic        [       31:0] state;
     int unsigned               cut;
     int unsigned               cut_count;
-    int unsigned               split_seed;
     int unsigned               cls;
-    split_seed = seed;
+    state = seed;
     cuts = '0;
     cut_count = 0;
     while (cut_count < LEN_CLASSES - 1) begin
-      cut = 1 + ($unsigned($random(split_seed)) % (BUCKETS - 1));
+      state = state * 32'd1103515245 + 32'd12345;
+      cut = 1 + (state[30:16] % (BUCKETS - 1));
       if (!cuts[cut]) begin
         cuts[cut] = 1'b1;
         cut_count++;
@@ -773,11 +774,12 @@ module tb_verify;
       end else if (class_mode == 3) begin
         item.buckets = '0;
       end else begin
+        // Fire each class on bit 5c of the draw, its bucket from bits 16 to 31
         pick = $urandom;
         for (int length_class = 0; length_class < LEN_CLASSES; length_class++) begin
-          if (pick[length_class]) begin
+          if (pick[5*length_class]) begin
             item.buckets = item.buckets |
-                class_bucket(length_class, pick >> (8 * length_class + 4));
+                class_bucket(length_class, pick >> (16 + 4 * length_class));
           end
         end
       end
