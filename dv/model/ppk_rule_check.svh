@@ -63,6 +63,20 @@
       header = this.image_beat(0);
       if (header[31:0] != 32'h494B_5050 || header[63:32] != IMAGE_VERSION)
         return $sformatf("image header: not version %0d", IMAGE_VERSION);
+
+      // Check the bucket split
+      ck_bucket_first[0] = 0;
+      for (int c = 1; c < LEN_CLASSES; c++) ck_bucket_first[c] = header[144 + 5 * (c - 1) +: 5];
+      ck_bucket_first[LEN_CLASSES] = PREFILTER_BUCKETS;
+      for (int c = 0; c < LEN_CLASSES; c++)
+        if (ck_bucket_first[c] > ck_bucket_first[c + 1])
+          return $sformatf("image header: prefilter buckets of classes 1 to 3 start at %0d, %0d and %0d",
+                           ck_bucket_first[1], ck_bucket_first[2], ck_bucket_first[3]);
+      for (int c = 0; c < LEN_CLASSES; c++)
+        if (header[207 + 16 * c] && ck_bucket_first[c] == ck_bucket_first[c + 1])
+          return $sformatf("image header: present class %0d has no prefilter bucket", c);
+      if (header[159]) return "image header: reserved bit 159 set";
+
       words = header[175:160];
       rule_words_image = header[191:176];
       approx = header[143:128];

@@ -1,49 +1,131 @@
 // Prefilter and image writer
 
-    // Clear the shift bits of every pair of every literal in its bucket
-    function void build_prefilter();
-      int bucket;
-      int n;
-      int off;
-      int folded_byte;
-      int previous;
-      for (int k = 0; k < 16; k++) sc_bucket_len_min[k] = 1000;
-      for (int l = 0; l < lt_size; l++) begin
-        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
-        bucket = this.bucket_of(l);
-        if (lt_len[lt_base + l] < sc_bucket_len_min[bucket]) sc_bucket_len_min[bucket] = lt_len[lt_base + l];
+    // Share buckets between the groups of sc_share_weight by highest averages, at least
+    // one to every group with a weight
+    function void share_buckets(int groups, int buckets);
+      int given;
+      int best;
+      given = 0;
+      for (int g = 0; g < groups; g++) begin
+        sc_share_count[g] = sc_share_weight[g] > 0 ? 1 : 0;
+        given += sc_share_count[g];
       end
-
-      // Set every tested bit, then clear the literals' pairs
-      for (int i = 0; i < 256; i++) begin
-        sc_prefilter[i] = 0;
-        for (int k = 0; k < 16; k++)
-          for (int d = 0; d < 8; d++)
-            if (d <= sc_bucket_len_min[k] - 2) sc_prefilter[i][8 * k + 7 - d] = 1'b1;
-      end
-      for (int l = 0; l < lt_size; l++) begin
-        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
-        bucket = this.bucket_of(l);
-        n = lt_len[lt_base + l];
-        off = lt_off[lt_base + l];
-        for (int d = 0; d < 8 && d <= n - 2; d++) begin
-          folded_byte = rs_fold_table[index][lt_bytes[off + n - 1 - d]];
-          previous = rs_fold_table[index][lt_bytes[off + n - 2 - d]];
-          sc_prefilter[pair_index(previous, folded_byte)][8 * bucket + 7 - d] = 1'b0;
+      while (given > 0 && given < buckets) begin
+        best = -1;
+        for (int g = 0; g < groups; g++) begin
+          if (sc_share_weight[g] == 0) continue;
+          if (best < 0 || sc_share_weight[g] * (2 * sc_share_count[best] + 1) >
+                          sc_share_weight[best] * (2 * sc_share_count[g] + 1))
+            best = g;
         end
+        sc_share_count[best]++;
+        given++;
       end
     endfunction
 
-    // Prefilter bucket of a literal
-    function int bucket_of(int l);
+    // Split the 16 buckets between the classes, and class 2's between its lengths
+    function void split_buckets();
+      int lengths_used;
+      for (int c = 0; c < LEN_CLASSES; c++) sc_share_weight[c] = 0;
+      for (int n = 0; n < FP_BYTES; n++) sc_length_first[n] = -1;
+      for (int l = 0; l < lt_size; l++) begin
+        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
+        sc_share_weight[len_class_of(lt_len[lt_base + l])]++;
+      end
+      this.share_buckets(LEN_CLASSES, PREFILTER_BUCKETS);
+      sc_bucket_first[0] = 0;
+      for (int c = 0; c < LEN_CLASSES; c++) sc_bucket_first[c + 1] = sc_bucket_first[c] + sc_share_count[c];
+      sc_bucket_first[LEN_CLASSES] = PREFILTER_BUCKETS;
+
+      // Give each class-2 length its own buckets when there are enough
+      for (int g = 0; g < 4; g++) sc_share_weight[g] = 0;
+      for (int l = 0; l < lt_size; l++)
+        if (lt_kind[lt_base + l] != KIND_APPROX && lt_len[lt_base + l] >= 4 && lt_len[lt_base + l] < FP_BYTES)
+          sc_share_weight[lt_len[lt_base + l] - 4]++;
+      lengths_used = 0;
+      for (int g = 0; g < 4; g++) if (sc_share_weight[g] > 0) lengths_used++;
+      if (lengths_used == 0 || sc_bucket_first[3] - sc_bucket_first[2] < lengths_used) return;
+      this.share_buckets(4, sc_bucket_first[3] - sc_bucket_first[2]);
+      sc_length_first[4] = sc_bucket_first[2];
+      for (int n = 4; n < FP_BYTES; n++) begin
+        sc_length_count[n] = sc_share_count[n - 4];
+        if (n > 4) sc_length_first[n] = sc_length_first[n - 1] + sc_length_count[n - 1];
+      end
+    endfunction
+
+    // Put each literal into the bucket of its class that its pairs add the fewest new
+    // entries to, then set every tested bit that no pair of the bucket uses
+    function void build_prefilter();
       int n;
-      int last;
-      n = lt_len[lt_base + l];
-      last = rs_fold_table[index][lt_bytes[lt_off[lt_base + l] + n - 1]];
-      if (n == 2) return last % 4;
-      if (n == 3) return 4 + last % 4;
-      if (n < FP_BYTES) return 8 + n - 4;
-      return 12 + last % 4;
+      int off;
+      int pairs;
+      int low;
+      int high;
+      int best;
+      int best_added;
+      int added;
+
+      this.split_buckets();
+      for (int k = 0; k < PREFILTER_BUCKETS; k++) begin
+        sc_bucket_len_min[k] = 1000;
+        sc_bucket_literals[k] = 0;
+      end
+      for (int i = 0; i < 256; i++) sc_pair_used[i] = 0;
+
+      // Place the literals in order
+      for (int l = 0; l < lt_size; l++) begin
+        sc_lit_bucket[l] = -1;
+        if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
+        n = lt_len[lt_base + l];
+        off = lt_off[lt_base + l];
+        pairs = n - 1 < FP_BYTES ? n - 1 : FP_BYTES;
+        for (int d = 0; d < pairs; d++)
+          sc_pair[d] = pair_index(rs_fold_table[index][lt_bytes[off + n - 2 - d]],
+                                  rs_fold_table[index][lt_bytes[off + n - 1 - d]]);
+        low = sc_bucket_first[len_class_of(n)];
+        high = sc_bucket_first[len_class_of(n) + 1];
+        if (len_class_of(n) == 2 && sc_length_first[n] >= 0) begin
+          low = sc_length_first[n];
+          high = low + sc_length_count[n];
+        end
+        best = -1;
+        best_added = 0;
+        for (int k = low; k < high; k++) begin
+          added = 0;
+          for (int d = 0; d < pairs; d++) if (!sc_pair_used[sc_pair[d]][8 * k + 7 - d]) added++;
+          if (best < 0 || added < best_added ||
+              (added == best_added && sc_bucket_literals[k] < sc_bucket_literals[best])) begin
+            best = k;
+            best_added = added;
+          end
+        end
+        sc_lit_bucket[l] = best;
+        sc_bucket_literals[best]++;
+        if (n < sc_bucket_len_min[best]) sc_bucket_len_min[best] = n;
+        for (int d = 0; d < pairs; d++) sc_pair_used[sc_pair[d]][8 * best + 7 - d] = 1'b1;
+      end
+
+      // Write the entries
+      for (int i = 0; i < 256; i++) begin
+        sc_prefilter[i] = 0;
+        for (int k = 0; k < PREFILTER_BUCKETS; k++)
+          for (int d = 0; d < FP_BYTES; d++)
+            if (d <= sc_bucket_len_min[k] - 2 && !sc_pair_used[i][8 * k + 7 - d]) sc_prefilter[i][8 * k + 7 - d] = 1'b1;
+      end
+    endfunction
+
+    // Prefilter bucket of a literal in the last build
+    function int bucket_of(int l);
+      return sc_lit_bucket[l];
+    endfunction
+
+    // First prefilter bucket of a length class from the header, 16 for c = 4
+    function int first_bucket(int len_class);
+      bit [255:0] header;
+      if (len_class == 0) return 0;
+      if (len_class == LEN_CLASSES) return PREFILTER_BUCKETS;
+      header = this.image_beat(0);
+      return int'(header[144 + 5 * (len_class - 1) +: 5]);
     endfunction
 
     function void put_beat(bit [255:0] beat);
@@ -113,6 +195,7 @@
       beat[111:96] = exact_count;
       beat[127:112] = cr_size;
       beat[143:128] = approx_count;
+      for (int c = 1; c < LEN_CLASSES; c++) beat[144 + 5 * (c - 1) +: 5] = sc_bucket_first[c];
       beat[175:160] = lit_word_count;
       beat[191:176] = rule_word_count;
       for (int c = 0; c < LEN_CLASSES; c++) begin

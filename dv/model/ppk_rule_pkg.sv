@@ -41,7 +41,8 @@ package ppk_rule_pkg;
   localparam int MAX_RECORDS = 2 * RULE_STORE_WORDS;
   localparam int KEY_TRIES = 64;
   localparam bit [31:0] KEY_STEP = 32'h9E37_79B9;
-  localparam int IMAGE_VERSION = 3;
+  localparam int IMAGE_VERSION = 4;
+  localparam int PREFILTER_BUCKETS = 16;
   localparam int MAX_RULESETS = 1024;
   localparam int FORM_COUNTER = 0;
   localparam int FORM_BITMAP = 1;
@@ -134,7 +135,16 @@ package ppk_rule_pkg;
   int sc_degree[MAX_RUNS];
   int sc_order_count[257];
   bit [127:0] sc_prefilter[256];
-  int sc_bucket_len_min[16];
+  bit [127:0] sc_pair_used[256];
+  int sc_pair[FP_BYTES];
+  int sc_bucket_len_min[PREFILTER_BUCKETS];
+  int sc_bucket_literals[PREFILTER_BUCKETS];
+  int sc_bucket_first[LEN_CLASSES + 1];
+  int sc_length_first[FP_BYTES];
+  int sc_length_count[FP_BYTES];
+  int sc_share_weight[LEN_CLASSES];
+  int sc_share_count[LEN_CLASSES];
+  int sc_lit_bucket[MAX_LIT_ALL];
 
   // Index scratch, by literal
   int ix_class[MAX_LITERALS];
@@ -175,6 +185,7 @@ package ppk_rule_pkg;
   // Placement check scratch, read back from an image
   bit [255:0] ck_word[LIT_STORE_WORDS];
   bit ck_present[LEN_CLASSES];
+  int ck_bucket_first[LEN_CLASSES + 1];
   int ck_rows_log2[LEN_CLASSES];
   int ck_columns_log2[LEN_CLASSES];
   int ck_first_column[LEN_CLASSES];

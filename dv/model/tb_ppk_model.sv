@@ -958,7 +958,224 @@ module tb;
     engine_rec = ppk_pkg::ppk_comp_rec_t'(record_of(set, 205, 0));
     check(engine_rec.offset_start == 60000 && engine_rec.end_limit == 70000 && engine_rec.reserved_flags == 0 &&
           !engine_rec.reserved_top, "engine decode of the end limit");
-    check(ppk_pkg::IMAGE_VERSION == IMAGE_VERSION && IMAGE_VERSION == 3, "image version 3 in the builder and the engine");
+    check(ppk_pkg::IMAGE_VERSION == IMAGE_VERSION && IMAGE_VERSION == 4, "image version 4 in the builder and the engine");
+  endtask
+
+  // Buckets of a length class, from the image header
+  function automatic bit [15:0] class_buckets(ppk_ruleset set, int len_class);
+    bit [15:0] mask;
+    mask = 0;
+    for (int k = set.first_bucket(len_class); k < set.first_bucket(len_class + 1); k++) mask[k] = 1'b1;
+    return mask;
+  endfunction
+
+  // Check the header's split against the builder's rule
+  task automatic split_check(string name, ppk_ruleset set);
+    bit [255:0] header;
+    int literals[4];
+    int total;
+    int share;
+    real quota;
+    bit ok;
+    string detail;
+    header = set.image_beat(0);
+    for (int c = 0; c < 4; c++) literals[c] = 0;
+    for (int l = 0; l < set.lt_size; l++)
+      if (lt_kind[set.lt_base + l] != KIND_APPROX && lt_len[set.lt_base + l] >= 2)
+        literals[len_class_of(lt_len[set.lt_base + l])]++;
+    total = literals[0] + literals[1] + literals[2] + literals[3];
+    ok = header[159] == 0 && set.first_bucket(4) == 16;
+    detail = $sformatf("f_1 %0d f_2 %0d f_3 %0d, literals", set.first_bucket(1), set.first_bucket(2),
+                       set.first_bucket(3));
+    for (int c = 0; c < 4; c++) begin
+      share = set.first_bucket(c + 1) - set.first_bucket(c);
+      quota = total == 0 ? 0.0 : 16.0 * real'(literals[c]) / real'(total);
+      detail = {detail, $sformatf(" %0d", literals[c])};
+      if (share < 0 || (literals[c] > 0) != header[207 + 16 * c]) ok = 0;
+      else if (literals[c] == 0 && share != 0 && total > 0) ok = 0;
+      else if (literals[c] > 0 && !(share == 1 && quota < 1.0) && (real'(share) > quota + 1.0 || real'(share) < quota - 1.0))
+        ok = 0;
+    end
+    check(ok, {name, ": bucket split in proportion, a bucket for every present class"}, detail);
+    $display("  %s", detail);
+  endtask
+
+  // Check that every literal fires a bucket of its own class at its last byte, from a
+  // flow start and behind filler, and that class-2 lengths keep apart when they can
+  task automatic ends_check(string name, ppk_ruleset set);
+    bit [127:0] state;
+    bit [15:0] fire;
+    bit [15:0] mask;
+    int n;
+    int off;
+    int folded;
+    int previous;
+    int missed;
+    int lengths[16];
+    int lengths_used;
+    bit mixed;
+    missed = 0;
+    for (int k = 0; k < 16; k++) lengths[k] = 0;
+    for (int l = 0; l < set.lt_size; l++) begin
+      if (lt_kind[set.lt_base + l] == KIND_APPROX || lt_len[set.lt_base + l] < 2) continue;
+      n = lt_len[set.lt_base + l];
+      off = lt_off[set.lt_base + l];
+      mask = class_buckets(set, len_class_of(n));
+      if (len_class_of(n) == 2) lengths[set.bucket_of(l)] |= 1 << (n - 4);
+      for (int start = 0; start < 2; start++) begin
+        state = 0;
+        previous = 0;
+        if (start == 1) begin
+          state = '1;
+          for (int i = 0; i < 9; i++) begin
+            folded = set.fold(8'h30 + i);
+            state = ppk_ref_prefilter_next(set, state, previous, folded);
+            previous = folded;
+          end
+        end
+        for (int i = 0; i < n; i++) begin
+          folded = set.fold(lt_bytes[off + i]);
+          fire = ppk_ref_prefilter_fire(set, state, previous, folded);
+          state = ppk_ref_prefilter_next(set, state, previous, folded);
+          previous = folded;
+        end
+        if ((fire & mask) == 0) missed++;
+      end
+    end
+    check(missed == 0, {name, ": every literal end fires a bucket of its class"}, $sformatf("%0d misses", missed));
+    lengths_used = 0;
+    mixed = 0;
+    for (int k = set.first_bucket(2); k < set.first_bucket(3); k++) if (lengths[k] & (lengths[k] - 1)) mixed = 1;
+    for (int l = 0; l < set.lt_size; l++)
+      if (lt_kind[set.lt_base + l] != KIND_APPROX && lt_len[set.lt_base + l] >= 4 && lt_len[set.lt_base + l] < 8)
+        lengths_used |= 1 << (lt_len[set.lt_base + l] - 4);
+    n = 0;
+    for (int g = 0; g < 4; g++) if (lengths_used[g]) n++;
+    lengths_used = n;
+    if (lengths_used > 0 && set.first_bucket(3) - set.first_bucket(2) >= lengths_used)
+      check(!mixed, {name, ": class-2 lengths in buckets of their own"});
+  endtask
+
+  // Distinct random lower-case literals of 8 to 12 letters, as perf_scan_text draws them
+  string text_literal[2048];
+  int text_head[4096];
+  int text_next[2048];
+
+  function automatic int text_hash(string text);
+    int h;
+    h = 0;
+    for (int i = 0; i < text.len(); i++) h = (h * 31 + text[i]) % 4096;
+    return h;
+  endfunction
+
+  function automatic ppk_ruleset text_set();
+    ppk_ruleset set;
+    ppk_rule r;
+    ppk_component c;
+    string text;
+    byte letter;
+    bit taken;
+    int h;
+    for (int i = 0; i < 4096; i++) text_head[i] = -1;
+    for (int n = 0; n < 2048; n++) begin
+      do begin
+        text = "";
+        for (int i = $urandom_range(12, 8); i > 0; i--) begin
+          letter = byte'($urandom_range(8'h7A, 8'h61));
+          text = {text, string'(letter)};
+        end
+        h = text_hash(text);
+        taken = 0;
+        for (int m = text_head[h]; m >= 0; m = text_next[m]) if (text_literal[m] == text) taken = 1;
+      end while (taken);
+      text_literal[n] = text;
+      text_next[n] = text_head[h];
+      text_head[h] = n;
+    end
+    set = new(32'h5CA7_0001);
+    for (int rule_id = 0; rule_id < 1024; rule_id++) begin
+      r = new(rule_id);
+      c = literal(LIT_EXACT, text_literal[2 * rule_id]);
+      r.add(c);
+      c = literal(LIT_EXACT, text_literal[2 * rule_id + 1], 0, 200);
+      c.form = LINK_INTERVAL;
+      r.add(c);
+      set.add(r);
+    end
+    return set;
+  endfunction
+
+  // Share of random lower-case positions where the prefilter fires on the perf_scan_text ruleset
+  task automatic text_fire_check();
+    ppk_ruleset set;
+    string message;
+    bit [127:0] state;
+    bit [15:0] fire;
+    int folded;
+    int previous;
+    int fired;
+    int bytes;
+    real share;
+    int seed;
+    seed = 43;
+    void'($urandom(seed));
+    set = text_set();
+    message = set.build();
+    check(message == "", "perf_scan_text ruleset builds", message);
+    split_check("perf_scan_text ruleset", set);
+    ends_check("perf_scan_text ruleset", set);
+    bytes = 65536;
+    fired = 0;
+    state = 0;
+    previous = 0;
+    for (int i = 0; i < bytes; i++) begin
+      folded = set.fold($urandom_range(8'h7A, 8'h61));
+      fire = ppk_ref_prefilter_fire(set, state, previous, folded);
+      state = ppk_ref_prefilter_next(set, state, previous, folded);
+      previous = folded;
+      if (fire != 0) fired++;
+    end
+    share = 100.0 * real'(fired) / real'(bytes);
+    $display("  prefilter fires at %0d of %0d random lower-case positions, %0.3f%%, %0.2f candidates per KiB", fired,
+             bytes, share, 1024.0 * real'(fired) / real'(bytes));
+    check(share <= 1.0, "prefilter fires at 1% of random lower-case positions or fewer", $sformatf("%0.3f%%", share));
+  endtask
+
+  // Header faults the placement check must refuse, one at a time
+  task automatic split_faults();
+    ppk_ruleset set;
+    string message;
+    int bad_first[6] = '{5, 2, 2, 31, 0, 0};
+    int bad_second[6] = '{3, 9, 4, 31, 0, 0};
+    int bad_third[6] = '{8, 6, 17, 31, 0, 16};
+    ppk_bytes data;
+    bit [15:0] saved;
+    bit [15:0] field;
+    bit refused;
+    set = php_set(1, 1, 0);
+    message = set.build();
+    check(message == "" && set.class_present(2) && set.class_present(3), "build of paths and .php names", message);
+    data = set.image;
+    saved[7:0] = data.get(18);
+    saved[15:8] = data.get(19);
+    refused = 1;
+    for (int f = 0; f < 6; f++) begin
+      field = saved;
+      field[14:0] = {5'(bad_third[f]), 5'(bad_second[f]), 5'(bad_first[f])};
+      data.set(18, field[7:0]);
+      data.set(19, field[15:8]);
+      message = set.check_placement();
+      $display("  f_1 %0d f_2 %0d f_3 %0d: %s", bad_first[f], bad_second[f], bad_third[f], message);
+      if (message.len() < 14 || message.substr(0, 12) != "image header:") refused = 0;
+    end
+    field = saved;
+    field[15] = 1'b1;
+    data.set(19, field[15:8]);
+    message = set.check_placement();
+    if (message != "image header: reserved bit 159 set") refused = 0;
+    data.set(18, saved[7:0]);
+    data.set(19, saved[15:8]);
+    check(refused && set.check_placement() == "", "placement check refuses a broken bucket split");
   endtask
 
   initial begin
@@ -1394,10 +1611,10 @@ module tb;
     message = big.build();
     check(message == "", "forty-rule image builds", message);
     beat = big.image_beat(0);
-    check(beat[31:0] == 32'h494B_5050 && beat[63:32] == 3 && beat[95:64] == big.key_used(), "header magic, version, key");
+    check(beat[31:0] == 32'h494B_5050 && beat[63:32] == 4 && beat[95:64] == big.key_used(), "header magic, version, key");
     check(beat[111:96] == 49 && beat[127:112] == 40 && beat[143:128] == 1, "header counts",
           $sformatf("literals %0d rules %0d approx %0d", beat[111:96], beat[127:112], beat[143:128]));
-    check(beat[159:144] == 0 && beat[175:160] == big.lit_words() && beat[191:176] == big.rule_words() &&
+    check(beat[159] == 0 && beat[175:160] == big.lit_words() && beat[191:176] == big.rule_words() &&
           big.image_size() == 32 * (1 + 64 + 128 + 2 + big.lit_words() + big.rule_words()), "header sizes and image length");
     ok = 1;
     for (int c = 0; c < 4; c++)
@@ -1472,12 +1689,48 @@ module tb;
       state = ppk_ref_prefilter_next(big, state, previous, folded);
       previous = folded;
       for (int j = 0; j < count; j++) begin
-        if (ends[j] == i && fire[15:8] == 0) ok = 0;
-        if (ends[j] == -i && fire[3:0] == 0) ok = 0;
+        if (ends[j] == i && (fire & class_buckets(big, 3)) == 0) ok = 0;
+        if (ends[j] == -i && (fire & class_buckets(big, 0)) == 0) ok = 0;
         if (ends[j] == i || ends[j] == -i) found++;
       end
     end
-    check(ok && found == count, "buckets fire at literal ends", $sformatf("%0d of %0d ends seen", found, count));
+    check(ok && found == count, "buckets of the literal's class fire at literal ends",
+          $sformatf("%0d of %0d ends seen", found, count));
+
+    // Check the split and the bucket of every literal on rulesets of each class mix
+    split_check("forty-rule image", big);
+    ends_check("forty-rule image", big);
+    set = php_set(1, 1, 0);
+    message = set.build();
+    check(message == "", "paths and .php names build", message);
+    split_check("paths and .php names", set);
+    ends_check("paths and .php names", set);
+    set = php_set(0, 1, 0);
+    message = set.build();
+    check(message == "", ".php names alone build", message);
+    split_check(".php names alone", set);
+    ends_check(".php names alone", set);
+    set = mixed_set(6, 40, 12, 32'h0BAD_5EED);
+    message = set.build();
+    check(message == "", "two-byte, six-byte and eight-byte literals build", message);
+    split_check("two, six and eight bytes", set);
+    ends_check("two, six and eight bytes", set);
+    set = new();
+    for (int r = 0; r < 16; r++) add_text(set, r, signature(r));
+    add_text(set, 16, "xabcdefghij");
+    add_text(set, 17, "yabcdefghij");
+    message = set.build();
+    found = -1;
+    count = -2;
+    for (int l = 0; l < set.lt_size; l++) begin
+      if (lt_len[set.lt_base + l] != 11) continue;
+      if (lt_bytes[lt_off[set.lt_base + l]] == "x") found = set.bucket_of(l);
+      if (lt_bytes[lt_off[set.lt_base + l]] == "y") count = set.bucket_of(l);
+    end
+    check(message == "" && found == count, "literals with the same pairs share a bucket",
+          $sformatf("buckets %0d and %0d", found, count));
+    split_faults();
+    text_fire_check();
 
     // Compare one job against the same bytes split into random jobs
     $display("-- random splits");
