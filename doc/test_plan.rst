@@ -303,8 +303,8 @@ model's don't-care flags.
        end that abuts or lies apart from four restored intervals, checked as
        ``wide_merge`` is (run in both builds)
      - ``wide_save``
-   * - A LOAD of an otherwise valid image whose header says version 2:
-       BAD_MAGIC with the slot FREE, then the same image as version 3
+   * - A LOAD of an otherwise valid image whose header says version 2, and
+       then 3: BAD_MAGIC with the slot FREE, then the same image as version 4
        loads. On it, anchored literals ending at the last position below
        the end limit match and ones at the limit or starting before the
        offset do not, for depth alone, within alone, within below and above

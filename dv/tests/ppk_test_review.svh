@@ -388,7 +388,7 @@
                          job_status[job], job_match_count[job], expected));
   endtask
 
-  // LOAD refuses an image whose header says version 2, then takes the version 3 image
+  // LOAD refuses an image whose header says version 2 or 3, then takes the current version
   task automatic test_image_version();
     ppk_ruleset rs;
     ppk_rule rule;
@@ -424,19 +424,21 @@
     text = tb_build(rs, "anchored ruleset");
     if (text != "") tb_error($sformatf("builder refused the anchored ruleset: %s", text));
 
-    tb_note("LOAD of the image with version 2 in its header");
     image = IMAGE_AREA;
     for (int b = 0; b < rs.image_size() / 32; b++) u_mem.write_word(image + 32 * b, rs.image_beat(b), '1);
-    u_mem.write32(image + 4, 32'd2);
-    reg_write(sl_reg(0, SL_IMAGE_LO), image[31:0]);
-    reg_write(sl_reg(0, SL_IMAGE_HI), image[63:32]);
-    reg_write(sl_reg(0, SL_IMAGE_LEN), 32'(rs.image_size()));
-    reg_write(sl_reg(0, SL_LIT_REGION), 32'd5 | (32'(rs.lit_words()) << 16));
-    reg_write(sl_reg(0, SL_RULE_REGION), 32'd7 | (32'(rs.rule_words()) << 16));
-    reg_write(sl_reg(0, SL_CMD), SLOT_CMD_LOAD);
-    tb_wait_load(0, rs, LOAD_BAD_MAGIC, tb_slot_epoch[0]);
+    for (int version = 2; version <= 3; version++) begin
+      tb_note($sformatf("LOAD of the image with version %0d in its header", version));
+      u_mem.write32(image + 4, 32'(version));
+      reg_write(sl_reg(0, SL_IMAGE_LO), image[31:0]);
+      reg_write(sl_reg(0, SL_IMAGE_HI), image[63:32]);
+      reg_write(sl_reg(0, SL_IMAGE_LEN), 32'(rs.image_size()));
+      reg_write(sl_reg(0, SL_LIT_REGION), 32'd5 | (32'(rs.lit_words()) << 16));
+      reg_write(sl_reg(0, SL_RULE_REGION), 32'd7 | (32'(rs.rule_words()) << 16));
+      reg_write(sl_reg(0, SL_CMD), SLOT_CMD_LOAD);
+      tb_wait_load(0, rs, LOAD_BAD_MAGIC, tb_slot_epoch[0]);
+    end
 
-    tb_note("LOAD of the same image with version 3");
+    tb_note($sformatf("LOAD of the same image with version %0d", ppk_rule_pkg::IMAGE_VERSION));
     tb_load_regions(0, rs, 5, rs.lit_words(), 7, rs.rule_words(), LOAD_OK, 1);
 
     tb_note("anchored literals before the offset, at the last end below the limit and at the limit");
