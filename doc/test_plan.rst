@@ -456,7 +456,9 @@ read of every counter register at the same delay after the handshake.
        when there is more than one match per KiB.
    * - ``perf_scan_text``
      - ``perf_scan`` on payload of random lower-case letters, in which the
-       literals' bytes occur, with the same ruleset, target and checks.
+       literals' bytes occur, with the same ruleset, target and checks. Every
+       other job holds one literal drawn from the 2,048 instead of a rule's
+       two, so the jobs hold almost no match.
    * - ``perf_floor``
      - Before the cases, a ruleset one past each per-position limit must be
        refused with the limit's name. Then fourteen cases run, each with

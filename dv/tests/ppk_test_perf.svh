@@ -246,8 +246,9 @@
   endfunction
 
   // Sustained scan rate, 1,500-byte jobs over 256 flows at 180 cycles of read latency. The
-  // literals are lower-case. The payload is bytes 0x80 to 0xFF, or random lower-case letters
-  // for text, so every prefilter candidate but the planted ones is a false positive of the
+  // literals are lower-case. The payload is bytes 0x80 to 0xFF with a rule's two literals in
+  // every other job, or for text random lower-case letters with one literal in every other
+  // job, so every prefilter candidate but the planted ones is a false positive of the
   // prefilter's buckets.
   task automatic scan_rate_run(input bit text);
     ppk_ruleset rs;
@@ -315,7 +316,9 @@
           tb_payload_len = 1500;
           for (int i = 0; i < 1500; i++) tb_payload[i] = 8'($urandom_range(8'hFF, 8'h80));
         end
-        if ((f + round) % 2 == 0) begin
+        if (text && (f + round) % 2 == 0) begin
+          tb_plant(literal[$urandom_range(2047, 0)], $urandom_range(1488, 0));
+        end else if ((f + round) % 2 == 0) begin
           int r;
           int at;
           r = $urandom_range(1023, 0);
