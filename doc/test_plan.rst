@@ -412,6 +412,15 @@ model's don't-care flags.
        with its 15 (5) matches, and the job before OVERFLOW for the entries
        its save drops (run in both builds)
      - ``restore_wait``
+   * - 40 single-literal rules of 2, 4, 5, 7 and 8 to 19 bytes, so that
+       classes 0, 2 and 3 have buckets and class 1 has none. Seven LOADs of
+       its image with the split fields broken (f_1 above f_2, f_2 above f_3,
+       f_3 of 17, all three at 20, and class 0, 2 or 3 present without a
+       bucket): BAD_COUNT with the slot FREE each time. Then the image as
+       built loads, and 12 jobs of 1,500 bytes on four flows each hold all 40
+       literals in a new order, one at the flow's first byte: matches equal to
+       the model's and at least the planted ones (run in both builds)
+     - ``bucket_split``
 
 Performance tests
 -----------------

@@ -30,7 +30,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             run_trim held_empty_table held_empty_save restore_random \
             count_cap_reach count_counter count_forward \
             count_random count_random_wide save_unusable clip_restore restore_gate \
-            perf_latency_save restore_wait
+            perf_latency_save restore_wait bucket_split
 
 # The reduced build runs a smoke subset, the cases that its sizes change and the tracker's
 # interval cases
@@ -38,7 +38,7 @@ DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full int
                     wrr_dispatch_share clip_gap_sweep clip_middle clip_counter clip_save wide_merge \
                     anchor_limits wide_save image_version run_wrap run_adjacent run_cap_after run_trim \
                     held_empty_table held_empty_save clip_restore restore_random count_random \
-                    restore_gate save_unusable restore_wait
+                    restore_gate save_unusable restore_wait bucket_split
 
 # Smoke subsets of Verilator and Icarus in make test, each longest first. With the unit runs,
 # the Verilator lists hit every cover point, which the coverage step of CI requires.

@@ -276,6 +276,7 @@ module ppk_tb_top;
   `include "ppk_test_restore.svh"
   `include "ppk_test_count.svh"
   `include "ppk_test_latency.svh"
+  `include "ppk_test_split.svh"
 
   task automatic tb_finish();
     int total;
@@ -396,6 +397,7 @@ module ppk_tb_top;
   `PPK_TEST(restore_gate)
   `PPK_TEST(perf_latency_save)
   `PPK_TEST(restore_wait)
+  `PPK_TEST(bucket_split)
 
   initial begin
     int seed_state;
