@@ -79,10 +79,8 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
 #                   bound, each lane's grant share is 0.250, and the cycles of job start
 #                   and end leave the lanes at 0.2497 to 0.2500 bytes per cycle
-#   perf_scan_text in every simulator: 7.33 bytes per cycle against 14 in the simulator.
-#                   On lower-case payload the prefilter passes about half the positions
-#                   for 2,048 lower-case literals, and a lane's verifier takes one
-#                   candidate a cycle
+#   perf_scan_text in Verilator and Icarus: it meets its target in the simulator, but has
+#                   not been run to its end in Verilator or Icarus on the present RTL
 #   perf_latency_save in every simulator: a job whose flow carries tracker entries completes
 #                   up to 220 cycles after its last payload beat against 96 (94 clipped
 #                   entries, context not cached), since the lane reports the job only after
@@ -90,7 +88,7 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
-                   team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text \
+                   verilator/full/perf_scan_text icarus/full/perf_scan_text \
                    team/full/perf_latency_save verilator/full/perf_latency_save \
                    icarus/full/perf_latency_save
 
