@@ -303,8 +303,8 @@ model's don't-care flags.
        end that abuts or lies apart from four restored intervals, checked as
        ``wide_merge`` is (run in both builds)
      - ``wide_save``
-   * - A LOAD of an otherwise valid image whose header says version 2:
-       BAD_MAGIC with the slot FREE, then the same image as version 3
+   * - A LOAD of an otherwise valid image whose header says version 2, and
+       then 3: BAD_MAGIC with the slot FREE, then the same image as version 4
        loads. On it, anchored literals ending at the last position below
        the end limit match and ones at the limit or starting before the
        offset do not, for depth alone, within alone, within below and above
@@ -412,6 +412,15 @@ model's don't-care flags.
        with its 15 (5) matches, and the job before OVERFLOW for the entries
        its save drops (run in both builds)
      - ``restore_wait``
+   * - 40 single-literal rules of 2, 4, 5, 7 and 8 to 19 bytes, so that
+       classes 0, 2 and 3 have buckets and class 1 has none. Seven LOADs of
+       its image with the split fields broken (f_1 above f_2, f_2 above f_3,
+       f_3 of 17, all three at 20, and class 0, 2 or 3 present without a
+       bucket): BAD_COUNT with the slot FREE each time. Then the image as
+       built loads, and 12 jobs of 1,500 bytes on four flows each hold all 40
+       literals in a new order, one at the flow's first byte: matches equal to
+       the model's and at least the planted ones (run in both builds)
+     - ``bucket_split``
 
 Performance tests
 -----------------
@@ -456,7 +465,9 @@ read of every counter register at the same delay after the handshake.
        when there is more than one match per KiB.
    * - ``perf_scan_text``
      - ``perf_scan`` on payload of random lower-case letters, in which the
-       literals' bytes occur, with the same ruleset, target and checks.
+       literals' bytes occur, with the same ruleset, target and checks. Every
+       other job holds one literal drawn from the 2,048 instead of a rule's
+       two, so the jobs hold almost no match.
    * - ``perf_floor``
      - Before the cases, a ruleset one past each per-position limit must be
        refused with the limit's name. Then fourteen cases run, each with

@@ -30,7 +30,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             run_trim held_empty_table held_empty_save restore_random \
             count_cap_reach count_counter count_forward \
             count_random count_random_wide save_unusable clip_restore restore_gate \
-            perf_latency_save restore_wait perf_latency_first
+            perf_latency_save restore_wait perf_latency_first bucket_split
 
 # The reduced build runs a smoke subset, the cases that its sizes change and the tracker's
 # interval cases
@@ -38,7 +38,7 @@ DV_TESTS_REDUCED := reg_reset reset_alone literal counter_window approx_full int
                     wrr_dispatch_share clip_gap_sweep clip_middle clip_counter clip_save wide_merge \
                     anchor_limits wide_save image_version run_wrap run_adjacent run_cap_after run_trim \
                     held_empty_table held_empty_save clip_restore restore_random count_random \
-                    restore_gate save_unusable restore_wait perf_latency_save
+                    restore_gate save_unusable restore_wait perf_latency_save bucket_split
 
 # Smoke subsets of Verilator and Icarus in make test, each longest first. With the unit runs,
 # the Verilator lists hit every cover point, which the coverage step of CI requires.
@@ -79,10 +79,8 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #   perf_floor in the simulator: the all-z case puts four lanes on one bank at exactly its
 #                   bound, each lane's grant share is 0.250, and the cycles of job start
 #                   and end leave the lanes at 0.2497 to 0.2500 bytes per cycle
-#   perf_scan_text in every simulator: 7.33 bytes per cycle against 14 in the simulator.
-#                   On lower-case payload the prefilter passes about half the positions
-#                   for 2,048 lower-case literals, and a lane's verifier takes one
-#                   candidate a cycle
+#   perf_scan_text in Verilator and Icarus: it meets its target in the simulator, but has
+#                   not been run to its end in Verilator or Icarus on the present RTL
 #   perf_latency_save in every simulator and both builds: a job whose flow carries tracker
 #                   entries completes up to 102 cycles after its last payload beat against 96
 #                   with its context cached, and 126 with it not cached, since the tracker
@@ -94,7 +92,7 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
-                   team/full/perf_scan_text verilator/full/perf_scan_text icarus/full/perf_scan_text \
+                   verilator/full/perf_scan_text icarus/full/perf_scan_text \
                    team/full/perf_latency_save verilator/full/perf_latency_save \
                    icarus/full/perf_latency_save team/reduced/perf_latency_save \
                    verilator/reduced/perf_latency_save icarus/reduced/perf_latency_save \

@@ -277,6 +277,7 @@ module ppk_tb_top;
   `include "ppk_test_count.svh"
   `include "ppk_test_latency.svh"
   `include "ppk_test_first.svh"
+  `include "ppk_test_split.svh"
 
   task automatic tb_finish();
     int total;
@@ -398,6 +399,7 @@ module ppk_tb_top;
   `PPK_TEST(perf_latency_save)
   `PPK_TEST(restore_wait)
   `PPK_TEST(perf_latency_first)
+  `PPK_TEST(bucket_split)
 
   initial begin
     int seed_state;
