@@ -1078,15 +1078,15 @@ bucket there.
 
 The builder of the testbench fills the table as follows:
 
-* Every present class gets one bucket, and the other buckets are shared
-  among the present classes in proportion to their literals of two bytes
-  or more, by largest remainder with ties to the higher class. The field
-  f_c of an absent class equals f_(c+1). A ruleset with no such literal has
-  f_1 = f_2 = f_3 = 16 and every entry 0xFF.
-* Class 2 gives one of its buckets to each length in use and shares the
-  rest among the lengths in proportion to their literals, when it has at
-  least as many buckets as lengths in use. Otherwise all its buckets take
-  every length.
+* Every present class gets one bucket, and the other buckets go one at a
+  time to the class with the highest quotient of its literals of two bytes
+  or more over 2b + 1, where b is the buckets it has so far, ties to the
+  lower class. An absent class gets no bucket, so its field f_c equals
+  f_(c+1). A ruleset with no such literal has f_1 = f_2 = f_3 = 0 and every
+  entry 0xFF.
+* Class 2 shares its buckets among the lengths in use in the same way, when
+  it has at least as many buckets as lengths in use. Otherwise all its
+  buckets take every length.
 * In every bucket, with m the length of its shortest literal and at most 8,
   the bits of shift positions 0 to 8 − m are clear in every entry, because
   the pair that ends on a literal's first byte holds the byte before it.
