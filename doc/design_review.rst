@@ -1778,3 +1778,55 @@ length would drop a literal that straddles the two jobs.
        M59 to M64 cover the new test, the decided flag and the early
        report.
      - ``make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"``
+   * - DR-139
+     - The plan's firing shares (0.23% greedy, 1.3% by last byte) came from a
+       filter that tested the pair ending on an 8-byte literal's first byte,
+       which holds the byte before the literal. A builder written that way
+       misses 295 of 2,048 literals.
+     - serious
+     - The builder rule states that the bits of shift positions 0 to 8 − m
+       are clear in every entry of a bucket whose shortest literal has m
+       bytes. The builder's firing share on the ``perf_scan_text`` ruleset
+       is 0.7%.
+     - model unit test (every literal end fires a bucket of its class, from
+       a flow start and behind filler; firing share at most 1%, passes)
+   * - DR-140
+     - Counting the new entries a literal touches, as the first text of the
+       builder rule said, puts all 2,048 literals into one bucket once that
+       bucket touches every reachable entry.
+     - moderate
+     - The cost is the literal's tested bits that are still set in the
+       bucket, ties to the bucket with the fewest literals, literals in
+       image order.
+     - model unit test (two literals with the same pairs share a bucket),
+       ``perf_scan_text`` (passes, 8.82 candidates per KiB)
+   * - DR-141
+     - With four class-2 buckets and lengths 4 to 7, placing by cost alone
+       lets the first four 4-byte literals take every bucket, and a 5-byte
+       literal then shares a bucket that tests only three pairs.
+     - moderate
+     - Class 2 first shares its buckets among the lengths in use when it has
+       one for each, and a literal chooses among its own length's buckets.
+     - model unit test (class-2 lengths keep to their own buckets)
+   * - DR-142
+     - Proportional shares with at least one bucket a class can add up to
+       more than 16, and a ruleset with no literal of two bytes or more
+       divides by zero.
+     - moderate
+     - Each present class gets one bucket and the rest go one at a time by
+       the highest quotient. A ruleset with no such literal writes
+       f_1 = f_2 = f_3 = 0 and entries of 0xFF.
+     - model unit test (split fields on five class mixes)
+   * - DR-143
+     - A split with only class 0 present written as f_1 = 16 and
+       f_2 = f_3 = 0 is refused, although no class but 0 is looked up.
+     - minor
+     - Kept: the order is checked for every field, and the builder writes
+       an absent class's field equal to the next one.
+     - ruleset manager unit test, top-level test ``bucket_split`` (passes)
+   * - DR-144
+     - The architecture still gave fixed bucket ranges and version 3.
+     - minor
+     - The ruleset manager and verifier sections describe the split check
+       and the per-class masks.
+     - not a test
