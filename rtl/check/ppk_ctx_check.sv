@@ -19,11 +19,17 @@ module ppk_ctx_check
     input logic          [ENTRY_W-1:0]             alloc_entry,
     input logic                                    fill_bank_valid,
     input logic                                    fill_bank_grant,
+    input logic          [ENTRY_W-1:0]             fill_bank_entry,
     input logic          [ENTRIES-1:0]             filling,
     input logic          [  LANES-1:0]             save_write,
     input logic          [  LANES-1:0][ENTRY_W-1:0] save_entry,
+    input logic          [  LANES-1:0]             save_mute,
+    input logic          [  LANES-1:0][ENTRY_W-1:0] save_mute_entry,
     input logic                                    commit_apply,
     input logic          [ENTRY_W-1:0]             commit_entry,
+    input ppk_save_kind_e                          commit_kind,
+    input logic          [CTX_FILL_SLOTS-1:0]      fill_slot_muted,
+    input logic          [CTX_FILL_SLOTS-1:0][ENTRY_W-1:0] fill_slot_entry,
     input logic                                    fill_resp_valid,
     input logic          [CLIENT_TAG_W-1:0]        fill_resp_tag,
     input logic          [CTX_FILL_SLOTS-1:0]      fill_slot_busy,
@@ -41,7 +47,9 @@ module ppk_ctx_check
     input ppk_wr_data_t                            wr_data
 );
 
-  logic duplicate;
+  logic               duplicate;
+  logic [ENTRIES-1:0] saved_q;
+  logic [ENTRIES-1:0] rewritten_q;
 
   ppk_handshake_check #(
       .WIDTH($bits(ppk_rd_req_t))
@@ -120,15 +128,44 @@ module ppk_ctx_check
     refuse_fire |-> ((pinned | (wb_failed & (dirty | wb_busy))) == '1))
   else $error("miss refused while an entry could still be evicted");
 
-  // Keep saves off an entry until its fill has ended
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_save
-    assert property (@(posedge clk) disable iff (!rst_n)
-      save_write[lane] |-> !filling[save_entry[lane]])
-    else $error("lane %0d saved into entry %0d while it fills", lane, save_entry[lane]);
+  // Note the entries that a save has written, or a write or drop has taken over, since
+  // their allocation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saved_q <= '0;
+      rewritten_q <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (save_write[lane]) begin
+          saved_q[save_entry[lane]] <= 1'b1;
+        end
+        if (save_mute[lane]) begin
+          rewritten_q[save_mute_entry[lane]] <= 1'b1;
+        end
+      end
+      if (alloc_fire) begin
+        saved_q[alloc_entry] <= 1'b0;
+        rewritten_q[alloc_entry] <= 1'b0;
+      end
+    end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) commit_apply |-> !filling[commit_entry])
-  else $error("save committed to entry %0d while it fills", commit_entry);
+  // Never let fill data reach an entry after a save wrote it
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_bank_valid |-> !saved_q[fill_bank_entry])
+  else $error("fill wrote entry %0d after its save", fill_bank_entry);
+
+  // Mute a fill only for its own entry's write or drop
+  for (genvar slot = 0; slot < CTX_FILL_SLOTS; slot++) begin : g_mute
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_slot_muted[slot] && fill_slot_busy[slot]) |-> rewritten_q[fill_slot_entry[slot]])
+    else $error("fill slot %0d muted without a save of entry %0d", slot, fill_slot_entry[slot]);
+  end
+
+  // Commit a discard only after the fill, whose error decides the drop
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (commit_apply && filling[commit_entry]) |-> (commit_kind != SAVE_DISCARD))
+  else $error("discard committed to entry %0d while it fills", commit_entry);
 
   // Fill data names a busy slot on one of its two tags
   assert property (@(posedge clk) disable iff (!rst_n)

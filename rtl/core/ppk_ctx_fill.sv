@@ -20,6 +20,10 @@ module ppk_ctx_fill
     input  logic [ENTRY_W-1:0] alloc_entry,
     input  logic [ FLOW_W-1:0] alloc_flow,
 
+    // Saves that rewrite an entry while it may still fill
+    input logic [LANES-1:0]              save_mute_valid,
+    input logic [LANES-1:0][ENTRY_W-1:0] save_mute_entry,
+
     // Manager port
     output logic         fill_axi_rd_req_valid,
     input  logic         axi_fill_rd_req_ready,
@@ -39,6 +43,8 @@ module ppk_ctx_fill
     output logic [FILL_SLOTS-1:0][  ENTRY_W-1:0] slot_entry,
     output logic [FILL_SLOTS-1:0][CTX_BEATS-1:0] slot_landed,
     output logic [FILL_SLOTS-1:0]                slot_error,
+    output logic [FILL_SLOTS-1:0][CTX_BEAT_W-1:0] slot_fail_low,
+    output logic [FILL_SLOTS-1:0]                slot_muted,
 
     // Header landed
     output logic                 fill_head_valid,
@@ -50,6 +56,8 @@ module ppk_ctx_fill
     output logic                          fill_done_valid,
     output logic         [   ENTRY_W-1:0] fill_done_entry,
     output logic                          fill_done_error,
+    output logic         [CTX_BEAT_W-1:0] fill_done_fail_low,
+    output logic                          fill_read_error,
     output logic         [AXI_ADDR_W-1:0] fill_done_addr,
     output logic                          fill_idle
 );
@@ -74,6 +82,9 @@ module ppk_ctx_fill
   logic         [          FILL_SLOTS-1:0]                 error_q;
   logic         [          FILL_SLOTS-1:0][    FLOW_W-1:0] flow_q;
   logic         [          FILL_SLOTS-1:0][CTX_BEAT_W-1:0] error_beat_q;
+  logic         [          FILL_SLOTS-1:0][CTX_BEAT_W-1:0] fail_low_q;
+  logic         [          FILL_SLOTS-1:0]                 muted_q;
+  logic         [          FILL_SLOTS-1:0]                 mute_set;
 
   slot_index_t                                             free_slot;
   logic                                                    free_any;
@@ -105,6 +116,8 @@ module ppk_ctx_fill
   logic                                                    done_error_q;
   logic         [              FLOW_W-1:0]                 done_flow_q;
   logic         [          CTX_BEAT_W-1:0]                 done_beat_q;
+  logic                                                    done_muted_q;
+  logic         [          CTX_BEAT_W-1:0]                 done_fail_low_q;
 
   // Find a free slot
   always_comb begin
@@ -181,12 +194,28 @@ module ppk_ctx_fill
       ((first_q[resp_slot] == FIRST_W'(BURST_BEATS - 1)) && (rest_q[resp_slot] == REST_W'(REST_BEATS))) :
       ((rest_q[resp_slot] == REST_W'(REST_BEATS - 1)) && (first_q[resp_slot] == FIRST_W'(BURST_BEATS))));
 
-  assign fill_bank_valid = resp_fire;
+  // Drop the beats of a slot whose entry a save has taken over
+  assign fill_bank_valid = resp_fire && !muted_q[resp_slot];
   assign fill_bank_index = resp_beat[BANK_W-1:0];
   assign fill_bank_addr = {entry_q[resp_slot], resp_beat[CTX_BEAT_W-1:BANK_W]};
   assign fill_bank_data = axi_fill_rd_resp.data;
 
-  // Track each slot and the first beat with an error
+  // Mute a slot from the cycle after a write or drop save of its entry is accepted. A slot
+  // that takes its final beat in that cycle is left alone, since it may be given to another
+  // entry in the next.
+  always_comb begin
+    for (int slot = 0; slot < FILL_SLOTS; slot++) begin
+      mute_set[slot] = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (save_mute_valid[lane] && busy_q[slot] && (entry_q[slot] == save_mute_entry[lane]) &&
+            !(resp_final && (resp_slot == slot_index_t'(slot)))) begin
+          mute_set[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Track each slot, its first and its lowest beat with an error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q  <= '0;
@@ -195,13 +224,17 @@ module ppk_ctx_fill
       landed_q <= '0;
       error_q <= '0;
       error_beat_q <= '0;
+      fail_low_q <= '0;
+      muted_q <= '0;
     end else begin
+      muted_q <= muted_q | mute_set;
       if (alloc_fire) begin
         busy_q[free_slot]  <= 1'b1;
         first_q[free_slot] <= '0;
         rest_q[free_slot]  <= '0;
         landed_q[free_slot] <= '0;
         error_q[free_slot] <= 1'b0;
+        muted_q[free_slot] <= 1'b0;
       end
       if (resp_fire) begin
         if (resp_first) begin
@@ -214,6 +247,9 @@ module ppk_ctx_fill
           error_q[resp_slot] <= 1'b1;
           if (!error_q[resp_slot]) begin
             error_beat_q[resp_slot] <= resp_beat;
+          end
+          if (!error_q[resp_slot] || (resp_beat < fail_low_q[resp_slot])) begin
+            fail_low_q[resp_slot] <= resp_beat;
           end
         end
         if (resp_final) begin
@@ -256,6 +292,8 @@ module ppk_ctx_fill
   assign slot_entry = entry_q;
   assign slot_landed = landed_q;
   assign slot_error = error_q;
+  assign slot_fail_low = fail_low_q;
+  assign slot_muted = muted_q;
 
   // Report the finished fill
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,12 +310,21 @@ module ppk_ctx_fill
       done_error_q  <= error_q[resp_slot] || resp_error;
       done_flow_q   <= flow_q[resp_slot];
       done_beat_q   <= error_q[resp_slot] ? error_beat_q[resp_slot] : resp_beat;
+      done_muted_q  <= muted_q[resp_slot] || mute_set[resp_slot];
+      done_fail_low_q <= fail_low_q[resp_slot];
+      if (resp_error && (!error_q[resp_slot] || (resp_beat < fail_low_q[resp_slot]))) begin
+        done_fail_low_q <= resp_beat;
+      end
     end
   end
 
+  // Keep a muted fill's error out of the entry, whose beats in use the save has written. The
+  // error is still reported.
   assign fill_done_valid = done_valid_q;
   assign fill_done_entry = done_entry_q;
-  assign fill_done_error = done_error_q;
+  assign fill_done_error = done_error_q && !done_muted_q;
+  assign fill_done_fail_low = done_fail_low_q;
+  assign fill_read_error = done_valid_q && done_error_q;
   assign fill_done_addr = (ctx_base + (AXI_ADDR_W'(done_flow_q) << CTX_SHIFT)) |
                           (AXI_ADDR_W'(done_beat_q) << $clog2(WORD_BYTES));
   assign fill_idle = (busy_q == '0) && !req_valid_q && !done_valid_q;

@@ -25,10 +25,13 @@ module ppk_ctx_load
     // Fill progress of the entry being streamed
     input logic [ENTRIES-1:0]                                  entry_filling,
     input logic [ENTRIES-1:0]                                  entry_fill_error,
+    input logic [ENTRIES-1:0][CTX_BEAT_W-1:0]                  entry_fail_low,
     input logic [CTX_FILL_SLOTS-1:0]                           slot_busy,
     input logic [CTX_FILL_SLOTS-1:0][ENTRY_W-1:0]              slot_entry,
     input logic [CTX_FILL_SLOTS-1:0][CTX_BEATS-1:0]            slot_landed,
     input logic [CTX_FILL_SLOTS-1:0]                           slot_error,
+    input logic [CTX_FILL_SLOTS-1:0][CTX_BEAT_W-1:0]           slot_fail_low,
+    input logic [CTX_FILL_SLOTS-1:0]                           slot_muted,
 
     // Bank reads
     output logic                               load_bank_valid,
@@ -60,6 +63,7 @@ module ppk_ctx_load
   logic                                    landed;
   logic [CTX_FILL_SLOTS-1:0]               slot_landed_beat;
   logic                                    landed_error;
+  logic          [         CTX_BEAT_W-1:0] landed_fail_low;
   logic                                    beat_error;
 
   logic                                    inflight_q;
@@ -78,27 +82,32 @@ module ppk_ctx_load
     assign slot_landed_beat[slot] = slot_landed[slot][beat_q[CTX_BEAT_W-1:0]];
   end
 
-  // Find the beat in the fill still writing the entry
+  // Find the beat in the fill still writing the entry. A slot that a save has muted no longer
+  // writes, so its beats count as landed and free of errors.
   always_comb begin
     filling = entry_filling[entry_q];
     landed = 1'b0;
     landed_error = 1'b0;
+    landed_fail_low = '0;
     for (int slot = 0; slot < CTX_FILL_SLOTS; slot++) begin
       if (slot_busy[slot] && (slot_entry[slot] == entry_q)) begin
-        landed = slot_landed_beat[slot];
-        landed_error = slot_error[slot];
+        landed = slot_landed_beat[slot] || slot_muted[slot];
+        landed_error = slot_error[slot] && !slot_muted[slot];
+        landed_fail_low = slot_fail_low[slot];
       end
     end
   end
 
-  // Send the last beat only once the whole context is in, so that an error in any burst
-  // still reaches the lane. A beat read after an error of its fill carries the error.
-  assign beat_error = filling ? landed_error : entry_fill_error[entry_q];
+  // Mark a beat when it or a beat before it failed. Beats are read in index order, each once
+  // landed, so the outcome depends only on the beats the job reads.
+  assign beat_error = filling ?
+      (landed_error && (landed_fail_low <= beat_q[CTX_BEAT_W-1:0])) :
+      (entry_fill_error[entry_q] && (entry_fail_low[entry_q] <= beat_q[CTX_BEAT_W-1:0]));
 
   // Read beats in index order while the output FIFO has room
   assign beat_last = (beat_q == beats_q - 1'b1);
   assign load_bank_valid = active_q && ((32'(out_count) + 32'(inflight_q)) < OUT_DEPTH) &&
-                           (error_q || (beat_last ? !filling : (!filling || landed)));
+                           (error_q || !filling || landed);
   assign load_bank_index = beat_q[BANK_W-1:0];
   assign load_bank_addr = {entry_q, beat_q[CTX_BEAT_W-1:BANK_W]};
   assign read_fire = load_bank_valid && bank_load_grant;

@@ -88,6 +88,7 @@ module ppk_ctx_mgr
   logic            [   ENTRIES-1:0]                    entry_dirty;
   logic            [   ENTRIES-1:0]                    entry_filling;
   logic            [   ENTRIES-1:0]                    entry_fill_error;
+  logic            [   ENTRIES-1:0][   CTX_BEAT_W-1:0] entry_fail_low;
   logic            [   ENTRIES-1:0]                    entry_wb_busy;
   logic            [   ENTRIES-1:0]                    entry_wb_reading;
   logic            [   ENTRIES-1:0]                    entry_saving;
@@ -124,6 +125,8 @@ module ppk_ctx_mgr
   logic                                                fill_done_valid;
   entry_index_t                                        fill_done_entry;
   logic                                                fill_done_error;
+  logic            [CTX_BEAT_W-1:0]                    fill_done_fail_low;
+  logic                                                fill_read_error;
   logic            [AXI_ADDR_W-1:0]                    fill_done_addr;
   logic                                                fill_head_valid;
   entry_index_t                                        fill_head_entry;
@@ -133,6 +136,8 @@ module ppk_ctx_mgr
   entry_index_t    [CTX_FILL_SLOTS-1:0]                fill_slot_entry;
   logic            [CTX_FILL_SLOTS-1:0][CTX_BEATS-1:0] fill_slot_landed;
   logic            [CTX_FILL_SLOTS-1:0]                fill_slot_error;
+  logic            [CTX_FILL_SLOTS-1:0][CTX_BEAT_W-1:0] fill_slot_fail_low;
+  logic            [CTX_FILL_SLOTS-1:0]                fill_slot_muted;
   logic            [   ENTRIES-1:0]                    entry_head_landed;
   logic                                                fill_idle;
 
@@ -171,6 +176,7 @@ module ppk_ctx_mgr
   logic            [     LANES-1:0]                    save_accept;
   entry_index_t    [     LANES-1:0]                    save_entry;
   logic            [     LANES-1:0]                    save_none;
+  logic            [     LANES-1:0]                    save_mute;
   entry_index_t    [     LANES-1:0]                    save_req_entry;
   logic            [     LANES-1:0]                    save_req_none;
   logic            [     LANES-1:0]                    save_idle;
@@ -235,6 +241,7 @@ module ppk_ctx_mgr
       .fill_done_valid   (fill_done_valid),
       .fill_done_entry   (fill_done_entry),
       .fill_done_error   (fill_done_error),
+      .fill_done_fail_low(fill_done_fail_low),
       .wb_start_fire     (wb_start_fire),
       .wb_start_entry    (wb_start_entry),
       .wb_read_done_valid(wb_read_done_valid),
@@ -259,6 +266,7 @@ module ppk_ctx_mgr
       .entry_filling     (entry_filling),
       .entry_head_landed (entry_head_landed),
       .entry_fill_error  (entry_fill_error),
+      .entry_fail_low    (entry_fail_low),
       .entry_wb_busy     (entry_wb_busy),
       .entry_wb_reading  (entry_wb_reading),
       .entry_saving      (entry_saving),
@@ -333,6 +341,8 @@ module ppk_ctx_mgr
       .alloc_ready           (fill_alloc_ready),
       .alloc_entry           (alloc_entry),
       .alloc_flow            (lookup_flow),
+      .save_mute_valid       (save_mute),
+      .save_mute_entry       (save_req_entry),
       .fill_axi_rd_req_valid (ctx_axi_rd_req_valid),
       .axi_fill_rd_req_ready (axi_ctx_rd_req_ready),
       .fill_axi_rd_req       (ctx_axi_rd_req),
@@ -347,6 +357,8 @@ module ppk_ctx_mgr
       .slot_entry            (fill_slot_entry),
       .slot_landed           (fill_slot_landed),
       .slot_error            (fill_slot_error),
+      .slot_fail_low         (fill_slot_fail_low),
+      .slot_muted            (fill_slot_muted),
       .fill_head_valid       (fill_head_valid),
       .fill_head_entry       (fill_head_entry),
       .fill_head_error       (fill_head_error),
@@ -354,6 +366,8 @@ module ppk_ctx_mgr
       .fill_done_valid       (fill_done_valid),
       .fill_done_entry       (fill_done_entry),
       .fill_done_error       (fill_done_error),
+      .fill_done_fail_low    (fill_done_fail_low),
+      .fill_read_error       (fill_read_error),
       .fill_done_addr        (fill_done_addr),
       .fill_idle             (fill_idle)
   );
@@ -470,7 +484,7 @@ module ppk_ctx_mgr
     assign stream_pop[lane] = stream_valid[lane] && load_start_ready &&
                               (stream_entry.none || !entry_filling[stream_entry.entry] ||
                                entry_head_landed[stream_entry.entry]);
-    assign start_error = stream_entry.none || entry_fill_error[stream_entry.entry];
+    assign start_error = stream_entry.none;
     assign start_alone = stream_entry.flow_start || !entry_live[stream_entry.entry];
 
     ppk_ctx_load #(
@@ -490,10 +504,13 @@ module ppk_ctx_mgr
         .start_error(start_error),
         .entry_filling(entry_filling),
         .entry_fill_error(entry_fill_error),
+        .entry_fail_low(entry_fail_low),
         .slot_busy(fill_slot_busy),
         .slot_entry(fill_slot_entry),
         .slot_landed(fill_slot_landed),
         .slot_error(fill_slot_error),
+        .slot_fail_low(fill_slot_fail_low),
+        .slot_muted(fill_slot_muted),
         .load_bank_valid(port_valid[LOAD_PORT+lane]),
         .load_bank_index(port_bank[LOAD_PORT+lane]),
         .load_bank_addr(port_addr[LOAD_PORT+lane]),
@@ -529,6 +546,7 @@ module ppk_ctx_mgr
         .save_accept            (save_accept[lane]),
         .save_entry             (save_entry[lane]),
         .save_none              (save_none[lane]),
+        .save_mute              (save_mute[lane]),
         .entry_blocked          (entry_wb_reading[save_entry[lane]]),
         .entry_filling          (entry_filling[save_entry[lane]]),
         .save_bank_valid        (port_valid[SAVE_PORT+lane]),
@@ -629,9 +647,9 @@ module ppk_ctx_mgr
       hit_q_pulse   <= 1'b0;
       miss_q_pulse  <= 1'b0;
     end else begin
-      read_error_q  <= fill_done_valid && fill_done_error;
+      read_error_q  <= fill_read_error;
       write_error_q <= wb_done_valid && wb_done_error;
-      if (fill_done_valid && fill_done_error) begin
+      if (fill_read_error) begin
         error_addr_q <= fill_done_addr;
       end else if (wb_done_valid && wb_done_error) begin
         error_addr_q <= wb_done_addr;

@@ -26,6 +26,7 @@ module ppk_ctx_save
     output logic               save_accept,
     output logic [ENTRY_W-1:0] save_entry,
     output logic               save_none,
+    output logic               save_mute,
     input  logic               entry_blocked,
     input  logic               entry_filling,
 
@@ -62,6 +63,9 @@ module ppk_ctx_save
   assign save_entry = entry_q;
   assign save_none = none_q;
 
+  // A write or a drop rewrites every beat in use, so the fill stops writing the entry
+  assign save_mute = save_accept && !req_none && (lane_ctx_save_req.kind != SAVE_DISCARD);
+
   // Hold beats until the request names the entry
   ppk_fifo #(
       .WIDTH($bits(ppk_ctx_beat_t)),
@@ -78,10 +82,10 @@ module ppk_ctx_save
       .count    (beat_count)
   );
 
-  // Write beats into the pinned entry. The load starts before the fill ends, so a short job
-  // can save while its entry still fills: wait, or the fill would overwrite the saved beats.
+  // Write beats into the pinned entry. A short job can save while its entry still fills, and
+  // the fill then drops its beats from the cycle after the accept.
   assign save_bank_valid = active_q && (kind_q == SAVE_WRITE) && !header_done_q && beat_valid &&
-                           !entry_blocked && !entry_filling;
+                           !entry_blocked;
   assign save_bank_index = beat_head.index[BANK_W-1:0];
   assign save_bank_addr = {entry_q, beat_head.index[CTX_BEAT_W-1:BANK_W]};
   assign save_bank_data = beat_head.data;
@@ -119,9 +123,10 @@ module ppk_ctx_save
     end
   end
 
-  // Commit once the header is in and the fill has ended, which decides a discard's drop
+  // Commit once the header is in. A discard also waits for the fill to end, whose error
+  // decides whether the entry is dropped.
   assign commit_valid = active_q && ((kind_q != SAVE_WRITE) || header_done_q) &&
-                        (none_q || !entry_filling);
+                        (none_q || (kind_q != SAVE_DISCARD) || !entry_filling);
   assign commit_kind = kind_q;
   assign commit_header = header_q;
   assign save_idle = !active_q && !beat_valid;

@@ -29,6 +29,7 @@ module ppk_ctx_table
     input logic                  fill_done_valid,
     input logic [   ENTRY_W-1:0] fill_done_entry,
     input logic                  fill_done_error,
+    input logic [CTX_BEAT_W-1:0] fill_done_fail_low,
     input logic                  wb_start_fire,
     input logic [   ENTRY_W-1:0] wb_start_entry,
     input logic                  wb_read_done_valid,
@@ -59,6 +60,7 @@ module ppk_ctx_table
     output logic [ENTRIES-1:0]                    entry_filling,
     output logic [ENTRIES-1:0]                    entry_head_landed,
     output logic [ENTRIES-1:0]                    entry_fill_error,
+    output logic [ENTRIES-1:0][   CTX_BEAT_W-1:0] entry_fail_low,
     output logic [ENTRIES-1:0]                    entry_wb_busy,
     output logic [ENTRIES-1:0]                    entry_wb_reading,
     output logic [ENTRIES-1:0]                    entry_saving,
@@ -85,6 +87,7 @@ module ppk_ctx_table
   logic [ENTRIES-1:0]                    filling_q;
   logic [ENTRIES-1:0]                    head_landed_q;
   logic [ENTRIES-1:0]                    fill_error_q;
+  logic [ENTRIES-1:0][   CTX_BEAT_W-1:0] fail_low_q;
   logic [ENTRIES-1:0]                    wb_busy_q;
   logic [ENTRIES-1:0]                    wb_reading_q;
   logic [ENTRIES-1:0]                    saving_q;
@@ -102,10 +105,11 @@ module ppk_ctx_table
   logic                                  victim_valid;
   logic                                  wb_pick_valid;
 
-  // Derive per-entry eligibility
+  // Derive per-entry eligibility. A failed header already clears header valid, and a failed
+  // later beat reaches only the jobs that read it.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      live[entry] = hdr_valid_q[entry] && hdr_gen_ok_q[entry] && !fill_error_q[entry];
+      live[entry] = hdr_valid_q[entry] && hdr_gen_ok_q[entry];
       victim_ok[entry] = !pinned_q[entry] && !dirty_q[entry] && !wb_busy_q[entry] &&
                          !filling_q[entry] && !saving_q[entry];
       wb_ok[entry] = present_q[entry] && dirty_q[entry] && !pinned_q[entry] &&
@@ -169,6 +173,7 @@ module ppk_ctx_table
       filling_q <= '0;
       head_landed_q <= '0;
       fill_error_q <= '0;
+      fail_low_q <= '0;
       wb_busy_q <= '0;
       wb_reading_q <= '0;
       saving_q <= '0;
@@ -217,16 +222,18 @@ module ppk_ctx_table
         if (fill_head_valid && (fill_head_entry == entry_index_t'(entry))) begin
           head_landed_q[entry] <= 1'b1;
           fill_error_q[entry] <= fill_head_error;
+          fail_low_q[entry] <= '0;
           hdr_valid_q[entry] <= !fill_head_error && fill_head_header.valid;
           hdr_gen_ok_q[entry] <= (fill_head_header.generation == csr_all_cfg.generation);
           hdr_slot_q[entry] <= fill_head_header.slot;
           entry_beats_q[entry] <= clamp_entries(fill_head_header.entry_count);
         end
 
-        // Fill landed, an error in any burst drops the entry at its job's save
+        // Fill landed, an error in any burst drops the entry at a discarding save
         if (fill_done_valid && (fill_done_entry == entry_index_t'(entry))) begin
           filling_q[entry] <= 1'b0;
           fill_error_q[entry] <= fill_done_error;
+          fail_low_q[entry] <= fill_done_fail_low;
         end
 
         // Command releases
@@ -263,6 +270,7 @@ module ppk_ctx_table
             end
             SAVE_DROP: begin
               hdr_valid_q[entry] <= 1'b0;
+              fill_error_q[entry] <= 1'b0;
               dirty_q[entry] <= 1'b1;
             end
             default: begin
@@ -310,6 +318,7 @@ module ppk_ctx_table
   assign entry_filling = filling_q;
   assign entry_head_landed = head_landed_q;
   assign entry_fill_error = fill_error_q;
+  assign entry_fail_low = fail_low_q;
   assign entry_wb_busy = wb_busy_q;
   assign entry_wb_reading = wb_reading_q;
   assign entry_saving = saving_q;

@@ -180,6 +180,8 @@ module tb_ppk_ctx_mgr;
     forever #5 clk = ~clk;
   end
 
+  int loads_unused_error = 0;
+
   // Record what the manager hands out
   always @(posedge clk) begin
     if (rst_n) begin
@@ -331,6 +333,13 @@ module tb_ppk_ctx_mgr;
     header = model_ctx[flow][0];
     first = got_beats[lane][0];
     ok = 1'b1;
+
+    // Count a read error only on a beat that the job reads
+    if (error_expected && !first.error && (job_item.flow_start || !header_live(header) ||
+        (u_mem.read_error_beat[flow] >= used_beats(header)))) begin
+      error_expected = 1'b0;
+      loads_unused_error++;
+    end
     if (error_expected && (u_mem.read_error_beat[flow] == CTX_HDR_BEAT) || first.error) begin
       ok = (count == 1) && first.error && first.last && (first.tag == job_item.tag);
       check(ok, $sformatf("flow %0d: read error must give the header alone with error", flow));
@@ -897,6 +906,29 @@ module tb_ppk_ctx_mgr;
     check(misses == 1, "the entry of a late read error is dropped, so the next job misses");
     check_refs("late read error");
     report("late read error");
+
+    // A job that starts empty reads the header alone, so an error in a later burst is reported
+    // but neither reaches the job nor keeps its save out
+    $display("test: read error in a burst that a job starting empty does not read");
+    run_cycle(2 * CTX_CACHE_ENTRIES, 0, 2 * CTX_CACHE_ENTRIES);
+    wait_idle("flows that push the entry out");
+    u_mem.read_error_beat[FLOW_READ_ERROR_LATE] = LATE_ERROR_BEAT;
+    loads_unused_error = 0;
+    errors_before = read_error_pulses;
+    misses = 0;
+    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b1;
+    run_one(FLOW_READ_ERROR_LATE, 1'b1, 1'b0, 1'b0, 0);
+    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b0;
+    check(read_error_pulses == errors_before + 1, "unused burst's read error still reported");
+    check(loads_unused_error == 1, "job starting empty loads its header without the error");
+    check(misses == 1, "job starting empty missed in the cache");
+    loads_full = 0;
+    hits = 0;
+    run_one(FLOW_READ_ERROR_LATE, 1'b0, 1'b0, 1'b0, 0);
+    check(loads_full == 1, "next job restores the state saved over the failed fill");
+    check(hits == 1, "entry kept after a save over a failed burst");
+    check_refs("unused burst error");
+    report("unused burst error");
 
     // Write-back error: the saved data must survive in the cache
     $display("test: write-back error");
