@@ -26,6 +26,12 @@ module ppk_dma
     output ppk_payload_t [LANES-1:0] dma_lane_payload,
     input  logic         [LANES-1:0] lane_dma_beat_consumed,
     input  logic         [LANES-1:0] lane_dma_abort,
+    input  logic         [LANES-1:0] lane_dma_pace_hold,
+
+    // Read requests of every client, whose data shares the read data channel
+    input logic [RD_CLIENTS-1:0]      client_rd_req_fire,
+    input logic [RD_CLIENTS-1:0][7:0] client_rd_req_len,
+
     output logic                     dma_csr_idle
 );
 
@@ -116,10 +122,13 @@ module ppk_dma
   logic                                             pace_step;
   logic          [   PACE_BUS_W-1:0]                pace_bus_q;
   logic          [   PACE_BUS_W-1:0]                pace_bus_left;
-  logic          [     PACE_BUS_W:0]                pace_bus_sum;
+  logic          [   PACE_BUS_W+1:0]                pace_bus_sum;
   logic          [   PACE_BUS_W+1:0]                pace_bus_bytes;
   logic          [   PACE_AHEAD_W:0]                pace_ahead_limit;
   logic                                             rd_req_fire;
+  logic          [   PACE_BUS_W-1:0]                other_beats;
+  logic          [   PACE_BUS_W-1:0]                other_beats_q;
+  logic          [     PACE_BUS_W:0]                pace_bus_add;
 
   // Take jobs for the lane they name
   always_comb begin
@@ -161,20 +170,39 @@ module ppk_dma
 
   // Count the beats requested that the read data channel, at one beat a cycle, would not
   // have returned one latency after their request. A read requested now returns that many
-  // cycles late at least.
+  // cycles late at least. Context fills, descriptor fetches and ruleset loads share the
+  // channel, so their beats are counted a cycle after their request.
+  always_comb begin
+    other_beats = '0;
+    for (int client = 0; client < RD_CLIENTS; client++) begin
+      if (client_rd_req_fire[client] && (client != RD_DMA)) begin
+        other_beats = other_beats + PACE_BUS_W'(client_rd_req_len[client]) + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_beats_q <= '0;
+    end else begin
+      other_beats_q <= other_beats;
+    end
+  end
+
   assign rd_req_fire = dma_axi_rd_req_valid && axi_dma_rd_req_ready;
   assign pace_bus_left = (pace_bus_q != '0) ? pace_bus_q - 1'b1 : '0;
-  assign pace_bus_sum = (PACE_BUS_W + 1)'(pace_bus_left) + (PACE_BUS_W + 1)'(req_q.len) + 1'b1;
+  assign pace_bus_add = rd_req_fire ? (PACE_BUS_W + 1)'(req_q.len) + 1'b1 : '0;
+  assign pace_bus_sum = (PACE_BUS_W + 2)'(pace_bus_left) + (PACE_BUS_W + 2)'(pace_bus_add) +
+                        (PACE_BUS_W + 2)'(other_beats_q);
   assign pace_bus_bytes = {pace_bus_q, 2'b00};
   assign pace_ahead_limit = (PACE_AHEAD_W + 1)'(pace_bus_bytes) + (PACE_AHEAD_W + 1)'(PACE_AHEAD_SLACK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pace_bus_q <= '0;
-    end else if (rd_req_fire) begin
-      pace_bus_q <= pace_bus_sum[PACE_BUS_W] ? '1 : pace_bus_sum[PACE_BUS_W-1:0];
     end else begin
-      pace_bus_q <= pace_bus_left;
+      pace_bus_q <= (pace_bus_sum[PACE_BUS_W+1:PACE_BUS_W] != '0) ? '1 :
+                    pace_bus_sum[PACE_BUS_W-1:0];
     end
   end
 
@@ -284,6 +312,7 @@ module ppk_dma
     logic          [          PACE_AHEAD_W:0]                    pace_ahead_sum;
     logic          [        PACE_AHEAD_W-1:0]                    pace_ahead_start;
     logic          [        PACE_AHEAD_W-1:0]                    pace_ahead_taken;
+    logic          [        PACE_AHEAD_W-1:0]                    pace_ahead_drop;
 
     // Queue jobs and their delivery order
     assign lane_accept_ready[lane] = job_in_ready && open_in_ready;
@@ -587,8 +616,9 @@ module ppk_dma
                              PACE_AHEAD_W'(cand_q.read.first);
     assign pace_ahead_left = (pace_ahead_q > PACE_AHEAD_W'(LANE_BYTES)) ?
                              pace_ahead_q - PACE_AHEAD_W'(LANE_BYTES) : '0;
-    assign pace_ahead_start = (pace_ahead_left > PACE_AHEAD_W'(pace_bus_bytes)) ?
-                              pace_ahead_left : PACE_AHEAD_W'(pace_bus_bytes);
+    assign pace_ahead_drop = lane_dma_pace_hold[lane] ? pace_ahead_q : pace_ahead_left;
+    assign pace_ahead_start = (pace_ahead_drop > PACE_AHEAD_W'(pace_bus_bytes)) ?
+                              pace_ahead_drop : PACE_AHEAD_W'(pace_bus_bytes);
     assign pace_ahead_sum = (PACE_AHEAD_W + 1)'(pace_ahead_start) + (PACE_AHEAD_W + 1)'(pace_read_bytes);
     assign pace_ahead_taken = pace_ahead_sum[PACE_AHEAD_W] ? '1 : pace_ahead_sum[PACE_AHEAD_W-1:0];
 
@@ -598,7 +628,7 @@ module ppk_dma
       end else if (lane_take[lane]) begin
         pace_ahead_q <= pace_ahead_taken;
       end else begin
-        pace_ahead_q <= pace_ahead_left;
+        pace_ahead_q <= pace_ahead_drop;
       end
     end
 

@@ -30,6 +30,7 @@ module ppk_lane
     input  ppk_payload_t dma_lane_payload,
     output logic         lane_dma_beat_consumed,
     output logic         lane_dma_abort,
+    output logic         lane_dma_pace_hold,
 
     // Context load and save
     input  logic          ctx_lane_load_valid,
@@ -352,6 +353,7 @@ module ppk_lane
       .save_mismatch   (save_mismatch),
       .save_entry      (save_entry),
       .save_streaming  (save_streaming),
+      .dma_pace_hold   (lane_dma_pace_hold),
       .switch_valid    (lane_csr_switch_valid),
       .switch_cycles   (lane_csr_switch_cycles),
       .stall           (lane_csr_stall),

@@ -119,6 +119,9 @@ module ppk_lane_ctrl
     output logic                          save_entry,
     input  logic                          save_streaming,
 
+    // Stalls other than payload, for the DMA's pacing
+    output logic                dma_pace_hold,
+
     // Performance
     output logic        switch_valid,
     output logic [15:0] switch_cycles,
@@ -155,6 +158,7 @@ module ppk_lane_ctrl
   logic             [ 1:0]               valid_q;
   logic             [ 1:0]               started_q;
   logic             [ 1:0]               scanned_q;
+  logic                                  dma_pace_hold_q;
   logic             [ 1:0]               tracked_q;
   logic             [ 1:0]               saving_q;
   logic             [ 1:0][STATUS_W-1:0] track_status_q;
@@ -501,6 +505,19 @@ module ppk_lane_ctrl
     save_status[ST_DMA_ERROR] = result_q[retire_ptr_q].error;
     save_status[ST_BUDGET] = result_q[retire_ptr_q].budget;
   end
+
+  // Tell the DMA when the lane stalls for another reason than payload
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_pace_hold_q <= 1'b0;
+    end else begin
+      dma_pace_hold_q <= held_next || perf_replay ||
+                         (waiting && ctx_ready[start_entry] && entry_bank_ready[start_entry] &&
+                          !track_push_ready);
+    end
+  end
+
+  assign dma_pace_hold = dma_pace_hold_q;
 
   // Measure a switch whose next job had payload and context waiting
   always_ff @(posedge clk or negedge rst_n) begin

@@ -140,6 +140,9 @@ module ppk_top
   ppk_payload_t      [LANES-1:0]     dma_lane_payload;
   logic              [LANES-1:0]     lane_dma_beat_consumed;
   logic              [LANES-1:0]     lane_dma_abort;
+  logic              [LANES-1:0]     lane_dma_pace_hold;
+  logic              [RD_CLIENTS-1:0] client_rd_req_fire;
+  logic              [RD_CLIENTS-1:0][7:0] client_rd_req_len;
   logic                              dma_csr_idle;
 
   // Contexts
@@ -478,6 +481,13 @@ module ppk_top
     .m_axi_rlast             (m_axi_rlast)
   );
 
+  // Read requests of every client, for the DMA's view of the read data channel
+  for (genvar client = 0; client < RD_CLIENTS; client++) begin : g_rd_fire
+    assign client_rd_req_fire[client] = client_axi_rd_req_valid[client] &&
+                                        axi_client_rd_req_ready[client];
+    assign client_rd_req_len[client] = client_axi_rd_req[client].len;
+  end
+
   ppk_dma u_dma (
     .clk                   (clk),
     .rst_n                 (rst_sync_n),
@@ -496,6 +506,9 @@ module ppk_top
     .dma_lane_payload      (dma_lane_payload),
     .lane_dma_beat_consumed(lane_dma_beat_consumed),
     .lane_dma_abort        (lane_dma_abort),
+    .lane_dma_pace_hold    (lane_dma_pace_hold),
+    .client_rd_req_fire    (client_rd_req_fire),
+    .client_rd_req_len     (client_rd_req_len),
     .dma_csr_idle          (dma_csr_idle)
   );
 
@@ -670,6 +683,7 @@ module ppk_top
       .dma_lane_payload         (dma_lane_payload[lane]),
       .lane_dma_beat_consumed   (lane_dma_beat_consumed[lane]),
       .lane_dma_abort           (lane_dma_abort[lane]),
+      .lane_dma_pace_hold       (lane_dma_pace_hold[lane]),
       .ctx_lane_load_valid      (ctx_lane_load_valid[lane]),
       .lane_ctx_load_ready      (lane_ctx_load_ready[lane]),
       .ctx_lane_load            (ctx_lane_load[lane]),
