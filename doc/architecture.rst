@@ -531,10 +531,20 @@ these hold:
   from now. They drop by four each cycle down to zero, and a read issued for
   the lane adds its bytes on top of at least four times the backlog,
   because its data cannot return before the beats requested ahead of it.
-  The backlog counts the beats the DMA has requested, less one a cycle, as
-  the read data channel returns one beat a cycle. A stopped job's bytes stay
+  The backlog counts the beats requested by every read client (context
+  fills, descriptor fetches and ruleset loads a cycle after their request),
+  less one a cycle, as the read data channel returns one beat a cycle. A stopped job's bytes stay
   in the count, so the reservation, which its dropped beats leave as they
   return, lets the next job's last read go.
+
+The bytes ahead do not drop in a
+cycle in which the lane stalls for another reason than payload
+(``lane_dma_pace_hold``): a held beat, a tail replay, or a job that could
+start but waits for room in the tracker. The signal is a flop in
+``ppk_lane_ctrl``. Neither rule sees a job whose context or table bank is
+still missing while its payload is out, so a first job whose context lands
+after most of its payload can still complete more than 96 cycles after its
+last beat (see the README's known issues).
 
 The first rule leaves the lane about one and a half beats when the last one
 arrives at the lane's measured rate, so it also paces a lane that the
@@ -544,9 +554,8 @@ would pass it, all the beats would return together, and the lane would scan
 the whole job after the last one. The second rule holds the read until the
 beats before it can be scanned at the lane's full rate, whatever the memory
 latency, and also when other lanes' reads delay them. It assumes no gap
-between two jobs on a lane and sees no other client's read data, so a job
-queued behind another completes somewhat later after its last beat than a
-job on an idle lane. Half a beat of slack gave a lower latency but cost the
+between two jobs on a lane, so a job queued behind another completes
+somewhat later after its last beat than a job on an idle lane. Half a beat of slack gave a lower latency but cost the
 scan rate about one percent, because the lane waited for its last beat and
 the reads of its next job wait behind it. While the read is held the lane
 has about one read latency of payload ahead of it.
@@ -613,30 +622,49 @@ slots keep the flow, not the address, and add the registered ``CTX_BASE``
 when the request is formed, so that no address adder follows the victim or
 write-back pick. The entry's header state (valid, generation match, slot,
 number of entry beats) and its fill error are loaded when the header lands,
-and the fill error again from every beat when the 32nd arrives. A whole
-context is always read, but the lane waits only for the header and tail, so
+and the fill error and the lowest failed beat again when the 32nd beat
+arrives. A slot also keeps the lowest beat with an error response. A whole
+context is always read, but the lane waits only for the beats it uses, so
 an uncached switch costs one read latency and about 35 cycles more, most of
 them the tail fold.
+
+A save of kind write or drop that is accepted for an entry still filling
+mutes the slot in the next cycle. A muted slot writes no more beats to the
+banks and reports its fill error to ``ERR_STATUS`` but not to the entry,
+because the save rewrites every beat in use (or, for a drop, leaves only the
+header, which has landed). A fill beat of the accept cycle lands before the
+save's first write, and in a shared cycle the fill port wins the bank and the
+save writes after it. A slot taking its last beat in the accept cycle is not
+muted, since it may be given to another entry in the next cycle, and an
+allocation clears the mute. The entry stays filling until the muted fill
+ends, so it is neither evicted nor written back, and INVALIDATE waits.
 
 Each lane has a stream FIFO of ``LANE_QUEUE`` entries in dispatch order and
 a ``ppk_ctx_load`` that starts once the entry's header has landed. It reads
 the beats in index order into a three-entry output FIFO, each beat only once
 its landed bit is set, sending only the header for a job that starts empty
 or after a failed header, and otherwise the header, tail, class failures
-and the saved entries. The last beat is read only once the entry has
-stopped filling, so that an error in any burst still reaches the lane. A
-beat read after an error of its fill, and a last beat after a failed fill,
-carries ``error``. Each lane also has a ``ppk_ctx_save`` with a two-beat
-FIFO. It writes the beats into the entry named by the job's tag as they
-arrive, waits while a write-back is still reading that entry, and commits
-once the header is in. A save neither writes nor commits while its entry
-still fills. A short job can end before its fill does, and the fill would
-then write older beats over the saved ones, or a discard would keep an entry
-whose fill later fails. Commits are granted in ``ppk_ctx_commit``, one per
-cycle by round-robin because the reference ports are single. A commit
-updates the header state, sets the entry dirty and unpins it. A discard
-after a failed fill, in any burst, drops the entry, so the flow's next job
-reads memory again.
+and the saved entries. The last beat waits for nothing more than the others.
+A beat carries ``error`` when it or a beat below it failed. The fill state
+is taken only from a busy slot whose entry is the load's, a muted slot
+counts as landed and free of errors, and after the fill the entry's lowest
+failed beat is used. Beats are read in index order, each once landed, so
+whether a job sees an error depends only on the beats it uses. A later job
+of the flow can hit the entry while a muted fill still runs. The header's
+liveness (valid and generation) no longer includes the fill error, so a job
+is not made to start empty by a failure in a beat it does not use, and a
+commit releases the slot reference that the memory copy held.
+
+Each lane also has a ``ppk_ctx_save`` with a two-beat FIFO. It writes the
+beats into the entry named by the job's tag as they arrive, waits while a
+write-back is still reading that entry, and commits once the header is in.
+A write or a drop commits at once, also while the entry still fills, and
+clears the entry's fill error. A discard waits for the fill to end, whose
+error decides whether the entry is kept. Commits are granted in
+``ppk_ctx_commit``, one per cycle by round-robin because the reference ports
+are single. A commit updates the header state, sets the entry dirty and
+unpins it. A discard after a failed fill, in any burst, drops the entry, so
+the flow's next job reads memory again.
 
 ``ppk_ctx_wb`` reads one entry at a time, sending only the beats in use
 (the header alone for an invalid context), into a four-beat data FIFO and

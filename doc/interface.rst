@@ -793,13 +793,18 @@ a miss, and handled as follows:
   never read are not compared, so OVERLAP_MISMATCH counts only the bytes
   read before the error. A job that stops (BUDGET or DMA_ERROR) before it
   reaches the next expected offset may leave OVERLAP clear.
-* A failed context read sets CTX_ERROR, and nothing is saved, so the memory
-  copy and the slot reference it holds stay as they were. When the header or
-  the history tail fails, the job scans without the restored history and
-  tracker entries. The job can start before the rest of the context has
-  arrived, so when a later part fails, the job may have scanned with the
-  restored history, and its matches then follow from the part of the
-  context read before the failure.
+* A failed context read sets CTX_ERROR when a beat that the job uses failed.
+  A job that starts empty uses only the header (the first 32 bytes). Any
+  other job uses the header, tail, class failures and its saved tracker
+  entries, the first 32 × (7 + number of tracker entries) bytes. Nothing is
+  then saved, so the memory copy and the slot reference it holds stay as
+  they were. When the header or the history tail fails, the job scans
+  without the restored history and tracker entries. The job can start before
+  the rest of the context has arrived, so when a later part fails, the job
+  may have scanned with the restored history, and its matches then follow
+  from the part of the context read before the failure.
+* A failure in a beat that the job does not use sets ``ERR_STATUS`` bit 3
+  with its address but not CTX_ERROR, and the job saves its state as usual.
 
 At the end of the job the state is saved: header, tail, class failures and
 the live tracker entries. A counter or intervals entry is live when a
@@ -1577,6 +1582,9 @@ Ordering and collisions
   the slot drains after the job, or it fails with reason SLOT.
 * Two lanes saving contexts in one cycle belong to different flows; both
   saves are taken, in either order.
+* A job can complete and have its context save taken while the read of its
+  context is still returning. The saved state is kept and the late read data
+  is dropped.
 * FLUSH during traffic writes back every context that is dirty when the
   command starts. Contexts that become dirty later are written back later.
 * A W1C write and a new event on the same status bit in the cycle the

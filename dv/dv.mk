@@ -87,9 +87,10 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   entries completes up to 220 cycles after its last payload beat against 96
 #                   (94 clipped entries, context not cached), since the lane reports the job
 #                   only after the tracker's save, which takes a cycle for each entry it tests
-#   perf_latency_first in every simulator: first jobs of new flows complete up to 135
-#                   cycles after their last payload beat against 96 (SEED 1 to 3), since
-#                   such a job waits for the last burst of a context fill it does not use
+#   perf_latency_first in every simulator: a first job of a new flow can complete up to
+#                   113 cycles after its last payload beat against 96 (SEED 1, one job of
+#                   192), since the DMA's pacing issues its last read before the lane
+#                   has its context while its other beats are still out
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \

@@ -154,7 +154,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles, also on a slot of 32-byte approximate literals | `make test` |
 | Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
-| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 47, 128 bytes 52, 256 bytes 52, 320 bytes 49, 384 bytes 49, 448 bytes 51, 512 bytes 40, 1,024 bytes 38, 1,500 bytes 39 (53 worst of all sizes at `SEED` 1 to 4 on the DMA change before the merge). 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 55 worst, 39.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 88 worst, because the lane waits for the context after its payload. These cases have run in the simulator only | `make test`; `SEED` 1 to 4 as noted |
+| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 42 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 36.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 47, 128 bytes 52, 256 bytes 52, 320 bytes 49, 384 bytes 49, 448 bytes 51, 512 bytes 40, 1,024 bytes 38, 1,500 bytes 39 (53 worst of all sizes at `SEED` 1 to 4 on the DMA change before the merge). 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 55 worst, 39.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 72 worst. First jobs of twelve new flows started together on four rings (`perf_latency_first`, 16 rounds): 113 worst at `SEED` 1, a known issue. These cases have run in the simulator only | `make test`; `SEED` 1 to 4 as noted |
 | Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | missed (see the known issues): 256-byte jobs with 12 live entries 97 to 99 cached, with 25 live entries 122 to 124 cached and 146 to 151 not cached; 94 entries clipped to nothing 190 to 194 cached and up to 220 not cached. 1,500-byte jobs whose ends lie at the job start stay within 65. Seeds 1 and 2, in the simulator only | `make test` |
 | Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 176 passed, 0 failed, with 3 known issues (`perf_floor`'s all-`z` case, `perf_scan_text` and `perf_latency_save`). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
@@ -191,6 +191,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | A tracker entry whose intervals a failing byte has clipped to nothing keeps its place in the table until the tracker is more than 71 positions past that byte (top-level test `held_empty_table`, which passes because it expects the specified OVERFLOW: 48 such entries beside 48 new ends) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance. The interface specification states how long such an entry is held (Match semantics), and the save leaves such entries out (Flow contexts). The design review gives the case (DR-106) |
 | A bitmap-form tracker entry is saved while its newest end lies within the link's horizon of the job's last byte, even when a failing byte leaves the next job no start from it, and such entries count toward the 25 (11) that a save keeps | Flow contexts specifies the horizon rule for bitmaps. The save tests counter and intervals entries exactly at the pick, and the same test for bitmaps was not made (DR-129) |
 | Completion latency misses 96 cycles for jobs whose flows carry tracker entries: up to 152 cycles with 25 live entries and up to 220 with 94 entries clipped to nothing (`perf_latency_save`, on the known-issue list) | The lane reports a job only after the tracker's save, which takes about 6 cycles plus one for each candidate entry it tests (DR-128). One live entry already adds 25 to 30 cycles to the lane's end state, and that cost has not been traced further. With the context not cached a 256-byte job with no entries takes 84 to 87 cycles. Found by a test written for the restore and save changes; no change to the completion path was attempted |
+| Completion latency misses 96 cycles for some first jobs of new flows: 113 cycles worst at `SEED` 1 (`perf_latency_first`, on the known-issue list) | A job no longer waits for context bursts it does not use, and the DMA's pacing counts every client's read beats and holds while the lane stalls. The pacing still issues a job's last read while its context is missing and its other beats are out, so the lane can start late and scan most of the job after its last beat. Holding the last read until the job can start met the target in that test but lengthened two tested bounds (`dma_error`, `release_order`) and was not landed |
 | No test's scoreboard sees a run that a failing byte found after the run's write clips to nothing by the gap minimum in stage C | Mutant M58, which stops that clip, is killed only by the bound checker's comparison of stage C's marks with the rule, in `count_random`. The extra OVERFLOW it would cause is checked by no test. Found by a planted bug in a copy during the stage C timing work |
 | The image builder refuses an approximate literal that holds bytes at 0x80 or above, with "literals examined at one position: 35 above 6" | Seen while the top-level test `approx_full` was written, which therefore uses bytes below 0x80. Its suffix edit distance may treat every such byte as equal, but the builder was not examined further |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
