@@ -1720,3 +1720,61 @@ length would drop a literal that straddles the two jobs.
      - The tracker alone was synthesized with the change. The save unit has
        +372.2 ps (128 entries) and +492.5 ps (32) of slack.
      - ``make synth-track``
+   * - DR-150
+     - A first job whose header read goes out after its payload reads while
+       the read backlog rises has its bytes counted as scanned while the
+       header waits, and its last read is issued at once.
+     - moderate
+     - The header raise was dropped. The backlog now counts every read
+       client's beats. Holding the last read until the job can start met the
+       target but lengthened the bounds of ``dma_error`` and ``release_order``
+       and was not landed.
+     - ``perf_latency_first`` (fails, 113 cycles at ``SEED`` 1, known issue)
+   * - DR-151
+     - The stall hold cannot see a context or bank wait while the payload is
+       still out, since the lane state ranks payload first, and it acts only
+       after the last read has gone.
+     - moderate
+     - The hold is taken from its own conditions (held beat, replay, a
+       startable job waiting for tracker room). The context and bank wait
+       before the payload is in stays unmended.
+     - ``perf_latency_first`` (fails, known issue)
+   * - DR-152
+     - A save accepted in the cycle a slot takes its final beat could mute the
+       slot's next fill of another entry, whose job then reads stale beats as
+       clean.
+     - serious
+     - The mute is set only for a busy slot of the saved entry that does not
+       end in that cycle, and an allocation clears it. The checker asserts
+       that no fill write reaches an entry after a save wrote it, and that a
+       muted slot's entry had a write or drop.
+     - context checker, context manager unit test, ``perf_latency_first``
+   * - DR-153
+     - A job of the flow can hit its entry while a muted fill runs, and a load
+       could take fill state from a slot reused by another entry.
+     - moderate
+     - Lookups compare every present entry. A load takes fill state only from
+       a busy slot whose entry is its own, and a muted slot counts as landed
+       and free of errors.
+     - context checker (one entry per flow), top-level context tests
+   * - DR-154
+     - A 5-bit lowest failed beat has no code for none, so a compare alone
+       would flag beat 20 after a fill that failed at 20 and a commit that
+       cleared the error.
+     - minor
+     - The lowest failed beat is read only with the slot's or entry's error
+       flag. DR-32's assertion is replaced by the one in DR-152, and DR-34's
+       rule is replaced: CTX_ERROR now follows only the beats a job uses.
+     - context manager unit test case of an unused burst's error
+   * - DR-155
+     - The clear of a per-tag flag races the DMA's read of it.
+     - minor
+     - No per-tag flag was landed.
+     - none
+   * - DR-156
+     - The budget omitted the uncached continuing job and the beats counted at
+       the address handshake.
+     - minor
+     - Beats are counted at each client's request. The uncached continuing job
+       measured 72 cycles.
+     - ``perf_latency``
