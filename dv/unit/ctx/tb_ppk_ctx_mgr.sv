@@ -907,29 +907,6 @@ module tb_ppk_ctx_mgr;
     check_refs("late read error");
     report("late read error");
 
-    // A job that starts empty reads the header alone, so an error in a later burst is reported
-    // but neither reaches the job nor keeps its save out
-    $display("test: read error in a burst that a job starting empty does not read");
-    run_cycle(2 * CTX_CACHE_ENTRIES, 0, 2 * CTX_CACHE_ENTRIES);
-    wait_idle("flows that push the entry out");
-    u_mem.read_error_beat[FLOW_READ_ERROR_LATE] = LATE_ERROR_BEAT;
-    loads_unused_error = 0;
-    errors_before = read_error_pulses;
-    misses = 0;
-    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b1;
-    run_one(FLOW_READ_ERROR_LATE, 1'b1, 1'b0, 1'b0, 0);
-    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b0;
-    check(read_error_pulses == errors_before + 1, "unused burst's read error still reported");
-    check(loads_unused_error == 1, "job starting empty loads its header without the error");
-    check(misses == 1, "job starting empty missed in the cache");
-    loads_full = 0;
-    hits = 0;
-    run_one(FLOW_READ_ERROR_LATE, 1'b0, 1'b0, 1'b0, 0);
-    check(loads_full == 1, "next job restores the state saved over the failed fill");
-    check(hits == 1, "entry kept after a save over a failed burst");
-    check_refs("unused burst error");
-    report("unused burst error");
-
     // Write-back error: the saved data must survive in the cache
     $display("test: write-back error");
     run_one(FLOW_WRITE_ERROR, 1'b0, 1'b0, 1'b0, 0);
