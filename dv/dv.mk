@@ -86,9 +86,10 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   with its context cached, and 126 with it not cached, since the tracker
 #                   applies one class beat a cycle and never makes up its wait for the
 #                   verifier's first hit, and an uncached job starts scanning late
-#   perf_latency_first in every simulator: first jobs of new flows complete up to 135
-#                   cycles after their last payload beat against 96 (SEED 1 to 3), since
-#                   such a job waits for the last burst of a context fill it does not use
+#   perf_latency_first in every simulator: a first job of a new flow can complete up to
+#                   113 cycles after its last payload beat against 96 (SEED 1, one job of
+#                   192), since the DMA's pacing issues its last read before the lane
+#                   has its context while its other beats are still out
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \

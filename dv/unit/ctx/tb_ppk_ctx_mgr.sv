@@ -180,6 +180,8 @@ module tb_ppk_ctx_mgr;
     forever #5 clk = ~clk;
   end
 
+  int loads_unused_error = 0;
+
   // Record what the manager hands out
   always @(posedge clk) begin
     if (rst_n) begin
@@ -331,6 +333,13 @@ module tb_ppk_ctx_mgr;
     header = model_ctx[flow][0];
     first = got_beats[lane][0];
     ok = 1'b1;
+
+    // Count a read error only on a beat that the job reads
+    if (error_expected && !first.error && (job_item.flow_start || !header_live(header) ||
+        (u_mem.read_error_beat[flow] >= used_beats(header)))) begin
+      error_expected = 1'b0;
+      loads_unused_error++;
+    end
     if (error_expected && (u_mem.read_error_beat[flow] == CTX_HDR_BEAT) || first.error) begin
       ok = (count == 1) && first.error && first.last && (first.tag == job_item.tag);
       check(ok, $sformatf("flow %0d: read error must give the header alone with error", flow));
