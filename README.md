@@ -33,7 +33,8 @@ written in SystemVerilog for one clock of 2.78 ns (about 360 MHz) on ASAP7.
 ## Features
 
 - Four lanes of 4 bytes per cycle, each testing every literal at all four
-  alignments through a bucketed shift-or prefilter on a hashed byte pair.
+  alignments through a bucketed shift-or prefilter on a hashed byte pair,
+  whose 16 buckets each ruleset image divides among the length classes.
 - A shared literal verifier that takes two literals a cycle per lane, with a
   128 KiB literal store and a rule store in 64 banks each, an index of four
   length classes with a keyed hash and fingerprint, a placement that gives
@@ -141,15 +142,15 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained scan rate (test `perf_scan`), 2,048 random lower-case literals of 8 to 12 bytes, payload of bytes 0x80 to 0xFF | at least 14 bytes per cycle | 14.61 bytes per cycle, counted from the first doorbell's handshake; 14.61 and 14.67 with seeds 2 and 3. 202.5 prefilter candidates per KiB, every lane held by the verifier 2.6% to 3.3% of its cycles and waiting for payload 4.2% to 4.5%; start and drain take 0.59% of the run | `make test` |
-| Sustained scan rate on text (test `perf_scan_text`), the same ruleset and jobs on payload of random lower-case letters | at least 14 bytes per cycle | 7.33 bytes per cycle, below the target (see the known issues). 527.95 prefilter candidates per KiB, every lane held by the verifier 53.0% to 53.3% of its cycles | `make test` |
+| Sustained scan rate (test `perf_scan`), 2,048 random lower-case literals of 8 to 12 bytes, payload of bytes 0x80 to 0xFF | at least 14 bytes per cycle | 15.06 bytes per cycle, counted from the first doorbell's handshake, with 3.86 prefilter candidates per KiB and every lane held by the verifier 0.6% to 1.9% of its cycles. Seeds 2 and 3 were not rerun on this release's RTL | `make test` |
+| Sustained scan rate on text (test `perf_scan_text`), the same ruleset on payload of random lower-case letters, one literal planted in every other job | at least 14 bytes per cycle | 14.96 bytes per cycle, with 8.82 prefilter candidates per KiB and every lane held by the verifier 0.6% to 2.4% of its cycles (7.33 bytes per cycle and 527.95 candidates per KiB with the buckets fixed to length classes). In the simulator only; the Verilator and Icarus runs were not finished | `make test` |
 | Lane floor (test `perf_floor`), one case per per-position ruleset limit, all four lanes at once | at least 0.25 bytes per cycle per lane | lowest lane 0.5352 candidate stream, 0.4593 index rows, 0.3294 literals examined, 0.3293 verifier items, 0.5640 literal store words, 0.3293 rule store words, 0.3294 component events, 0.3293 one payload on all four lanes | `make test` |
 | Lane floor, aimed word reads (`perf_floor`), once the case aimed with the image key and now an ordinary case, lanes 0 and 1 reading bank 40 | at least 0.25 bytes per cycle per lane | 0.5414 on the lowest lane | `make test` |
 | Lane floor, four lanes at one bank (`perf_floor`) | at least 0.25 bytes per cycle per lane | four payloads aimed at bank 40: 0.2525 to 0.2536, each lane 0.250 of the bank's 7,968 grants in 8,455 cycles. `abc`, `bca` and `cab` in four slots: 0.2514, each lane 0.250 of bank 6. All-`z` payload in four slots: 0.2497 to 0.2500, each lane 0.250 of bank 16's 7,972 grants in 8,554 cycles, below the target (see the known issues) | `make test` |
 | Lane floor on 64-byte jobs alternating between two slots (`perf_floor`) | at least 0.25 bytes per cycle per lane | 2.5284 on the lowest lane; 0.270 when its waits for payload, context and table banks are counted, about 210 cycles a job at 180 cycles' memory latency | `make test` |
 | Lane floor with six rule matches at every byte (`perf_floor`), `z` to `zzzzzz` on all-`z` jobs of 1,200 bytes, one a lane, result capacity 0 | at least 0.25 bytes per cycle per lane | 0.3295 on every lane, each lane's own bytes over its counted cycles, none of them held by the tracker (0.1660 with one match a cycle to the result writer). With every match written, reported without a target: 0.1662 on the lowest lane, the manager port's bound of four records a cycle for the four lanes | `make -f dv/dv.mk`, target `team/full/perf_floor.result` |
 | Lane floor with loads running (test `perf_floor_load`), four lanes at one bank while a 2,048-literal ruleset is loaded again and again | at least 0.25 bytes per cycle per lane, reported beside the floor | 0.2519 on the lowest lane; 32 literal store writes and 3 rule store writes took bank 40 in 8,546 cycles | `make test` |
-| Image builder (model unit test `model_verilator`, `model_icarus`, `model_team`) | accepts rulesets within the limits, refuses one past each limit with a message naming it | 165 checks, 0 failures in each simulator, among them the component record's end limit for depth and within alone and together, the link out's gap minimum and its exact gap width. Accepts 256 `.php` paths of 9 to 40 bytes, the three URIs (3 examined, 2 words), the eight short `.php` names (4 examined, 2 words) and the `perf_scan` mix at 8,192 literals; refuses one past each limit; its placement check, run on every build, finds each broken image of the test | `make test` |
+| Image builder (model unit test `model_verilator`, `model_icarus`, `model_team`) | accepts rulesets within the limits, refuses one past each limit with a message naming it | 185 checks, 0 failures in each simulator, among them the component record's end limit for depth and within alone and together, the link out's gap minimum and its exact gap width, and the prefilter bucket split on five class mixes, with every literal end firing a bucket of its own class and 0.67% to 0.72% of random lower-case positions firing on the `perf_scan_text` ruleset (at most 1% checked). Accepts 256 `.php` paths of 9 to 40 bytes, the three URIs (3 examined, 2 words), the eight short `.php` names (4 examined, 2 words) and the `perf_scan` mix at 8,192 literals; refuses one past each limit; its placement check, run on every build, finds each broken image of the test | `make test` |
 | Both `.php` rulesets under traffic (test `php_ruleset`) | every job matches the model | passes with 432 scoreboard checks. The combined set is refused with 7 literals examined above 6, so the test runs it as two rulesets | `make test` |
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles, also on a slot of 32-byte approximate literals | `make test` |
 | Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
@@ -181,7 +182,6 @@ section of [doc/architecture.rst](doc/architecture.rst).
 |---|---|
 | The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The reduced build meets the clock (+141.3 ps); the full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
-| `perf_scan_text` runs at 7.33 bytes per cycle against 14 (`make test`) | On lower-case payload the prefilter passes 52% of positions for the 2,048 lower-case literals of 8 to 12 bytes (527.95 candidates per KiB), almost all false positives of its class-3 buckets. A lane's verifier takes one candidate a cycle, so above about one candidate in every five positions no lane reaches 3.5 bytes per cycle. Only a prefilter with fewer false positives would meet the target here, which changes the prefilter table of the image format, the image builder and the ruleset manager's table sizes |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
 | Mutant M27 is waived | M27 keeps an allocation candidate valid in a cycle that picked no free entry. An allocation inside the job's usable entries always finds a picked entry with the reduced build's save limit of 11 (design review DR-113), so no test reaches the difference. The register-paired equivalence check finds it in states that cannot be reached, and no proof over reachable states has been made |
 | Icarus has not run the reduced list and unit tests on this release's final RTL | The Icarus runs of `make test-all` were made on an earlier commit of this release's work. `perf_floor` in Verilator and the four perf tests in Icarus stay on the known-issue list of `dv/dv.mk` |
