@@ -537,9 +537,13 @@ these hold:
 
 The bytes ahead do not drop in a
 cycle in which the lane stalls for another reason than payload
-(``lane_dma_pace_hold``): a held beat, a tail replay, or a job that could
-start but waits for room in the tracker. The signal is a flop in
-``ppk_lane_ctrl``. Neither rule sees a job whose context or table bank is
+(``lane_dma_pace_hold``): a beat held by the tracker or a table bank, a
+tail replay, or a job that could start but waits for room in the tracker.
+The signal is a flop in ``ppk_lane_ctrl``. A beat that the verifier holds
+does not stop the count, because the first rule already paces a lane that
+the verifier slows. Stopping it there would hold the last read until the
+lane is nearly done, and the next job's reads, which wait behind that read,
+would then reach a cached switch late. Neither rule sees a job whose context or table bank is
 still missing while its payload is out, so a first job whose context lands
 after most of its payload can still complete more than 96 cycles after its
 last beat (see the README's known issues).

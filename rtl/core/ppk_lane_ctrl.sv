@@ -511,12 +511,15 @@ module ppk_lane_ctrl
     save_status[ST_BUDGET] = result_q[retire_ptr_q].budget;
   end
 
-  // Tell the DMA when the lane stalls for another reason than payload
+  // Tell the DMA when the lane stalls for another reason than payload. A beat the verifier
+  // holds is left out, because the DMA's consumption rule already paces a lane the verifier
+  // slows, and holding the last read longer makes the next job's reads wait behind it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dma_pace_hold_q <= 1'b0;
     end else begin
-      dma_pace_hold_q <= held_next || perf_replay ||
+      dma_pace_hold_q <= (held_next && !perf_hold_verifier && !perf_hold_history) ||
+                         perf_replay ||
                          (waiting && ctx_ready[start_entry] && entry_bank_ready[start_entry] &&
                           !track_push_ready);
     end
