@@ -1736,7 +1736,7 @@ length would drop a literal that straddles the two jobs.
    * - DR-134
      - The tracker applies one class beat a cycle, the scan's rate, so the
        26 cycles it waits at the verifier's mark for a first hit, and half a
-       cycle to a cycle at each event, are never made up. The issue's job of
+       cycle to a cycle at each event, are never made up. A job of
        106 '.' and then 25 literals misses 96 even with no save on the path.
      - serious
      - Not mended: both remedies, two class beats a cycle or events that
@@ -1845,9 +1845,12 @@ length would drop a literal that straddles the two jobs.
        still out, since the lane state ranks payload first, and it acts only
        after the last read has gone.
      - moderate
-     - The hold is taken from its own conditions (held beat, replay, a
-       startable job waiting for tracker room). The context and bank wait
-       before the payload is in stays unmended.
+     - The hold is taken from its own conditions (a beat held by the
+       tracker or a table bank, replay, a startable job waiting for tracker
+       room). A beat the verifier holds is left out, because with it the
+       next job's reads queued behind a held last read and ``perf_switch``'s
+       cached switch took 14 cycles. The context and bank wait before the
+       payload is in stays unmended.
      - ``perf_latency_first`` (fails, known issue)
    * - DR-147
      - A save accepted in the cycle a slot takes its final beat could mute the
