@@ -1878,9 +1878,8 @@ length would drop a literal that straddles the two jobs.
      - The lowest failed beat is read only with the slot's or entry's error
        flag. DR-32's assertion is replaced by the one in DR-147, and DR-34's
        rule is replaced: CTX_ERROR now follows only the beats a job uses.
-     - not covered by a passing test: a unit case of an unused burst's
-       error passed in Verilator and failed two checks in Icarus, and was
-       taken out
+     - context manager unit test case of a read error in a burst that a
+       job starting empty does not use (passes in Verilator and Icarus)
    * - DR-150
      - The clear of a per-tag flag races the DMA's read of it.
      - minor

@@ -46,6 +46,7 @@ module ctx_memory
   bit                            fail_all_writes;
   int                            write_errors_sent;
   int                            read_errors_sent;
+  int                            read_bursts_sent  [     FLOWS];
   int                            protocol_errors;
   longint                        cycle;
 
@@ -92,6 +93,7 @@ module ctx_memory
       read_error_seen[flow] = 1'b0;
       write_error_count[flow] = 0;
       read_error_beat[flow] = BURST_MAX + 3;
+      read_bursts_sent[flow] = 0;
       write_error_burst[flow] = 0;
     end
     for (int word = 0; word < WORDS; word++) begin
@@ -237,6 +239,7 @@ module ctx_memory
           end
           if (rb_beat[slot] == rb_len[slot]) begin
             rb_valid[slot] = 1'b0;
+            read_bursts_sent[rb_flow[slot]]++;
           end
           rb_beat[slot] = rb_beat[slot] + 1;
         end

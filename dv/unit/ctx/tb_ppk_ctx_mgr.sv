@@ -12,6 +12,8 @@ module tb_ppk_ctx_mgr;
   localparam int FLOW_READ_ERROR = 248;
   localparam int FLOW_READ_ERROR_LATE = 249;
   localparam int LATE_ERROR_BEAT = 20;
+  localparam int CTX_BURSTS = CTX_BEATS / CTX_BURST_BEATS;
+  localparam int REPORT_CYCLES = 4;
   localparam int FLOW_GENERATION = 250;
   localparam int RX_DEPTH = 64;
   localparam int JOB_DEPTH = 8;
@@ -180,8 +182,6 @@ module tb_ppk_ctx_mgr;
     forever #5 clk = ~clk;
   end
 
-  int loads_unused_error = 0;
-
   // Record what the manager hands out
   always @(posedge clk) begin
     if (rst_n) begin
@@ -334,11 +334,10 @@ module tb_ppk_ctx_mgr;
     first = got_beats[lane][0];
     ok = 1'b1;
 
-    // Count a read error only on a beat that the job reads
+    // Expect no error from a beat that the job does not use
     if (error_expected && !first.error && (job_item.flow_start || !header_live(header) ||
         (u_mem.read_error_beat[flow] >= used_beats(header)))) begin
       error_expected = 1'b0;
-      loads_unused_error++;
     end
     if (error_expected && (u_mem.read_error_beat[flow] == CTX_HDR_BEAT) || first.error) begin
       ok = (count == 1) && first.error && first.last && (first.tag == job_item.tag);
@@ -537,6 +536,22 @@ module tb_ppk_ctx_mgr;
       cycles++;
     end
     check(cycles < IDLE_TIMEOUT, $sformatf("manager idle after %s", when));
+  endtask
+
+  // Wait for every burst of a flow's context read to return and for the error report after it
+  task automatic wait_fill(input int flow, input int bursts_before);
+    int cycles;
+    cycles = 0;
+    while ((u_mem.read_bursts_sent[flow] < bursts_before + CTX_BURSTS) && (cycles < IDLE_TIMEOUT))
+    begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(cycles < IDLE_TIMEOUT, $sformatf("context fill of flow %0d ends", flow));
+    wait_idle($sformatf("context fill of flow %0d", flow));
+
+    // Give the registered report time to land, since it can follow the manager's idle by a cycle
+    repeat (REPORT_CYCLES) @(negedge clk);
   endtask
 
   task automatic run_command(input ppk_ctx_cmd_e kind, input int flow);
@@ -740,6 +755,7 @@ module tb_ppk_ctx_mgr;
 
   initial begin
     int errors_before;
+    int bursts_before;
     int events_before;
     int inc_before    [SLOTS];
     int dec_before    [SLOTS];
@@ -906,6 +922,43 @@ module tb_ppk_ctx_mgr;
     check(misses == 1, "the entry of a late read error is dropped, so the next job misses");
     check_refs("late read error");
     report("late read error");
+
+    // A job that starts empty uses the header alone, so an error in a later burst is
+    // reported but reaches neither the job nor its save. The save fills every beat, so the
+    // next job reads the failed beat again from the entry.
+    $display("test: read error in a burst that a job starting empty does not use");
+    run_cycle(2 * CTX_CACHE_ENTRIES, 0, 2 * CTX_CACHE_ENTRIES);
+    wait_idle("flows that push the entry out");
+    errors_before = read_error_pulses;
+    bursts_before = u_mem.read_bursts_sent[FLOW_READ_ERROR_LATE];
+    loads_alone = 0;
+    misses = 0;
+    u_mem.read_error_beat[FLOW_READ_ERROR_LATE] = LATE_ERROR_BEAT;
+    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b1;
+    save_entries = CTX_MAX_ENTRIES;
+    run_one(FLOW_READ_ERROR_LATE, 1'b1, 1'b0, 1'b0, 0);
+    save_entries = -1;
+    check(loads_alone == 1, "job starting empty loads its header alone without the error");
+    check(misses == 1, "job starting empty missed in the cache");
+
+    // Check the report only once the fill has ended, since the job can save before that
+    wait_fill(FLOW_READ_ERROR_LATE, bursts_before);
+    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b0;
+    u_mem.read_error_seen[FLOW_READ_ERROR_LATE] = 1'b0;
+    check(read_error_pulses == errors_before + 1, "unused burst's read error reported once");
+    $display("  read error on beat %0d reported at 0x%016h", LATE_ERROR_BEAT, last_error_addr);
+    check(last_error_addr == CTX_BASE + 64'(1024 * FLOW_READ_ERROR_LATE + 32 * LATE_ERROR_BEAT),
+          "unused burst's read error address is the failed beat's");
+
+    // Restore the saved state, failed beat included
+    check(used_beats(model_ctx[FLOW_READ_ERROR_LATE][0]) == CTX_BEATS, "save fills every beat");
+    loads_full = 0;
+    hits = 0;
+    run_one(FLOW_READ_ERROR_LATE, 1'b0, 1'b0, 1'b0, 0);
+    check(loads_full == 1, "next job restores the state saved over the failed fill");
+    check(hits == 1, "entry kept after a save over a failed burst");
+    check_refs("unused burst error");
+    report("unused burst error");
 
     // Write-back error: the saved data must survive in the cache
     $display("test: write-back error");
