@@ -1083,24 +1083,32 @@ bucket there.
 
 The builder of the testbench fills the table as follows:
 
-* Every present class gets one bucket, and the other buckets go one at a
-  time to the class with the highest quotient of its literals of two bytes
-  or more over 2b + 1, where b is the buckets it has so far, ties to the
-  lower class. An absent class gets no bucket, so its field f_c equals
-  f_(c+1). A ruleset with no such literal has f_1 = f_2 = f_3 = 0 and every
-  entry 0xFF.
-* Class 2 shares its buckets among the lengths in use in the same way, when
-  it has at least as many buckets as lengths in use. Otherwise all its
-  buckets take every length.
+* The exact literals of two bytes or more fall into seven bucket groups,
+  g = 0 to 6: class 0, class 1, the literals of 4, 5, 6 and 7 bytes, and
+  class 3. Each group with literals gets consecutive buckets, in rising
+  group order from bucket 0, and f_c is the first bucket of the first group
+  of class c. An absent class gets no bucket, so its field f_c equals
+  f_(c+1). A ruleset with no such literal has f_1 = f_2 = f_3 = 0 and
+  every entry 0xFF.
+* A group g of N literals in b buckets is expected to fire at
+  E = 1024 × b × (1 − (255/256)^(N/b))^(g+1) positions per KiB of random
+  payload. Here 1 − (255/256)^(N/b) is about the share of entries in which
+  the N/b literals of one bucket clear the bit of a tested shift position,
+  and g + 1 is the number of pairs a bucket of the group tests, taken as 7
+  for class 3. The builder takes the split of the 16 buckets, with at least
+  one bucket for every group with literals and none for the others, whose
+  sum of E over the groups with literals is the least. E and the sum are
+  worked out in double precision, adding the groups in rising order. Of two
+  splits with the same sum, the one with more buckets in the lowest group
+  where they differ is taken.
 * In every bucket, with m the length of its shortest literal and at most 8,
   the bits of shift positions 0 to 8 − m are clear in every entry, because
   the pair that ends on a literal's first byte holds the byte before it.
   The bits of positions 9 − m to 7 are set except where a pair of one of
   the bucket's literals clears them.
-* Literals are placed in image order. Each goes to the bucket, among those
-  of its class (and length, where class 2 has buckets by length), in which
-  its pairs clear the fewest bits that are still set, and ties go to the
-  bucket with the fewest literals.
+* Literals are placed in image order. Each goes to the bucket of its group
+  in which its pairs clear the fewest bits that are still set. Ties go to
+  the bucket with the fewest literals, and then to the lowest bucket.
 
 Approximate literal n: beat A holds the pattern, byte i in bits [8i+7:8i];
 beat B holds [5:0] length − 1 (4 to 32), [6] nocase, [31:16] first component

@@ -1,59 +1,65 @@
 // Prefilter and image writer
 
-    // Share buckets between the groups of sc_share_weight by highest averages, at least
-    // one to every group with a weight
-    function void share_buckets(int groups, int buckets);
-      int given;
-      int best;
-      given = 0;
-      for (int g = 0; g < groups; g++) begin
-        sc_share_count[g] = sc_share_weight[g] > 0 ? 1 : 0;
-        given += sc_share_count[g];
-      end
-      while (given > 0 && given < buckets) begin
-        best = -1;
-        for (int g = 0; g < groups; g++) begin
-          if (sc_share_weight[g] == 0) continue;
-          if (best < 0 || sc_share_weight[g] * (2 * sc_share_count[best] + 1) >
-                          sc_share_weight[best] * (2 * sc_share_count[g] + 1))
-            best = g;
-        end
-        sc_share_count[best]++;
-        given++;
-      end
-    endfunction
-
-    // Split the 16 buckets between the classes, and class 2's between its lengths
+    // Split the 16 buckets between the bucket groups present. Every split that gives each
+    // present group a bucket is tried, from the most buckets on the lowest group down, and
+    // the first with the least expected firing is kept. There are at most 5,005 of them.
     function void split_buckets();
-      int lengths_used;
-      for (int c = 0; c < LEN_CLASSES; c++) sc_share_weight[c] = 0;
-      for (int n = 0; n < FP_BYTES; n++) sc_length_first[n] = -1;
+      int present[BUCKET_GROUPS];
+      int counts[BUCKET_GROUPS];
+      int groups;
+      int i;
+      real total;
+      real best;
+
+      // Count the literals of each group
+      for (int g = 0; g < BUCKET_GROUPS; g++) begin
+        sc_group_literals[g] = 0;
+        sc_group_count[g] = 0;
+      end
       for (int l = 0; l < lt_size; l++) begin
         if (lt_kind[lt_base + l] == KIND_APPROX || lt_len[lt_base + l] < 2) continue;
-        sc_share_weight[len_class_of(lt_len[lt_base + l])]++;
+        sc_group_literals[bucket_group_of(lt_len[lt_base + l])]++;
       end
-      this.share_buckets(LEN_CLASSES, PREFILTER_BUCKETS);
-      sc_bucket_first[0] = 0;
-      for (int c = 0; c < LEN_CLASSES; c++) sc_bucket_first[c + 1] = sc_bucket_first[c] + sc_share_count[c];
-      sc_bucket_first[LEN_CLASSES] = PREFILTER_BUCKETS;
+      groups = 0;
+      for (int g = 0; g < BUCKET_GROUPS; g++) begin
+        if (sc_group_literals[g] == 0) continue;
+        present[groups] = g;
+        groups++;
+        for (int b = 1; b <= PREFILTER_BUCKETS; b++)
+          sc_group_firing[g][b] = group_firing(sc_group_literals[g], g, b);
+      end
 
-      // Give each class-2 length its own buckets when there are enough
-      for (int g = 0; g < 4; g++) sc_share_weight[g] = 0;
-      for (int l = 0; l < lt_size; l++)
-        if (lt_kind[lt_base + l] != KIND_APPROX && lt_len[lt_base + l] >= 4 && lt_len[lt_base + l] < FP_BYTES)
-          sc_share_weight[lt_len[lt_base + l] - 4]++;
-      lengths_used = 0;
-      for (int g = 0; g < 4; g++) if (sc_share_weight[g] > 0) lengths_used++;
-      if (lengths_used == 0 || sc_bucket_first[3] - sc_bucket_first[2] < lengths_used) return;
-      this.share_buckets(4, sc_bucket_first[3] - sc_bucket_first[2]);
-      sc_length_first[4] = sc_bucket_first[2];
-      for (int n = 4; n < FP_BYTES; n++) begin
-        sc_length_count[n] = sc_share_count[n - 4];
-        if (n > 4) sc_length_first[n] = sc_length_first[n - 1] + sc_length_count[n - 1];
+      // Try the splits in falling order
+      if (groups > 0) begin
+        for (int j = 0; j < groups; j++) counts[j] = 1;
+        counts[0] = PREFILTER_BUCKETS - groups + 1;
+        best = -1.0;
+        i = 0;
+        while (i >= 0) begin
+          total = 0.0;
+          for (int j = 0; j < groups; j++) total += sc_group_firing[present[j]][counts[j]];
+          if (best < 0.0 || total < best) begin
+            best = total;
+            for (int j = 0; j < groups; j++) sc_group_count[present[j]] = counts[j];
+          end
+          i = groups - 2;
+          while (i >= 0 && counts[i] == 1) i--;
+          if (i >= 0) begin
+            counts[i]--;
+            counts[i + 1] = counts[groups - 1] + 1;
+            for (int j = i + 2; j < groups; j++) counts[j] = 1;
+          end
+        end
       end
+
+      // Lay the groups out in order
+      sc_group_first[0] = 0;
+      for (int g = 0; g < BUCKET_GROUPS; g++) sc_group_first[g + 1] = sc_group_first[g] + sc_group_count[g];
+      for (int c = 0; c < LEN_CLASSES; c++) sc_bucket_first[c] = sc_group_first[class_first_group(c)];
+      sc_bucket_first[LEN_CLASSES] = PREFILTER_BUCKETS;
     endfunction
 
-    // Put each literal into the bucket of its class that its pairs add the fewest new
+    // Put each literal into the bucket of its group that its pairs add the fewest new
     // entries to, then set every tested bit that no pair of the bucket uses
     function void build_prefilter();
       int n;
@@ -82,12 +88,8 @@
         for (int d = 0; d < pairs; d++)
           sc_pair[d] = pair_index(rs_fold_table[index][lt_bytes[off + n - 2 - d]],
                                   rs_fold_table[index][lt_bytes[off + n - 1 - d]]);
-        low = sc_bucket_first[len_class_of(n)];
-        high = sc_bucket_first[len_class_of(n) + 1];
-        if (len_class_of(n) == 2 && sc_length_first[n] >= 0) begin
-          low = sc_length_first[n];
-          high = low + sc_length_count[n];
-        end
+        low = sc_group_first[bucket_group_of(n)];
+        high = sc_group_first[bucket_group_of(n) + 1];
         best = -1;
         best_added = 0;
         for (int k = low; k < high; k++) begin

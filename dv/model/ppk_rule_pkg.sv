@@ -43,6 +43,7 @@ package ppk_rule_pkg;
   localparam bit [31:0] KEY_STEP = 32'h9E37_79B9;
   localparam int IMAGE_VERSION = 4;
   localparam int PREFILTER_BUCKETS = 16;
+  localparam int BUCKET_GROUPS = 7;
   localparam int MAX_RULESETS = 1024;
   localparam int FORM_COUNTER = 0;
   localparam int FORM_BITMAP = 1;
@@ -140,10 +141,10 @@ package ppk_rule_pkg;
   int sc_bucket_len_min[PREFILTER_BUCKETS];
   int sc_bucket_literals[PREFILTER_BUCKETS];
   int sc_bucket_first[LEN_CLASSES + 1];
-  int sc_length_first[FP_BYTES];
-  int sc_length_count[FP_BYTES];
-  int sc_share_weight[LEN_CLASSES];
-  int sc_share_count[LEN_CLASSES];
+  int sc_group_literals[BUCKET_GROUPS];
+  int sc_group_count[BUCKET_GROUPS];
+  int sc_group_first[BUCKET_GROUPS + 1];
+  real sc_group_firing[BUCKET_GROUPS][PREFILTER_BUCKETS + 1];
   int sc_lit_bucket[MAX_LIT_ALL];
 
   // Index scratch, by literal
@@ -443,6 +444,28 @@ package ppk_rule_pkg;
     if (length == 3) return 1;
     if (length < FP_BYTES) return 2;
     return 3;
+  endfunction
+
+  // Bucket group of a literal length: class 0, class 1, lengths 4 to 7, then class 3.
+  // A bucket of group g tests g + 1 pairs.
+  function automatic int bucket_group_of(int length);
+    if (length < FP_BYTES) return length - 2;
+    return BUCKET_GROUPS - 1;
+  endfunction
+
+  // First bucket group of a length class, BUCKET_GROUPS for c = 4
+  function automatic int class_first_group(int len_class);
+    if (len_class < 3) return len_class;
+    return len_class == 3 ? BUCKET_GROUPS - 1 : BUCKET_GROUPS;
+  endfunction
+
+  // Firings per KiB of random bytes that the split expects of a group's literals over
+  // its buckets, each bucket taking an even share
+  function automatic real group_firing(int literals, int group, int buckets);
+    real cleared;
+    if (literals == 0) return 0.0;
+    cleared = 1.0 - $pow(255.0 / 256.0, real'(literals) / real'(buckets));
+    return 1024.0 * real'(buckets) * $pow(cleared, real'(group + 1));
   endfunction
 
   function automatic bit [3:0] mix_sbox(bit [3:0] value);

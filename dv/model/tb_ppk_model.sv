@@ -969,39 +969,100 @@ module tb;
     return mask;
   endfunction
 
+  // Bucket counts of the builder's rule for the last ruleset given to rule_split
+  int rule_count[BUCKET_GROUPS];
+
+  // Expected firings per KiB of a group over its buckets
+  function automatic real expected_firing(int literals, int group, int buckets);
+    real share;
+    if (literals == 0) return 0.0;
+    share = 1.0 - $pow(255.0 / 256.0, real'(literals) / real'(buckets));
+    return 1024.0 * real'(buckets) * $pow(share, real'(group + 1));
+  endfunction
+
+  // Work out the builder's split by trying every split in rising order, keeping the least
+  // firing and, on a tie, the one with more buckets on the lowest group that differs
+  task automatic rule_split(ppk_ruleset set);
+    int literals[BUCKET_GROUPS];
+    int present[BUCKET_GROUPS];
+    int counts[BUCKET_GROUPS];
+    int groups;
+    int tail;
+    int i;
+    real total;
+    real best;
+    bit better;
+    for (int g = 0; g < BUCKET_GROUPS; g++) begin
+      literals[g] = 0;
+      rule_count[g] = 0;
+    end
+    for (int l = 0; l < set.lt_size; l++)
+      if (lt_kind[set.lt_base + l] != KIND_APPROX && lt_len[set.lt_base + l] >= 2)
+        literals[bucket_group_of(lt_len[set.lt_base + l])]++;
+    groups = 0;
+    for (int g = 0; g < BUCKET_GROUPS; g++)
+      if (literals[g] > 0) begin
+        present[groups] = g;
+        groups++;
+      end
+    if (groups == 0) return;
+
+    for (int j = 0; j < groups; j++) counts[j] = 1;
+    counts[groups - 1] = 16 - groups + 1;
+    best = -1.0;
+    i = 0;
+    while (i >= 0) begin
+      total = 0.0;
+      for (int j = 0; j < groups; j++) total += expected_firing(literals[present[j]], present[j], counts[j]);
+      better = best < 0.0 || total < best;
+      if (total == best)
+        for (int j = groups - 1; j >= 0; j--)
+          if (counts[j] != rule_count[present[j]]) better = counts[j] > rule_count[present[j]];
+      if (better) begin
+        best = total;
+        for (int j = 0; j < groups; j++) rule_count[present[j]] = counts[j];
+      end
+
+      // Step to the next split
+      i = groups - 2;
+      tail = counts[groups - 1];
+      while (i >= 0 && tail <= groups - 1 - i) begin
+        tail += counts[i];
+        i--;
+      end
+      if (i >= 0) begin
+        counts[i]++;
+        for (int j = i + 1; j < groups - 1; j++) counts[j] = 1;
+        counts[groups - 1] = tail - 1 - (groups - 2 - i);
+      end
+    end
+  endtask
+
   // Check the header's split against the builder's rule
   task automatic split_check(string name, ppk_ruleset set);
     bit [255:0] header;
-    int literals[4];
-    int total;
-    int share;
-    real quota;
+    int first;
     bit ok;
+    bit present;
     string detail;
     header = set.image_beat(0);
-    for (int c = 0; c < 4; c++) literals[c] = 0;
-    for (int l = 0; l < set.lt_size; l++)
-      if (lt_kind[set.lt_base + l] != KIND_APPROX && lt_len[set.lt_base + l] >= 2)
-        literals[len_class_of(lt_len[set.lt_base + l])]++;
-    total = literals[0] + literals[1] + literals[2] + literals[3];
+    rule_split(set);
     ok = header[159] == 0 && set.first_bucket(4) == 16;
-    detail = $sformatf("f_1 %0d f_2 %0d f_3 %0d, literals", set.first_bucket(1), set.first_bucket(2),
-                       set.first_bucket(3));
+    detail = $sformatf("f_1 %0d f_2 %0d f_3 %0d, groups", set.first_bucket(1), set.first_bucket(2), set.first_bucket(3));
+    for (int g = 0; g < BUCKET_GROUPS; g++) detail = {detail, $sformatf(" %0d", rule_count[g])};
     for (int c = 0; c < 4; c++) begin
-      share = set.first_bucket(c + 1) - set.first_bucket(c);
-      quota = total == 0 ? 0.0 : 16.0 * real'(literals[c]) / real'(total);
-      detail = {detail, $sformatf(" %0d", literals[c])};
-      if (share < 0 || (literals[c] > 0) != header[207 + 16 * c]) ok = 0;
-      else if (literals[c] == 0 && share != 0 && total > 0) ok = 0;
-      else if (literals[c] > 0 && !(share == 1 && quota < 1.0) && (real'(share) > quota + 1.0 || real'(share) < quota - 1.0))
-        ok = 0;
+      first = 0;
+      present = 0;
+      for (int g = 0; g < class_first_group(c); g++) first += rule_count[g];
+      for (int g = class_first_group(c); g < class_first_group(c + 1); g++) if (rule_count[g] > 0) present = 1;
+      if (set.first_bucket(c) != first || header[207 + 16 * c] != present) ok = 0;
     end
-    check(ok, {name, ": bucket split in proportion, a bucket for every present class"}, detail);
+    check(ok, {name, ": bucket split by least expected firing, a bucket for every present group"}, detail);
     $display("  %s", detail);
   endtask
 
   // Check that every literal fires a bucket of its own class at its last byte, from a
-  // flow start and behind filler, and that class-2 lengths keep apart when they can
+  // flow start and behind filler, and that class-2 lengths keep apart
   task automatic ends_check(string name, ppk_ruleset set);
     bit [127:0] state;
     bit [15:0] fire;
@@ -1012,7 +1073,6 @@ module tb;
     int previous;
     int missed;
     int lengths[16];
-    int lengths_used;
     bit mixed;
     missed = 0;
     for (int k = 0; k < 16; k++) lengths[k] = 0;
@@ -1043,20 +1103,13 @@ module tb;
       end
     end
     check(missed == 0, {name, ": every literal end fires a bucket of its class"}, $sformatf("%0d misses", missed));
-    lengths_used = 0;
     mixed = 0;
     for (int k = set.first_bucket(2); k < set.first_bucket(3); k++) if (lengths[k] & (lengths[k] - 1)) mixed = 1;
-    for (int l = 0; l < set.lt_size; l++)
-      if (lt_kind[set.lt_base + l] != KIND_APPROX && lt_len[set.lt_base + l] >= 4 && lt_len[set.lt_base + l] < 8)
-        lengths_used |= 1 << (lt_len[set.lt_base + l] - 4);
-    n = 0;
-    for (int g = 0; g < 4; g++) if (lengths_used[g]) n++;
-    lengths_used = n;
-    if (lengths_used > 0 && set.first_bucket(3) - set.first_bucket(2) >= lengths_used)
-      check(!mixed, {name, ": class-2 lengths in buckets of their own"});
+    check(!mixed, {name, ": class-2 lengths in buckets of their own"});
   endtask
 
-  // Distinct random lower-case literals of 8 to 12 letters, as perf_scan_text draws them
+  // Distinct random lower-case literals of shortest to 12 letters, as perf_scan_text draws
+  // them from 8
   string text_literal[2048];
   int text_head[4096];
   int text_next[2048];
@@ -1068,7 +1121,7 @@ module tb;
     return h;
   endfunction
 
-  function automatic ppk_ruleset text_set();
+  function automatic ppk_ruleset text_set(int shortest);
     ppk_ruleset set;
     ppk_rule r;
     ppk_component c;
@@ -1080,7 +1133,7 @@ module tb;
     for (int n = 0; n < 2048; n++) begin
       do begin
         text = "";
-        for (int i = $urandom_range(12, 8); i > 0; i--) begin
+        for (int i = $urandom_range(12, shortest); i > 0; i--) begin
           letter = byte'($urandom_range(8'h7A, 8'h61));
           text = {text, string'(letter)};
         end
@@ -1105,26 +1158,13 @@ module tb;
     return set;
   endfunction
 
-  // Share of random lower-case positions where the prefilter fires on the perf_scan_text ruleset
-  task automatic text_fire_check();
-    ppk_ruleset set;
-    string message;
+  // Positions of random lower-case letters where a bucket fires, from a flow start
+  function automatic int text_fired(ppk_ruleset set, int bytes);
     bit [127:0] state;
     bit [15:0] fire;
     int folded;
     int previous;
     int fired;
-    int bytes;
-    real share;
-    int seed;
-    seed = 43;
-    void'($urandom(seed));
-    set = text_set();
-    message = set.build();
-    check(message == "", "perf_scan_text ruleset builds", message);
-    split_check("perf_scan_text ruleset", set);
-    ends_check("perf_scan_text ruleset", set);
-    bytes = 65536;
     fired = 0;
     state = 0;
     previous = 0;
@@ -1135,10 +1175,64 @@ module tb;
       previous = folded;
       if (fire != 0) fired++;
     end
+    return fired;
+  endfunction
+
+  // Share of random lower-case positions where the prefilter fires on the perf_scan_text ruleset
+  task automatic text_fire_check();
+    ppk_ruleset set;
+    string message;
+    int fired;
+    int bytes;
+    real share;
+    int seed;
+    seed = 43;
+    void'($urandom(seed));
+    set = text_set(8);
+    message = set.build();
+    check(message == "", "perf_scan_text ruleset builds", message);
+    split_check("perf_scan_text ruleset", set);
+    ends_check("perf_scan_text ruleset", set);
+    bytes = 65536;
+    fired = text_fired(set, bytes);
     share = 100.0 * real'(fired) / real'(bytes);
     $display("  prefilter fires at %0d of %0d random lower-case positions, %0.3f%%, %0.2f candidates per KiB", fired,
              bytes, share, 1024.0 * real'(fired) / real'(bytes));
     check(share <= 1.0, "prefilter fires at 1% of random lower-case positions or fewer", $sformatf("%0.3f%%", share));
+  endtask
+
+  // Candidates per KiB of random lower-case letters on four draws of literals of 4 to 12
+  // letters. The limit is 150 because the verifier takes one candidate a cycle while a
+  // lane scans a KiB in 256 cycles, and the scan rate on such text drops below 14 bytes
+  // per cycle at about 200 candidates per KiB.
+  task automatic short_fire_check();
+    ppk_ruleset set;
+    string message;
+    string detail;
+    int fired;
+    int bytes;
+    real rate;
+    real most;
+    int seed;
+    bytes = 65536;
+    most = 0.0;
+    detail = "";
+    for (int draw = 1; draw <= 4; draw++) begin
+      seed = draw;
+      void'($urandom(seed));
+      set = text_set(4);
+      message = set.build();
+      check(message == "", $sformatf("draw %0d of 4 to 12 letters builds", draw), message);
+      split_check($sformatf("draw %0d of 4 to 12 letters", draw), set);
+      ends_check($sformatf("draw %0d of 4 to 12 letters", draw), set);
+      fired = text_fired(set, bytes);
+      rate = 1024.0 * real'(fired) / real'(bytes);
+      $display("  draw %0d: prefilter fires at %0d of %0d random lower-case positions, %0.2f candidates per KiB", draw,
+               fired, bytes, rate);
+      detail = {detail, $sformatf(" %0.2f", rate)};
+      if (rate > most) most = rate;
+    end
+    check(most <= 150.0, "literals of 4 to 12 letters fire at 150 candidates per KiB or fewer", detail);
   endtask
 
   // Header faults the placement check must refuse, one at a time
@@ -1731,6 +1825,7 @@ module tb;
           $sformatf("buckets %0d and %0d", found, count));
     split_faults();
     text_fire_check();
+    short_fire_check();
 
     // Compare one job against the same bytes split into random jobs
     $display("-- random splits");
