@@ -174,8 +174,9 @@ Features
      - ``match_limit``, ``cycle_budget``
    * - Scan rate, lane floor, flow switch and completion latency
      - none
-     - ``perf_scan``, ``perf_scan_text``, ``perf_floor``, ``perf_switch``,
-       ``perf_latency``, ``perf_latency_save``, ``perf_latency_first``
+     - ``perf_scan``, ``perf_scan_text``, ``perf_scan_mixed``, ``perf_floor``,
+       ``perf_switch``, ``perf_latency``, ``perf_latency_save``,
+       ``perf_latency_first``
 
 Corner cases of the requirements
 --------------------------------
@@ -462,12 +463,28 @@ read of every counter register at the same delay after the handshake.
        record's write address, at least 14. The test also fails when the
        start (that handshake to the first payload beat) and the drain (last
        payload beat to the last record) take 2 % or more of that time, or
-       when there is more than one match per KiB.
+       when there is more than one match per KiB. The test prints the
+       prefilter candidates per KiB (``PERF[3]``) and each lane's share of
+       its busy cycles (every state but idle) in the verifier state
+       (``LANE_PERF`` state 7). It also prints the steady-state rate, which
+       has no target. This is the bytes of the jobs that complete after the
+       first quarter of them and up to three quarters, over the cycles
+       between those two completions.
    * - ``perf_scan_text``
      - ``perf_scan`` on payload of random lower-case letters, in which the
        literals' bytes occur, with the same ruleset, target and checks. Every
        other job holds one literal drawn from the 2,048 instead of a rule's
        two, so the jobs hold almost no match.
+   * - ``perf_scan_mixed``
+     - ``perf_scan_text`` with literal lengths drawn evenly from 4 to 12
+       letters, so that four ninths of the literals fall in length class 2.
+       The jobs, target and checks are the same. The test runs four draws of
+       the ruleset and its jobs in turn on slot 0, restarted from seeds
+       4n − 3 to 4n at ``SEED`` n, and holds each draw to the target.
+       Between draws the slot is retired and the 256 flows are invalidated,
+       because their saved contexts hold the slot. The test prints every
+       draw's figures and the lowest rate. Draws below the target are a
+       known issue (see ``DV_KNOWN_ISSUES``).
    * - ``perf_floor``
      - Before the cases, a ruleset one past each per-position limit must be
        refused with the limit's name. Then fourteen cases run, each with

@@ -30,7 +30,7 @@ DV_TESTS := reg_reset reg_access reset_first_cycle reset_alone malformed reset_t
             run_trim held_empty_table held_empty_save restore_random \
             count_cap_reach count_counter count_forward \
             count_random count_random_wide save_unusable clip_restore restore_gate \
-            perf_latency_save restore_wait perf_latency_first bucket_split
+            perf_latency_save restore_wait perf_latency_first bucket_split perf_scan_mixed
 
 # The reduced build runs a smoke subset, the cases that its sizes change and the tracker's
 # interval cases
@@ -90,6 +90,10 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   113 cycles after its last payload beat against 96 (SEED 1, one job of
 #                   192), since the DMA's pacing issues its last read before the lane
 #                   has its context while its other beats are still out
+#   perf_scan_mixed in every simulator of the full build: with literals of 4 to 12 letters
+#                   the prefilter passes 214 to 289 candidates per KiB of text in the four
+#                   draws of SEED 1, and the draw of seed 2 holds each lane in the verifier
+#                   for about 19% of its busy cycles and scans 12.25 bytes per cycle against 14
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
@@ -98,7 +102,8 @@ DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_latency_save team/reduced/perf_latency_save \
                    verilator/reduced/perf_latency_save icarus/reduced/perf_latency_save \
                    team/full/perf_latency_first verilator/full/perf_latency_first \
-                   icarus/full/perf_latency_first
+                   icarus/full/perf_latency_first team/full/perf_scan_mixed \
+                   verilator/full/perf_scan_mixed icarus/full/perf_scan_mixed
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

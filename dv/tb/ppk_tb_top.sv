@@ -400,6 +400,7 @@ module ppk_tb_top;
   `PPK_TEST(restore_wait)
   `PPK_TEST(perf_latency_first)
   `PPK_TEST(bucket_split)
+  `PPK_TEST(perf_scan_mixed)
 
   initial begin
     int seed_state;

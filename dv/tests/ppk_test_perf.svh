@@ -218,12 +218,12 @@
     $display("PERF %s: %0.2f %s (target %s)", name, value, unit, target);
   endfunction
 
-  // Random lower-case literal of 8 to 12 letters
-  function automatic string scan_literal();
+  // Random lower-case literal of shortest to 12 letters
+  function automatic string scan_literal(input int shortest);
     string text;
     byte letter;
     text = "";
-    for (int i = $urandom_range(12, 8); i > 0; i--) begin
+    for (int i = $urandom_range(12, shortest); i > 0; i--) begin
       letter = byte'($urandom_range(8'h7A, 8'h61));
       text = {text, string'(letter)};
     end
@@ -245,12 +245,23 @@
     end
   endfunction
 
+  localparam int SCAN_DRAWS = 4;
+
+  // Set reads at 180 cycles and writes at 20, with no back-pressure, on four rings
+  task automatic scan_rate_setup();
+    tb_cycle_limit = 6000000;
+    tb_memory_fixed(PERF_LATENCY);
+    u_mem.set_latency(PERF_LATENCY, PERF_LATENCY, 20, 20);
+    u_mem.commit_on_b = 0;
+    tb_init(4, 8);
+  endtask
+
   // Sustained scan rate, 1,500-byte jobs over 256 flows at 180 cycles of read latency. The
-  // literals are lower-case. The payload is bytes 0x80 to 0xFF with a rule's two literals in
-  // every other job, or for text random lower-case letters with one literal in every other
-  // job, so every prefilter candidate but the planted ones is a false positive of the
-  // prefilter's buckets.
-  task automatic scan_rate_run(input bit text);
+  // literals are lower-case, of shortest to 12 letters. The payload is bytes 0x80 to 0xFF
+  // with a rule's two literals in every other job, or for text random lower-case letters
+  // with one literal in every other job, so every prefilter candidate but the planted ones
+  // is a false positive of the prefilter's buckets.
+  task automatic scan_rate_run(input string what, input bit text, input int shortest, output real rate);
     ppk_ruleset rs;
     ppk_rule rule;
     ppk_component comp;
@@ -265,27 +276,32 @@
     longint unsigned job_last;
     longint unsigned ramp;
     longint unsigned handshakes;
-    real rate;
-    string what;
+    longint unsigned done_at [768];
+    longint unsigned done_bytes [768];
+    longint unsigned held_at;
+    longint unsigned held_bytes;
+    longint unsigned steady_bytes;
+    longint unsigned busy;
+    real steady;
+    real share;
     logic [31:0] candidates_before;
     logic [31:0] candidates_after;
     logic [31:0] confirms_before;
     logic [31:0] confirms_after;
+    logic [31:0] status;
     int flows = 256;
     int rounds = 3;
     int first_job;
     int job;
-    tb_cycle_limit = 6000000;
-    tb_memory_fixed(PERF_LATENCY);
-    u_mem.set_latency(PERF_LATENCY, PERF_LATENCY, 20, 20);
-    u_mem.commit_on_b = 0;
-    tb_init(4, 8);
+    int jobs;
+    int place;
+    rate = 0.0;
 
-    tb_note("building 1,024 rules over 2,048 random lower-case literals");
+    tb_note($sformatf("building 1,024 rules over 2,048 random lower-case literals of %0d to 12 letters", shortest));
     for (int n = 0; n < 2048; n++) begin
       bit taken;
       do begin
-        literal[n] = scan_literal();
+        literal[n] = scan_literal(shortest);
         taken = 1'b0;
         for (int m = 0; m < n; m++) begin
           taken = taken || (literal[m] == literal[n]);
@@ -301,9 +317,19 @@
       rule.add(comp);
       rs.add(rule);
     end
+
+    // Invalidate the flows of a run before, whose saved contexts keep slot 0 from draining
+    if (tb_slot_state[0] == SLOT_ACTIVE) begin
+      tb_retire(0);
+      for (int f = 0; f < flows; f++) begin
+        reg_write(REG_CTX_CMD, CTX_CMD_INVALIDATE | (32'(2000 + f) << 8));
+        tb_model_invalidate(32'(2000 + f));
+        reg_poll(REG_STATUS, 32'h4, 32'h0, 50000, "INVALIDATE done", status);
+      end
+      tb_wait_slot(0, SLOT_FREE, 200000, "slot 0 free for the next ruleset");
+    end
     tb_load(0, rs);
 
-    what = text ? "scan rate on text" : "scan rate";
     tb_note($sformatf("%0d jobs of 1,500 bytes over %0d flows, payload %s", rounds * flows, flows,
                       text ? "of lower-case letters" : "0x80 to 0xFF"));
     tb_hold_doorbell = 1;
@@ -356,11 +382,14 @@
     finish = 0;
     job_first = '1;
     job_last = 0;
-    for (int j = first_job; j < first_job + rounds * flows; j++) begin
+    jobs = rounds * flows;
+    for (int j = first_job; j < first_job + jobs; j++) begin
       job = j % JOBS;
       bytes += job_scanned[job];
       match_total += job_match_count[job];
-      if (record_write(job) > finish) finish = record_write(job);
+      done_at[j-first_job] = record_write(job);
+      done_bytes[j-first_job] = job_scanned[job];
+      if (done_at[j-first_job] > finish) finish = done_at[j-first_job];
       payload_reads(job, first_read, last_beat);
       if (first_read < job_first) job_first = first_read;
       if (last_beat > job_last) job_last = last_beat;
@@ -383,17 +412,79 @@
                 "per KiB", "none");
     perf_report("verifier confirms", 1024.0 * real'(confirms_after - confirms_before) / real'(bytes),
                 "per KiB", "none");
+    for (int lane = 0; lane < LANES; lane++) begin
+      busy = 0;
+      for (int state = 0; state < LANE_STATE_COUNT; state++)
+        if (state != LS_IDLE) busy += lane_state_cycles(lane, state);
+      share = (busy == 0) ? 0.0 : 100.0 * real'(lane_state_cycles(lane, LS_VERIFIER)) / real'(busy);
+      tb_note($sformatf("lane %0d: verifier held %0d of %0d busy cycles", lane,
+                        lane_state_cycles(lane, LS_VERIFIER), busy));
+      perf_report($sformatf("lane %0d held by the verifier, LANE_PERF state 7", lane), share,
+                  "% of busy cycles", "none");
+    end
+
+    // Order the jobs by completion for the steady state
+    for (int n = 1; n < jobs; n++) begin
+      held_at = done_at[n];
+      held_bytes = done_bytes[n];
+      place = n;
+      while (place > 0 && done_at[place-1] > held_at) begin
+        done_at[place] = done_at[place-1];
+        done_bytes[place] = done_bytes[place-1];
+        place--;
+      end
+      done_at[place] = held_at;
+      done_bytes[place] = held_bytes;
+    end
+
+    // Take the jobs completed after the first quarter, up to three quarters
+    steady_bytes = 0;
+    for (int n = jobs / 4; n < 3 * jobs / 4; n++) steady_bytes += done_bytes[n];
+    steady = real'(steady_bytes) / real'(done_at[3*jobs/4-1] - done_at[jobs/4-1]);
+    tb_note($sformatf("steady state: %0d bytes in %0d cycles, from job %0d to job %0d completed", steady_bytes,
+                      done_at[3*jobs/4-1] - done_at[jobs/4-1], jobs / 4, 3 * jobs / 4));
+    perf_report({what, ", steady state"}, steady, "bytes per cycle", "none");
+
     rate = real'(bytes) / real'(finish - start);
     perf_report(what, rate, "bytes per cycle", "at least 14");
     if (rate < 14.0) tb_error($sformatf("%s %0.2f bytes per cycle, below 14", what, rate));
   endtask
 
   task automatic test_perf_scan();
-    scan_rate_run(0);
+    real rate;
+    scan_rate_setup();
+    scan_rate_run("scan rate", 0, 8, rate);
   endtask
 
   task automatic test_perf_scan_text();
-    scan_rate_run(1);
+    real rate;
+    scan_rate_setup();
+    scan_rate_run("scan rate on text", 1, 8, rate);
+  endtask
+
+  // Literals of 4 to 7 letters fall in class 2, whose buckets test them on only three to
+  // six pairs, so the rate depends on the draw of the ruleset. Run the draws of seeds
+  // 4n-3 to 4n at SEED n and hold each one to the target.
+  task automatic test_perf_scan_mixed();
+    real rate;
+    real lowest;
+    int seed;
+    int lowest_seed;
+    scan_rate_setup();
+    lowest = 0.0;
+    lowest_seed = 0;
+    for (int draw = 1; draw <= SCAN_DRAWS; draw++) begin
+      seed = SCAN_DRAWS * (tb_seed - 1) + draw;
+      tb_note($sformatf("draw %0d of %0d: ruleset and jobs from seed %0d", draw, SCAN_DRAWS, seed));
+      tb_reseed(seed);
+      scan_rate_run($sformatf("scan rate on text, literals of 4 to 12 letters, seed %0d", seed), 1, 4, rate);
+      if (draw == 1 || rate < lowest) begin
+        lowest = rate;
+        lowest_seed = seed;
+      end
+    end
+    perf_report($sformatf("scan rate on text, literals of 4 to 12 letters, lowest of %0d draws (seed %0d)",
+                          SCAN_DRAWS, lowest_seed), lowest, "bytes per cycle", "at least 14");
   endtask
 
   // Approximate literal n of 32 bytes, a rotation of letters the filler never uses
