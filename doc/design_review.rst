@@ -1805,18 +1805,22 @@ length would drop a literal that straddles the two jobs.
        lets the first four 4-byte literals take every bucket, and a 5-byte
        literal then shares a bucket that tests only three pairs.
      - moderate
-     - Class 2 first shares its buckets among the lengths in use when it has
-       one for each, and a literal chooses among its own length's buckets.
+     - Every class-2 length in use has buckets of its own, and a literal
+       chooses among its own length's buckets.
      - model unit test (class-2 lengths keep to their own buckets)
    * - DR-142
      - Proportional shares with at least one bucket a class can add up to
        more than 16, and a ruleset with no literal of two bytes or more
        divides by zero.
      - moderate
-     - Each present class gets one bucket and the rest go one at a time by
-       the highest quotient. A ruleset with no such literal writes
-       f_1 = f_2 = f_3 = 0 and entries of 0xFF.
-     - model unit test (split fields on five class mixes)
+     - Each group with literals gets one bucket, and the split with the least
+       expected firing is taken. The first fix gave the buckets by literal
+       count, which left literals of 4 to 7 bytes on too few buckets: 211 to
+       289 candidates per KiB on text with lengths 4 to 12, and 12.25 bytes per
+       cycle. A ruleset with no such literal writes f_1 = f_2 = f_3 = 0 and
+       entries of 0xFF.
+     - model unit test (split fields on five class mixes, at most 150
+       candidates per KiB on four draws of lengths 4 to 12), ``perf_scan_mixed``
    * - DR-143
      - A split with only class 0 present written as f_1 = 16 and
        f_2 = f_3 = 0 is refused, although no class but 0 is looked up.

@@ -483,8 +483,7 @@ read of every counter register at the same delay after the handshake.
        4n − 3 to 4n at ``SEED`` n, and holds each draw to the target.
        Between draws the slot is retired and the 256 flows are invalidated,
        because their saved contexts hold the slot. The test prints every
-       draw's figures and the lowest rate. Draws below the target are a
-       known issue (see ``DV_KNOWN_ISSUES``).
+       draw's figures and the lowest rate.
    * - ``perf_floor``
      - Before the cases, a ruleset one past each per-position limit must be
        refused with the limit's name. Then fourteen cases run, each with

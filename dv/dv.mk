@@ -90,10 +90,8 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   113 cycles after its last payload beat against 96 (SEED 1, one job of
 #                   192), since the DMA's pacing issues its last read before the lane
 #                   has its context while its other beats are still out
-#   perf_scan_mixed in every simulator of the full build: with literals of 4 to 12 letters
-#                   the prefilter passes 214 to 289 candidates per KiB of text in the four
-#                   draws of SEED 1, and the draw of seed 2 holds each lane in the verifier
-#                   for about 19% of its busy cycles and scans 12.25 bytes per cycle against 14
+#   perf_scan_mixed in Verilator and Icarus: it meets its target in the simulator, but has
+#                   not been run in Verilator or Icarus
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
@@ -102,7 +100,7 @@ DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_latency_save team/reduced/perf_latency_save \
                    verilator/reduced/perf_latency_save icarus/reduced/perf_latency_save \
                    team/full/perf_latency_first verilator/full/perf_latency_first \
-                   icarus/full/perf_latency_first team/full/perf_scan_mixed \
+                   icarus/full/perf_latency_first \
                    verilator/full/perf_scan_mixed icarus/full/perf_scan_mixed
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
