@@ -26,6 +26,10 @@ module ppk_ctx_check
     input logic          [  LANES-1:0]             save_mute,
     input logic          [  LANES-1:0][ENTRY_W-1:0] save_mute_entry,
     input logic                                    commit_apply,
+    input logic                                    commit_fire,
+    input logic                                    mark_fire,
+    input logic                                    release_valid,
+    input logic          [ENTRIES-1:0]             release_wait,
     input logic          [ENTRY_W-1:0]             commit_entry,
     input ppk_save_kind_e                          commit_kind,
     input logic          [CTX_FILL_SLOTS-1:0]      fill_slot_muted,
@@ -166,6 +170,15 @@ module ppk_ctx_check
   assert property (@(posedge clk) disable iff (!rst_n)
     (commit_apply && filling[commit_entry]) |-> (commit_kind != SAVE_DISCARD))
   else $error("discard committed to entry %0d while it fills", commit_entry);
+
+  // Give a late header's release the decrement port to itself
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> !commit_fire && !mark_fire)
+  else $error("release of a late header shares the decrement port");
+
+  // Wait for a release only while the entry still fills, so its header still lands
+  assert property (@(posedge clk) disable iff (!rst_n) (release_wait & ~filling) == '0)
+  else $error("entry waits for a header release after its fill ended");
 
   // Fill data names a busy slot on one of its two tags
   assert property (@(posedge clk) disable iff (!rst_n)

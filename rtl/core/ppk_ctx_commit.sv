@@ -24,6 +24,8 @@ module ppk_ctx_commit
     input logic                           mark_fire,
     input logic                           mark_dec,
     input logic [ENTRY_W-1:0]             hit_entry,
+    input logic                           release_valid,
+    input logic [SLOT_W-1:0]              release_slot,
 
     // Granted commit
     output logic                 commit_fire,
@@ -45,19 +47,23 @@ module ppk_ctx_commit
   ppk_slot_ref_t             ref_inc_q;
   ppk_slot_ref_t             ref_dec_q;
   logic          [LANES-1:0] save_done_q;
+  logic          [LANES-1:0] commit_request;
 
-  // Commit one save per cycle, since the slot reference ports are single
+  // Commit one save per cycle, since the slot reference ports are single. A release of a late
+  // header takes the decrement port, so no commit goes in its cycle.
+  assign commit_request = commit_valid & {LANES{!release_valid}};
+
   ppk_rr_arb #(
       .N(LANES)
   ) u_commit_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(commit_valid),
+      .request(commit_request),
       .advance(1'b1),
       .grant  (commit_grant)
   );
 
-  assign commit_fire = (commit_valid != '0);
+  assign commit_fire = (commit_request != '0);
 
   always_comb begin
     commit_entry = '0;
@@ -107,8 +113,14 @@ module ppk_ctx_commit
     end else begin
       ref_inc_q.valid <= commit_inc;
       ref_inc_q.slot <= commit_header_sel.slot;
-      ref_dec_q.valid <= commit_dec || mark_dec;
-      ref_dec_q.slot <= mark_fire ? entry_slot[hit_entry] : entry_slot[commit_entry];
+      ref_dec_q.valid <= commit_dec || mark_dec || release_valid;
+      if (release_valid) begin
+        ref_dec_q.slot <= release_slot;
+      end else if (mark_fire) begin
+        ref_dec_q.slot <= entry_slot[hit_entry];
+      end else begin
+        ref_dec_q.slot <= entry_slot[commit_entry];
+      end
       save_done_q <= commit_grant & {LANES{commit_fire}};
     end
   end

@@ -19,10 +19,12 @@ module ppk_ctx_fill
     output logic               alloc_ready,
     input  logic [ENTRY_W-1:0] alloc_entry,
     input  logic [ FLOW_W-1:0] alloc_flow,
+    input  logic               alloc_head_only,
 
     // Saves that rewrite an entry while it may still fill
     input logic [LANES-1:0]              save_mute_valid,
     input logic [LANES-1:0][ENTRY_W-1:0] save_mute_entry,
+    input logic [LANES-1:0]              save_mute_write,
 
     // Manager port
     output logic         fill_axi_rd_req_valid,
@@ -85,6 +87,10 @@ module ppk_ctx_fill
   logic         [          FILL_SLOTS-1:0][CTX_BEAT_W-1:0] fail_low_q;
   logic         [          FILL_SLOTS-1:0]                 muted_q;
   logic         [          FILL_SLOTS-1:0]                 mute_set;
+  logic         [          FILL_SLOTS-1:0]                 mute_head_q;
+  logic         [          FILL_SLOTS-1:0]                 head_only_q;
+  logic                                                    issue_last;
+  logic         [          FILL_SLOTS-1:0]                 mute_head_set;
 
   slot_index_t                                             free_slot;
   logic                                                    free_any;
@@ -150,10 +156,12 @@ module ppk_ctx_fill
       .count    (issue_count)
   );
 
-  // Issue the four bursts of a context back to back
+  // Issue the four bursts of a context back to back. The save of a FLOW_START job rewrites
+  // every beat it uses, so its fill reads the header beat alone, for the slot reference.
   assign req_free  = !req_valid_q || axi_fill_rd_req_ready;
   assign req_load  = req_free && issue_valid;
-  assign issue_pop = req_load && (burst_q == BURST_W'(BURSTS - 1));
+  assign issue_last = head_only_q[issue_slot] || (burst_q == BURST_W'(BURSTS - 1));
+  assign issue_pop = req_load && issue_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,7 +172,7 @@ module ppk_ctx_fill
         req_valid_q <= req_load;
       end
       if (req_load) begin
-        burst_q <= burst_q + 1'b1;
+        burst_q <= issue_last ? '0 : burst_q + 1'b1;
       end
     end
   end
@@ -173,7 +181,7 @@ module ppk_ctx_fill
     if (req_load) begin
       req_q.addr <= (ctx_base + (AXI_ADDR_W'(flow_q[issue_slot]) << CTX_SHIFT)) |
                     (AXI_ADDR_W'(burst_q) << BURST_SHIFT);
-      req_q.len <= 8'(BURST_BEATS - 1);
+      req_q.len <= head_only_q[issue_slot] ? 8'd0 : 8'(BURST_BEATS - 1);
       req_q.tag <= CLIENT_TAG_W'(issue_slot) | ((burst_q == '0) ? CTX_TAG_FIRST : '0);
     end
   end
@@ -190,12 +198,15 @@ module ppk_ctx_fill
   assign resp_beat = resp_first ? CTX_BEAT_W'(first_q[resp_slot]) :
                                   CTX_BEAT_W'(BURST_BEATS) + CTX_BEAT_W'(rest_q[resp_slot]);
   assign resp_error = axi_fill_rd_resp.resp[1];
-  assign resp_final = resp_fire && (resp_first ?
+  assign resp_final = resp_fire && (head_only_q[resp_slot] ? resp_first : resp_first ?
       ((first_q[resp_slot] == FIRST_W'(BURST_BEATS - 1)) && (rest_q[resp_slot] == REST_W'(REST_BEATS))) :
       ((rest_q[resp_slot] == REST_W'(REST_BEATS - 1)) && (first_q[resp_slot] == FIRST_W'(BURST_BEATS))));
 
-  // Drop the beats of a slot whose entry a save has taken over
-  assign fill_bank_valid = resp_fire && !muted_q[resp_slot];
+  // Drop the beats of a slot whose entry a save has taken over. The header is dropped only
+  // after a write, which brings its own.
+  assign fill_bank_valid = resp_fire && !(muted_q[resp_slot] &&
+                                          (mute_head_q[resp_slot] ||
+                                           (resp_beat != CTX_BEAT_W'(CTX_HDR_BEAT))));
   assign fill_bank_index = resp_beat[BANK_W-1:0];
   assign fill_bank_addr = {entry_q[resp_slot], resp_beat[CTX_BEAT_W-1:BANK_W]};
   assign fill_bank_data = axi_fill_rd_resp.data;
@@ -206,10 +217,12 @@ module ppk_ctx_fill
   always_comb begin
     for (int slot = 0; slot < FILL_SLOTS; slot++) begin
       mute_set[slot] = 1'b0;
+      mute_head_set[slot] = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (save_mute_valid[lane] && busy_q[slot] && (entry_q[slot] == save_mute_entry[lane]) &&
             !(resp_final && (resp_slot == slot_index_t'(slot)))) begin
           mute_set[slot] = 1'b1;
+          mute_head_set[slot] = save_mute_write[lane];
         end
       end
     end
@@ -226,8 +239,11 @@ module ppk_ctx_fill
       error_beat_q <= '0;
       fail_low_q <= '0;
       muted_q <= '0;
+      mute_head_q <= '0;
+      head_only_q <= '0;
     end else begin
       muted_q <= muted_q | mute_set;
+      mute_head_q <= mute_head_q | mute_head_set;
       if (alloc_fire) begin
         busy_q[free_slot]  <= 1'b1;
         first_q[free_slot] <= '0;
@@ -235,6 +251,8 @@ module ppk_ctx_fill
         landed_q[free_slot] <= '0;
         error_q[free_slot] <= 1'b0;
         muted_q[free_slot] <= 1'b0;
+        mute_head_q[free_slot] <= 1'b0;
+        head_only_q[free_slot] <= alloc_head_only;
       end
       if (resp_fire) begin
         if (resp_first) begin

@@ -21,6 +21,7 @@ module ppk_ctx_load
     input  logic [COUNT_W-1:0] start_beats,
     input  logic               start_clear_valid,
     input  logic               start_error,
+    input  logic               start_empty,
 
     // Fill progress of the entry being streamed
     input logic [ENTRIES-1:0]                                  entry_filling,
@@ -56,6 +57,7 @@ module ppk_ctx_load
   logic          [            COUNT_W-1:0] beats_q;
   logic                                    clear_valid_q;
   logic                                    error_q;
+  logic                                    empty_q;
   logic                                    beat_last;
   logic                                    read_fire;
   logic                                    start_fire;
@@ -107,7 +109,7 @@ module ppk_ctx_load
   // Read beats in index order while the output FIFO has room
   assign beat_last = (beat_q == beats_q - 1'b1);
   assign load_bank_valid = active_q && ((32'(out_count) + 32'(inflight_q)) < OUT_DEPTH) &&
-                           (error_q || !filling || landed);
+                           (error_q || empty_q || !filling || landed);
   assign load_bank_index = beat_q[BANK_W-1:0];
   assign load_bank_addr = {entry_q, beat_q[CTX_BEAT_W-1:BANK_W]};
   assign read_fire = load_bank_valid && bank_load_grant;
@@ -134,6 +136,7 @@ module ppk_ctx_load
       beats_q <= start_beats;
       clear_valid_q <= start_clear_valid;
       error_q <= start_error;
+      empty_q <= start_empty;
     end else if (read_fire) begin
       beat_q <= beat_q + 1'b1;
     end
@@ -143,15 +146,16 @@ module ppk_ctx_load
       inflight_beat_q.index <= beat_q[CTX_BEAT_W-1:0];
       inflight_beat_q.data <= '0;
       inflight_beat_q.last <= beat_last;
-      inflight_beat_q.error <= error_q || beat_error;
+      inflight_beat_q.error <= error_q || (beat_error && !empty_q);
     end
   end
 
-  // Shape the header of a context that starts empty
+  // Shape the header of a context that starts empty. A FLOW_START job uses nothing of the
+  // context, so it gets a header of zeros without waiting for the fill.
   always_comb begin
     out_in = inflight_beat_q;
     out_in.data = bank_read_data[inflight_bank_q];
-    if (inflight_beat_q.error) begin
+    if (inflight_beat_q.error || empty_q) begin
       out_in.data = '0;
     end else if (clear_valid_q && (inflight_beat_q.index == CTX_BEAT_W'(CTX_HDR_BEAT))) begin
       out_in.data[0] = 1'b0;

@@ -42,6 +42,8 @@ module ppk_ctx_mgr
     output logic          [LANES-1:0] ctx_lane_save_ready,
     input  ppk_ctx_beat_t [LANES-1:0] lane_ctx_save,
     output logic          [LANES-1:0] ctx_lane_save_done,
+    output logic          [LANES-1:0] ctx_lane_known_valid,
+    output logic          [TAG_W-1:0] ctx_lane_known_tag,
 
     // Slot references, errors and counters
     output ppk_slot_ref_t                  ctx_rsm_ref_inc,
@@ -209,6 +211,11 @@ module ppk_ctx_mgr
   logic                                                hit_q_pulse;
   logic            [AXI_ADDR_W-1:0]                    ctx_base_q;
   logic                                                miss_q_pulse;
+  logic            [     LANES-1:0]                    known_valid_q;
+  logic            [     TAG_W-1:0]                    known_tag_q;
+  logic                                                release_valid;
+  logic            [    SLOT_W-1:0]                    release_slot;
+  logic            [     LANES-1:0]                    save_mute_write;
 
   // Keep the context base in a flop, away from the address adders
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,6 +266,8 @@ module ppk_ctx_mgr
       .commit_entry      (commit_entry),
       .commit_kind       (commit_kind_sel),
       .commit_header     (commit_header_sel),
+      .release_valid     (release_valid),
+      .release_slot      (release_slot),
       .entry_present     (entry_present),
       .entry_flow        (entry_flow),
       .entry_pinned      (entry_pinned),
@@ -306,7 +315,7 @@ module ppk_ctx_mgr
       .victim_entry           (victim_entry),
       .no_victim              (no_victim),
       .fill_alloc_ready       (fill_alloc_ready),
-      .commit_fire            (commit_fire),
+      .commit_fire            (commit_fire || release_valid),
       .lookup_busy            (lookup_busy),
       .lookup_done            (lookup_done),
       .lookup_flow            (lookup_flow),
@@ -341,8 +350,10 @@ module ppk_ctx_mgr
       .alloc_ready           (fill_alloc_ready),
       .alloc_entry           (alloc_entry),
       .alloc_flow            (lookup_flow),
+      .alloc_head_only       (stream_in.flow_start),
       .save_mute_valid       (save_mute),
       .save_mute_entry       (save_req_entry),
+      .save_mute_write       (save_mute_write),
       .fill_axi_rd_req_valid (ctx_axi_rd_req_valid),
       .axi_fill_rd_req_ready (axi_ctx_rd_req_ready),
       .fill_axi_rd_req       (ctx_axi_rd_req),
@@ -479,10 +490,11 @@ module ppk_ctx_mgr
         .count    (stream_count)
     );
 
-    // Start the stream once the header has landed
+    // Start the stream once the header has landed, or at once for a FLOW_START job
     assign stream_head[lane] = stream_entry;
     assign stream_pop[lane] = stream_valid[lane] && load_start_ready &&
-                              (stream_entry.none || !entry_filling[stream_entry.entry] ||
+                              (stream_entry.none || stream_entry.flow_start ||
+                               !entry_filling[stream_entry.entry] ||
                                entry_head_landed[stream_entry.entry]);
     assign start_error = stream_entry.none;
     assign start_alone = stream_entry.flow_start || !entry_live[stream_entry.entry];
@@ -502,6 +514,7 @@ module ppk_ctx_mgr
                            COUNT_W'(entry_beats[stream_entry.entry])),
         .start_clear_valid(start_alone),
         .start_error(start_error),
+        .start_empty(stream_entry.flow_start && !stream_entry.none),
         .entry_filling(entry_filling),
         .entry_fill_error(entry_fill_error),
         .entry_fail_low(entry_fail_low),
@@ -547,6 +560,7 @@ module ppk_ctx_mgr
         .save_entry             (save_entry[lane]),
         .save_none              (save_none[lane]),
         .save_mute              (save_mute[lane]),
+        .save_mute_write        (save_mute_write[lane]),
         .entry_blocked          (entry_wb_reading[save_entry[lane]]),
         .entry_filling          (entry_filling[save_entry[lane]]),
         .save_bank_valid        (port_valid[SAVE_PORT+lane]),
@@ -593,6 +607,8 @@ module ppk_ctx_mgr
       .commit_entry      (commit_entry),
       .commit_kind_sel   (commit_kind_sel),
       .commit_header_sel (commit_header_sel),
+      .release_valid     (release_valid),
+      .release_slot      (release_slot),
       .ctx_rsm_ref_inc   (ctx_rsm_ref_inc),
       .ctx_rsm_ref_dec   (ctx_rsm_ref_dec),
       .ctx_lane_save_done(ctx_lane_save_done)
@@ -646,6 +662,8 @@ module ppk_ctx_mgr
       error_addr_q  <= '0;
       hit_q_pulse   <= 1'b0;
       miss_q_pulse  <= 1'b0;
+      known_valid_q <= '0;
+      known_tag_q   <= '0;
     end else begin
       read_error_q  <= fill_read_error;
       write_error_q <= wb_done_valid && wb_done_error;
@@ -656,8 +674,15 @@ module ppk_ctx_mgr
       end
       hit_q_pulse  <= hit_pulse;
       miss_q_pulse <= miss_pulse;
+      known_valid_q <= stream_push & {LANES{!alloc_fire || stream_in.flow_start}};
+      known_tag_q <= stream_in.tag;
     end
   end
+
+  // Tell the lane which jobs will not wait for a fill: hits, FLOW_START jobs and jobs
+  // without an entry
+  assign ctx_lane_known_valid = known_valid_q;
+  assign ctx_lane_known_tag = known_tag_q;
 
   assign ctx_csr_read_error = read_error_q;
   assign ctx_csr_write_error = write_error_q;

@@ -27,6 +27,7 @@ module ppk_ctx_save
     output logic [ENTRY_W-1:0] save_entry,
     output logic               save_none,
     output logic               save_mute,
+    output logic               save_mute_write,
     input  logic               entry_blocked,
     input  logic               entry_filling,
 
@@ -63,8 +64,10 @@ module ppk_ctx_save
   assign save_entry = entry_q;
   assign save_none = none_q;
 
-  // A write or a drop rewrites every beat in use, so the fill stops writing the entry
+  // A write or a drop rewrites every beat in use, so the fill stops writing the entry. A drop
+  // writes no header, so the fill's header still lands.
   assign save_mute = save_accept && !req_none && (lane_ctx_save_req.kind != SAVE_DISCARD);
+  assign save_mute_write = save_mute && (lane_ctx_save_req.kind == SAVE_WRITE);
 
   // Hold beats until the request names the entry
   ppk_fifo #(

@@ -52,6 +52,10 @@ module ppk_ctx_table
     input ppk_save_kind_e                          commit_kind,
     input ppk_ctx_hdr_t                            commit_header,
 
+    // Release of the slot reference held by a header that lands after its entry's commit
+    output logic              release_valid,
+    output logic [SLOT_W-1:0] release_slot,
+
     // Entry state
     output logic [ENTRIES-1:0]                    entry_present,
     output logic [ENTRIES-1:0][       FLOW_W-1:0] entry_flow,
@@ -97,6 +101,11 @@ module ppk_ctx_table
   logic [ENTRIES-1:0][ENTRY_BEATS_W-1:0] entry_beats_q;
   logic [ENTRIES-1:0][        AGE_W-1:0] age_q;
   logic [ENTRIES-1:0]                    wb_failed_q;
+  logic [ENTRIES-1:0]                    release_wait_q;
+  logic                                  commit_early;
+  logic                                  release_now;
+  logic                                  release_valid_q;
+  logic [SLOT_W-1:0]                     release_slot_q;
   logic [ENTRIES-1:0]                    live;
   logic [ENTRIES-1:0]                    victim_ok;
   logic [ENTRIES-1:0]                    wb_ok;
@@ -164,6 +173,29 @@ module ppk_ctx_table
     end
   end
 
+  // Release the memory copy's slot reference once the header of a committed entry lands. A
+  // commit before the landing takes the old copy as not live, and a header landing in the
+  // commit's own cycle counts as landing after it.
+  assign commit_early = commit_apply && !head_landed_q[commit_entry] &&
+                        ((commit_kind == SAVE_WRITE) || (commit_kind == SAVE_DROP));
+  assign release_now = fill_head_valid && !fill_head_error && fill_head_header.valid &&
+                       (fill_head_header.generation == csr_all_cfg.generation) &&
+                       (release_wait_q[fill_head_entry] ||
+                        (commit_early && (commit_entry == fill_head_entry)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      release_slot_q  <= '0;
+    end else begin
+      release_valid_q <= release_now;
+      release_slot_q  <= fill_head_header.slot;
+    end
+  end
+
+  assign release_valid = release_valid_q;
+  assign release_slot  = release_slot_q;
+
   // Update entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,6 +216,7 @@ module ppk_ctx_table
       age_q <= '0;
       flow_q <= '0;
       wb_failed_q <= '0;
+      release_wait_q <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         // Age every entry on each load, restart on use
@@ -204,6 +237,7 @@ module ppk_ctx_table
           hdr_gen_ok_q[entry] <= 1'b0;
           age_q[entry] <= '0;
           wb_failed_q[entry] <= 1'b0;
+          release_wait_q[entry] <= 1'b0;
         end
 
         // Hit pins the entry
@@ -218,8 +252,11 @@ module ppk_ctx_table
           dirty_q[entry] <= 1'b1;
         end
 
-        // Header landed, the load stream can start
-        if (fill_head_valid && (fill_head_entry == entry_index_t'(entry))) begin
+        // Header landed, the load stream can start. After a commit only the release is left.
+        if (fill_head_valid && (fill_head_entry == entry_index_t'(entry)) &&
+            release_wait_q[entry]) begin
+          release_wait_q[entry] <= 1'b0;
+        end else if (fill_head_valid && (fill_head_entry == entry_index_t'(entry))) begin
           head_landed_q[entry] <= 1'b1;
           fill_error_q[entry] <= fill_head_error;
           fail_low_q[entry] <= '0;
@@ -254,7 +291,12 @@ module ppk_ctx_table
           end
         end
 
-        // Save committed
+        // Save committed. A write or drop ahead of the header stands for the landed header.
+        if (commit_early && (commit_entry == entry_index_t'(entry))) begin
+          head_landed_q[entry] <= 1'b1;
+          release_wait_q[entry] <= !(fill_head_valid &&
+                                     (fill_head_entry == entry_index_t'(entry)));
+        end
         if (commit_apply && (commit_entry == entry_index_t'(entry))) begin
           saving_q[entry] <= 1'b0;
           pinned_q[entry] <= 1'b0;

@@ -64,6 +64,8 @@ module tb_ppk_ctx_mgr;
   logic          [     LANES-1:0] ctx_lane_save_ready;
   ppk_ctx_beat_t [     LANES-1:0] lane_ctx_save;
   logic          [     LANES-1:0] ctx_lane_save_done;
+  logic          [     LANES-1:0] ctx_lane_known_valid;
+  logic          [     TAG_W-1:0] ctx_lane_known_tag;
   ppk_slot_ref_t                  ref_inc;
   ppk_slot_ref_t                  ref_dec;
   logic                           read_error;
@@ -142,6 +144,8 @@ module tb_ppk_ctx_mgr;
       .ctx_lane_save_ready    (ctx_lane_save_ready),
       .lane_ctx_save          (lane_ctx_save),
       .ctx_lane_save_done     (ctx_lane_save_done),
+      .ctx_lane_known_valid   (ctx_lane_known_valid),
+      .ctx_lane_known_tag     (ctx_lane_known_tag),
       .ctx_rsm_ref_inc        (ref_inc),
       .ctx_rsm_ref_dec        (ref_dec),
       .ctx_csr_read_error     (read_error),
@@ -181,6 +185,7 @@ module tb_ppk_ctx_mgr;
   end
 
   int loads_unused_error = 0;
+  int late_releases = 0;
 
   // Record what the manager hands out
   always @(posedge clk) begin
@@ -199,6 +204,9 @@ module tb_ppk_ctx_mgr;
       end
       if (ref_dec.valid) begin
         dec_count[ref_dec.slot]++;
+      end
+      if (u_dut.release_valid) begin
+        late_releases++;
       end
       if (read_error) begin
         read_error_pulses++;
@@ -359,7 +367,13 @@ module tb_ppk_ctx_mgr;
       end
       check(ok, $sformatf("flow %0d: late read error must end the stream with error", flow));
       loads_late_error++;
-    end else if (job_item.flow_start || !header_live(header)) begin
+    end else if (job_item.flow_start) begin
+      ok = (count == 1) && !first.error && first.last && (first.index == '0) &&
+           (first.data == '0) && (first.tag == job_item.tag);
+      check(ok, $sformatf("flow %0d: expected a header of zeros for FLOW_START (%0d beats)", flow,
+                          count));
+      loads_alone++;
+    end else if (!header_live(header)) begin
       ok = (count == 1) && !first.error && first.last && (first.index == '0) && !first.data[0] &&
            (first.data[WORD_W-1:1] == header[WORD_W-1:1]) && (first.tag == job_item.tag);
       check(ok, $sformatf(
@@ -1071,6 +1085,9 @@ module tb_ppk_ctx_mgr;
     check_refs("the end");
     check(u_mem.protocol_errors == 0, "memory saw legal bursts throughout");
     check(idle, "idle at the end");
+    $display("  %0d slot references released when a header landed after its entry's commit",
+             late_releases);
+    check(late_releases > 0, "a save committed ahead of its header released the old copy later");
     report("final");
 
     $display("%0d passed, %0d failed", passed, failed);
