@@ -43,6 +43,8 @@ module ppk_lane
     input  logic          ctx_lane_save_ready,
     output ppk_ctx_beat_t lane_ctx_save,
     input  logic          ctx_lane_save_done,
+    input  logic          ctx_lane_known_valid,
+    input  logic [TAG_W-1:0] ctx_lane_known_tag,
 
     // Table banks
     output logic          lane_rsm_fill_req_valid,
@@ -124,6 +126,7 @@ module ppk_lane
   logic                                                   queue_idle;
 
   // Context decisions
+  logic           [           1:0]                        ctx_complete;
   logic           [           1:0]                        ctx_ready;
   logic           [           1:0][      MARK_W-1:0]      ctx_scan_from;
   logic           [           1:0][             7:0]      ctx_tail_len;
@@ -291,6 +294,9 @@ module ppk_lane
       .entry_bank      (entry_bank),
       .entry_bank_ready(entry_bank_ready),
       .entry_track_turn(entry_track_turn),
+      .ctx_known_valid (ctx_lane_known_valid),
+      .ctx_known_tag   (ctx_lane_known_tag),
+      .ctx_complete    (ctx_complete),
       .ctx_ready       (ctx_ready),
       .ctx_scan_from   (ctx_scan_from),
       .ctx_tail_len    (ctx_tail_len),
@@ -398,6 +404,7 @@ module ppk_lane
       .fold_bank       (fold_bank),
       .fold_bytes      (fold_bytes),
       .fold_folded     (fold_folded),
+      .ctx_complete    (ctx_complete),
       .ctx_ready       (ctx_ready),
       .ctx_scan_from   (ctx_scan_from),
       .ctx_tail_len    (ctx_tail_len),

@@ -40,6 +40,9 @@ module ppk_lane_ctrl
     output logic [1:0]              entry_track_turn,
 
     // Context decisions
+    input logic                     ctx_known_valid,
+    input logic [  TAG_W-1:0]       ctx_known_tag,
+    input logic [1:0]               ctx_complete,
     input logic [1:0]               ctx_ready,
     input logic [1:0][  MARK_W-1:0] ctx_scan_from,
     input logic [1:0][         7:0] ctx_tail_len,
@@ -132,6 +135,8 @@ module ppk_lane_ctrl
 );
 
   localparam int unsigned TRACK_JOB_DEPTH = 2;
+  localparam int unsigned BANK_LEAD_WORDS = 140;
+  localparam int unsigned BANK_WORDS_W = $clog2(BANK_LEAD_WORDS + 1);
 
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
@@ -180,6 +185,11 @@ module ppk_lane_ctrl
   logic             [ 1:0]               job_bank_q;
   logic                                  fill_valid_q;
   ppk_fill_req_t                         fill_q;
+  logic             [ 1:0][BANK_WORDS_W-1:0] bank_words_q;
+  logic             [ 1:0]               bank_soon;
+  logic             [ 1:0]               ctx_known_q;
+  logic             [ 1:0]               ctx_known_now;
+  logic                                  start_far;
 
   logic                                  take;
   logic                                  retire;
@@ -341,6 +351,59 @@ module ppk_lane_ctrl
 
   assign fill_valid = fill_valid_q;
   assign fill = fill_q;
+
+  // Count a filling bank's words up to the lead. A bank fill writes a word a cycle, so a bank
+  // with 140 of its 320 words written is valid within one read latency of 180 cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_words_q <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (assign_valid && !match_found && free_found && (free_bank == bank[0])) begin
+          bank_words_q[bank] <= '0;
+        end else if (table_wr_valid && (table_wr.bank == bank[0]) &&
+                     (bank_words_q[bank] != BANK_WORDS_W'(BANK_LEAD_WORDS))) begin
+          bank_words_q[bank] <= bank_words_q[bank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_soon[bank] = bank_valid_q[bank] ||
+                        (bank_filling_q[bank] &&
+                         (bank_words_q[bank] == BANK_WORDS_W'(BANK_LEAD_WORDS)));
+    end
+  end
+
+  // Note which jobs will not wait for a fill: the context manager says so at its decision, or
+  // the job's last context beat is in
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_known_q <= '0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if (take && (alloc_ptr_q == index[0])) begin
+          ctx_known_q[index] <= 1'b0;
+        end else if (ctx_known_now[index]) begin
+          ctx_known_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Find a next job that an idle lane cannot start within one read latency, because its
+  // context waits for a fill or its bank is far from filled
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      ctx_known_now[index] = ctx_known_q[index] || ctx_complete[index] ||
+                             (ctx_known_valid && (ctx_known_tag == job_q[index].tag));
+    end
+    start_far = waiting && !perf_running &&
+                (!ctx_known_now[start_entry] || !assigned_q[start_entry] ||
+                 !bank_soon[job_bank_q[start_entry]]);
+  end
 
   assign banks.valid = bank_valid_q | bank_filling_q;
   assign banks.slot = bank_slot_q;
@@ -521,7 +584,10 @@ module ppk_lane_ctrl
       dma_pace_hold_q <= (held_next && !perf_hold_verifier && !perf_hold_history) ||
                          perf_replay ||
                          (waiting && ctx_ready[start_entry] && entry_bank_ready[start_entry] &&
-                          !track_push_ready);
+                          !track_push_ready) ||
+                         (waiting && !perf_running && payload_waiting &&
+                          (!ctx_ready[start_entry] || !entry_bank_ready[start_entry])) ||
+                         start_far;
     end
   end
 

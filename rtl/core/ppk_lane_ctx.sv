@@ -49,6 +49,7 @@ module ppk_lane_ctx
     input  logic [LANE_BYTES-1:0][7:0] fold_folded,
 
     // Decisions per entry
+    output logic [1:0]                      ctx_complete,
     output logic [1:0]                      ctx_ready,
     output logic [1:0][    MARK_W-1:0]      ctx_scan_from,
     output logic [1:0][           7:0]      ctx_tail_len,
@@ -69,6 +70,7 @@ module ppk_lane_ctx
   localparam int unsigned HALF_STEPS = FOLD_STEPS / 2;
 
   logic         [             1:0] header_q;
+  logic         [             1:0] complete_q;
   logic         [             1:0] tail_first_q;
   logic         [             1:0] tail_second_q;
   logic         [             1:0] restored_q;
@@ -225,6 +227,7 @@ module ppk_lane_ctx
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         header_q[index] <= 1'b0;
+        complete_q[index] <= 1'b0;
         tail_first_q[index] <= 1'b0;
         tail_second_q[index] <= 1'b0;
         restored_q[index] <= 1'b0;
@@ -242,6 +245,7 @@ module ppk_lane_ctx
         class_ready_q[index] <= restored_q[index] && restored_delay_q[index];
         if (alloc_valid && (alloc_entry == index[0])) begin
           header_q[index] <= 1'b0;
+          complete_q[index] <= 1'b0;
           tail_first_q[index] <= 1'b0;
           tail_second_q[index] <= 1'b0;
           restored_q[index] <= 1'b0;
@@ -265,6 +269,9 @@ module ppk_lane_ctx
               ctx_tail_len[index] <= '0;
               ctx_track_clear[index] <= 1'b1;
             end
+          end
+          if (load_beat.last) begin
+            complete_q[index] <= 1'b1;
           end
           if (load_beat.last && !track_push) begin
             restored_q[index] <= 1'b1;
@@ -354,6 +361,8 @@ module ppk_lane_ctx
       ctx_ready[index] = header_q[index] && ((ctx_tail_len[index] == '0) || folded_q[index]);
     end
   end
+
+  assign ctx_complete = complete_q;
 
   // Replay each job's tail into the matcher in allocation order, which is also the order in
   // which the jobs start. Move on when the matcher takes or drops the replay, or when the job

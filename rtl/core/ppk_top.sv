@@ -141,6 +141,8 @@ module ppk_top
   logic              [LANES-1:0]     lane_dma_beat_consumed;
   logic              [LANES-1:0]     lane_dma_abort;
   logic              [LANES-1:0]     lane_dma_pace_hold;
+  logic              [LANES-1:0]     ctx_lane_known_valid;
+  logic              [TAG_W-1:0]     ctx_lane_known_tag;
   logic              [RD_CLIENTS-1:0] client_rd_req_fire;
   logic              [RD_CLIENTS-1:0][7:0] client_rd_req_len;
   logic                              dma_csr_idle;
@@ -547,6 +549,8 @@ module ppk_top
     .ctx_lane_save_ready    (ctx_lane_save_ready),
     .lane_ctx_save          (lane_ctx_save),
     .ctx_lane_save_done     (ctx_lane_save_done),
+    .ctx_lane_known_valid   (ctx_lane_known_valid),
+    .ctx_lane_known_tag     (ctx_lane_known_tag),
     .ctx_rsm_ref_inc        (ctx_rsm_ref_inc),
     .ctx_rsm_ref_dec        (ctx_rsm_ref_dec),
     .ctx_csr_read_error     (ctx_csr_read_error),
@@ -695,6 +699,8 @@ module ppk_top
       .ctx_lane_save_ready      (ctx_lane_save_ready[lane]),
       .lane_ctx_save            (lane_ctx_save[lane]),
       .ctx_lane_save_done       (ctx_lane_save_done[lane]),
+      .ctx_lane_known_valid     (ctx_lane_known_valid[lane]),
+      .ctx_lane_known_tag       (ctx_lane_known_tag),
       .lane_rsm_fill_req_valid  (lane_rsm_fill_req_valid[lane]),
       .rsm_lane_fill_req_ready  (rsm_lane_fill_req_ready[lane]),
       .lane_rsm_fill_req        (lane_rsm_fill_req[lane]),

@@ -124,6 +124,8 @@ module tb_lane;
       .ctx_lane_save_ready      (save_ready),
       .lane_ctx_save            (save),
       .ctx_lane_save_done       (save_done),
+      .ctx_lane_known_valid     (1'b0),
+      .ctx_lane_known_tag       ('0),
       .lane_rsm_fill_req_valid  (fill_valid),
       .rsm_lane_fill_req_ready  (fill_ready),
       .lane_rsm_fill_req        (fill),
