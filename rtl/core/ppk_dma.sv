@@ -63,6 +63,8 @@ module ppk_dma
   localparam int unsigned PACE_AHEAD_W = $clog2((INPUT_BUFFER_BEATS + 8) * 32 + 1);
   localparam int unsigned PACE_AHEAD_SLACK = PACE_SLACK_HALVES * 16;
   localparam int unsigned PACE_BUS_W = $clog2(MAX_OUTSTANDING * 8 + 1);
+  localparam int unsigned PACE_INFLIGHT_BEATS = 6;
+  localparam int unsigned INFLIGHT_W = $clog2(MAX_OUTSTANDING * 8 + 1);
 
   // Job as queued per lane
   typedef struct packed {
@@ -297,6 +299,7 @@ module ppk_dma
     logic                                                        inject_pending_q;
     logic                                                        abort_take;
     logic          [           RESERVE_W-1:0]                    reserve_q;
+    logic          [          INFLIGHT_W-1:0]                    inflight_q;
     logic          [           RESERVE_W-1:0]                    reserve_add;
     logic          [           RESERVE_W-1:0]                    reserve_sub;
     logic          [       PACE_BUCKET_W-1:0]                    pace_bucket_q;
@@ -589,6 +592,17 @@ module ppk_dma
 
     assign reserve[lane]  = reserve_q;
 
+    // Count the beats requested and not yet returned
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inflight_q <= '0;
+      end else if (lane_take[lane] || (resp_fire && resp_here)) begin
+        inflight_q <= inflight_q +
+                      (lane_take[lane] ? INFLIGHT_W'(cand_q.read.beats_m1) + 1'b1 : '0) -
+                      INFLIGHT_W'(resp_fire && resp_here);
+      end
+    end
+
     // Count the beats consumed over the last 352 cycles, two read latencies
     assign pace_bucket_in = pace_bucket_q + PACE_BUCKET_W'(lane_dma_beat_consumed[lane]);
 
@@ -640,12 +654,15 @@ module ppk_dma
     // also held until the bytes ahead, at the lane's full rate, leave one and a half beats
     // when it returns behind the data channel's backlog. With at most one beat reserved the
     // lane cannot hold more than the slack, which lets the read go once a stopped job's
-    // beats have been dropped.
+    // beats have been dropped. Bursts of other IDs can be returned ahead of the lane's, so
+    // its earlier beats may arrive just before the last one. The read therefore also waits
+    // until at most six beats of the lane are still out, which the lane scans in 48 cycles.
     assign pace_rate = (pace_sum_q < PACE_SUM_W'(PACE_FLOOR_HALVES)) ?
                        PACE_HALF_W'(PACE_FLOOR_HALVES) : PACE_HALF_W'(pace_sum_q);
     assign pace_need = (PACE_HALF_W'(reserve_q) + PACE_HALF_W'(cand_q.read.beats_m1) + 1'b1) << 1;
     assign pace_ok = !cand_q.read.job_last ||
-                     ((pace_need <= pace_rate + PACE_HALF_W'(PACE_SLACK_HALVES)) &&
+                     ((inflight_q <= INFLIGHT_W'(PACE_INFLIGHT_BEATS)) &&
+                      (pace_need <= pace_rate + PACE_HALF_W'(PACE_SLACK_HALVES)) &&
                       (((PACE_AHEAD_W + 1)'(pace_ahead_q) <= pace_ahead_limit) ||
                        (reserve_q <= RESERVE_W'(1))));
 
