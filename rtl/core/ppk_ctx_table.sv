@@ -256,6 +256,7 @@ module ppk_ctx_table
         if (fill_head_valid && (fill_head_entry == entry_index_t'(entry)) &&
             release_wait_q[entry]) begin
           release_wait_q[entry] <= 1'b0;
+          head_landed_q[entry] <= 1'b1;
         end else if (fill_head_valid && (fill_head_entry == entry_index_t'(entry))) begin
           head_landed_q[entry] <= 1'b1;
           fill_error_q[entry] <= fill_head_error;
@@ -291,9 +292,11 @@ module ppk_ctx_table
           end
         end
 
-        // Save committed. A write or drop ahead of the header stands for the landed header.
+        // Save committed. A write ahead of the header stands for the landed header, but a drop
+        // leaves the bank's header to the fill.
         if (commit_early && (commit_entry == entry_index_t'(entry))) begin
-          head_landed_q[entry] <= 1'b1;
+          head_landed_q[entry] <= (commit_kind == SAVE_WRITE) ||
+                                  (fill_head_valid && (fill_head_entry == entry_index_t'(entry)));
           release_wait_q[entry] <= !(fill_head_valid &&
                                      (fill_head_entry == entry_index_t'(entry)));
         end
