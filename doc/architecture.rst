@@ -172,16 +172,20 @@ Contexts
 On ``dispatch_ctx_load_valid`` the context manager looks the flow up, reads
 it on a miss and sends the lane ``ppk_ctx_beat_t`` beats tagged with the job:
 beat 0 (the header) first, then tail, class failure and entry beats by
-index, ``last`` on the final one. On a miss the stream starts as soon as the
-header has landed, and each later beat follows once it has landed, so the
-lane can start the job before the context is complete. The ``last`` beat is
-sent only after the whole context has landed. It clears the header's
-``valid`` when the job has FLOW_START, the context is not valid or its
-generation differs, and then sends the header alone. A failed read of the
-header sends the header alone with ``error``, and so does a miss that finds
-no entry it could ever evict. A failure later in the context sets ``error``
-on every beat read after it, the ``last`` beat included. The cache entry
-stays pinned until the job's save is committed.
+index, ``last`` on the final one. A job with FLOW_START uses nothing of the
+context and gets a header of zeros alone at once, hit or miss. On any other
+miss the stream starts as soon as the header has landed, and each later beat
+follows once it has landed, so the lane can start the job before the
+context is complete. The ``last`` beat is sent only after the whole context
+has landed. The header's ``valid`` is cleared when the context is not valid
+or its generation differs, and the header is then sent alone. A failed read
+of the header sends the header alone with ``error``, and so does a miss that
+finds no entry it could ever evict. A failure later in the context sets
+``error`` on every beat read after it, the ``last`` beat included. The cache
+entry stays pinned until the job's save is committed. One cycle after each
+lookup decision, ``ctx_lane_known_valid`` (per lane) and
+``ctx_lane_known_tag`` tell the lane that the job will not wait for a fill:
+a hit, a job with FLOW_START or a job without an entry.
 
 The lane saves with ``lane_ctx_save_req`` (tag, flow, kind) followed, for
 kind ``SAVE_WRITE``, by the context beats in any order with the header last
@@ -192,8 +196,13 @@ invalidates the context. The context manager pulses ``ctx_lane_save_done``
 one cycle after the save has been committed to the cache. At the commit it
 compares the old header with the new one and sends ``ctx_rsm_ref_dec`` for
 the old slot and ``ctx_rsm_ref_inc`` for the new one where the slot numbers
-differ or the liveness changes (valid and of the current generation). An
-INVALIDATE that finds a live context sends ``ctx_rsm_ref_dec`` as well.
+differ or the liveness changes (valid and of the current generation). A
+write or drop committed before the entry's header has landed, which only a
+FLOW_START job can do, takes the old copy as not live. When that header
+lands valid, without error and of the current generation, the manager
+sends ``ctx_rsm_ref_dec`` for its slot. The count is then one higher for a
+while, never lower. An INVALIDATE that finds a live context sends
+``ctx_rsm_ref_dec`` as well.
 
 Lane, verifier and tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -515,8 +524,8 @@ beats.
 
 The last beat of a job is read on its own, and that read is paced so that
 it arrives when the lane has little left to scan. Every other read is
-limited by the reservation alone. The last read is issued only when both of
-these hold:
+limited by the reservation alone. The last read is issued only when all
+three of these hold:
 
 * The reservation plus that beat, in half beats, is at most three more than
   the beats the lane consumed in the last 352 cycles (22 buckets of 16
@@ -534,19 +543,32 @@ these hold:
   less one a cycle, as the read data channel returns one beat a cycle. A stopped job's bytes stay
   in the count, so the reservation, which its dropped beats leave as they
   return, lets the next job's last read go.
+* At most six beats of the lane are requested and not yet returned. The
+  memory can return other IDs' bursts ahead of the lane's, and a lane's
+  reads share one ID, so its earlier beats can arrive just before the last
+  one. Six beats take the lane 48 cycles.
 
 The bytes ahead do not drop in a
 cycle in which the lane stalls for another reason than payload
 (``lane_dma_pace_hold``): a beat held by the tracker or a table bank, a
-tail replay, or a job that could start but waits for room in the tracker.
-The signal is a flop in ``ppk_lane_ctrl``. A beat that the verifier holds
+tail replay, a job that could start but waits for room in the tracker, a
+job whose payload is buffered but whose context or bank is not ready, and,
+while no job runs, a next job that cannot start within one read latency.
+The last case is a job whose context waits for a fill (a miss of a job
+without FLOW_START, until its last context beat reaches the lane) or whose
+bank is not yet assigned or has fewer than 140 of its 320 words written.
+The count models the lane one read latency ahead, so it stops only for the
+part of a wait that lies beyond that latency. The signal is a flop in
+``ppk_lane_ctrl``. A beat that the verifier holds
 does not stop the count, because the first rule already paces a lane that
 the verifier slows. Stopping it there would hold the last read until the
 lane is nearly done, and the next job's reads, which wait behind that read,
-would then reach a cached switch late. Neither rule sees a job whose context or table bank is
-still missing while its payload is out, so a first job whose context lands
-after most of its payload can still complete more than 96 cycles after its
-last beat (see the README's known issues).
+would then reach a cached switch late. A job of one beat is read at once
+(a reservation of one beat passes the second rule), so its context and
+payload are fetched together and the uncached switch stays short. Such a
+job, and a job queued behind a running job, can still complete more than
+96 cycles after its last beat when its context or bank arrives late (see
+the README's known issues).
 
 The first rule leaves the lane about one and a half beats when the last one
 arrives at the lane's measured rate, so it also paces a lane that the
@@ -613,7 +635,9 @@ context read error is reported, because no read failed.
 
 ``ppk_ctx_fill`` has four fill slots. Each issues the context's four
 256-byte reads back to back and writes every beat into the banks as it
-returns. The first burst (header, tail, class failures and the first entry)
+returns. A fill for a job with FLOW_START reads the header beat alone, since
+the job's save rewrites every beat it uses and the header is needed only for
+the slot reference. The first burst (header, tail, class failures and the first entry)
 goes out on client tag ``CTX_TAG_FIRST`` + slot, which the AXI manager
 grants first, and the other three on the slot's own tag. The two IDs can
 return out of order, so a slot counts the beats of its first burst and of
@@ -625,16 +649,18 @@ when the request is formed, so that no address adder follows the victim or
 write-back pick. The entry's header state (valid, generation match, slot,
 number of entry beats) and its fill error are loaded when the header lands,
 and the fill error and the lowest failed beat again when the 32nd beat
-arrives. A slot also keeps the lowest beat with an error response. A whole
-context is always read, but the lane waits only for the beats it uses, so
-an uncached switch costs one read latency and about 35 cycles more, most of
-them the tail fold.
+arrives. A slot also keeps the lowest beat with an error response. The lane
+waits only for the beats it uses, so an uncached switch costs one read
+latency and about 35 cycles more, most of them the tail fold.
 
 A save of kind write or drop that is accepted for an entry still filling
 mutes the slot in the next cycle. A muted slot writes no more beats to the
 banks and reports its fill error to ``ERR_STATUS`` but not to the entry,
-because the save rewrites every beat in use (or, for a drop, leaves only the
-header, which has landed). A fill beat of the accept cycle lands before the
+because the save rewrites every beat in use. A drop leaves only the header,
+which is still written when it lands after the drop, so the write-back of
+the dropped context writes memory's header with ``valid`` cleared. A write
+accepted later on that slot mutes the header as well. The header's landing
+is reported to the table whether or not the slot is muted. A fill beat of the accept cycle lands before the
 save's first write, and in a shared cycle the fill port wins the bank and the
 save writes after it. A slot taking its last beat in the accept cycle is not
 muted, since it may be given to another entry in the next cycle, and an
@@ -642,7 +668,8 @@ allocation clears the mute. The entry stays filling until the muted fill
 ends, so it is neither evicted nor written back, and INVALIDATE waits.
 
 Each lane has a stream FIFO of ``LANE_QUEUE`` entries in dispatch order and
-a ``ppk_ctx_load`` that starts once the entry's header has landed. It reads
+a ``ppk_ctx_load`` that starts once the entry's header has landed, or at
+once for a job with FLOW_START, which gets a header of zeros without error. It reads
 the beats in index order into a three-entry output FIFO, each beat only once
 its landed bit is set, sending only the header for a job that starts empty
 or after a failed header, and otherwise the header, tail, class failures
@@ -665,7 +692,13 @@ clears the entry's fill error. A discard waits for the fill to end, whose
 error decides whether the entry is kept. Commits are granted in
 ``ppk_ctx_commit``, one per cycle by round-robin because the reference ports
 are single. A commit updates the header state, sets the entry dirty and
-unpins it. A discard after a failed fill, in any burst, drops the entry, so
+unpins it. A write or drop committed before the header has landed sets the
+entry's release flag, and a write also marks the header landed, so the
+flow's next job streams at once. After a drop the bank's header is the one
+still to land, so the next job waits for it. When that header lands, the table leaves the
+entry's state alone, clears the flag and, for a live header, registers a
+release. In the release's cycle no commit is granted and no INVALIDATE
+marks an entry, so the release has the decrement port to itself. A discard after a failed fill, in any burst, drops the entry, so
 the flow's next job reads memory again.
 
 ``ppk_ctx_wb`` reads one entry at a time, sending only the beats in use
@@ -766,7 +799,10 @@ a hit's fanout from the bank only when the hit reaches the serializer. A job sta
 header and tail are in and the tail is folded, its bank is valid, the
 tracker's two-entry job FIFO has room and the input stage is ready. The
 class failures and tracker entries can still be arriving then. The tracker gets ``TRACK_CLEAR`` when the context
-does not continue, on a gap or on a state reset. The lane also measures the
+does not continue, on a gap or on a state reset. For the DMA's pacing hold the lane
+keeps, per queued job, whether its context will not wait for a fill (set by
+``ctx_lane_known_valid`` or by the job's last context beat) and, per bank,
+the fill words written, counted up to 140. The lane also measures the
 switch time for ``PERF[11]`` when the next job's context, bank and payload
 were ready as the previous job ended.
 

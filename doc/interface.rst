@@ -794,9 +794,11 @@ a miss, and handled as follows:
   read before the error. A job that stops (BUDGET or DMA_ERROR) before it
   reaches the next expected offset may leave OVERLAP clear.
 * A failed context read sets CTX_ERROR when a beat that the job uses failed.
-  A job that starts empty uses only the header (the first 32 bytes). Any
-  other job uses the header, tail, class failures and its saved tracker
-  entries, the first 32 × (7 + number of tracker entries) bytes. Nothing is
+  A job with FLOW_START uses no beat of the context, so it does not wait for
+  the read, and a failed read does not set its CTX_ERROR. Any other job that
+  starts empty uses only the header (the first 32 bytes). Any other job uses the header, tail, class
+  failures and its saved tracker entries, the first 32 × (7 + number of
+  tracker entries) bytes. Nothing is
   then saved, so the memory copy and the slot reference it holds stay as
   they were. When the header or the history tail fails, the job scans
   without the restored history and tracker entries. The job can start before
@@ -805,6 +807,12 @@ a miss, and handled as follows:
   from the part of the context read before the failure.
 * A failure in a beat that the job does not use sets ``ERR_STATUS`` bit 3
   with its address but not CTX_ERROR, and the job saves its state as usual.
+* For a job with FLOW_START whose context is not cached, the engine reads only
+  the memory copy's header, and only to release the slot reference that the
+  copy holds. That release can come after the job's completion record and
+  after the flow's next job has been dispatched. When the header read fails,
+  the reference is not released, so its slot can stay DRAINING with a count
+  that no job or context holds (see the README's known issues).
 
 At the end of the job the state is saved: header, tail, class failures and
 the live tracker entries. A counter or intervals entry is live when a
@@ -859,8 +867,9 @@ count reaches zero. The count is the number of descriptors in windows and
 jobs in flight that passed the check for the slot, plus the saved contexts, in
 the cache or in memory, that are valid for it. A saved context loses its
 reference when a later job of the flow is saved with another slot or epoch,
-when a job with FLOW_END completes, when the flow restarts with FLOW_START,
-and on INVALIDATE. A slot is never rewritten while a job or a saved context
+when a job with FLOW_END completes, when the flow restarts with FLOW_START
+(once the old copy's header has been read, see Flow contexts), and on
+INVALIDATE. A slot is never rewritten while a job or a saved context
 holds its epoch.
 
 Store regions
@@ -1597,7 +1606,8 @@ Ordering and collisions
   saves are taken, in either order.
 * A job can complete and have its context save taken while the read of its
   context is still returning. The saved state is kept and the late read data
-  is dropped.
+  is dropped, except that a late header still releases the slot reference
+  of the copy it was read from.
 * FLUSH during traffic writes back every context that is dirty when the
   command starts. Contexts that become dirty later are written back later.
 * A W1C write and a new event on the same status bit in the cycle the
