@@ -1893,3 +1893,104 @@ length would drop a literal that straddles the two jobs.
      - Beats are counted at each client's request. The uncached continuing job
        measured 72 cycles.
      - ``perf_latency``
+   * - DR-152
+     - A fixed block of a job's last read until its bank has 160 of 320 words
+       lets a 480-byte job on an idle lane, whose slot's tables are in no
+       lane, release that read at word 160. It then scans all its bytes after
+       the bank is valid, about 110 cycles after the last beat.
+     - serious
+     - The block was replaced by the DMA's pacing hold. While no job runs,
+       the bytes-ahead count stops for a next job whose bank is unassigned or
+       has fewer than 140 words written, so it stops only for the part of
+       the fill that lies beyond one read latency at a word a cycle.
+     - ``perf_latency`` and ``dma_error`` (pass). No case with the tables in
+       no lane was added, so the figure of such a job is not measured.
+   * - DR-153
+     - A job of one read is never held. With its bank missing (163 cycles),
+       its lookup waiting for a fill slot (142) or its context returned late
+       by the memory (147), it completes late after its beat. Holding the one
+       read until the context is in raises the uncached switch to about 395
+       cycles.
+     - moderate
+     - Not mended. A reservation of one beat still lets the read go, which
+       keeps the uncached switch (215 cycles) and ``dma_error``'s bound. A
+       fill of a job with FLOW_START now reads one beat, so fill slots free
+       within about one read latency and the lookup wait is shorter. Known
+       issue.
+     - reasoned only; ``perf_switch`` (passes, 215 cycles uncached)
+   * - DR-154
+     - Taking a miss's context as known once its header reaches the lane
+       misses the entry bursts. With those bursts 170 cycles late, a
+       480-byte job completes 99 cycles after its last beat, and a hit
+       queued behind such a job 104.
+     - moderate
+     - A miss of a job without FLOW_START is known only when its last context
+       beat reaches the lane, and the pacing count stops until then while no
+       job runs. A hit, a job with FLOW_START and a job without an entry are
+       known at the lookup decision. The queued job behind a running job is
+       not mended, since the hold applies only while no job runs. Known issue.
+     - ``perf_latency_first`` with reordered read data (passes, see
+       DR-160); the late-burst case is reasoned only
+   * - DR-155
+     - A failed read of the header that a FLOW_START job's save replaces
+       leaves that copy's slot reference held, so its slot can stay DRAINING
+       until reset with a count that no job or context holds.
+     - moderate
+     - Not mended. A mend needs a read of the header again before the entry's
+       first write-back. Flow contexts states the behaviour, and the README
+       lists it as a known issue.
+     - none
+   * - DR-156
+     - A write saved after a drop on a slot still filling could have its
+       header overwritten by the late header that the drop lets land.
+     - moderate
+     - No change needed: a write's mute sets the slot's header mute too,
+       whatever muted the slot before, so the late header is dropped. The
+       context checker asserts that no fill beat reaches an entry after a
+       save wrote it.
+     - context checker, context manager unit test (random traffic, the case
+       is not forced)
+   * - DR-157
+     - The plan's checker assertion that a FLOW_START stream has no error
+       would fire on a job without an entry.
+     - minor
+     - That assertion was not added. The new assertions are that a late
+       header's release has the decrement port alone and that an entry waits
+       for a release only while it fills.
+     - ``ctx_no_victim``, context manager unit test
+   * - DR-158
+     - A block built from the lane's tags and the manager's pulse would add a
+       path from the lane into the DMA's read pick and walker enables.
+     - minor
+     - The block was dropped (DR-152). The lane's hold is a flop, and the
+       DMA's new term compares its own in-flight count. Not synthesized.
+     - none
+   * - DR-159
+     - Ordering and collisions said a late context read is dropped, and the
+       slot section said a restart releases the old reference at once.
+     - minor
+     - Both passages now name the late header's release.
+     - not a test
+   * - DR-160
+     - The first-job test returned read data in issue order. Run with bursts
+       of other IDs returned in any order, a first job of 321 bytes completed
+       117 cycles after its last beat: the memory returned its lane's earlier
+       bursts about 100 cycles late, just ahead of its last read's beat.
+     - serious
+     - A job's last read also waits until at most six beats of its lane are
+       requested and not yet returned. A lane's reads share one ID, so they
+       cannot overtake each other.
+     - ``perf_latency_first`` with reordering on a copy of the test: first
+       jobs 67 cycles worst, 34.1 mean, every job 82 worst (passes). The
+       committed test returns data in issue order: first jobs 73 worst,
+       every job 75 worst (passes). ``perf_scan`` 15.05 bytes per cycle,
+       15.06 without this rule.
+   * - DR-161
+     - A drop committed before its entry's header landed marked the header
+       landed, so the flow's next job read the bank's stale header (another
+       flow's bytes, with ``valid`` cleared) before the fill wrote the old
+       header there.
+     - minor
+     - Only a write marks the header landed at an early commit. After a drop
+       the next job's stream waits for the header to land.
+     - context manager unit test (failed once on this case, passes)
