@@ -81,24 +81,21 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   and end leave the lanes at 0.2497 to 0.2500 bytes per cycle
 #   perf_scan_text in Verilator and Icarus: it meets its target in the simulator, but has
 #                   not been run to its end in Verilator or Icarus on the present RTL
-#   perf_latency_save in every simulator and both builds: a job whose flow carries tracker
-#                   entries completes up to 102 cycles after its last payload beat against 96
-#                   with its context cached, and 126 with it not cached, since the tracker
-#                   applies one class beat a cycle and never makes up its wait for the
-#                   verifier's first hit, and an uncached job starts scanning late
-#   perf_latency_first in every simulator: a first job of a new flow can complete up to
-#                   113 cycles after its last payload beat against 96 (SEED 1, one job of
-#                   192), since the DMA's pacing issues its last read before the lane
-#                   has its context while its other beats are still out
+#   perf_latency_save in the full build: a job whose flow carries tracker entries
+#                   completes up to 102 cycles after its last payload beat against 96 with
+#                   its context cached, since the tracker applies one class beat a cycle and
+#                   never makes up its wait for the verifier's first hit
+#   perf_latency_save in the reduced build, and perf_latency_first, in Verilator and
+#                   Icarus: they meet their targets in the simulator, but have not been run
+#                   in Verilator or Icarus on the present RTL
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
                    verilator/full/perf_scan_text icarus/full/perf_scan_text \
                    team/full/perf_latency_save verilator/full/perf_latency_save \
-                   icarus/full/perf_latency_save team/reduced/perf_latency_save \
+                   icarus/full/perf_latency_save \
                    verilator/reduced/perf_latency_save icarus/reduced/perf_latency_save \
-                   team/full/perf_latency_first verilator/full/perf_latency_first \
-                   icarus/full/perf_latency_first
+                   verilator/full/perf_latency_first icarus/full/perf_latency_first
 
 # A run passes on exit status 0 with its pass line and no error line, since an assertion
 # failure leaves the exit status at 0 in some simulators

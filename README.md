@@ -142,7 +142,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained scan rate (test `perf_scan`), 2,048 random lower-case literals of 8 to 12 bytes, payload of bytes 0x80 to 0xFF | at least 14 bytes per cycle | 15.06 bytes per cycle, counted from the first doorbell's handshake, with 3.86 prefilter candidates per KiB and every lane held by the verifier 0.6% to 1.9% of its cycles. Seeds 2 and 3 were not rerun on this release's RTL | `make test` |
+| Sustained scan rate (test `perf_scan`), 2,048 random lower-case literals of 8 to 12 bytes, payload of bytes 0x80 to 0xFF | at least 14 bytes per cycle | 15.05 bytes per cycle (15.06 before a job's last read waited for its lane's earlier reads to return), counted from the first doorbell's handshake, with 3.86 prefilter candidates per KiB and every lane held by the verifier 2.0% to 2.2% of its cycles. Seeds 2 and 3 were not rerun on this release's RTL | `make -f dv/dv.mk`, target `team/full/perf_scan.result` |
 | Sustained scan rate on text (test `perf_scan_text`), the same ruleset on payload of random lower-case letters, one literal planted in every other job | at least 14 bytes per cycle | 14.96 bytes per cycle, with 8.82 prefilter candidates per KiB and every lane held by the verifier 0.6% to 2.4% of its cycles (7.33 bytes per cycle and 527.95 candidates per KiB with the buckets fixed to length classes). In the simulator only; the Verilator and Icarus runs were not finished | `make test` |
 | Lane floor (test `perf_floor`), one case per per-position ruleset limit, all four lanes at once | at least 0.25 bytes per cycle per lane | lowest lane 0.5352 candidate stream, 0.4593 index rows, 0.3294 literals examined, 0.3293 verifier items, 0.5640 literal store words, 0.3293 rule store words, 0.3294 component events, 0.3293 one payload on all four lanes | `make test` |
 | Lane floor, aimed word reads (`perf_floor`), once the case aimed with the image key and now an ordinary case, lanes 0 and 1 reading bank 40 | at least 0.25 bytes per cycle per lane | 0.5414 on the lowest lane | `make test` |
@@ -155,13 +155,14 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles, also on a slot of 32-byte approximate literals | `make test` |
 | Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
-| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 35 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 29.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 40, 128 bytes 45, 256 bytes 42, 320 bytes 39, 384 bytes 39, 448 bytes 41, 512 bytes 33, 1,024 bytes 31, 1,500 bytes 32. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 47 worst, 32.3 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 65 worst. These cases have run in the simulator only | `make test` |
-| Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | missed (see the known issues). With the context cached: 256-byte jobs with 25 live entries 87, with 26 (OVERFLOW) 92, the flow's next jobs with 25 restored entries up to 102, and jobs of 25 restored entries with every first literal at the start or end of 256 and 512 bytes up to 98 (135 before the lane reported jobs ahead of their save). Not cached: up to 126 (94 entries clipped to nothing). Reduced build: 87 worst cached, 107 not cached. Seed 1, in the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` and `team/reduced/perf_latency_save.result` |
+| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 35 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 29.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 40, 128 bytes 45, 256 bytes 33, 320 bytes 30, 384 bytes 31, 448 bytes 33, 512 bytes 33, 1,024 bytes 31, 1,500 bytes 32. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 41 worst, 30.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 45 worst. These cases have run in the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency.result` |
+| Completion latency of new flows (test `perf_latency_first`), twelve new flows of three jobs of 64 to 1,500 bytes on four rings, contexts not cached, 16 rounds | at most 96 cycles | first jobs 73 worst, 33.5 mean; every job 75 worst, 35.0 mean, with read data returned in issue order. With ready bursts of different IDs returned in any order, on a copy of the test: first jobs 67 worst, 34.1 mean; every job 82 worst, 35.3 mean (seed 1), and at seeds 2 and 3 first jobs 75 and 62 worst, every job 75 and 76 worst. In the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency_first.result` |
+| Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | missed in the full build (see the known issues). With the context cached: the flow's next jobs with 25 restored entries up to 102 (1,500 bytes after a job with 26 live entries), and jobs of 25 restored entries with every first literal at the start or end of 256 and 512 bytes up to 71. Not cached: up to 79 (94 entries clipped to nothing). Reduced build: met, 87 worst cached, 73 not cached. Seed 1, in the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` and `team/reduced/perf_latency_save.result` |
 | Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 179 passed, 0 failed, with 4 known issues (`perf_floor`'s all-`z` case, `perf_latency_first` and `perf_latency_save` in both builds). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,433 of 6,525) and 97.1% of branches (1,973 of 2,032), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 87.5% and `ppk_csr` 88.8%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 55 rows: 52 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, 362 s full and 120 s reduced on this release's RTL), 1 waived (M27, with its reason in the table). M37 to M58, written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, are killed, M46 by `clip_gap_sweep`, M58 by the bound checker in `count_random` and the others by the tracker unit test. M59 to M64, for the report of a job ahead of its save, replace M52, M53 and M55, whose lines are gone, and were run alone with `make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"`: all killed, M59 to M62 by the save checker in the tracker unit test and M63 and M64 by `dr24`. All 55 rows ran in `.ci/run` on this release's RTL | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 57 rows: 54 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, 362 s full and 120 s reduced on this release's RTL), 1 waived (M27, with its reason in the table). M37 to M58, written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, are killed, M46 by `clip_gap_sweep`, M58 by the bound checker in `count_random` and the others by the tracker unit test. M59 to M64, for the report of a job ahead of its save, replace M52, M53 and M55, whose lines are gone, and were run alone with `make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"`: all killed, M59 to M62 by the save checker in the tracker unit test and M63 and M64 by `dr24`. All 55 rows ran in `.ci/run` on an earlier commit of this release's RTL. M65 and M66, for a FLOW_START job that commits before its old header lands, were run alone with `make mutants MUTANT_IDS="M65 M66"`: both killed by the context manager unit test | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
 | Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 4 min 59 s side by side on 8 cores with other work running | `make formal-interval` |
@@ -191,8 +192,9 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Icarus fails the tests of the reduced list that run jobs (seen on `reset_alone`, `literal`, `counter_window`, `approx_abcd`, `held_empty_table` and `interval_clip`), which pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | A tracker entry whose intervals a failing byte has clipped to nothing keeps its place in the table until the tracker is more than 71 positions past that byte (top-level test `held_empty_table`, which passes because it expects the specified OVERFLOW: 48 such entries beside 48 new ends) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance. The interface specification states how long such an entry is held (Match semantics), and the save leaves such entries out (Flow contexts). The design review gives the case (DR-106) |
 | A bitmap-form tracker entry is saved while its newest end lies within the link's horizon of the job's last byte, even when a failing byte leaves the next job no start from it, and such entries count toward the 25 (11) that a save keeps | Flow contexts specifies the horizon rule for bitmaps. The save tests counter and intervals entries exactly at the pick, and the same test for bitmaps was not made (DR-129) |
-| Completion latency misses 96 cycles for jobs whose flows carry tracker entries: up to 102 cycles with the context cached and 126 with it not cached in the full build, 107 not cached in the reduced build (`perf_latency_save`, on the known-issue list) | The tracker applies one class beat a cycle, the scan's own rate, so the 26 cycles it waits at the verifier's watermark for a job's first hit, and half a cycle to a cycle at each later event, are never made up (DR-134). Applying two class beats a cycle, or letting events trail the applied position further, changes the stage ages and slack that the tracker's timing rests on, and was not attempted. Counting the tracker's unapplied class beats into the DMA's pacing of a job's last read was tried and changed no figure, because on these jobs the last read goes out before the tracker falls behind. A job queued behind such a job on the same lane waits for it too (DR-136). With the context not cached the job starts scanning about 25 cycles after its payload (DR-137) |
-| Completion latency misses 96 cycles for some first jobs of new flows: 106 cycles worst at `SEED` 1 (`perf_latency_first`, on the known-issue list) | A job no longer waits for context bursts it does not use, and the DMA's pacing counts every client's read beats and holds while the lane stalls for a replay, the tracker or a table bank. The pacing still issues a job's last read while its context is missing and its other beats are out, so the lane can start late and scan most of the job after its last beat. Holding the last read until the job can start met the target in that test but lengthened two tested bounds (`dma_error`, `release_order`) and was not landed. A cached switch can also miss 8 cycles when a next job's reads queue behind such a held last read and the read latency varies by more than about 12 cycles (reasoned, not probed) |
+| Completion latency misses 96 cycles for jobs whose flows carry tracker entries: up to 102 cycles with the context cached in the full build (`perf_latency_save`, on the known-issue list) | The tracker applies one class beat a cycle, the scan's own rate, so the 26 cycles it waits at the verifier's watermark for a job's first hit, and half a cycle to a cycle at each later event, are never made up (DR-134). Applying two class beats a cycle, or letting events trail the applied position further, changes the stage ages and slack that the tracker's timing rests on, and was not attempted. Counting the tracker's unapplied class beats into the DMA's pacing of a job's last read was tried and changed no figure, because on these jobs the last read goes out before the tracker falls behind. A job queued behind such a job on the same lane waits for it too (DR-136) |
+| A job can complete more than 96 cycles after its last payload beat when its context or table bank arrives late and it is read in one beat, or is queued behind a running job (reasoned in DR-153 and DR-154, not measured) | The read of a one-beat job goes out at once, since holding it for the context would take the uncached switch above 230 cycles. The DMA's pacing count stops for a next job's context or bank wait only while no job runs on the lane |
+| A failed read of the header that a FLOW_START job's save replaces leaves that copy's slot reference held, so the slot can stay DRAINING until reset (DR-155) | The engine reads that header only to release the reference, and a second read before the entry's write-back was not built. `ERR_STATUS` bit 3 reports the failed read |
 | No test's scoreboard sees a run that a failing byte found after the run's write clips to nothing by the gap minimum in stage C | Mutant M58, which stops that clip, is killed only by the bound checker's comparison of stage C's marks with the rule, in `count_random`. The extra OVERFLOW it would cause is checked by no test. Found by a planted bug in a copy during the stage C timing work |
 | The image builder refuses an approximate literal that holds bytes at 0x80 or above, with "literals examined at one position: 35 above 6" | Seen while the top-level test `approx_full` was written, which therefore uses bytes below 0x80. Its suffix edit distance may treat every such byte as equal, but the builder was not examined further |
 | The store's write ready (`verify_rsm_store_wr_ready`) is unknown from reset until the first load write | It is decoded from the bank of the write address, a data register without reset. The ruleset manager reads it only with a valid write, so nothing behaves differently, and `make netlist-reset` sees no unknown output, but the rule of the Reset section that all control state is reset is not met. Seen with the simulator in four-state mode; the RTL before this release has it too |
