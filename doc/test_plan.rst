@@ -1192,7 +1192,11 @@ for the report of a job ahead of its save: the save's whole test in the
 scan, the next expected offset it tests at, the dropped flag and the cycle
 it is decided, the ``fits`` count and the report at the take. The save
 checker kills M59 to M62 in the tracker unit test, and ``dr24`` kills M63
-and M64. A row that survives must be killed by a new test or proved equivalent
+and M64. Rows M65 and M66 cover a FLOW_START job that
+commits before its old header lands: the release of that header's slot
+reference and the mute of a late header after a write. The context manager
+unit test kills both, by its slot reference count and by the context
+checker. A row that survives must be killed by a new test or proved equivalent
 (``make mutants-equiv``), and at most two rows may be waived with a reason in
 the table.
 
