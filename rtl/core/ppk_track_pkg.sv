@@ -7,7 +7,9 @@ package ppk_track_pkg;
   // Table sizes
   localparam int unsigned SPANS = 4;
   localparam int unsigned POSM_W = 14;
-  localparam int unsigned BITMAP_W = 72;
+  // A bitmap's free test reads the position after the next advance, up to AHEAD + 4 past an
+  // end in flight, so the bitmap keeps 63 + 1 positions beyond that
+  localparam int unsigned BITMAP_W = 76;
   localparam int unsigned HIST_W = 128;
   localparam int unsigned SAVE_HIST_W = 64;
   localparam int unsigned MERGE_W = GAP_W;
@@ -15,8 +17,9 @@ package ppk_track_pkg;
   localparam int unsigned ENTRY_CNT_W = $clog2(TRACK_ENTRIES + 1);
   localparam int unsigned EVENT_W = $clog2(EVENTS_PER_CYCLE);
 
-  // Positions a class beat may run ahead of the oldest unprocessed event
-  localparam int unsigned AHEAD = 3;
+  // Positions a class byte may lie past the oldest unprocessed event. Seven lets the beat
+  // after an event's own beat go in the event's issue cycle, so events cost no class cycles.
+  localparam int unsigned AHEAD = 7;
 
   // Starts of one event, inserts forwarded to the test stage, and the width of a recent age
   localparam int unsigned STARTS = 3;
