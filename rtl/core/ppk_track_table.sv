@@ -72,16 +72,16 @@ module ppk_track_table
     end
 
     // Free the entry at an advance once its newest end can serve no event in flight: past the
-    // horizon, past bit 71 of a bitmap after the advance, or after a failing byte of its class
-    // that has just become too old for any start
+    // horizon, past the last bit of a bitmap after the advance, or after a failing byte of its
+    // class that has just become too old for any start
     assign newest_age = cur_pos - newest_q[index];
     always_comb begin
+      past = newest_age > POSM_W'(key.horizon) + POSM_W'(SLACK);
       if (key.form == FORM_BITMAP) begin
-        past = (newest_age + POSM_W'(step_delta)) >= POSM_W'(BITMAP_W);
+        past = past || ((newest_age + POSM_W'(step_delta)) >= POSM_W'(BITMAP_W));
       end else begin
-        past = (newest_age > POSM_W'(key.horizon) + POSM_W'(SLACK)) ||
-            (key.class_en && cross_valid[key.class_id] &&
-             (newest_age > POSM_W'(REACH + SLACK + 1) + POSM_W'(cross_offset[key.class_id])));
+        past = past || (key.class_en && cross_valid[key.class_id] &&
+            (newest_age > POSM_W'(REACH + SLACK + 1) + POSM_W'(cross_offset[key.class_id])));
       end
     end
     assign expired = step && valid_q[index] && (tag_q[index] == cur_tag) && past;
