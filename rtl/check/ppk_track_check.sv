@@ -46,6 +46,9 @@ module ppk_track_check
     input logic               [EVENTS_PER_CYCLE-1:0][CLASSES-1:0]          out_class_c_q,
     input logic               [ SAVE_SCAN_STEPS:0]                       save_scan_q,
     input logic               [          POSM_W-1:0]                       cap_pos_q,
+    input logic               [          POSM_W-1:0]                       pos_c_q,
+    input logic               [EVENTS_PER_CYCLE-1:0]                       forward_valid_q,
+    input logic               [EVENTS_PER_CYCLE-1:0][POSM_W-1:0]           forward_end_q,
     input logic                                                            ctx_valid,
     input logic                                                            ctx_ready,
     input ppk_ctx_beat_t                                                   ctx_beat,
@@ -63,6 +66,8 @@ module ppk_track_check
   logic [        POS_W-1:0]                    last_end_q;
   logic                                        duplicate;
   logic                                        stale_end;
+  logic                                        far_end;
+  logic                                        stale_forward;
   logic                                        load_clash;
   logic                                        wrong_write;
   logic                                        double_write;
@@ -152,6 +157,51 @@ module ppk_track_check
 
   assert property (@(posedge clk) disable iff (!rst_n) !stale_end)
   else $error("end too old for the update stage");
+
+  // Ends in stages B and C lie close enough behind the positions that the free tests read:
+  // the applied position at most SLACK past them, and in stage C the processed one at most
+  // BITMAP_W - 64 past them, so that no entry an end in flight can use is freed
+  always_comb begin
+    ppk_track_slot_t one;
+    ppk_track_slot_t other;
+    far_end = 1'b0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_b_q[slot];
+      other = slot_c_q[slot];
+      if (group_b_q && one.valid &&
+          (POSM_W'(POSM_W'(track_pos_q) - one.end_pos) > POSM_W'(SLACK))) begin
+        far_end = 1'b1;
+      end
+      if (group_c_q && other.valid &&
+          ((POSM_W'(POSM_W'(track_pos_q) - other.end_pos) > POSM_W'(SLACK)) ||
+           (POSM_W'(POSM_W'(cur_base_q) - other.end_pos) > POSM_W'(BITMAP_W - 64)))) begin
+        far_end = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !far_end)
+  else $error("position processed too far past an end in flight");
+
+  // Ends forwarded to stage C are recent enough for its four-bit ages
+  always_comb begin
+    ppk_track_slot_t one;
+    stale_forward = 1'b0;
+    for (int slot = 0; slot < EVENTS_PER_CYCLE; slot++) begin
+      one = slot_d_q[slot];
+      if (group_c_q && group_d_q && one.valid &&
+          (POSM_W'(pos_c_q - one.end_pos) >= POSM_W'(1 << AGE_W))) begin
+        stale_forward = 1'b1;
+      end
+      if (group_c_q && forward_valid_q[slot] &&
+          (POSM_W'(pos_c_q - forward_end_q[slot]) >= POSM_W'(1 << AGE_W))) begin
+        stale_forward = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !stale_forward)
+  else $error("forwarded end too old for the test stage");
 
   // Every entry the update stage writes holds the job's tag and the event's key afterwards
   always_comb begin
