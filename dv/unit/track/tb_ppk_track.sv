@@ -1066,6 +1066,55 @@ module tb_ppk_track;
     run_job("back-to-back groups, random stalls", 16, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
   endtask
 
+  // Count the cycles from the first to the last advance of a job while rate_on is set
+  bit rate_on;
+  int rate_span;
+  int rate_cycles;
+  bit rate_seen;
+
+  always @(posedge clk) begin
+    if (rate_on && dut.advance_valid) begin
+      rate_span = rate_seen ? rate_cycles + 1 : 1;
+      rate_seen = 1'b1;
+    end
+    if (rate_on && rate_seen) rate_cycles++;
+  end
+
+  // An end at the first byte of every beat, with events and watermark far ahead: the scheduler
+  // must still take one class beat a cycle
+  task automatic test_event_rate();
+    string text;
+    int    beats;
+    int    saved_stall;
+    int    saved_ready;
+    bit    saved_full;
+    rules_clear();
+    rule_add(2);
+    comp_set(0, "a", 0, 0, 0, 0, 0, 0);
+    comp_set(1, "z", 0, 0, 3000, int'(FORM_INTERVAL), 0, 0);
+    text = "";
+    beats = 48;
+    for (int beat = 0; beat < beats; beat++) text = {text, "axxx"};
+    set_flow(0, 24000, text);
+    saved_stall = stall_pct;
+    saved_ready = match_ready_pct;
+    saved_full = event_beat_full;
+    stall_pct = 0;
+    match_ready_pct = 100;
+    event_beat_full = 1'b1;
+    rate_seen = 1'b0;
+    rate_cycles = 0;
+    rate_span = 0;
+    rate_on = 1'b1;
+    run_job("an end at every beat's first byte", 12, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+    rate_on = 1'b0;
+    $display("  %0d class beats advanced over %0d cycles", beats, rate_span);
+    check("one class beat a cycle with an end in every beat", rate_span <= beats + 2);
+    stall_pct = saved_stall;
+    match_ready_pct = saved_ready;
+    event_beat_full = saved_full;
+  endtask
+
   // Inserts in flight into an entry whose last end leaves it in one of the cycles before
   task automatic test_expiry_in_flight();
     string text;
@@ -2460,6 +2509,7 @@ module tb_ppk_track;
     test_restore_gate();
     test_fail_leaves_history();
     test_random(20);
+    test_event_rate();
     repeat (20) @(negedge clk);
     check("idle at the end", track_csr_idle);
     $display("%0d passed, %0d failed", passed, failed);
