@@ -238,6 +238,17 @@
     tb_load(0, rs);
   endtask
 
+  // The same letters into slot 1, each then 'w' and its number within 0 to 3 letters in
+  // bitmap form
+  task automatic runs_load_bitmap_letters(input int per_letter, input int letters);
+    ppk_ruleset rs;
+    rs = new(32'h2A11_0007);
+    for (int r = 0; r < per_letter * letters; r++)
+      tb_rule2(rs, r + 1, LIT_EXACT, $sformatf("%c", 8'("A" + r / per_letter)), LIT_EXACT, $sformatf("w%0d", r), 0, 3,
+               LINK_BITMAP, -1);
+    tb_load(1, rs);
+  endtask
+
   // Entries emptied by a failing byte are held, and count toward the job's table share
   task automatic test_held_empty_table();
     string first;
@@ -285,6 +296,19 @@
     tb_submit(0, 32'd3151, 0, tb_slot_epoch[0], 3, 32'd0, 16, job);
     tb_drain(20000, "the job");
     runs_expect("second group after the first is freed", job, 16'h0, 0, 0, 0);
+
+    // A bitmap entry is freed by its horizon too. With the next literal within 0 to 3
+    // letters (horizon 5 to 6) the first group is free once the tracker is 14 positions past
+    // it, so a second group 40 letters later is clean.
+    runs_load_bitmap_letters(per_letter, 2 * letters);
+    text = {first};
+    for (int i = 0; i < 40; i++) text = {text, "x"};
+    text = {text, second};
+    tb_note($sformatf("bitmap links of horizon 5 to 6, the second group 40 letters after the first: %s", text));
+    tb_set_payload(text);
+    tb_submit(0, 32'd3152, 1, tb_slot_epoch[1], 3, 32'd0, 16, job);
+    tb_drain(20000, "the job");
+    runs_expect("second group after the bitmap entries pass their horizon", job, 16'h0, 0, 0, 0);
   endtask
 
   // Entries emptied by a failing byte are left out of the save
