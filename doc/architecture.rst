@@ -995,6 +995,11 @@ kept. Any other job is reported when the tracker's save raises
 flow busy until it has both, so no job of the flow being saved is
 dispatched meanwhile.
 
+The save unit takes one job at a time. A job whose tracker is done while
+the save unit still streams the job before's entries, tail and header is
+taken, and reported, only after that stream, up to about 35 cycles with 25
+entries (see the README's known issues).
+
 Approximate matcher
 -------------------
 
@@ -1501,9 +1506,14 @@ Tracker
 beat), followed by a register for the head beat, and class beats into a
 two-entry FIFO, and latches the verifier watermark per tag. Its scheduler
 applies up to four class positions per cycle, in order, below the
-watermark and no more than three positions past the oldest unprocessed
+watermark and no more than seven positions past the oldest unprocessed
 event, and then issues the group of events that end at the oldest position
-once that position's class failures are in. Every event of the head beat is
+once that position's class failures are in. Seven positions let the whole
+beat after an event's own beat be applied in the cycle the event is issued,
+so the next event is due one cycle later and a beat with events of one end
+position costs no more than a beat without. The tracker then keeps the
+scan's rate through a run of hits and does not fall further behind the
+verifier's watermark at each event. Every event of the head beat is
 compared with the job's tag, the next position and the class beat's bytes
 in parallel, and the first event not yet issued only selects among those
 results, so the used mask of the head beat stays off the position
@@ -1603,7 +1613,7 @@ Entries
 number: a valid bit, a tag, the key of the link out (rule, component,
 form, horizon, class, merge width, gap minimum), the newest end and a
 176-bit body, used
-as one run for the counter form, a 72-bit bitmap or four runs for the
+as one run for the counter form, a 76-bit bitmap or four runs for the
 interval form. A run holds its first and last end and the first failing
 byte of the link class after its last end (the cap). Positions are kept
 modulo 2^14. The ages and caps that the cap searches count from the
@@ -1661,15 +1671,31 @@ while its one run counts. The failing bytes of the cycle's own advance cap
 the open runs after the merge.
 
 An entry of the current job frees itself at an advance when its newest end
-can serve no event in flight: a counter or interval entry whose newest end
-is more than the horizon plus 8 positions old, or whose newest end lies
-before a failing byte of its class that this advance takes past 71
-positions, and a bitmap entry whose newest end would pass bit 71. The
-second test comes from ``ppk_track_class``, which finds, per class, the
-newest failing byte at ages 72 up to 71 plus the previous advance. It is
-what keeps a valid entry's failing bytes after its newest end within 76
-positions, and so within the history the stages search. A write in the
-same cycle keeps the entry.
+can serve no event in flight: an entry of any form whose newest end is
+more than the horizon plus 8 positions old, a counter or interval entry
+whose newest end lies before a failing byte of its class that this advance
+takes past 71 positions, and a bitmap entry whose newest end would pass
+bit 75. The second test comes from ``ppk_track_class``, which finds, per
+class, the newest failing byte at ages 72 up to 71 plus the previous
+advance. It is what keeps a valid entry's failing bytes after its newest
+end within 76 positions, and so within the history the stages search. A
+write in the same cycle keeps the entry.
+
+These tests hold because an end in flight lies close behind the positions
+they read. A group issued in cycle t with end e is the first event left in
+that cycle, so the scheduler's advance of cycle t reaches at most e + 7 and
+the next one at most e + 11. The horizon and failing-byte tests read the
+applied position, at most e + 7 while the group is in stages B and C, so
+an entry they free is more than its horizon, or a failing byte is more
+than 64 positions, older than e. The bitmap test reads the position after
+the advance under way, at most e + 11 in stage C, so a freed bitmap's
+newest end is at least 65 positions older than e. Stages B and D drop the
+entries freed up to stage C, and none of those can serve e. The same
+bounds keep the four-bit ages of the stages in range: at most 7 for the
+event in stage B and in the cap search of stage C, and at most 11 for the
+ends forwarded to stage C and for the group's end in stage D. The tracker's
+checker asserts both position bounds against ``SLACK`` (8) and the bitmap's
+76 bits less 64, and asserts the forwarded and stage D ages.
 
 ``ppk_track_class`` keeps 128 positions of failures per class, restored
 from the context. The next flow's class beats are collected beside the
@@ -1777,9 +1803,9 @@ When the lane takes every beat, a save with no candidate reaches its last
 beat 6 cycles after the request and one with n entries 6 + n cycles after
 it, or up to 2 more when the entries lie in the last two quarters. The
 dropped flag is known 5 cycles after the request in every case. The scan's
-test is 32 copies of the cap test, which bring the save unit to 125,258
+test is 32 copies of the cap test, which bring the save unit to 125,768
 cells in the full build. With the reduced tables its path from the kept set
-into ``live_q`` is the tracker's worst, at +251.4 ps (``make synth-track``).
+into ``live_q`` is the tracker's worst (see Tracker alone).
 
 Matches
 ~~~~~~~
@@ -2181,6 +2207,18 @@ registers), from the table's valid bits into the allocation candidates
 ``set_q`` into ``live_q``. Before that change the same runs gave +139.2 ps
 (511,065 cells) and +177.6 ps (234,212 cells), with the stage D update into
 ``place_gone_d_q`` the worst of ``u_stages`` at +228.2 ps and +177.6 ps.
+
+With the scheduler seven positions ahead of the oldest event, the 76-bit
+bitmap and bitmaps freed by their horizon (see Entries), ``make
+synth-track`` gives +62.0 ps with the full tables (605,696 cells, 60,718
+registers), from the group's end in stage D, ``group_age_end_d_q``, into
+``place_gone_d_q``, followed by the allocation candidates at +154.5 ps. With
+the reduced tables it gives +307.9 ps (256,424 cells, 33,356 registers), from
+the save's ``set_q`` into ``live_q``. The scheduler has +395.3 ps and
++472.1 ps. The stage D path had +228.2 ps before the change, and a run with
+a free-test slack of 12 positions, which was not kept, gave +128.9 ps on it.
+Which part of the loss comes from the wider bitmap in the update and which
+from the spread between runs was not traced.
 
 The next table gives two runs of ``make synth-track`` without the count by
 latest allowed start (DR-112), one with the expiry compares in stage D and

@@ -333,7 +333,9 @@ model's don't-care flags.
      - ``run_trim``
    * - 48 entries (8 in the reduced build) clipped to nothing by a '.' and
        48 (8) new ends right after it: OVERFLOW. The same with the new ends
-       76 positions after the '.': clean (run in both builds)
+       76 positions after the '.': clean. 48 (8) bitmap entries of horizon 5
+       to 6 and 48 (8) new ends 40 letters later: clean, because a bitmap is
+       freed by its horizon (run in both builds)
      - ``held_empty_table``
    * - 26 entries (12 in the reduced build), one more than a save keeps,
        clipped to nothing by a '.' as the job's last byte: clean with none
@@ -1192,7 +1194,12 @@ for the report of a job ahead of its save: the save's whole test in the
 scan, the next expected offset it tests at, the dropped flag and the cycle
 it is decided, the ``fits`` count and the report at the take. The save
 checker kills M59 to M62 in the tracker unit test, and ``dr24`` kills M63
-and M64. A row that survives must be killed by a new test or proved equivalent
+and M64. Rows M70 to M72 cover the scheduler's run-ahead and the bitmap's
+horizon test: a run-ahead of nine positions, which the checker's bounds on
+the positions past an end in flight kill in the tracker unit test, a
+run-ahead one position short, which its case of one class beat a cycle
+kills, and a bitmap freed only past its last bit, which the bitmap case of
+``held_empty_table`` kills. A row that survives must be killed by a new test or proved equivalent
 (``make mutants-equiv``), and at most two rows may be waived with a reason in
 the table.
 
