@@ -1739,11 +1739,14 @@ length would drop a literal that straddles the two jobs.
        cycle to a cycle at each event, are never made up. A job of
        106 '.' and then 25 literals misses 96 even with no save on the path.
      - serious
-     - Not mended: both remedies, two class beats a cycle or events that
-       trail the applied position further, change the stage ages and slack
-       that the tracker's timing rests on. Known issue.
+     - Mended in part. The scheduler applies class bytes up to seven
+       positions past the oldest event, so the beat after an event's own
+       beat goes in the event's issue cycle and a run of hits keeps the
+       scan's rate. A lag built while the tracker waits for the verifier is
+       still not made up (DR-170). Known issue.
      - ``perf_latency_save`` (fails, on the known-issue list: 25 restored
-       entries in 256 bytes 92 to 101 cycles)
+       entries in 256 bytes, literals after 106 '.', 72 to 81 cycles at
+       seeds 1 to 3, against 91 to 99 before)
    * - DR-135
      - Without a dropped flag before the save, jobs of up to 25 (11) entries
        and every job that saves nothing wait 7 + n cycles for it.
@@ -1893,3 +1896,90 @@ length would drop a literal that straddles the two jobs.
      - Beats are counted at each client's request. The uncached continuing job
        measured 72 cycles.
      - ``perf_latency``
+   * - DR-170
+     - Running seven positions ahead leaves the case of 94 clipped entries
+       in 256 bytes, context cached, where it was. The verifier sends eight
+       events per position for 12 positions, two cycles a position, and
+       after the last event the tracker still applies 67 positions of '.' at
+       four a cycle, 17 cycles that no run-ahead takes back.
+     - serious
+     - Not mended. Only a catch-up above the scan's rate helps, two class
+       beats a cycle on a two-beat port from the lane, with advances of
+       eight positions through the class history, the table's free test and
+       stages C and D, which was not attempted. At most about 8 of the 17
+       cycles come back that way. Known issue.
+     - ``perf_latency_save`` (fails, on the known-issue list: 94 entries clipped to nothing in 256 bytes, context cached, 95, 102 and 100 cycles at seeds 1 to 3, against 103 and 100 at seeds 2 and 3 before)
+   * - DR-171
+     - A slack of 12 positions in the free test is not needed and holds
+       entries four positions longer than the interface specification
+       allows, so ``held_empty_table``'s second group 76 positions after the
+       '.' would set OVERFLOW. The horizon and failing-byte tests read the
+       applied position, at most e + 7 for an end e in stages B and C.
+     - moderate
+     - ``SLACK`` stays 8 and the history searches stay at 76 ages. Only the
+       bitmap test reads the position after the advance under way (e + 11),
+       so the bitmap grows to 76 bits. The tracker's checker asserts the
+       applied position at most ``SLACK`` past every end in stages B and C,
+       the processed position at most 12 past it in stage C, and ends
+       forwarded to stage C younger than 16.
+     - tracker unit test and ``held_empty_table`` unchanged (pass), mutant
+       M70
+   * - DR-172
+     - A bitmap entry was freed only when its newest end passed the bitmap's
+       last bit, whatever its horizon, so 48 entries of horizon 5 held their
+       places for 72 positions against the specified horizon plus 8.
+     - moderate
+     - A bitmap entry is also freed by the horizon test of the other forms,
+       which the bounds of DR-171 make safe. The bitmap's own test stays
+       for the width.
+     - ``held_empty_table``, third case (bitmap links of horizon 5 to 6, a
+       second group 40 letters later, clean; passes), mutant M71
+   * - DR-173
+     - The plan's new sentence on how long an end can find an entry in use
+       added the run-ahead to the freeing distance, although that figure
+       follows from how far the applied position trails a new end.
+     - minor
+     - With the free test unchanged the specified rule and its figures stay
+       as they were.
+     - not a test
+   * - DR-174
+     - A job queued behind a job with entries on the same lane is reported
+       only when the save unit takes it, after the job before's tracker work
+       and its whole save stream (DR-136).
+     - moderate
+     - Not mended. The tracker work of the job before now keeps the scan's
+       rate, which shortens the wait, but reporting a fitting job at its
+       tracker done while the save unit still streams the job before changes
+       the tracker's done hand-off, which holds the next job until the save
+       unit takes the done. Known issue.
+     - reasoned only; no test
+   * - DR-175
+     - The cases with the context not cached still miss 96, and they are
+       left to the context and pacing side, whose figures do not cover them.
+     - moderate
+     - Not mended here. Their lane starts scanning about 25 cycles after the
+       payload because the context lands late (DR-137). Their figure is to
+       be given once, measured on the merged RTL.
+     - ``perf_latency_save``, context not cached: up to 125 cycles in the full build at seeds 1 to 3 and 106 in the reduced build at seed 1
+   * - DR-176
+     - The interval proof lets the applied position run at most ``AHEAD``
+       past an end at its insert, while stage D inserts with the history
+       applied up to ``AHEAD`` + 8 past it, 15 with a run-ahead of 7.
+     - minor
+     - Kept as a stated limit of the proof: it covers a lag of up to 7 at an
+       insert. The unit test and the checker cover the rest.
+     - ``make formal-interval`` (passes at its bounds)
+   * - DR-177
+     - A scheduler that ran one position less would pass every latency test,
+       because no test checks the tracker's rate.
+     - minor
+     - A tracker unit case puts an end at the first byte of every beat, with
+       events and watermark ahead, and requires one class beat a cycle (48
+       beats advanced over 48 cycles).
+     - tracker unit test (passes), mutant M72
+   * - DR-178
+     - The plan's file list left out files that its larger slack made stale.
+     - minor
+     - With ``SLACK`` unchanged only the run-ahead and the bitmap's width
+       changed in the documents.
+     - not a test
