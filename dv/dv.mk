@@ -83,9 +83,10 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   not been run to its end in Verilator or Icarus on the present RTL
 #   perf_latency_save in every simulator and both builds: a job whose flow carries tracker
 #                   entries completes up to 102 cycles after its last payload beat against 96
-#                   with its context cached, and 126 with it not cached, since the tracker
-#                   applies one class beat a cycle and never makes up its wait for the
-#                   verifier's first hit, and an uncached job starts scanning late
+#                   with its context cached (94 entries clipped to nothing in 256 bytes), and
+#                   125 with it not cached, since the tracker applies one class beat a cycle
+#                   and never makes up a lag built while it waits for the verifier, and an
+#                   uncached job starts scanning late
 #   perf_latency_first in every simulator: a first job of a new flow can complete up to
 #                   113 cycles after its last payload beat against 96 (SEED 1, one job of
 #                   192), since the DMA's pacing issues its last read before the lane

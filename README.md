@@ -156,17 +156,17 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 35 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 29.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 40, 128 bytes 45, 256 bytes 42, 320 bytes 39, 384 bytes 39, 448 bytes 41, 512 bytes 33, 1,024 bytes 31, 1,500 bytes 32. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 47 worst, 32.3 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 65 worst. These cases have run in the simulator only | `make test` |
-| Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | missed (see the known issues). With the context cached: 256-byte jobs with 25 live entries 87, with 26 (OVERFLOW) 92, the flow's next jobs with 25 restored entries up to 102, and jobs of 25 restored entries with every first literal at the start or end of 256 and 512 bytes up to 98 (135 before the lane reported jobs ahead of their save). Not cached: up to 126 (94 entries clipped to nothing). Reduced build: 87 worst cached, 107 not cached. Seed 1, in the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` and `team/reduced/perf_latency_save.result` |
+| Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | missed (see the known issues). With the context cached, at seeds 1, 2 and 3: 256-byte jobs of 25 restored entries with the 25 first literals at the end, after 106 '.', 80, 81 and 81 worst (99 and 98 at seeds 2 and 3 before the tracker kept the scan's rate through a run of hits), with the literals at the start 79, 78 and 76, the flow's next jobs with 25 restored entries 89, 90 and 90 (104 at seeds 2 and 3 before), and jobs whose 94 entries a '.' clips to nothing 95, 102 and 100, the only cached misses. Not cached: 125, 122 and 125. Reduced build, seed 1: 80 worst cached, 106 not cached. In the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` (with `DV_SEED`) and `team/reduced/perf_latency_save.result` |
 | Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 179 passed, 0 failed, with 4 known issues (`perf_floor`'s all-`z` case, `perf_latency_first` and `perf_latency_save` in both builds). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,433 of 6,525) and 97.1% of branches (1,973 of 2,032), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 87.5% and `ppk_csr` 88.8%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 55 rows: 52 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, 362 s full and 120 s reduced on this release's RTL), 1 waived (M27, with its reason in the table). M37 to M58, written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, are killed, M46 by `clip_gap_sweep`, M58 by the bound checker in `count_random` and the others by the tracker unit test. M59 to M64, for the report of a job ahead of its save, replace M52, M53 and M55, whose lines are gone, and were run alone with `make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"`: all killed, M59 to M62 by the save checker in the tracker unit test and M63 and M64 by `dr24`. All 55 rows ran in `.ci/run` on this release's RTL | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 58 rows: 55 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, 362 s full and 120 s reduced on this release's RTL), 1 waived (M27, with its reason in the table). M37 to M58, written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, are killed, M46 by `clip_gap_sweep`, M58 by the bound checker in `count_random` and the others by the tracker unit test. M59 to M64, for the report of a job ahead of its save, replace M52, M53 and M55, whose lines are gone, and were run alone with `make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"`: all killed, M59 to M62 by the save checker in the tracker unit test and M63 and M64 by `dr24`. M70 to M72, for the tracker scheduler's run-ahead and the bitmap's horizon test, were run alone with `make mutants MUTANT_IDS="M70 M71 M72"`: all killed, M70 by the tracker's checker and M72 by the case of one class beat a cycle, both in the tracker unit test, and M71 by `held_empty_table`. The other 55 rows ran in `.ci/run` on the RTL before the run-ahead, and M28's proof was not run again on it | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
-| Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 4 min 59 s side by side on 8 cores with other work running | `make formal-interval` |
+| Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 9 min 6 s side by side on 8 cores with other work running, on the RTL with the scheduler's run-ahead of seven positions, which the harness bounds at that distance at an insert (DR-176) | `make formal-interval` |
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
-| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +210.7 ps with 128 entries (604,798 cells, on the allocation candidate path from the table's valid bits) and +251.4 ps with 32 entries (255,281 cells, the save's scan from its kept-set select into `live_q`), on this release's RTL | `make synth-track` |
+| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +62.0 ps with 128 entries (605,696 cells, from the group's end in stage D into `place_gone_d_q`) and +307.9 ps with 32 entries (256,424 cells, the save's scan from its kept-set select into `live_q`), on the RTL with the scheduler's run-ahead of seven positions | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, first because the run ran out of the machine's memory beside other work and then for lack of a time with the machine idle | `make synth` |
 | Reduced build at the slow corner, 2,780 ps | no negative slack | missed by 2.8 ps: worst slack −2.8 ps and total negative slack −33.9 ps on 13 bits of the dispatcher's round-robin mask, whose RTL this release did not change and which the previous release's run met. Every other unit has at least +111.9 ps (the verifier's index read step); the tracker +125.8 ps, the fanout read step +194.9 ps, the context manager +301.1 ps. 1,349,281 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), run beside a CI run on this release's RTL. Runs of logic proved equal have differed by up to 160 ps | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
@@ -191,7 +191,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Icarus fails the tests of the reduced list that run jobs (seen on `reset_alone`, `literal`, `counter_window`, `approx_abcd`, `held_empty_table` and `interval_clip`), which pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | A tracker entry whose intervals a failing byte has clipped to nothing keeps its place in the table until the tracker is more than 71 positions past that byte (top-level test `held_empty_table`, which passes because it expects the specified OVERFLOW: 48 such entries beside 48 new ends) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance. The interface specification states how long such an entry is held (Match semantics), and the save leaves such entries out (Flow contexts). The design review gives the case (DR-106) |
 | A bitmap-form tracker entry is saved while its newest end lies within the link's horizon of the job's last byte, even when a failing byte leaves the next job no start from it, and such entries count toward the 25 (11) that a save keeps | Flow contexts specifies the horizon rule for bitmaps. The save tests counter and intervals entries exactly at the pick, and the same test for bitmaps was not made (DR-129) |
-| Completion latency misses 96 cycles for jobs whose flows carry tracker entries: up to 102 cycles with the context cached and 126 with it not cached in the full build, 107 not cached in the reduced build (`perf_latency_save`, on the known-issue list) | The tracker applies one class beat a cycle, the scan's own rate, so the 26 cycles it waits at the verifier's watermark for a job's first hit, and half a cycle to a cycle at each later event, are never made up (DR-134). Applying two class beats a cycle, or letting events trail the applied position further, changes the stage ages and slack that the tracker's timing rests on, and was not attempted. Counting the tracker's unapplied class beats into the DMA's pacing of a job's last read was tried and changed no figure, because on these jobs the last read goes out before the tracker falls behind. A job queued behind such a job on the same lane waits for it too (DR-136). With the context not cached the job starts scanning about 25 cycles after its payload (DR-137) |
+| Completion latency misses 96 cycles for jobs whose flows carry tracker entries: up to 102 cycles with the context cached (94 entries clipped to nothing in 256 bytes) and 125 with it not cached in the full build, 106 not cached in the reduced build (`perf_latency_save`, on the known-issue list) | The tracker applies one class beat a cycle, the scan's own rate. It keeps that rate through a run of hits, but a lag built while it waits for the verifier is never made up. In the clipped case the verifier sends eight events per position, two cycles a position, and the tracker then still has 67 positions of '.' to apply at four a cycle (DR-170). Two class beats a cycle, on a two-beat port from the lane, would take back about half of that and was not attempted. A job queued behind such a job on the same lane is reported only after the save unit has streamed the job before (DR-136, DR-174). With the context not cached the job starts scanning about 25 cycles after its payload (DR-137, DR-175) |
 | Completion latency misses 96 cycles for some first jobs of new flows: 106 cycles worst at `SEED` 1 (`perf_latency_first`, on the known-issue list) | A job no longer waits for context bursts it does not use, and the DMA's pacing counts every client's read beats and holds while the lane stalls for a replay, the tracker or a table bank. The pacing still issues a job's last read while its context is missing and its other beats are out, so the lane can start late and scan most of the job after its last beat. Holding the last read until the job can start met the target in that test but lengthened two tested bounds (`dma_error`, `release_order`) and was not landed. A cached switch can also miss 8 cycles when a next job's reads queue behind such a held last read and the read latency varies by more than about 12 cycles (reasoned, not probed) |
 | No test's scoreboard sees a run that a failing byte found after the run's write clips to nothing by the gap minimum in stage C | Mutant M58, which stops that clip, is killed only by the bound checker's comparison of stage C's marks with the rule, in `count_random`. The extra OVERFLOW it would cause is checked by no test. Found by a planted bug in a copy during the stage C timing work |
 | The image builder refuses an approximate literal that holds bytes at 0x80 or above, with "literals examined at one position: 35 above 6" | Seen while the top-level test `approx_full` was written, which therefore uses bytes below 0x80. Its suffix edit distance may treat every such byte as equal, but the builder was not examined further |
