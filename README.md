@@ -161,7 +161,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,433 of 6,525) and 97.1% of branches (1,973 of 2,032), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 87.5% and `ppk_csr` 88.8%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 58 rows: 55 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, 362 s full and 120 s reduced on this release's RTL), 1 waived (M27, with its reason in the table). M37 to M58, written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, are killed, M46 by `clip_gap_sweep`, M58 by the bound checker in `count_random` and the others by the tracker unit test. M59 to M64, for the report of a job ahead of its save, replace M52, M53 and M55, whose lines are gone, and were run alone with `make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"`: all killed, M59 to M62 by the save checker in the tracker unit test and M63 and M64 by `dr24`. M70 to M72, for the tracker scheduler's run-ahead and the bitmap's horizon test, were run alone with `make mutants MUTANT_IDS="M70 M71 M72"`: all killed, M70 by the tracker's checker and M72 by the case of one class beat a cycle, both in the tracker unit test, and M71 by `held_empty_table`. The other 55 rows ran in `.ci/run` on the RTL before the run-ahead, and M28's proof was not run again on it | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 58 rows: 55 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, 362 s full and 120 s reduced on this release's RTL), 1 waived (M27, with its reason in the table). M37 to M58, written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, are killed, M46 by `clip_gap_sweep`, M58 by the bound checker in `count_random` and the others by the tracker unit test. M59 to M64, for the report of a job ahead of its save, replace M52, M53 and M55, whose lines are gone, and were run alone with `make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"`: all killed, M59 to M62 by the save checker in the tracker unit test and M63 and M64 by `dr24`. M70 to M72, for the tracker scheduler's run-ahead and the bitmap's horizon test, were run alone with `make mutants MUTANT_IDS="M70 M71 M72"`: all killed, M70 by the tracker's checker and M72 by the case of one class beat a cycle, both in the tracker unit test, and M71 by `held_empty_table`. The other 55 rows ran in `.ci/run` on the RTL before the run-ahead, and M28 was proved equivalent again on it with `make mutants-equiv EQUIV_IDS=M28` | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
 | Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 9 min 6 s side by side on 8 cores with other work running, on the RTL with the scheduler's run-ahead of seven positions, which the harness bounds at that distance at an insert (DR-176) | `make formal-interval` |
