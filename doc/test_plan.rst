@@ -334,7 +334,9 @@ model's don't-care flags.
      - ``run_trim``
    * - 48 entries (8 in the reduced build) clipped to nothing by a '.' and
        48 (8) new ends right after it: OVERFLOW. The same with the new ends
-       76 positions after the '.': clean (run in both builds)
+       76 positions after the '.': clean. 48 (8) bitmap entries of horizon 5
+       to 6 and 48 (8) new ends 40 letters later: clean, because a bitmap is
+       freed by its horizon (run in both builds)
      - ``held_empty_table``
    * - 26 entries (12 in the reduced build), one more than a save keeps,
        clipped to nothing by a '.' as the job's last byte: clean with none
@@ -1212,7 +1214,13 @@ and M64. Rows M65 and M66 cover a FLOW_START job that
 commits before its old header lands: the release of that header's slot
 reference and the mute of a late header after a write. The context manager
 unit test kills both, by its slot reference count and by the context
-checker. A row that survives must be killed by a new test or proved equivalent
+checker.
+Rows M70 to M72 cover the scheduler's run-ahead and the bitmap's
+horizon test: a run-ahead of nine positions, which the checker's bounds on
+the positions past an end in flight kill in the tracker unit test, a
+run-ahead one position short, which its case of one class beat a cycle
+kills, and a bitmap freed only past its last bit, which the bitmap case of
+``held_empty_table`` kills. A row that survives must be killed by a new test or proved equivalent
 (``make mutants-equiv``), and at most two rows may be waived with a reason in
 the table.
 

@@ -165,9 +165,9 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Mutants | every mutant killed or proved equivalent, at most two waived | 57 rows: 54 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, 362 s full and 120 s reduced on this release's RTL), 1 waived (M27, with its reason in the table). M37 to M58, written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, are killed, M46 by `clip_gap_sweep`, M58 by the bound checker in `count_random` and the others by the tracker unit test. M59 to M64, for the report of a job ahead of its save, replace M52, M53 and M55, whose lines are gone, and were run alone with `make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"`: all killed, M59 to M62 by the save checker in the tracker unit test and M63 and M64 by `dr24`. All 55 rows ran in `.ci/run` on an earlier commit of this release's RTL. M65 and M66, for a FLOW_START job that commits before its old header lands, were run alone with `make mutants MUTANT_IDS="M65 M66"`: both killed by the context manager unit test | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
-| Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 4 min 59 s side by side on 8 cores with other work running | `make formal-interval` |
+| Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 9 min 6 s side by side on 8 cores with other work running, on the RTL with the scheduler's run-ahead of seven positions, which the harness bounds at that distance at an insert (DR-176) | `make formal-interval` |
 | Verilator rate on `counter_window` (5,366 cycles) | none | 147 cycles per CPU second, against 126 before the tracker storage change | `make test-all` (its Verilator model) |
-| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +210.7 ps with 128 entries (604,798 cells, on the allocation candidate path from the table's valid bits) and +251.4 ps with 32 entries (255,281 cells, the save's scan from its kept-set select into `live_q`), on this release's RTL | `make synth-track` |
+| Tracker of one lane alone at the slow corner, 2,780 ps | no negative slack | +62.0 ps with 128 entries (605,696 cells, from the group's end in stage D into `place_gone_d_q`) and +307.9 ps with 32 entries (256,424 cells, the save's scan from its kept-set select into `live_q`), on the RTL with the scheduler's run-ahead of seven positions | `make synth-track` |
 | Full design at the slow corner, 2,780 ps | no negative slack | 5,247,653 cells, 295 macros, worst slack −620 ps (dispatcher pick), on the RTL before this release's changes; not rerun since, first because the run ran out of the machine's memory beside other work and then for lack of a time with the machine idle | `make synth` |
 | Reduced build at the slow corner, 2,780 ps | no negative slack | missed by 2.8 ps: worst slack −2.8 ps and total negative slack −33.9 ps on 13 bits of the dispatcher's round-robin mask, whose RTL this release did not change and which the previous release's run met. Every other unit has at least +111.9 ps (the verifier's index read step); the tracker +125.8 ps, the fanout read step +194.9 ps, the context manager +301.1 ps. 1,349,281 cells, with the netlist built against 2,450 ps and timed against 2,780 ps (see `tools/README.rst`), run beside a CI run on this release's RTL. Runs of logic proved equal have differed by up to 160 ps | `make synth-reduced` |
 | Front units, synthesized with the lanes, trackers, verifier, DMA, context manager and result writer as black boxes | no negative slack | ring fetch +94 ps and AXI manager +387 ps with the ring fetch's registered buffer writes (+229 ps and +1,073 ps before), on the reduced build; dispatcher +266 ps, ruleset manager +989 ps and register block +394 ps in the earlier run with the AXI manager also a black box | `make synth-reduced` and `make synth` with `SYNTH_BLACKBOX` |
