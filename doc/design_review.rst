@@ -1883,7 +1883,8 @@ length would drop a literal that straddles the two jobs.
        flag. DR-32's assertion is replaced by the one in DR-147, and DR-34's
        rule is replaced: CTX_ERROR now follows only the beats a job uses.
      - context manager unit test case of a read error in a burst that a
-       job starting empty does not use (passes in Verilator and Icarus)
+       job on an old-generation context does not use (passes in Verilator
+       and Icarus)
    * - DR-150
      - The clear of a per-tag flag races the DMA's read of it.
      - minor

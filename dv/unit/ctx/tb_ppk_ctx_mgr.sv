@@ -15,6 +15,7 @@ module tb_ppk_ctx_mgr;
   localparam int CTX_BURSTS = CTX_BEATS / CTX_BURST_BEATS;
   localparam int REPORT_CYCLES = 4;
   localparam int FLOW_GENERATION = 250;
+  localparam int FLOW_READ_ERROR_STALE = 253;
   localparam int RX_DEPTH = 64;
   localparam int JOB_DEPTH = 8;
   localparam int IDLE_TIMEOUT = 50000;
@@ -320,6 +321,11 @@ module tb_ppk_ctx_mgr;
       end
       if (flow == FLOW_READ_ERROR_LATE) begin
         model_ctx[flow][0] = make_header(flow, 1'b1, $urandom % SLOTS, CTX_MAX_ENTRIES, GENERATION);
+      end
+
+      // Give the stale copy every entry, so that its header names the failing beat
+      if (flow == FLOW_READ_ERROR_STALE) begin
+        model_ctx[flow][0][31:24] = 8'(CTX_MAX_ENTRIES);
       end
       for (int beat = 0; beat < CTX_BEATS; beat++) begin
         u_mem.mem[flow*CTX_BEATS+beat] = model_ctx[flow][beat];
@@ -938,38 +944,41 @@ module tb_ppk_ctx_mgr;
     check_refs("late read error");
     report("late read error");
 
-    // A job that starts empty uses the header alone, so an error in a later burst is
-    // reported but reaches neither the job nor its save. The save fills every beat, so the
-    // next job reads the failed beat again from the entry.
-    $display("test: read error in a burst that a job starting empty does not use");
-    run_cycle(2 * CTX_CACHE_ENTRIES, 0, 2 * CTX_CACHE_ENTRIES);
-    wait_idle("flows that push the entry out");
+    // A job on a copy of an old generation starts empty and uses the header alone, while its
+    // fill still reads all four bursts. An error in the third burst is reported but reaches
+    // neither the job nor its save. The save fills every beat, so the next job reads the
+    // failed beat back from the entry.
+    $display("test: read error in a burst that a job on an old-generation context does not use");
+    check(!header_live(model_ctx[FLOW_READ_ERROR_STALE][0]) &&
+          model_ctx[FLOW_READ_ERROR_STALE][0][0] &&
+          (used_beats(model_ctx[FLOW_READ_ERROR_STALE][0]) > LATE_ERROR_BEAT),
+          "old-generation context is valid in memory and names the failing beat");
     errors_before = read_error_pulses;
-    bursts_before = u_mem.read_bursts_sent[FLOW_READ_ERROR_LATE];
+    bursts_before = u_mem.read_bursts_sent[FLOW_READ_ERROR_STALE];
     loads_alone = 0;
     misses = 0;
-    u_mem.read_error_beat[FLOW_READ_ERROR_LATE] = LATE_ERROR_BEAT;
-    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b1;
+    u_mem.read_error_beat[FLOW_READ_ERROR_STALE] = LATE_ERROR_BEAT;
+    u_mem.read_error[FLOW_READ_ERROR_STALE] = 1'b1;
     save_entries = CTX_MAX_ENTRIES;
-    run_one(FLOW_READ_ERROR_LATE, 1'b1, 1'b0, 1'b0, 0);
+    run_one(FLOW_READ_ERROR_STALE, 1'b0, 1'b0, 1'b0, 0);
     save_entries = -1;
     check(loads_alone == 1, "job starting empty loads its header alone without the error");
     check(misses == 1, "job starting empty missed in the cache");
 
     // Check the report only once the fill has ended, since the job can save before that
-    wait_fill(FLOW_READ_ERROR_LATE, bursts_before);
-    u_mem.read_error[FLOW_READ_ERROR_LATE] = 1'b0;
-    u_mem.read_error_seen[FLOW_READ_ERROR_LATE] = 1'b0;
+    wait_fill(FLOW_READ_ERROR_STALE, bursts_before);
+    u_mem.read_error[FLOW_READ_ERROR_STALE] = 1'b0;
+    u_mem.read_error_seen[FLOW_READ_ERROR_STALE] = 1'b0;
     check(read_error_pulses == errors_before + 1, "unused burst's read error reported once");
     $display("  read error on beat %0d reported at 0x%016h", LATE_ERROR_BEAT, last_error_addr);
-    check(last_error_addr == CTX_BASE + 64'(1024 * FLOW_READ_ERROR_LATE + 32 * LATE_ERROR_BEAT),
+    check(last_error_addr == CTX_BASE + 64'(1024 * FLOW_READ_ERROR_STALE + 32 * LATE_ERROR_BEAT),
           "unused burst's read error address is the failed beat's");
 
     // Restore the saved state, failed beat included
-    check(used_beats(model_ctx[FLOW_READ_ERROR_LATE][0]) == CTX_BEATS, "save fills every beat");
+    check(used_beats(model_ctx[FLOW_READ_ERROR_STALE][0]) == CTX_BEATS, "save fills every beat");
     loads_full = 0;
     hits = 0;
-    run_one(FLOW_READ_ERROR_LATE, 1'b0, 1'b0, 1'b0, 0);
+    run_one(FLOW_READ_ERROR_STALE, 1'b0, 1'b0, 1'b0, 0);
     check(loads_full == 1, "next job restores the state saved over the failed fill");
     check(hits == 1, "entry kept after a save over a failed burst");
     check_refs("unused burst error");
