@@ -58,7 +58,9 @@ module ppk_axi_mem #(
   int          w_ready_pct = 70;
   int          r_valid_pct = 80;
   int          b_valid_pct = 80;
+  // Ready read bursts, and write responses, of different IDs in random order
   bit          reorder = 1;
+  bit          reorder_responses = 1;
   bit          interleave = 1;
   // Write data becomes visible when its response is sent, the latest point AXI allows,
   // and memory never written reads as a fixed pattern rather than zero
@@ -169,11 +171,13 @@ module ppk_axi_mem #(
   int unsigned b_id_done [64];
   int          b_current = -1;
 
-  // Transfer logs for latency measurement
+  // Transfer logs for latency measurement, with the cycles the first and last read beats
+  // were taken
   longint unsigned rlog_addr [LOG_SIZE];
   int          rlog_len [LOG_SIZE];
   logic [5:0]  rlog_id [LOG_SIZE];
   longint unsigned rlog_accept [LOG_SIZE];
+  longint unsigned rlog_first [LOG_SIZE];
   longint unsigned rlog_last [LOG_SIZE];
   int          rlog_count = 0;
   longint unsigned wlog_addr [LOG_SIZE];
@@ -577,6 +581,7 @@ module ppk_axi_mem #(
     rlog_len[rd_log[slot]] = int'(arlen);
     rlog_id[rd_log[slot]] = arid;
     rlog_accept[rd_log[slot]] = now;
+    rlog_first[rd_log[slot]] = 0;
     rlog_last[rd_log[slot]] = 0;
     rlog_count++;
     rd_pending++;
@@ -618,8 +623,8 @@ module ppk_axi_mem #(
       if (b_valid[i] && b_due[i] <= now && b_seq[i] == b_id_done[b_id[i]]) begin
         seen++;
         if (chosen < 0) chosen = i;
-        else if (reorder && $urandom_range(seen - 1, 0) == 0) chosen = i;
-        else if (!reorder && b_due[i] < b_due[chosen]) chosen = i;
+        else if (reorder_responses && $urandom_range(seen - 1, 0) == 0) chosen = i;
+        else if (!reorder_responses && b_due[i] < b_due[chosen]) chosen = i;
       end
     return chosen;
   endfunction
@@ -748,6 +753,7 @@ module ppk_axi_mem #(
       if (rvalid && rready) begin
         if (rid != rd_last_id) rd_id_switches++;
         rd_last_id = rid;
+        if (rd_beat[rd_current] == 0) rlog_first[rd_log[rd_current]] = now;
         rd_beat[rd_current]++;
         if (rd_beat[rd_current] > rd_len[rd_current]) begin
           rlog_last[rd_log[rd_current]] = now;

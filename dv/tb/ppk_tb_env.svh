@@ -278,6 +278,7 @@
     u_mem.set_latency(4, 60, 2, 40);
     u_mem.set_pressure(70, 75);
     u_mem.reorder = 1;
+    u_mem.reorder_responses = 1;
     u_mem.interleave = 1;
     u_mem.commit_on_b = 1;
   endtask
@@ -286,5 +287,6 @@
     u_mem.set_latency(latency, latency, latency, latency);
     u_mem.set_pressure(100, 100);
     u_mem.reorder = 0;
+    u_mem.reorder_responses = 0;
     u_mem.interleave = 0;
   endtask
