@@ -213,6 +213,69 @@
     return last;
   endfunction
 
+  // Read bursts checked by read_audit, and those returned ahead of an older burst
+  int audit_bursts = 0;
+  int audit_overtakes = 0;
+
+  // Check the read bursts logged from index start on against the memory's rules: the first
+  // beat taken no earlier than a cycle after the data is due, a burst's beats together,
+  // and bursts of one ID in issue order. Count the bursts returned ahead of an older one.
+  function automatic void read_audit(input string what, input int start);
+    longint unsigned earliest;
+    int count;
+    int overtakes;
+    int faults;
+    int a;
+    int b;
+    bit ahead;
+    count = u_mem.rlog_count - start;
+    if (count > u_mem.LOG_SIZE) begin
+      tb_error($sformatf("%s: %0d read bursts, more than the memory log holds", what, count));
+      return;
+    end
+    overtakes = 0;
+    faults = 0;
+    for (int i = start; i < u_mem.rlog_count; i++) begin
+      a = i % u_mem.LOG_SIZE;
+      earliest = u_mem.rlog_accept[a] + longint'(u_mem.rd_lat_min) + 1;
+      if (u_mem.rlog_first[a] == 0 || u_mem.rlog_last[a] == 0) begin
+        faults++;
+        if (faults <= 4) tb_error($sformatf("%s: read burst at 0x%0h accepted at %0d never completed", what,
+                                            u_mem.rlog_addr[a], u_mem.rlog_accept[a]));
+        continue;
+      end
+      if (u_mem.rlog_first[a] < earliest) begin
+        faults++;
+        if (faults <= 4) tb_error($sformatf("%s: read burst at 0x%0h accepted at %0d returned at %0d, before %0d",
+                                            what, u_mem.rlog_addr[a], u_mem.rlog_accept[a], u_mem.rlog_first[a],
+                                            earliest));
+      end
+      ahead = 0;
+      for (int j = start; j < u_mem.rlog_count; j++) begin
+        b = j % u_mem.LOG_SIZE;
+        if (j == i || u_mem.rlog_first[b] == 0) continue;
+        if (u_mem.rlog_first[b] > u_mem.rlog_first[a] && u_mem.rlog_first[b] <= u_mem.rlog_last[a]) begin
+          faults++;
+          if (faults <= 4) tb_error($sformatf("%s: read burst at 0x%0h started at %0d inside the burst at 0x%0h, %0d to %0d",
+                                              what, u_mem.rlog_addr[b], u_mem.rlog_first[b], u_mem.rlog_addr[a],
+                                              u_mem.rlog_first[a], u_mem.rlog_last[a]));
+        end
+        if (j < i && u_mem.rlog_id[b] == u_mem.rlog_id[a] && u_mem.rlog_first[a] <= u_mem.rlog_last[b]) begin
+          faults++;
+          if (faults <= 4) tb_error($sformatf("%s: read burst at 0x%0h of ID %0d returned at %0d ahead of the older one at 0x%0h",
+                                              what, u_mem.rlog_addr[a], u_mem.rlog_id[a], u_mem.rlog_first[a],
+                                              u_mem.rlog_addr[b]));
+        end
+        if (j < i && u_mem.rlog_first[a] < u_mem.rlog_first[b]) ahead = 1;
+      end
+      if (ahead) overtakes++;
+    end
+    audit_bursts += count;
+    audit_overtakes += overtakes;
+    tb_note($sformatf("%s: %0d read bursts, %0d returned ahead of an older burst, %0d faults", what, count,
+                      overtakes, faults));
+  endfunction
+
   function automatic void perf_report(input string name, input real value, input string unit,
                                       input string target);
     $display("PERF %s: %0.2f %s (target %s)", name, value, unit, target);
@@ -812,8 +875,11 @@
                 "none");
   endtask
 
-  // Jobs alone on an idle lane after other flows have pushed their contexts out of the cache
-  task automatic latency_uncached(output longint signed worst);
+  // Jobs alone on an idle lane after other flows have pushed their contexts out of the
+  // cache, in groups of four from first_group on: 64 bytes in one to four segments, then
+  // 128 to 384 and 448 to 1,500 bytes. Each group's filler flows are numbered from
+  // filler_group on.
+  task automatic latency_uncached(input int first_group, input int filler_group, output longint signed worst);
     longint signed latency;
     logic [31:0] data;
     logic [31:0] misses_before;
@@ -821,22 +887,27 @@
     int size;
     int segments;
     int filler;
+    int fillers;
+    int log_start;
     int job;
     worst = 0;
-    for (int round = 0; round < 2; round++) begin
+    fillers = filler_group;
+    for (int group = first_group; group < 3; group++) begin
       for (int f = 0; f < 3 * CTX_CACHE_ENTRIES; f++) begin
         tb_random_payload(64, ".");
-        tb_submit(f % 2, 32'(3100 + f + 3 * CTX_CACHE_ENTRIES * round), 0, tb_slot_epoch[0], 1, 32'd0, 4, filler);
+        tb_submit(f % 2, 32'(3100 + f + 3 * CTX_CACHE_ENTRIES * fillers), 0, tb_slot_epoch[0], 1, 32'd0, 4, filler);
       end
+      fillers++;
       tb_drain(1000000, "jobs that push the contexts out");
       reg_write(REG_CTX_CMD, CTX_CMD_FLUSH);
       reg_poll(REG_STATUS, 32'h5, 32'h1, 50000, "FLUSH done and idle", data);
       for (int f = 0; f < 4; f++) begin
-        size = latency_size(1 + 4 * round + f);
-        segments = (f + round) % SEGMENTS + 1;
+        size = (group == 0) ? latency_size(0) : latency_size(4 * group - 3 + f);
+        segments = (group == 0) ? f + 1 : (f + group - 1) % SEGMENTS + 1;
         tb_random_payload(size, ".");
         js_segments = segments;
         tb_perf(PERF_CTX_MISSES, misses_before);
+        log_start = u_mem.rlog_count;
         submit_next(0, LATENCY_FLOW_BASE + f, 0, 0, 16);
         tb_job_defaults();
         job = int'((tb_job_serial - 1) % JOBS);
@@ -844,6 +915,7 @@
         tb_perf(PERF_CTX_MISSES, misses_after);
         if (misses_after == misses_before)
           tb_error($sformatf("flow %0d hit in the context cache", LATENCY_FLOW_BASE + f));
+        read_audit($sformatf("%0d bytes in %0d segments, context not cached", size, segments), log_start);
         latency_of(job, latency);
         tb_note($sformatf("%0d bytes in %0d segments, context not cached: record write address +%0d%s", size,
                           latency_segments(job), latency, (latency > LATENCY_TARGET) ? ", above the target" : ""));
@@ -853,8 +925,6 @@
         if (latency > worst) worst = latency;
       end
     end
-    perf_report("completion latency, idle lane, context not cached, worst of 8 jobs of 128 to 1,500 bytes",
-                real'(worst), "cycles", "at most 96");
   endtask
 
   task automatic test_perf_latency();
@@ -870,6 +940,7 @@
     longint signed idle_worst;
     longint signed mixed_worst;
     longint signed uncached_worst;
+    longint signed reordered_worst;
     logic [31:0] candidates_before;
     logic [31:0] candidates_after;
     string line;
@@ -965,7 +1036,20 @@
     tb_note($sformatf("%0d jobs of %0d flows at once, reads at 180 cycles", LATENCY_MIXED_JOBS, LATENCY_FLOWS));
     latency_mixed(mixed_worst);
     tb_note("one job at a time on an idle lane, contexts pushed out of the cache");
-    latency_uncached(uncached_worst);
+    latency_uncached(1, 0, uncached_worst);
+    perf_report("completion latency, idle lane, context not cached, worst of 8 jobs of 128 to 1,500 bytes",
+                real'(uncached_worst), "cycles", "at most 96");
+
+    // Return ready read bursts of different IDs in any order, as AXI allows
+    tb_note("the same with 64-byte jobs added, ready read bursts returned in any order of IDs");
+    u_mem.reorder = 1;
+    latency_uncached(0, 2, reordered_worst);
+    u_mem.reorder = 0;
+    perf_report("completion latency, idle lane, context not cached, reads in any order of IDs, worst of 4 jobs of 64 bytes and 8 of 128 to 1,500 bytes",
+                real'(reordered_worst), "cycles", "at most 96");
+    tb_note($sformatf("%0d read bursts since the contexts were first pushed out, %0d returned ahead of an older burst",
+                      audit_bursts, audit_overtakes));
+    if (audit_overtakes == 0) tb_error("no read burst was returned ahead of an older one, so no read was reordered");
     tb_perf(PERF_CANDIDATES, candidates_after);
     tb_note($sformatf("%0d prefilter candidates since the warm-up", candidates_after - candidates_before));
     if (candidates_after != candidates_before)
