@@ -8,6 +8,12 @@
   localparam int SAVE_HELD_SLOT = 2;
   localparam int SAVE_HELD_FLOWS = 4;
   localparam int SAVE_HELD_CASES = 4;
+  localparam int SAVE_QUEUE_FLOW_BASE = 4740;
+  localparam int SAVE_QUEUE_SIZES = 3;
+  localparam int SAVE_DRAWS = 4;
+  localparam int SAVE_DRAW_SLOT = 3;
+  localparam int SAVE_DRAW_FLOW_BASE = 4750;
+  localparam int SAVE_DRAW_WARM_FLOW_BASE = 4770;
   localparam int HELD_AT_START = 0;
   localparam int HELD_AT_END = 1;
   localparam int HELD_NONE = 2;
@@ -193,25 +199,53 @@
     save_count(what, flow, entries);
   endtask
 
-  // First and next literal of held rule r
-  function automatic string save_held_head(input int r);
+  // First literals of the held rules, fixed or drawn
+  string save_heads [TRACK_SAVE_LIMIT];
+
+  // Rule r's first literal is its letter five times
+  function automatic void save_heads_fixed();
     byte letter;
-    letter = 8'("A" + r);
-    return $sformatf("%c%c%c%c%c", letter, letter, letter, letter, letter);
+    for (int r = 0; r < TRACK_SAVE_LIMIT; r++) begin
+      letter = 8'("A" + r);
+      save_heads[r] = $sformatf("%c%c%c%c%c", letter, letter, letter, letter, letter);
+    end
+  endfunction
+
+  // Draw distinct five-letter upper-case first literals
+  function automatic void save_heads_draw();
+    byte letters [5];
+    bit clash;
+    for (int r = 0; r < TRACK_SAVE_LIMIT; r++) begin
+      clash = 1;
+      while (clash) begin
+        for (int i = 0; i < 5; i++) letters[i] = byte'($urandom_range(8'h5A, 8'h41));
+        save_heads[r] = $sformatf("%c%c%c%c%c", letters[0], letters[1], letters[2], letters[3], letters[4]);
+        clash = 0;
+        for (int q = 0; q < r; q++)
+          if (save_heads[q] == save_heads[r]) clash = 1;
+      end
+    end
+  endfunction
+
+  function automatic string save_heads_list();
+    string line;
+    line = save_heads[0];
+    for (int r = 1; r < TRACK_SAVE_LIMIT; r++) line = {line, " ", save_heads[r]};
+    return line;
   endfunction
 
   function automatic string save_held_tail(input int r);
     return $sformatf("zq%c", 8'("a" + r));
   endfunction
 
-  // Slot 2: one rule per saved entry, a 5-byte upper-case literal then 'zq' and a letter
-  // through intervals of gap 0 to 3,000 with no class
-  task automatic save_load_held();
+  // One rule per saved entry, a first literal then 'zq' and a letter through intervals of
+  // gap 0 to 3,000 with no class
+  task automatic save_load_held(input int slot);
     ppk_ruleset rs;
-    rs = new(32'h5A7E_0003);
+    rs = new(32'h5A7E_0000 + 32'(slot + 1));
     for (int r = 0; r < TRACK_SAVE_LIMIT; r++)
-      tb_rule2(rs, r + 1, LIT_EXACT, save_held_head(r), LIT_EXACT, save_held_tail(r), 0, 3000, LINK_INTERVAL, -1);
-    tb_load(SAVE_HELD_SLOT, rs);
+      tb_rule2(rs, r + 1, LIT_EXACT, save_heads[r], LIT_EXACT, save_held_tail(r), 0, 3000, LINK_INTERVAL, -1);
+    tb_load(slot, rs);
   endtask
 
   // Fill size bytes of '.' and place every first literal, each then a '.', at the start or
@@ -220,40 +254,71 @@
     int first;
     runs_fill(size, ".");
     first = at_end ? size - 6 * TRACK_SAVE_LIMIT : 0;
-    for (int r = 0; r < TRACK_SAVE_LIMIT; r++) tb_plant(save_held_head(r), first + 6 * r);
+    for (int r = 0; r < TRACK_SAVE_LIMIT; r++) tb_plant(save_heads[r], first + 6 * r);
   endfunction
 
-  // Put slot 2's tables in every lane with twelve one-job flows
-  task automatic save_held_warm_up();
+  // Put a slot's tables in every lane with twelve one-job flows
+  task automatic save_held_warm_up(input int slot, input int flow_base);
     int job;
-    tb_note($sformatf("warm-up: a job of 300 bytes on each of %0d flows of slot %0d", LATENCY_FLOWS, SAVE_HELD_SLOT));
+    tb_note($sformatf("warm-up: a job of 300 bytes on each of %0d flows of slot %0d", LATENCY_FLOWS, slot));
     perf_counters_clear();
     tb_hold_doorbell = 1;
     for (int f = 0; f < LATENCY_FLOWS; f++) begin
       runs_fill(300, ".");
-      tb_submit(f % 2, 32'(SAVE_HELD_WARM_FLOW_BASE + f), SAVE_HELD_SLOT, tb_slot_epoch[SAVE_HELD_SLOT], 3, 32'd0,
-                SAVE_CAPACITY, job);
+      tb_submit(f % 2, 32'(flow_base + f), slot, tb_slot_epoch[slot], 3, 32'd0, SAVE_CAPACITY, job);
     end
     tb_hold_doorbell = 0;
     tb_doorbells();
-    tb_drain(200000, "slot 2 warm-up jobs");
-    perf_counters_read("slot 2 warm-up");
+    tb_drain(200000, "held slot warm-up jobs");
+    perf_counters_read($sformatf("slot %0d warm-up", slot));
     for (int lane = 0; lane < LANES; lane++)
       if (lane_state_cycles(lane, LS_SCAN) == 0)
-        tb_error($sformatf("lane %0d scanned no slot 2 warm-up job, so it may lack the slot's tables", lane));
+        tb_error($sformatf("lane %0d scanned no slot %0d warm-up job, so it may lack the slot's tables", lane, slot));
   endtask
 
   // Start each flow with every first literal and 300 '.', which saves an entry per rule,
-  // and continue it with 300 '.'. Then time jobs on each flow with the context cached, every
-  // one of which leaves an entry per rule for the next.
+  // and continue it with 300 '.'
+  task automatic save_held_start(input int slot, input int flow_base, input int flows);
+    int flow;
+    int entries;
+    for (int f = 0; f < flows; f++) begin
+      flow = flow_base + f;
+      save_held_fill(6 * TRACK_SAVE_LIMIT + 300, 0);
+      submit_next(0, flow, slot, 1, SAVE_CAPACITY);
+      tb_drain(50000, "held flow start job");
+      save_count($sformatf("flow %0d, first job", flow), flow, entries);
+      if (entries != TRACK_SAVE_LIMIT)
+        tb_error($sformatf("flow %0d: %0d entries saved by the first job, expected %0d", flow, entries,
+                           TRACK_SAVE_LIMIT));
+      runs_fill(300, ".");
+      submit_next(0, flow, slot, 0, SAVE_CAPACITY);
+      tb_drain(50000, "held flow second job");
+      save_count($sformatf("flow %0d, second job", flow), flow, entries);
+      if (entries != TRACK_SAVE_LIMIT)
+        tb_error($sformatf("flow %0d: %0d entries saved by the second job, expected %0d", flow, entries,
+                           TRACK_SAVE_LIMIT));
+    end
+  endtask
+
+  // Time a job of the prepared layout on a started flow, which must leave an entry per rule
+  task automatic save_held_job(input string what, input int flow, input int slot, input int segments);
+    int job;
+    int entries;
+    js_segments = segments;
+    save_time_job(what, flow, slot, 1, job);
+    tb_job_defaults();
+    save_count(what, flow, entries);
+    if (entries != TRACK_SAVE_LIMIT)
+      tb_error($sformatf("%s: %0d entries saved, expected %0d", what, entries, TRACK_SAVE_LIMIT));
+  endtask
+
+  // Time jobs on each started flow with the context cached, every one of which leaves an
+  // entry per rule for the next
   task automatic save_held_cases();
     int sizes [SAVE_HELD_CASES];
     int places [SAVE_HELD_CASES];
     string layout;
-    string what;
     int flow;
-    int job;
-    int entries;
     int case_worst;
     int case_worst_segments;
     int case_total;
@@ -263,25 +328,7 @@
     places = '{HELD_AT_START, HELD_AT_END, HELD_AT_END, HELD_NONE};
     held_worst = 0;
     held_worst_what = "none";
-
-    // Start and continue the flows
-    for (int f = 0; f < SAVE_HELD_FLOWS; f++) begin
-      flow = SAVE_HELD_FLOW_BASE + f;
-      save_held_fill(6 * TRACK_SAVE_LIMIT + 300, 0);
-      submit_next(0, flow, SAVE_HELD_SLOT, 1, SAVE_CAPACITY);
-      tb_drain(50000, "held flow start job");
-      save_count($sformatf("flow %0d, first job", flow), flow, entries);
-      if (entries != TRACK_SAVE_LIMIT)
-        tb_error($sformatf("flow %0d: %0d entries saved by the first job, expected %0d", flow, entries,
-                           TRACK_SAVE_LIMIT));
-      runs_fill(300, ".");
-      submit_next(0, flow, SAVE_HELD_SLOT, 0, SAVE_CAPACITY);
-      tb_drain(50000, "held flow second job");
-      save_count($sformatf("flow %0d, second job", flow), flow, entries);
-      if (entries != TRACK_SAVE_LIMIT)
-        tb_error($sformatf("flow %0d: %0d entries saved by the second job, expected %0d", flow, entries,
-                           TRACK_SAVE_LIMIT));
-    end
+    save_held_start(SAVE_HELD_SLOT, SAVE_HELD_FLOW_BASE, SAVE_HELD_FLOWS);
 
     // Time each case on its own flow in one to four segments
     for (int c = 0; c < SAVE_HELD_CASES; c++) begin
@@ -298,13 +345,7 @@
           layout = $sformatf("%0d held entries restored, %0d bytes, the %0d first literals at the %s",
                              TRACK_SAVE_LIMIT, sizes[c], TRACK_SAVE_LIMIT, (places[c] == HELD_AT_END) ? "end" : "start");
         end
-        what = $sformatf("%s, %0d segments", layout, segments);
-        js_segments = segments;
-        save_time_job(what, flow, SAVE_HELD_SLOT, 1, job);
-        tb_job_defaults();
-        save_count(what, flow, entries);
-        if (entries != TRACK_SAVE_LIMIT)
-          tb_error($sformatf("%s: %0d entries saved, expected %0d", what, entries, TRACK_SAVE_LIMIT));
+        save_held_job($sformatf("%s, %0d segments", layout, segments), flow, SAVE_HELD_SLOT, segments);
         case_total += save_last_latency;
         if (save_last_latency > case_worst) begin
           case_worst = save_last_latency;
@@ -322,6 +363,136 @@
     end
     perf_report($sformatf("completion latency with held entries, worst (%s)", held_worst_what), real'(held_worst),
                 "cycles", "at most 96");
+  endtask
+
+  // Jobs of '.' queued on every lane behind a job that restores and saves an entry per
+  // rule. All of them are placed before the doorbell, so the lane choice gives each lane
+  // one held job first and then one of the queued jobs.
+  task automatic save_queue_cases();
+    int sizes [SAVE_QUEUE_SIZES];
+    int held_jobs [LANES];
+    int queued_jobs [LANES];
+    longint signed latency;
+    string what;
+    string line;
+    int queued_worst;
+    int queued_worst_size;
+    int held_worst;
+    sizes = '{64, 128, 256};
+    queued_worst = 0;
+    queued_worst_size = 0;
+    held_worst = 0;
+
+    // Start the flows of the queued jobs
+    for (int f = 0; f < LANES; f++) begin
+      runs_fill(64, ".");
+      submit_next(0, SAVE_QUEUE_FLOW_BASE + f, SAVE_HELD_SLOT, 1, SAVE_CAPACITY);
+    end
+    tb_drain(50000, "queued flow start jobs");
+
+    for (int s = 0; s < SAVE_QUEUE_SIZES; s++) begin
+      what = $sformatf("%0d bytes of '.' queued behind %0d held entries restored", sizes[s], TRACK_SAVE_LIMIT);
+
+      // Place a held job for every lane, then a queued job for every lane
+      perf_counters_clear();
+      tb_hold_doorbell = 1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        save_held_fill(256, 1);
+        submit_next(0, SAVE_HELD_FLOW_BASE + lane, SAVE_HELD_SLOT, 0, SAVE_CAPACITY);
+        held_jobs[lane] = int'((tb_job_serial - 1) % JOBS);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        runs_fill(sizes[s], ".");
+        submit_next(0, SAVE_QUEUE_FLOW_BASE + lane, SAVE_HELD_SLOT, 0, SAVE_CAPACITY);
+        queued_jobs[lane] = int'((tb_job_serial - 1) % JOBS);
+      end
+      tb_hold_doorbell = 0;
+      tb_doorbells();
+      tb_drain(100000, what);
+      perf_counters_read(what);
+      for (int lane = 0; lane < LANES; lane++)
+        if (lane_state_cycles(lane, LS_SCAN) == 0) tb_error($sformatf("%s: lane %0d scanned no job", what, lane));
+
+      // Time both jobs of every lane
+      for (int k = 0; k < LANES; k++) begin
+        latency_of(held_jobs[k], latency);
+        line = $sformatf("%s, pair %0d: held job %0d bytes, status 0x%04h, record write address +%0d", what, k,
+                         job_len[held_jobs[k]], job_status[held_jobs[k]], latency);
+        if (latency > held_worst) held_worst = int'(latency);
+        if (latency > LATENCY_TARGET) save_misses++;
+        if (latency > LATENCY_TARGET)
+          tb_error($sformatf("completion latency of %0d cycles for the held job of pair %0d, %s, above %0d", latency,
+                             k, what, LATENCY_TARGET));
+        latency_of(queued_jobs[k], latency);
+        line = {line, $sformatf(", queued job status 0x%04h, record write address +%0d", job_status[queued_jobs[k]],
+                                latency)};
+        if (latency > LATENCY_TARGET) line = {line, ", above the target"};
+        tb_note(line);
+        if (latency > queued_worst) begin
+          queued_worst = int'(latency);
+          queued_worst_size = sizes[s];
+        end
+        if (latency > LATENCY_TARGET) save_misses++;
+        if (latency > LATENCY_TARGET)
+          tb_error($sformatf("completion latency of %0d cycles for the queued job of pair %0d, %s, above %0d",
+                             latency, k, what, LATENCY_TARGET));
+        if (job_status[queued_jobs[k]] != 16'h0)
+          tb_error($sformatf("%s: queued job of pair %0d has status 0x%04h", what, k, job_status[queued_jobs[k]]));
+      end
+    end
+    perf_report($sformatf("completion latency, jobs of '.' queued behind %0d held entries restored, worst (%0d bytes)",
+                          TRACK_SAVE_LIMIT, queued_worst_size), real'(queued_worst), "cycles", "at most 96");
+    perf_report("completion latency, held jobs with a job queued behind them, worst", real'(held_worst), "cycles",
+                "at most 96");
+    if (held_worst > save_worst) begin
+      save_worst = held_worst;
+      save_worst_what = "a held job with a job queued behind it";
+    end
+    if (queued_worst > save_worst) begin
+      save_worst = queued_worst;
+      save_worst_what = "a job queued behind held entries";
+    end
+  endtask
+
+  // Four draws of the first literals, each in a slot of its own with its own warm-up and
+  // flows. Jobs of 256 bytes with the first literals at the end and at the start run in
+  // one to four segments.
+  task automatic save_draw_cases();
+    string layout;
+    int slot;
+    int flow_base;
+    int draw_worst;
+    int draws_worst;
+    string draws_worst_what;
+    draws_worst = 0;
+    draws_worst_what = "none";
+    for (int draw = 0; draw < SAVE_DRAWS; draw++) begin
+      slot = SAVE_DRAW_SLOT + draw;
+      flow_base = SAVE_DRAW_FLOW_BASE + SAVE_HELD_FLOWS * draw;
+      save_heads_draw();
+      tb_note($sformatf("draw %0d: first literals %s in slot %0d", draw, save_heads_list(), slot));
+      save_load_held(slot);
+      save_held_warm_up(slot, SAVE_DRAW_WARM_FLOW_BASE + LATENCY_FLOWS * draw);
+      save_held_start(slot, flow_base, SAVE_HELD_FLOWS);
+      for (int place = HELD_AT_END; place >= HELD_AT_START; place--) begin
+        layout = $sformatf("draw %0d, %0d held entries restored, 256 bytes, the %0d first literals at the %s", draw,
+                           TRACK_SAVE_LIMIT, TRACK_SAVE_LIMIT, (place == HELD_AT_END) ? "end" : "start");
+        draw_worst = 0;
+        for (int segments = 1; segments <= SEGMENTS; segments++) begin
+          save_held_fill(256, place == HELD_AT_END);
+          save_held_job($sformatf("%s, %0d segments", layout, segments), flow_base + segments - 1, slot, segments);
+          if (save_last_latency > draw_worst) draw_worst = save_last_latency;
+        end
+        perf_report($sformatf("completion latency, %s, worst of 1 to %0d segments", layout, SEGMENTS),
+                    real'(draw_worst), "cycles", "at most 96");
+        if (draw_worst > draws_worst) begin
+          draws_worst = draw_worst;
+          draws_worst_what = layout;
+        end
+      end
+    end
+    perf_report($sformatf("completion latency with drawn first literals, worst (%s)", draws_worst_what),
+                real'(draws_worst), "cycles", "at most 96");
   endtask
 
   // Put both slots' tables in every lane
@@ -422,9 +593,15 @@
     tb_note($sformatf("%0d held entries, one job at a time on an idle lane, context cached, writes at 4 cycles",
                       TRACK_SAVE_LIMIT));
     u_mem.set_latency(PERF_LATENCY, PERF_LATENCY, 4, 4);
-    save_load_held();
-    save_held_warm_up();
+    save_heads_fixed();
+    save_load_held(SAVE_HELD_SLOT);
+    save_held_warm_up(SAVE_HELD_SLOT, SAVE_HELD_WARM_FLOW_BASE);
     save_held_cases();
+    tb_note($sformatf("jobs of '.' queued behind jobs with %0d held entries, one pair on every lane", TRACK_SAVE_LIMIT));
+    save_queue_cases();
+    tb_note($sformatf("%0d draws of %0d five-letter first literals, one job at a time on an idle lane", SAVE_DRAWS,
+                      TRACK_SAVE_LIMIT));
+    save_draw_cases();
 
     perf_report($sformatf("completion latency with tracker saves, worst (%s)", save_worst_what), real'(save_worst),
                 "cycles", "at most 96");
