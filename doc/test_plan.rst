@@ -572,10 +572,15 @@ read of every counter register at the same delay after the handshake.
        1,500 bytes in one to four segments run on the 12 flows at once. Last,
        twice, 192 jobs of other flows push the contexts out of the cache, and
        jobs of four sizes from 128 to 1,500 bytes run one at a time on an
-       idle lane, each of which must miss in the cache. Every job must
-       complete at most 96 cycles after its last payload beat, and the test
-       fails if the prefilter reports a candidate. These job sets are drawn
-       from the run's ``SEED``.
+       idle lane, each of which must miss in the cache. Then the memory
+       returns ready read bursts of different IDs in any order, and the
+       contexts are pushed out three more times, with four jobs of 64 bytes
+       in one to four segments after the first time and eight jobs of the
+       same sizes as before after the other two. Each of these jobs' read
+       bursts is checked as in ``perf_latency_first``. Every job must complete at most 96 cycles after its last
+       payload beat, and the test fails if the prefilter reports a
+       candidate or if no read burst was returned ahead of an older one.
+       These job sets are drawn from the run's ``SEED``.
    * - ``perf_latency_save``
      - Completion latency of jobs that save tracker entries, each alone on an
        idle lane with reads and writes at 180 cycles, after a warm-up that
@@ -615,13 +620,29 @@ read of every counter register at the same delay after the handshake.
        bytes with them at the end, and 256 bytes of '.' alone. Each runs in
        one, two, three and four segments and must leave an entry per rule
        saved for the next. Each job is held to 96 cycles, and each case
-       prints its worst and mean. The test runs in the full and the reduced
-       build. Jobs that save entries miss the target (a known issue, see
-       ``DV_KNOWN_ISSUES``).
+       prints its worst and mean.
+
+       Next, a job of 256 bytes with the first literals at the end is
+       placed for every lane, and behind them a job of '.' for every lane
+       on flows of the same slot that hold no entries. All are placed
+       before the doorbell, so the lane choice gives each lane one job of
+       each, the job of '.' queued behind the other. This runs with jobs of
+       '.' of 64, 128 and 256 bytes, and both jobs of every lane are held to
+       96 cycles. Last, the first literals are drawn four times as distinct
+       random 5-letter upper-case literals, each draw loaded in a slot of
+       its own (slots 3 to 6), with its own warm-up and four flows started
+       as above. Jobs of 256 bytes with the first literals at the end and at
+       the start run in one to four segments, and each is held to 96
+       cycles. The drawn literals are printed. The test runs in the full and
+       the reduced build. Jobs that save entries, and jobs queued behind
+       them, miss the target (a known issue, see ``DV_KNOWN_ISSUES``).
    * - ``perf_latency_first``
      - Completion latency of the first jobs of new flows, whose context fill
        is read beside the payload of other lanes, with reads at 180 cycles
-       and write responses after 4. Slot 0 holds the one-component rules
+       and write responses after 4. The memory returns ready read bursts of
+       different IDs in any order, as AXI allows, while the beats of a burst
+       stay together and bursts of one ID and write responses stay in
+       order. Slot 0 holds the one-component rules
        ``abcd``, ``wxyz1234`` and ``mn``, and twelve jobs of 300 '.' with
        FLOW_START and FLOW_END put its tables in every lane. Each of 16
        rounds then starts twelve flows that were never used, so that no
@@ -631,15 +652,27 @@ read of every counter register at the same delay after the handshake.
        is 64 to 1,500 bytes of '.' in one to four segments, with a random
        literal placed in each KiB with the chance of that KiB's share of
        the job. Lengths, segment counts and literals are drawn from the
-       run's ``SEED``. Every job's matches are checked against the model,
-       and every job is held to 96 cycles from its last payload read beat
-       to its completion record's write address. The test prints every
-       job's latency, with the accept and last beat cycles of its payload
-       and context bursts for every first job and every job above the
-       target. Each round prints its worst and mean, and the test reports
-       the worst and mean of the first jobs and of every job. First jobs
-       that wait for the whole context fill miss the target (a known issue,
-       see ``DV_KNOWN_ISSUES``).
+       run's ``SEED``. After the 16 rounds, the flows of the first four
+       rounds are continued in four more rounds of three jobs each, without
+       FLOW_START, each round after 192 jobs of other flows and a FLUSH have
+       pushed every context out of the cache. Every job's matches are
+       checked against the model, and every job is held to 96 cycles from
+       its last payload read beat to its completion record's write address.
+       Every round must miss in the cache at least once a flow.
+
+       Each round's read bursts are checked against the memory's rules from
+       the memory's log: no first beat is taken earlier than a cycle after
+       the data is due (181 cycles after the address), no burst starts
+       inside another, and no burst starts before an older burst of its ID
+       has ended. Each round prints how many bursts were returned ahead of
+       an older one, and the test fails if none was. The test prints every
+       job's latency, with the accept, first beat and last beat cycles of
+       its payload and context bursts for every first job and every job
+       above the target. Each round prints its worst and mean, and the test
+       reports the worst and mean of the first jobs, of every job of the new
+       flows and of the continued flows. First jobs whose context lands
+       after their payload miss the target (a known issue, see
+       ``DV_KNOWN_ISSUES``).
 
 Design review cases
 -------------------

@@ -83,13 +83,15 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   not been run to its end in Verilator or Icarus on the present RTL
 #   perf_latency_save in every simulator and both builds: a job whose flow carries tracker
 #                   entries completes up to 102 cycles after its last payload beat against 96
-#                   with its context cached, and 126 with it not cached, since the tracker
+#                   with its context cached, and 126 with it not cached, and a job of '.'
+#                   queued behind one on the same lane up to 140 (SEED 1), since the tracker
 #                   applies one class beat a cycle and never makes up its wait for the
 #                   verifier's first hit, and an uncached job starts scanning late
-#   perf_latency_first in every simulator: a first job of a new flow can complete up to
-#                   113 cycles after its last payload beat against 96 (SEED 1, one job of
-#                   192), since the DMA's pacing issues its last read before the lane
-#                   has its context while its other beats are still out
+#   perf_latency_first in every simulator: with reads of different IDs returned out of
+#                   order, a first job of a new flow can complete up to 172 cycles after its
+#                   last payload beat against 96 (SEED 1, 5 of 192 first jobs), and a job of a
+#                   continued flow whose context is not cached 123 (SEED 2), since the DMA's
+#                   pacing issues the last read before the lane has the job's context
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
