@@ -577,10 +577,11 @@ read of every counter register at the same delay after the handshake.
        contexts are pushed out three more times, with four jobs of 64 bytes
        in one to four segments after the first time and eight jobs of the
        same sizes as before after the other two. Each of these jobs' read
-       bursts is checked as in ``perf_latency_first``. Every job must complete at most 96 cycles after its last
-       payload beat, and the test fails if the prefilter reports a
-       candidate or if no read burst was returned ahead of an older one.
-       These job sets are drawn from the run's ``SEED``.
+       bursts is checked as in ``perf_latency_first``. Every job must
+       complete at most 96 cycles after its last payload beat, and the test
+       fails if the prefilter reports a candidate or if no read burst was
+       returned ahead of an older one. These job sets are drawn from the
+       run's ``SEED``.
    * - ``perf_latency_save``
      - Completion latency of jobs that save tracker entries, each alone on an
        idle lane with reads and writes at 180 cycles, after a warm-up that
@@ -608,8 +609,8 @@ read of every counter register at the same delay after the handshake.
        cycles.
 
        Last, with write responses after 4 cycles, slot 2 holds 25 rules (11
-       in the reduced build, its save limit) of a distinct 5-letter
-       upper-case literal linked as intervals with a gap of 0 to 3,000 and
+       in the reduced build, its save limit) of a 5-letter upper-case
+       literal (``AAAAA`` to ``YYYYY``) linked as intervals with a gap of 0 to 3,000 and
        no class to ``zq`` and a lower-case letter. Twelve one-job flows of
        300 '.' put its tables in every lane. Four flows start with a job of
        every first literal, each followed by '.', then 300 '.', and go on
@@ -628,7 +629,7 @@ read of every counter register at the same delay after the handshake.
        before the doorbell, so the lane choice gives each lane one job of
        each, the job of '.' queued behind the other. This runs with jobs of
        '.' of 64, 128 and 256 bytes, and both jobs of every lane are held to
-       96 cycles. Last, the first literals are drawn four times as distinct
+       96 cycles. Then the first literals are drawn four times as distinct
        random 5-letter upper-case literals, each draw loaded in a slot of
        its own (slots 3 to 6), with its own warm-up and four flows started
        as above. Jobs of 256 bytes with the first literals at the end and at
