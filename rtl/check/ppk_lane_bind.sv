@@ -126,11 +126,16 @@ bind ppk_lane_save ppk_lane_save_check u_save_check (
     .start_ready  (start_ready),
     .job_kind     (job_kind),
     .job_fits     (job_fits),
+    .job_tag      (job_tag),
+    .saving_tag   (job_q.tag),
     .busy         (busy),
+    .ahead        (ahead),
+    .ahead_valid  (ahead_valid_q),
     .track_decided(track_decided),
     .track_dropped(track_dropped),
     .result_valid (result_valid),
-    .result_ready (result_ready)
+    .result_ready (result_ready),
+    .result       (result)
 );
 
 bind ppk_lane_ctrl ppk_lane_ctrl_check u_ctrl_check (

@@ -104,6 +104,11 @@ module ppk_lane_save
   logic                           dropped_q;
   logic                           result_pending_q;
   logic                           result_sent_q;
+  logic                           ahead_valid_q;
+  logic                           ahead_sent_q;
+  ppk_lane_done_t                 ahead_q;
+  logic                           ahead;
+  logic                           own_ahead;
   logic                           early;
   logic                           write;
   logic            [STATUS_W-1:0] status;
@@ -119,6 +124,14 @@ module ppk_lane_save
 
   // Report at the take a job whose save cannot drop an entry, or whose dropped flag is unused
   assign early = (job_kind != SAVE_WRITE) || job_fits;
+
+  // Report the next job ahead of its save once the save's own job has been reported, so that
+  // a short job queued behind a long save is not held by that job's entry stream
+  assign ahead = start_valid && !start_ready && early && result_sent_q && !result_pending_q &&
+                 !ahead_valid_q && !ahead_sent_q;
+
+  // Tell a report taken ahead for the running job, which its save must not outlast
+  assign own_ahead = ahead_valid_q && !ahead_sent_q;
 
   // Final status and loss mark
   always_comb begin
@@ -230,9 +243,17 @@ module ppk_lane_save
       dropped_q <= 1'b0;
       result_pending_q <= 1'b0;
       result_sent_q <= 1'b0;
+      ahead_valid_q <= 1'b0;
+      ahead_sent_q <= 1'b0;
     end else begin
-      if (result_valid && result_ready) begin
+      if (ahead_valid_q && result_ready) begin
+        ahead_valid_q <= 1'b0;
+      end else if (result_valid && result_ready) begin
         result_pending_q <= 1'b0;
+      end
+      if (ahead) begin
+        ahead_valid_q <= 1'b1;
+        ahead_sent_q <= 1'b1;
       end
       if (ctx_done) begin
         ctx_done_q <= 1'b1;
@@ -251,8 +272,9 @@ module ppk_lane_save
             ctx_done_q <= 1'b0;
             count_q <= '0;
             dropped_q <= 1'b0;
-            result_pending_q <= early;
+            result_pending_q <= early && !ahead_sent_q;
             result_sent_q <= early;
+            ahead_sent_q <= 1'b0;
           end
         end
         SAVE_REQUEST: begin
@@ -297,7 +319,8 @@ module ppk_lane_save
           end
         end
         SAVE_RESULT: begin
-          if (result_sent_q && (!result_pending_q || result_ready)) begin
+          if (result_sent_q && (!own_ahead || result_ready) &&
+              (!result_pending_q || (result_ready && !ahead_valid_q))) begin
             state_q <= SAVE_IDLE;
           end
         end
@@ -308,12 +331,30 @@ module ppk_lane_save
     end
   end
 
-  // Report the job once the dropped flag is known, while the save goes on
-  assign result_valid = result_pending_q;
-  assign result.tag = job_q.tag;
-  assign result.status = status;
-  assign result.bytes_scanned = job_q.bytes;
-  assign result.overlap_mismatch = job_q.mismatch;
+  // Register the report of the next job
+  always_ff @(posedge clk) begin
+    if (ahead) begin
+      ahead_q.tag <= job_tag;
+      ahead_q.status <= job_status;
+      ahead_q.bytes_scanned <= job_bytes;
+      ahead_q.overlap_mismatch <= job_mismatch;
+    end
+  end
+
+  // Report the job once the dropped flag is known, while the save goes on. The ahead register
+  // goes first, because it holds either the running job's own report or one raised only after
+  // that report was taken.
+  assign result_valid = result_pending_q || ahead_valid_q;
+  always_comb begin
+    if (ahead_valid_q) begin
+      result = ahead_q;
+    end else begin
+      result.tag = job_q.tag;
+      result.status = status;
+      result.bytes_scanned = job_q.bytes;
+      result.overlap_mismatch = job_q.mismatch;
+    end
+  end
 
   // Tell the result writer that the job's context save was taken
   assign saved_valid = ctx_done && (state_q != SAVE_IDLE);

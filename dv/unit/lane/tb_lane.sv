@@ -1224,6 +1224,9 @@ module tb_lane;
 
   // Result writer: a job is complete once its result is in and its save taken, in either order
   logic got_result[JOBS];
+  int   result_hold = 0;
+  int   ahead_reports = 0;
+  int   ahead_waits = 0;
 
   task automatic finish_job(input int j);
     int f;
@@ -1265,7 +1268,22 @@ module tb_lane;
         if (saved_seen[j] != 1) fail($sformatf("job %0d saved %0d times", j, saved_seen[j]));
         if (got_result[j]) finish_job(j);
       end
-      result_ready <= (pick(3) != 0);
+      // Refuse job ends now and then for a long stretch, as a write channel that takes no
+      // addresses does, so that a report taken ahead of its save has to wait
+      if (result_hold > 0) begin
+        result_hold <= result_hold - 1;
+        result_ready <= 1'b0;
+      end else if (pick(300) == 0) begin
+        result_hold <= 60 + pick(60);
+        result_ready <= 1'b0;
+      end else begin
+        result_ready <= (pick(3) != 0);
+      end
+      // Count reports taken ahead of their save, and those still waiting when their save began
+      if (dut.u_save.ahead) ahead_reports++;
+      if (dut.u_save.start_valid && dut.u_save.start_ready && dut.u_save.ahead_valid_q) begin
+        ahead_waits++;
+      end
       if (result_valid && result_ready) begin
         int j;
         j = tag_job[result.tag];
@@ -1619,6 +1637,10 @@ module tb_lane;
     $display("approximate hits %0d, cycles with a start held for a save %0d", ax_hits,
              held_starts);
     if (ax_hits == 0) fail("no approximate hit seen");
+    $display("reports ahead of their save %0d, of them still waiting at their save's take %0d",
+             ahead_reports, ahead_waits);
+    if (ahead_reports == 0) fail("no job reported ahead of its save");
+    if (ahead_waits == 0) fail("no report ahead waited past its save's take");
     $display("lane states: scan %0d replay %0d idle %0d payload %0d context %0d bank %0d end %0d verifier %0d tracker %0d",
              state_cycles[0], state_cycles[1], state_cycles[2], state_cycles[3], state_cycles[4],
              state_cycles[5], state_cycles[6], state_cycles[7], state_cycles[8]);
