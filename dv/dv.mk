@@ -81,12 +81,8 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   and end leave the lanes at 0.2497 to 0.2500 bytes per cycle
 #   perf_scan_text in Verilator and Icarus: it meets its target in the simulator, but has
 #                   not been run to its end in Verilator or Icarus on the present RTL
-#   perf_latency_save in every simulator and both builds: a job whose flow carries tracker
-#                   entries completes up to 102 cycles after its last payload beat against 96
-#                   with its context cached, and 126 with it not cached, and a job of '.'
-#                   queued behind one on the same lane up to 140 (SEED 1), since the tracker
-#                   applies one class beat a cycle and never makes up its wait for the
-#                   verifier's first hit, and an uncached job starts scanning late
+#   perf_latency_save in Verilator and Icarus: it meets its targets in the simulator, but has
+#                   not been run in Verilator or Icarus on the present RTL
 #   perf_latency_first in every simulator: with reads of different IDs returned out of
 #                   order, a first job of a new flow can complete up to 172 cycles after its
 #                   last payload beat against 96 (SEED 1, 5 of 192 first jobs), and a job of a
@@ -98,8 +94,8 @@ DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    icarus/full/perf_scan icarus/full/perf_floor icarus/full/perf_switch \
                    icarus/full/perf_latency team/full/perf_floor \
                    verilator/full/perf_scan_text icarus/full/perf_scan_text \
-                   team/full/perf_latency_save verilator/full/perf_latency_save \
-                   icarus/full/perf_latency_save team/reduced/perf_latency_save \
+                   verilator/full/perf_latency_save \
+                   icarus/full/perf_latency_save \
                    verilator/reduced/perf_latency_save icarus/reduced/perf_latency_save \
                    team/full/perf_latency_first verilator/full/perf_latency_first \
                    icarus/full/perf_latency_first \
