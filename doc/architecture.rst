@@ -1031,10 +1031,25 @@ kept. Any other job is reported when the tracker's save raises
 flow busy until it has both, so no job of the flow being saved is
 dispatched meanwhile.
 
-The save unit takes one job at a time. A job whose tracker is done while
-the save unit still streams the job before's entries, tail and header is
-taken, and reported, only after that stream, up to about 35 cycles with 25
-entries (see the README's known issues).
+The save unit takes one job at a time, and a save of 25 entries keeps it
+busy through the tracker's beats, the tail, the header and the context
+manager's done. The next job of the queue is scanned and finished
+by its tracker meanwhile. When that job would be reported at the take and
+the saved job's report has been accepted, the save unit registers the next
+job's report from the fields the lane offers and raises
+``lane_result_done`` with it the cycle after. The job is taken once the
+running save ends, and is not reported again. Only the job offered next is
+reported this way, only after the saved job and only while no report ahead
+is waiting, so the lane's reports keep queue order. A save whose job was
+reported ahead ends only once that report has been taken, so the lane never
+shows idle with a job unreported. A job that does not fit still waits for
+its own save's dropped flag, and so for the whole save of the job before it.
+The job's record is written at the report, while its flow and tag are
+released only with its own ``ctx_lane_save_done``. The entries of a job
+reported ahead stay in the tracker until its save, because the next job's
+take keeps the tags of that job and the one before it, and a job dispatched
+into the place that the save's take frees waits to start until that save
+has streamed.
 
 Approximate matcher
 -------------------

@@ -1743,10 +1743,10 @@ length would drop a literal that straddles the two jobs.
        positions past the oldest event, so the beat after an event's own
        beat goes in the event's issue cycle and a run of hits keeps the
        scan's rate. A lag built while the tracker waits for the verifier is
-       still not made up (DR-170). Known issue.
-     - ``perf_latency_save`` (fails, on the known-issue list: 25 restored
-       entries in 256 bytes, literals after 106 '.', 72 to 81 cycles at
-       seeds 1 to 3, against 91 to 99 before)
+       still not made up (DR-170).
+     - ``perf_latency_save`` (passes: 25 restored entries in 256 bytes,
+       literals after 106 '.', up to 68 cycles at seeds 1 to 3, against 91
+       to 99 before)
    * - DR-135
      - Without a dropped flag before the save, jobs of up to 25 (11) entries
        and every job that saves nothing wait 7 + n cycles for it.
@@ -1762,9 +1762,14 @@ length would drop a literal that straddles the two jobs.
        that job's tracker work and, in the full build, for its save's tail
        and header, about 108 to 122 cycles after its own last beat.
      - moderate
-     - Not mended; it follows DR-134 and the lane's one save unit. Known
-       issue.
-     - reasoned only; no test
+     - Mended. The save unit reports the job offered next as soon as the
+       job in the save has been reported, when the next job would be
+       reported at its take (it fits, or it is a discard or drop), and
+       takes it later without a second report. The record no longer waits
+       for the save's entries, tail, header and write-back.
+     - ``perf_latency_save`` (passes): jobs of '.' queued behind 25 held
+       entries on every lane, 75 to 86 cycles at seeds 1 to 3 full and 76
+       at seed 1 reduced, against 98 to 107 at seed 1 before
    * - DR-137
      - Jobs whose context is not cached start scanning about 25 cycles after
        their payload and miss 96 with entries.
@@ -2011,8 +2016,10 @@ length would drop a literal that straddles the two jobs.
        beats a cycle on a two-beat port from the lane, with advances of
        eight positions through the class history, the table's free test and
        stages C and D, which was not attempted. At most about 8 of the 17
-       cycles come back that way. Known issue.
-     - ``perf_latency_save`` (fails, on the known-issue list: 94 entries clipped to nothing in 256 bytes, context cached, 95, 102 and 100 cycles at seeds 1 to 3, against 103 and 100 at seeds 2 and 3 before)
+       cycles come back that way.
+     - ``perf_latency_save`` (passes: 94 entries clipped to nothing in 256
+       bytes, context cached, '.' 4 before the last byte, 32, 87 and 90
+       cycles at seeds 1 to 3)
    * - DR-171
      - A slack of 12 positions in the free test is not needed and holds
        entries four positions longer than the interface specification
@@ -2051,12 +2058,10 @@ length would drop a literal that straddles the two jobs.
        only when the save unit takes it, after the job before's tracker work
        and its whole save stream (DR-136).
      - moderate
-     - Not mended. The tracker work of the job before now keeps the scan's
-       rate, which shortens the wait, but reporting a fitting job at its
-       tracker done while the save unit still streams the job before changes
-       the tracker's done hand-off, which holds the next job until the save
-       unit takes the done. Known issue.
-     - reasoned only; no test
+     - Mended with DR-136. The tracker's done is taken in the cycle it is
+       shown, so the hand-off never waited for the save unit. Only the
+       report did, and it now goes ahead of the save.
+     - ``perf_latency_save`` (passes)
    * - DR-175
      - The cases with the context not cached still miss 96, and they are
        left to the context and pacing side, whose figures do not cover them.
@@ -2086,4 +2091,49 @@ length would drop a literal that straddles the two jobs.
      - minor
      - With ``SLACK`` unchanged only the run-ahead and the bitmap's width
        changed in the documents.
+     - not a test
+   * - DR-180
+     - With the job ends refused for a long stretch, a second report taken
+       ahead could overwrite one not yet accepted, and a save whose job was
+       reported ahead could end with that report still waiting, so the lane
+       showed idle with a job unreported.
+     - serious
+     - A report is taken ahead only while the register is empty, and a save
+       whose job was reported ahead leaves its last state only once that
+       report is taken. The save checker asserts that the register is never
+       loaded while it is valid and that every save ends with its job
+       reported.
+     - lane unit test, with job ends now and then refused for 60 to 120
+       cycles (passes, 2 reports ahead, 1 of them still waiting at its
+       save's take), mutants M74 and M75
+   * - DR-181
+     - A job that does not fit, for example 25 restored entries and one new
+       one, is not reported ahead. It waits for the whole save of the job
+       before and then 5 cycles for its own dropped flag, about 6 cycles
+       more than a fitting job did before DR-136 was mended.
+     - moderate
+     - Not mended. Its dropped flag needs a second count of the job's live
+       entries at its tracker done, from the kept class history, because
+       the save's scan and its port on that history are in use by the job
+       before. That count was not built or synthesized. Known issue.
+     - reasoned only; no test queues a job that does not fit behind a save,
+       so no mutant of the fit term of the report ahead was added
+   * - DR-182
+     - The plan's figures were not measured, and a mutant that disables the
+       report ahead would pass every test that runs one job at a time.
+     - moderate
+     - ``perf_latency_save`` queues a job of 64, 128 or 256 bytes of '.' on
+       every lane behind a 256-byte job whose 25 literals follow 106 '.'
+       and asserts 96 for both. The held job's tracker lag is therefore in
+       the figure. Mutant M73 disables the report ahead and is killed by
+       that test. Queued jobs with FLOW_END or a discarded context were not
+       added.
+     - ``perf_latency_save`` (passes), mutant M73
+   * - DR-183
+     - The plan's file list left out text that the change makes stale: the
+       save paragraph of the architecture, the README's known issue and the
+       rows DR-136 and DR-174, whose reason named a tracker hand-off that
+       never waited for the save unit.
+     - minor
+     - All four were rewritten.
      - not a test

@@ -653,8 +653,8 @@ read of every counter register at the same delay after the handshake.
        as above. Jobs of 256 bytes with the first literals at the end and at
        the start run in one to four segments, and each is held to 96
        cycles. The drawn literals are printed. The test runs in the full and
-       the reduced build. Jobs that save entries, and jobs queued behind
-       them, miss the target (a known issue, see ``DV_KNOWN_ISSUES``).
+       the reduced build. It is on the known-issue list only for Verilator
+       and Icarus, which have not run it on the present RTL.
    * - ``perf_latency_first``
      - Completion latency of the first jobs of new flows, whose context fill
        is read beside the payload of other lanes, with reads at 180 cycles

@@ -157,7 +157,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
 | Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 35 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 29.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 40, 128 bytes 45, 256 bytes 33, 320 bytes 30, 384 bytes 31, 448 bytes 33, 512 bytes 33, 1,024 bytes 31, 1,500 bytes 32. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 41 worst, 30.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 45 worst. These cases have run in the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency.result` |
 | Completion latency of new flows (test `perf_latency_first`), twelve new flows of three jobs of 64 to 1,500 bytes on four rings, contexts not cached, 16 rounds | at most 96 cycles | first jobs 73 worst, 33.5 mean; every job 75 worst, 35.0 mean, with read data returned in issue order. With ready bursts of different IDs returned in any order, on a copy of the test: first jobs 67 worst, 34.1 mean; every job 82 worst, 35.3 mean (seed 1), and at seeds 2 and 3 first jobs 75 and 62 worst, every job 75 and 76 worst. In the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency_first.result` |
-| Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | missed in the full build (see the known issues). With the context cached: the flow's next jobs with 25 restored entries up to 102 (1,500 bytes after a job with 26 live entries), and jobs of 25 restored entries with every first literal at the start or end of 256 and 512 bytes up to 71. Not cached: up to 79 (94 entries clipped to nothing). Reduced build: met, 87 worst cached, 73 not cached. Seed 1, in the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` and `team/reduced/perf_latency_save.result` |
+| Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | met at seeds 1 to 3 in both builds. Full build, context cached: up to 93 (94 entries clipped to nothing, 1,500 bytes, seed 2), and jobs of 25 restored entries with every first literal at the start or end of 256 and 512 bytes up to 68. Not cached: up to 91. Jobs of 64 to 256 bytes of `.` queued on every lane behind a 256-byte job whose 25 literals follow 106 `.`: up to 86 (128 bytes, seed 2), and the jobs ahead of them up to 68. Reduced build: up to 77 cached, 76 not cached, 78 for a queued job. In the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` and `team/reduced/perf_latency_save.result`, with `DV_SEED` 1 to 3 |
 | Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 179 passed, 0 failed, with 4 known issues (`perf_floor`'s all-`z` case, `perf_latency_first` and `perf_latency_save` in both builds). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,433 of 6,525) and 97.1% of branches (1,973 of 2,032), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 87.5% and `ppk_csr` 88.8%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
@@ -192,7 +192,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Icarus fails the tests of the reduced list that run jobs (seen on `reset_alone`, `literal`, `counter_window`, `approx_abcd`, `held_empty_table` and `interval_clip`), which pass in Verilator and in the simulator | At cycle 871 of `literal` the payload DMA's read request (`arid` 0x10) is valid with an unknown address and length, while the DMA's job input is fully known. The simulator in four-state mode and Verilator pass, and the RTL before this release fails the same way, so it looks like an Icarus fault in the one-lane build, but the cause has not been found |
 | A tracker entry whose intervals a failing byte has clipped to nothing keeps its place in the table until the tracker is more than 71 positions past that byte (top-level test `held_empty_table`, which passes because it expects the specified OVERFLOW: 48 such entries beside 48 new ends) | Freeing such an entry at once needs a compare of every entry against its class's first failing byte at each advance. The interface specification states how long such an entry is held (Match semantics), and the save leaves such entries out (Flow contexts). The design review gives the case (DR-106) |
 | A bitmap-form tracker entry is saved while its newest end lies within the link's horizon of the job's last byte, even when a failing byte leaves the next job no start from it, and such entries count toward the 25 (11) that a save keeps | Flow contexts specifies the horizon rule for bitmaps. The save tests counter and intervals entries exactly at the pick, and the same test for bitmaps was not made (DR-129) |
-| Completion latency misses 96 cycles for jobs whose flows carry tracker entries: up to 102 cycles with the context cached in the full build (`perf_latency_save`, on the known-issue list) | The tracker applies one class beat a cycle, the scan's own rate, so the 26 cycles it waits at the verifier's watermark for a job's first hit, and half a cycle to a cycle at each later event, are never made up (DR-134). Applying two class beats a cycle, or letting events trail the applied position further, changes the stage ages and slack that the tracker's timing rests on, and was not attempted. Counting the tracker's unapplied class beats into the DMA's pacing of a job's last read was tried and changed no figure, because on these jobs the last read goes out before the tracker falls behind. A job queued behind such a job on the same lane waits for it too (DR-136) |
+| A job queued behind a saving job on the same lane that holds more entries than a save keeps is reported only after the whole save of the job ahead, about 6 cycles later than a fitting job was before the report ahead of the save (DR-181, reasoned, not measured) | Its dropped flag needs a second count of its live entries at its tracker done, because the save's scan is in use by the job ahead. That count was not built. A job that fits, or whose save is a discard or drop, is reported ahead of its save (DR-136). No test queues a job that does not fit |
 | A job can complete more than 96 cycles after its last payload beat when its context or table bank arrives late and it is read in one beat, or is queued behind a running job (reasoned in DR-153 and DR-154, not measured) | The read of a one-beat job goes out at once, since holding it for the context would take the uncached switch above 230 cycles. The DMA's pacing count stops for a next job's context or bank wait only while no job runs on the lane |
 | A failed read of the header that a FLOW_START job's save replaces leaves that copy's slot reference held, so the slot can stay DRAINING until reset (DR-155) | The engine reads that header only to release the reference, and a second read before the entry's write-back was not built. `ERR_STATUS` bit 3 reports the failed read |
 | No test's scoreboard sees a run that a failing byte found after the run's write clips to nothing by the gap minimum in stage C | Mutant M58, which stops that clip, is killed only by the bound checker's comparison of stage C's marks with the rule, in `count_random`. The extra OVERFLOW it would cause is checked by no test. Found by a planted bug in a copy during the stage C timing work |
