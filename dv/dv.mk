@@ -81,13 +81,9 @@ DV_ICARUS_FULL_REASON := a whole Icarus pass of the full build takes 5 to 19 hou
 #                   and end leave the lanes at 0.2497 to 0.2500 bytes per cycle
 #   perf_scan_text in Verilator and Icarus: it meets its target in the simulator, but has
 #                   not been run to its end in Verilator or Icarus on the present RTL
-#   perf_latency_save in Verilator and Icarus: it meets its targets in the simulator, but has
-#                   not been run in Verilator or Icarus on the present RTL
-#   perf_latency_first in every simulator: with reads of different IDs returned out of
-#                   order, a first job of a new flow can complete up to 172 cycles after its
-#                   last payload beat against 96 (SEED 1, 5 of 192 first jobs), and a job of a
-#                   continued flow whose context is not cached 123 (SEED 2), since the DMA's
-#                   pacing issues the last read before the lane has the job's context
+#   perf_latency_save and perf_latency_first in Verilator and Icarus: they meet their
+#                   targets in the simulator, but have not been run in Verilator or Icarus on
+#                   the present RTL
 #   perf_scan_mixed in Verilator and Icarus: it meets its target in the simulator, but has
 #                   not been run in Verilator or Icarus
 DV_KNOWN_ISSUES := verilator/full/perf_floor \
@@ -97,7 +93,7 @@ DV_KNOWN_ISSUES := verilator/full/perf_floor \
                    verilator/full/perf_latency_save \
                    icarus/full/perf_latency_save \
                    verilator/reduced/perf_latency_save icarus/reduced/perf_latency_save \
-                   team/full/perf_latency_first verilator/full/perf_latency_first \
+                   verilator/full/perf_latency_first \
                    icarus/full/perf_latency_first \
                    verilator/full/perf_scan_mixed icarus/full/perf_scan_mixed
 
