@@ -50,7 +50,8 @@ written in SystemVerilog for one clock of 2.78 ns (about 360 MHz) on ASAP7.
 - Per-flow contexts (64-entry cache of 1 KiB contexts) carry history, class
   failures and tracker entries across jobs, with overlap trimming and gap
   reset. A context read is issued at dispatch ahead of payload, and the job
-  scans once its header and tail are in.
+  scans once its header and tail are in. A FLOW_START job reads the header
+  alone and scans without waiting for it.
 - A second set of approximate matcher states per lane, rebuilt from the next
   job's tail while the current job scans, so a cached flow switch replays
   only 12 bytes on every bank.
@@ -142,22 +143,23 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Sustained scan rate (test `perf_scan`), 2,048 random lower-case literals of 8 to 12 bytes, payload of bytes 0x80 to 0xFF | at least 14 bytes per cycle | 15.05 bytes per cycle (15.06 before a job's last read waited for its lane's earlier reads to return), counted from the first doorbell's handshake, with 3.86 prefilter candidates per KiB and every lane held by the verifier 2.0% to 2.2% of its cycles. Seeds 2 and 3 were not rerun on this release's RTL | `make -f dv/dv.mk`, target `team/full/perf_scan.result` |
+| Sustained scan rate (test `perf_scan`), 2,048 random lower-case literals of 8 to 12 bytes, payload of bytes 0x80 to 0xFF | at least 14 bytes per cycle | 15.05 bytes per cycle, counted from the first doorbell's handshake, with 3.86 prefilter candidates per KiB and every lane held by the verifier 2.0% to 2.2% of its cycles. Seeds 2 and 3 were not rerun on this release's RTL | `make -f dv/dv.mk`, target `team/full/perf_scan.result` |
 | Sustained scan rate on text (test `perf_scan_text`), the same ruleset on payload of random lower-case letters, one literal planted in every other job | at least 14 bytes per cycle | 14.96 bytes per cycle, with 8.82 prefilter candidates per KiB and every lane held by the verifier 0.6% to 2.4% of its cycles (7.33 bytes per cycle and 527.95 candidates per KiB with the buckets fixed to length classes). In the simulator only; the Verilator and Icarus runs were not finished | `make test` |
+| Sustained scan rate on text with literals of 4 to 12 letters (test `perf_scan_mixed`), 2,048 random lower-case literals with lengths drawn evenly from 4 to 12, four draws of the ruleset and its jobs | at least 14 bytes per cycle on every draw | 14.89 to 14.91 bytes per cycle on the four draws of `SEED` 1, with 110.83 to 127.09 prefilter candidates per KiB and every lane held by the verifier 2.5% to 3.5% of its busy cycles. At `SEED` 2 to 4, on the RTL before the latency changes, 14.78 to 14.87. With the earlier split by literal count the draws of `SEED` 1 gave 12.25 to 14.55 with 214 to 289 candidates per KiB. In the simulator only | `make test` |
 | Lane floor (test `perf_floor`), one case per per-position ruleset limit, all four lanes at once | at least 0.25 bytes per cycle per lane | lowest lane 0.5352 candidate stream, 0.4593 index rows, 0.3294 literals examined, 0.3293 verifier items, 0.5640 literal store words, 0.3293 rule store words, 0.3294 component events, 0.3293 one payload on all four lanes | `make test` |
 | Lane floor, aimed word reads (`perf_floor`), once the case aimed with the image key and now an ordinary case, lanes 0 and 1 reading bank 40 | at least 0.25 bytes per cycle per lane | 0.5414 on the lowest lane | `make test` |
 | Lane floor, four lanes at one bank (`perf_floor`) | at least 0.25 bytes per cycle per lane | four payloads aimed at bank 40: 0.2525 to 0.2536, each lane 0.250 of the bank's 7,968 grants in 8,455 cycles. `abc`, `bca` and `cab` in four slots: 0.2514, each lane 0.250 of bank 6. All-`z` payload in four slots: 0.2497 to 0.2500, each lane 0.250 of bank 16's 7,972 grants in 8,554 cycles, below the target (see the known issues) | `make test` |
 | Lane floor on 64-byte jobs alternating between two slots (`perf_floor`) | at least 0.25 bytes per cycle per lane | 2.5284 on the lowest lane; 0.270 when its waits for payload, context and table banks are counted, about 210 cycles a job at 180 cycles' memory latency | `make test` |
 | Lane floor with six rule matches at every byte (`perf_floor`), `z` to `zzzzzz` on all-`z` jobs of 1,200 bytes, one a lane, result capacity 0 | at least 0.25 bytes per cycle per lane | 0.3295 on every lane, each lane's own bytes over its counted cycles, none of them held by the tracker (0.1660 with one match a cycle to the result writer). With every match written, reported without a target: 0.1662 on the lowest lane, the manager port's bound of four records a cycle for the four lanes | `make -f dv/dv.mk`, target `team/full/perf_floor.result` |
 | Lane floor with loads running (test `perf_floor_load`), four lanes at one bank while a 2,048-literal ruleset is loaded again and again | at least 0.25 bytes per cycle per lane, reported beside the floor | 0.2519 on the lowest lane; 32 literal store writes and 3 rule store writes took bank 40 in 8,546 cycles | `make test` |
-| Image builder (model unit test `model_verilator`, `model_icarus`, `model_team`) | accepts rulesets within the limits, refuses one past each limit with a message naming it | 185 checks, 0 failures in each simulator, among them the component record's end limit for depth and within alone and together, the link out's gap minimum and its exact gap width, and the prefilter bucket split on five class mixes, with every literal end firing a bucket of its own class and 0.67% to 0.72% of random lower-case positions firing on the `perf_scan_text` ruleset (at most 1% checked). Accepts 256 `.php` paths of 9 to 40 bytes, the three URIs (3 examined, 2 words), the eight short `.php` names (4 examined, 2 words) and the `perf_scan` mix at 8,192 literals; refuses one past each limit; its placement check, run on every build, finds each broken image of the test | `make test` |
+| Image builder (model unit test `model_verilator`, `model_icarus`, `model_team`) | accepts rulesets within the limits, refuses one past each limit with a message naming it | 205 checks, 0 failures in each simulator, among them the component record's end limit for depth and within alone and together, the link out's gap minimum and its exact gap width, and the prefilter bucket split on five class mixes, with every literal end firing a bucket of its own class, 0.67% to 0.72% of random lower-case positions firing on the `perf_scan_text` ruleset (at most 1% checked) and 101.83 to 127.39 candidates per KiB of lower-case text on four draws of the `perf_scan_mixed` ruleset (at most 150 checked). Accepts 256 `.php` paths of 9 to 40 bytes, the three URIs (3 examined, 2 words), the eight short `.php` names (4 examined, 2 words) and the `perf_scan` mix at 8,192 literals; refuses one past each limit; its placement check, run on every build, finds each broken image of the test | `make test` |
 | Both `.php` rulesets under traffic (test `php_ruleset`) | every job matches the model | passes with 432 scoreboard checks. The combined set is refused with 7 literals examined above 6, so the test runs it as two rulesets | `make test` |
 | Cached flow switch, `PERF[11]` (test `perf_switch`) | at most 8 cycles | 3 cycles, also on a slot of 32-byte approximate literals | `make test` |
 | Cached flow switch, `PERF[11]` (`perf_switch`), jobs of 300 `.` and n `z` against `z` to `zzzzzz`, result capacity 0 | at most 8 cycles | 3 cycles for each n = 8, 24, 40 and 64, and 3 for n = 64 with all 369 matches written (reported without a target); 3, 3, 19 and 40 with one match a cycle to the result writer, and 3, 3, 18 and 36 with matches a group a cycle but the job's last beats waiting for places in the full candidate FIFO | `make -f dv/dv.mk`, target `team/full/perf_switch.result` |
 | Uncached flow switch (test `perf_switch`) | at most 230 cycles | 215 cycles: 198 waiting for payload, 14 more for the context, 3 replaying | `make test` |
-| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 35 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 29.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 40, 128 bytes 45, 256 bytes 33, 320 bytes 30, 384 bytes 31, 448 bytes 33, 512 bytes 33, 1,024 bytes 31, 1,500 bytes 32. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 41 worst, 30.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 45 worst. These cases have run in the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency.result` |
-| Completion latency of new flows (test `perf_latency_first`), twelve new flows of three jobs of 64 to 1,500 bytes on four rings, contexts not cached, 16 rounds | at most 96 cycles | first jobs 73 worst, 33.5 mean; every job 75 worst, 35.0 mean, with read data returned in issue order. With ready bursts of different IDs returned in any order, on a copy of the test: first jobs 67 worst, 34.1 mean; every job 82 worst, 35.3 mean (seed 1), and at seeds 2 and 3 first jobs 75 and 62 worst, every job 75 and 76 worst. In the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency_first.result` |
-| Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | met at seeds 1 to 3 in both builds. Full build, context cached: up to 93 (94 entries clipped to nothing, 1,500 bytes, seed 2), and jobs of 25 restored entries with every first literal at the start or end of 256 and 512 bytes up to 68. Not cached: up to 91. Jobs of 64 to 256 bytes of `.` queued on every lane behind a 256-byte job whose 25 literals follow 106 `.`: up to 86 (128 bytes, seed 2), and the jobs ahead of them up to 68. Reduced build: up to 77 cached, 76 not cached, 78 for a queued job. In the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` and `team/reduced/perf_latency_save.result`, with `DV_SEED` 1 to 3 |
+| Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 35 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 29.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 40, 128 bytes 45, 256 bytes 33, 320 bytes 30, 384 bytes 31, 448 bytes 33, 512 bytes 33, 1,024 bytes 31, 1,500 bytes 32. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 41 worst, 30.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 45 worst, and 55 worst with four 64-byte jobs added and ready bursts of different IDs returned in any order. These cases have run in the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency.result` |
+| Completion latency of new flows (test `perf_latency_first`), twelve new flows of three jobs of 64 to 1,500 bytes on four rings, contexts not cached, 16 rounds, ready bursts of different IDs returned in any order | at most 96 cycles | first jobs 69 worst, 33.4 mean; every job 75 worst, 34.7 mean; jobs of the first four rounds' flows continued after their contexts were pushed out 82 worst. In the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency_first.result` |
+| Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | met at seeds 1 to 3 in both builds. Full build at seed 1, context cached: 91 worst (94 entries clipped to nothing, 1,500 bytes), the flow's next jobs with 25 restored entries up to 86, and 256-byte jobs of 106 `.` and 25 drawn five-letter literals restored as held entries 67 worst over four draws. Not cached: 79 worst. Jobs of 64 to 256 bytes of `.` queued on every lane behind such a job: 84 worst. Seeds 2 and 3 gave up to 93 cached, 91 not cached and 86 queued. Reduced build at seed 1: 77 worst. In the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` and `team/reduced/perf_latency_save.result`, with `DV_SEED` 1 to 3 |
 | Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 179 passed, 0 failed, with 4 known issues (`perf_floor`'s all-`z` case, `perf_latency_first` and `perf_latency_save` in both builds). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,433 of 6,525) and 97.1% of branches (1,973 of 2,032), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 87.5% and `ppk_csr` 88.8%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
