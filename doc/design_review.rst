@@ -1689,9 +1689,8 @@ length would drop a literal that straddles the two jobs.
        flag is known 5 cycles after the request, and the lane reports the
        job then, or at the save's take when the job's entries fit the save
        (DR-135). The save takes at most 8 cycles plus one per entry sent.
-     - ``perf_latency_save``: 94 clipped entries 96 to 99 cycles cached
-       (190 to 220 before); the test stays on the known-issue list
-       (DR-134)
+     - ``perf_latency_save`` (passes: 94 clipped entries 91 cycles worst
+       cached at seed 1)
    * - DR-129
      - A bitmap entry keeps the horizon rule, so "an entry is live when the
        next job can use it" would be false for a bitmap whose starts a
@@ -1774,10 +1773,10 @@ length would drop a literal that straddles the two jobs.
      - Jobs whose context is not cached start scanning about 25 cycles after
        their payload and miss 96 with entries.
      - moderate
-     - Left to the context fill and the DMA's pacing, which the change does
-       not touch.
-     - ``perf_latency_save``, context not cached: 119 to 126 cycles full,
-       94 to 107 reduced
+     - Mended by the pacing holds of DR-152, which stop the DMA's count
+       while the lane's next job waits for its context or bank.
+     - ``perf_latency_save`` (passes: context not cached 79 cycles worst in
+       the full build at seed 1)
    * - DR-138
      - The plan's text put restored and created entries at the same save
        cost and named rows to re-text whose lines are gone.
@@ -1851,7 +1850,8 @@ length would drop a literal that straddles the two jobs.
        client's beats. Holding the last read until the job can start met the
        target but lengthened the bounds of ``dma_error`` and ``release_order``
        and was not landed.
-     - ``perf_latency_first`` (fails, 113 cycles at ``SEED`` 1, known issue)
+     - ``perf_latency_first`` (passes since DR-152 to DR-161: 69 cycles
+       worst for first jobs at ``SEED`` 1)
    * - DR-146
      - The stall hold cannot see a context or bank wait while the payload is
        still out, since the lane state ranks payload first, and it acts only
@@ -1862,8 +1862,8 @@ length would drop a literal that straddles the two jobs.
        room). A beat the verifier holds is left out, because with it the
        next job's reads queued behind a held last read and ``perf_switch``'s
        cached switch took 14 cycles. The context and bank wait before the
-       payload is in stays unmended.
-     - ``perf_latency_first`` (fails, known issue)
+       payload is in was mended later (DR-152).
+     - ``perf_latency_first`` (passes)
    * - DR-147
      - A save accepted in the cycle a slot takes its final beat could mute the
        slot's next fill of another entry, whose job then reads stale beats as
@@ -1992,11 +1992,9 @@ length would drop a literal that straddles the two jobs.
      - A job's last read also waits until at most six beats of its lane are
        requested and not yet returned. A lane's reads share one ID, so they
        cannot overtake each other.
-     - ``perf_latency_first`` with reordering on a copy of the test: first
-       jobs 67 cycles worst, 34.1 mean, every job 82 worst (passes). The
-       committed test returns data in issue order: first jobs 73 worst,
-       every job 75 worst (passes). ``perf_scan`` 15.05 bytes per cycle,
-       15.06 without this rule.
+     - ``perf_latency_first``, which returns ready bursts of different IDs
+       in any order (passes: first jobs 69 cycles worst, every job 75).
+       ``perf_scan`` 15.05 bytes per cycle, 15.06 without this rule.
    * - DR-161
      - A drop committed before its entry's header landed marked the header
        landed, so the flow's next job read the bank's stale header (another
@@ -2067,10 +2065,11 @@ length would drop a literal that straddles the two jobs.
      - The cases with the context not cached still miss 96, and they are
        left to the context and pacing side, whose figures do not cover them.
      - moderate
-     - Not mended here. Their lane starts scanning about 25 cycles after the
-       payload because the context lands late (DR-137). Their figure is to
-       be given once, measured on the merged RTL.
-     - ``perf_latency_save``, context not cached: up to 125 cycles in the full build at seeds 1 to 3 and 106 in the reduced build at seed 1
+     - Not mended here. Their lane started scanning about 25 cycles after
+       the payload because the context landed late (DR-137), which the
+       pacing holds of DR-152 mend.
+     - ``perf_latency_save`` (passes: context not cached 79 cycles worst in
+       the full build at seed 1, 91 at seeds 2 and 3)
    * - DR-176
      - The interval proof lets the applied position run at most ``AHEAD``
        past an end at its insert, while stage D inserts with the history
