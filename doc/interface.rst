@@ -795,16 +795,16 @@ a miss, and handled as follows:
   reaches the next expected offset may leave OVERLAP clear.
 * A failed context read sets CTX_ERROR when a beat that the job uses failed.
   A job with FLOW_START uses no beat of the context, so it does not wait for
-  the read, and a failed read does not set its CTX_ERROR. Any other job that
-  starts empty uses only the header (the first 32 bytes). Any other job uses the header, tail, class
-  failures and its saved tracker entries, the first 32 × (7 + number of
-  tracker entries) bytes. Nothing is
-  then saved, so the memory copy and the slot reference it holds stay as
-  they were. When the header or the history tail fails, the job scans
-  without the restored history and tracker entries. The job can start before
-  the rest of the context has arrived, so when a later part fails, the job
-  may have scanned with the restored history, and its matches then follow
-  from the part of the context read before the failure.
+  the read, and no failed read sets its CTX_ERROR. Any other job that starts
+  empty uses only the header (the first 32 bytes). Every other job uses the
+  header, tail, class failures and its saved tracker entries, the first
+  32 × (7 + number of tracker entries) bytes. A job with CTX_ERROR saves
+  nothing, so the memory copy and the slot reference it holds stay as they
+  were. When the header or the history tail fails, the job scans without the
+  restored history and tracker entries. The job can start before the rest of
+  the context has arrived, so when a later part fails, the job may have
+  scanned with the restored history, and its matches then follow from the
+  part of the context read before the failure.
 * A failure in a beat that the job does not use sets ``ERR_STATUS`` bit 3
   with its address but not CTX_ERROR, and the job saves its state as usual.
 * For a job with FLOW_START whose context is not cached, the engine reads only
@@ -812,7 +812,7 @@ a miss, and handled as follows:
   copy holds. That release can come after the job's completion record and
   after the flow's next job has been dispatched. When the header read fails,
   the reference is not released, so its slot can stay DRAINING with a count
-  that no job or context holds (see the README's known issues).
+  that no job or context holds, until a reset.
 
 At the end of the job the state is saved: header, tail, class failures and
 the live tracker entries. A counter or intervals entry is live when a
