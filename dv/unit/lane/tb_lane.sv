@@ -1284,6 +1284,12 @@ module tb_lane;
       if (dut.u_save.start_valid && dut.u_save.start_ready && dut.u_save.ahead_valid_q) begin
         ahead_waits++;
       end
+
+      // Hold the first reports taken ahead past their save's take, whatever the random stream
+      if (dut.u_save.ahead && (ahead_reports <= 4)) begin
+        result_hold <= 80;
+        result_ready <= 1'b0;
+      end
       if (result_valid && result_ready) begin
         int j;
         j = tag_job[result.tag];
