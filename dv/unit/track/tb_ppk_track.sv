@@ -2341,13 +2341,21 @@ module tb_ppk_track;
     set_flow(0, 3300, "a.a.a.a.a.xxcd");
     run_job("abutting intervals", 59, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
 
-    // Keep the runs apart when a gap minimum leaves a hole after the failing end byte
+    // Keep the runs apart when a gap minimum leaves a hole after the failing end byte. Repeat
+    // at every lane alignment and lead, since whether the end's own failing byte has been
+    // applied when the end arrives depends on the stalls.
     rules_clear();
     rule_add(2);
     comp_set(0, "a.", 0, 0, 0, 0, 0, 0);
     comp_set(1, "cdefghij", 0, 2, 10, int'(FORM_INTERVAL), 1, CLASS_LOWER);
-    set_flow(0, 3400, "a.xxxa.cdefghijcdefghij");
-    run_job("intervals apart by the gap minimum", 59, TRACK_CLEAR, 0, 0, flow_len[0] - 1, 1, 0, 0);
+    for (int lead = 0; lead < 8; lead++) begin
+      string text;
+      text = "";
+      for (int index = 0; index < lead; index++) text = {text, "x"};
+      set_flow(0, 3400 + 17 * lead, {text, "a.xxxa.cdefghijcdefghij"});
+      run_job($sformatf("intervals apart by the gap minimum, %0d bytes ahead", lead), 59, TRACK_CLEAR,
+              0, 0, flow_len[0] - 1, 1, 0, 0);
+    end
   endtask
 
   // Keep a run merged over more than 2^14 positions usable
