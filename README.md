@@ -100,16 +100,18 @@ at -O0, because at -O1 their C++ builds took most of the run while each test
 runs for seconds. The proofs and the mutants also run at most `nproc` jobs at
 once.
 
-On the machine's 8 cores, on a clean clone of this release's RTL with an
-empty HOME, `.ci/run` took 2,422 s (40 minutes) and passed, while a synthesis
-of the reduced build shared the machine for its first half.
-`make -k -j8 lint elab test` took 1,735 s (10,302 s of processor time),
-coverage 7 s, the proofs 246 s (398 s), the mutants 424 s (1,232 s) and the
-deliberate test bug 10 s (46 s). The 11,985 s of processor time put a 2-core
-run at about 100 minutes, within CI's 120 but with little room. A 2-core run
-was not made on this release.
-The ten tests that joined the Verilator smoke list so that the coverage step
-hits every cover point took 33 to 278 s each in Verilator.
+On six of the machine's cores (`taskset -c 2-7`, so `nproc` gave 6), on a
+clean clone of this release's RTL with an empty HOME, `.ci/run` took 4,004 s
+(67 minutes) and passed, while other runs used the remaining two cores.
+`make -k -j6 lint elab test` took 3,248 s (18,437 s of processor time),
+coverage 12 s, the proofs 445 s (791 s), the mutants 286 s (1,703 s) and the
+deliberate test bug 13 s (53 s). A run of `.ci/run` held to two cores
+(`taskset -c 0,1`) had finished only the lint, the elaboration, the model
+builds and 13 of the unit runs after 48 minutes and was stopped, so CI does
+not fit its 120 minutes on a 2-core machine (see the known issues). The
+longest single runs in the test step are the Verilator smoke tests of the full
+build (up to 1,110 s each beside other work) and the Icarus run of
+`approx_abcd` (about 1,060 s).
 
 Outside CI, `make test-all` runs every top-level test in Verilator, and in
 Icarus the reduced build's list and every unit test (the full build's
@@ -160,11 +162,11 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 35 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 29.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 40, 128 bytes 45, 256 bytes 33, 320 bytes 30, 384 bytes 31, 448 bytes 33, 512 bytes 33, 1,024 bytes 31, 1,500 bytes 32. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 41 worst, 30.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 45 worst, and 55 worst with four 64-byte jobs added and ready bursts of different IDs returned in any order. These cases have run in the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency.result` |
 | Completion latency of new flows (test `perf_latency_first`), twelve new flows of three jobs of 64 to 1,500 bytes on four rings, contexts not cached, 16 rounds, ready bursts of different IDs returned in any order | at most 96 cycles | first jobs 69 worst, 33.4 mean; every job 75 worst, 34.7 mean; jobs of the first four rounds' flows continued after their contexts were pushed out 82 worst. In the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency_first.result` |
 | Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | met at seeds 1 to 3 in both builds. Full build at seed 1, context cached: 91 worst (94 entries clipped to nothing, 1,500 bytes), the flow's next jobs with 25 restored entries up to 86, and 256-byte jobs of 106 `.` and 25 drawn five-letter literals restored as held entries 67 worst over four draws. Not cached: 79 worst. Jobs of 64 to 256 bytes of `.` queued on every lane behind such a job: 84 worst. Seeds 2 and 3 gave up to 93 cached, 91 not cached and 86 queued. Reduced build at seed 1: 77 worst. In the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` and `team/reduced/perf_latency_save.result`, with `DV_SEED` 1 to 3 |
-| Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 179 passed, 0 failed, with 4 known issues (`perf_floor`'s all-`z` case, `perf_latency_first` and `perf_latency_save` in both builds). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
+| Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 183 passed, 0 failed, with 1 known issue (`perf_floor`'s all-`z` case). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
-| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,433 of 6,525) and 97.1% of branches (1,973 of 2,032), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 87.5% and `ppk_csr` 88.8%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
+| Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,527 of 6,619) and 97.2% of branches (1,998 of 2,056), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 87.5% and `ppk_csr` 88.8%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 57 rows: 54 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, 362 s full and 120 s reduced on this release's RTL), 1 waived (M27, with its reason in the table). M37 to M58, written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, are killed, M46 by `clip_gap_sweep`, M58 by the bound checker in `count_random` and the others by the tracker unit test. M59 to M64, for the report of a job ahead of its save, replace M52, M53 and M55, whose lines are gone, and were run alone with `make mutants MUTANT_IDS="M59 M60 M61 M62 M63 M64"`: all killed, M59 to M62 by the save checker in the tracker unit test and M63 and M64 by `dr24`. All 55 rows ran in `.ci/run` on an earlier commit of this release's RTL. M65 and M66, for a FLOW_START job that commits before its old header lands, were run alone with `make mutants MUTANT_IDS="M65 M66"`: both killed by the context manager unit test | `make mutants`, `make mutants-equiv` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 63 rows: 60 killed, 2 proved equivalent (M21, on a crossbar of two banks, and M28, by equivalence checking of the tracker in both builds with its other units as black boxes, proved again on this release's RTL), 1 waived (M27, with its reason in the table), all run in `.ci/run` on this release's RTL. M37 to M58 were written by hand for the tracker's interval counting, restore gate, wait for the job before and save test, M59 to M64 for the report of a job at its save's take, M65 and M66 for a FLOW_START job that commits before its old header lands, M70 to M72 for the tracker's run-ahead and the bitmap's horizon test, and M73 to M75 for the report ahead of a save. Each row names the test that kills it | `make mutants`, `make mutants-equiv` |
 | Deliberate test bugs | every one caught | the reverted DR-44 fix is caught by `result_error_formed` | `make planted` |
 | Dispatcher ordering, slot reference counts | proved | proved by k-induction at small sizes. The dispatcher's progress proof, at 2 rings, 4-entry windows, 4 tags and 3 flows, bounds an eligible job's wait at 24 cycles with ring weights of 0 or 1 and at 40 cycles with weights of 0 to 3. Weights above 3 are not proved | `make formal`, `make formal-dispatch` |
 | Interval runs and OVERFLOW, bounded proof through the tracker's update unit | every start answered as the ends and failing bytes give it, and OVERFLOW set exactly when a fifth interval counts, at the harness's bounds | both pass, OVERFLOW at depth 10 and the answers at depth 8, in 9 min 6 s side by side on 8 cores with other work running, on the RTL with the scheduler's run-ahead of seven positions, which the harness bounds at that distance at an insert (DR-176) | `make formal-interval` |
@@ -184,6 +186,7 @@ section of [doc/architecture.rst](doc/architecture.rst).
 | Issue | Reason |
 |---|---|
 | The full design has not been synthesized on this release's RTL | The full run was ended by the machine's memory limit while other work ran, and in the last two rounds the machine was not free for it. The full build's four lanes, the DMA and the candidate stream have been timed in the reduced build only, and the full build has not been built against the shorter synthesis period |
+| CI does not fit its 120 minutes on a 2-core machine | A `.ci/run` held to two cores had finished only the lint, the elaboration, the model builds and 13 of the unit runs after 48 minutes. A top-level test in the simulator takes about 50 s of one core (`anchor_limits` 51 s on one core, 35 s on two), the unit runs in Icarus up to 21 minutes (`verify_icarus`), and the Verilator smoke tests up to about 18 minutes each, so the whole run would take about three to four hours there. It fits on the machine's 6 to 8 cores (67 minutes on six). Cutting the test step to fit, for example by a smaller list for small machines, was not done |
 | `make pnr` has not completed a layout | The reduced build (851,809 cells) reached the setup repair after clock tree synthesis at −935 ps with synthesis at −694 ps; earlier attempts were ended in the floorplan by the machine's memory limit. The reduced build's synthesis met the clock only late in this release's work, and the layout needs the machine to itself for hours, so it was not started. There is no routing, router DRC count or equivalence check |
 | The all-`z` case of `perf_floor` runs at the bound, 0.2497 to 0.2500 bytes per cycle against 0.25 (`make test`) | Four lanes share bank 16 at every position, and each lane gets 0.250 of its grants (7,972 grants in 8,554 cycles), so the bank gives four cycles a position and no more. The cycles a job's start and end leave the bank idle are not made up: lane 3 spent 500 cycles scanning, 329 in the end state and 7,180 held by the verifier, 8,009 cycles for 1,993 reads that take 7,972 at four cycles each. That is up to 0.12% below the floor |
 | Mutant M27 is waived | M27 keeps an allocation candidate valid in a cycle that picked no free entry. An allocation inside the job's usable entries always finds a picked entry with the reduced build's save limit of 11 (design review DR-113), so no test reaches the difference. The register-paired equivalence check finds it in states that cannot be reached, and no proof over reachable states has been made |
