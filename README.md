@@ -162,7 +162,7 @@ otherwise. Top-level figures are from seed 1 in the simulator.
 | Completion latency (test `perf_latency`) | at most 96 cycles | 1,500-byte jobs: 35 worst over the job sets of seeds 1 to 8 (seed 5, job 0), 29.4 mean. Jobs in one to four segments, one at a time on an idle lane with the context cached, worst by size: 64 bytes 40, 128 bytes 45, 256 bytes 33, 320 bytes 30, 384 bytes 31, 448 bytes 33, 512 bytes 33, 1,024 bytes 31, 1,500 bytes 32. 96 jobs of 64 to 1,500 bytes in one to four segments on twelve flows and four lanes: 41 worst, 30.2 mean. Eight jobs of 128 to 1,500 bytes on an idle lane with the context pushed out of the cache: 45 worst, and 55 worst with four 64-byte jobs added and ready bursts of different IDs returned in any order. These cases have run in the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency.result` |
 | Completion latency of new flows (test `perf_latency_first`), twelve new flows of three jobs of 64 to 1,500 bytes on four rings, contexts not cached, 16 rounds, ready bursts of different IDs returned in any order | at most 96 cycles | first jobs 69 worst, 33.4 mean; every job 75 worst, 34.7 mean; jobs of the first four rounds' flows continued after their contexts were pushed out 82 worst. In the simulator only | `make -f dv/dv.mk`, target `team/full/perf_latency_first.result` |
 | Completion latency of jobs whose flows carry tracker entries (test `perf_latency_save`) | at most 96 cycles | met at seeds 1 to 3 in both builds. Full build at seed 1, context cached: 91 worst (94 entries clipped to nothing, 1,500 bytes), the flow's next jobs with 25 restored entries up to 86, and 256-byte jobs of 106 `.` and 25 drawn five-letter literals restored as held entries 67 worst over four draws. Not cached: 79 worst. Jobs of 64 to 256 bytes of `.` queued on every lane behind such a job: 84 worst. Seeds 2 and 3 gave up to 93 cached, 91 not cached and 86 queued. Reduced build at seed 1: 77 worst. In the simulator only | `make -f dv/dv.mk`, targets `team/full/perf_latency_save.result` and `team/reduced/perf_latency_save.result`, with `DV_SEED` 1 to 3 |
-| Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 183 passed, 0 failed, with 1 known issue (`perf_floor`'s all-`z` case). Every top-level test runs in the simulator, every unit test in Verilator, Icarus and the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
+| Unit and top-level runs | all pass | `make test` in `.ci/run` on this release's RTL: 183 passed, 0 failed, with 1 known issue (`perf_floor`'s all-`z` case). Every top-level test runs in the simulator, every unit test in Verilator and Icarus and all but the context manager's in the simulator, and 16 top-level tests in Verilator and 5 in Icarus | `make test` |
 | Every top-level test in Verilator, and the reduced list and unit tests in Icarus | all pass | Verilator on this release's RTL (commit 1a4615d): every one of the full build's 60 tests, the reduced list's 5 and the 9 unit runs, 74 passed and 0 failed, with `perf_floor` on the known-issue list (its all-`z` case at 0.2498; every other case at 0.25 or above, and `perf_scan`, in its earlier form whose literals never occurred in its payload, at 14.99 bytes per cycle). The present `perf_scan` passes in Verilator at 14.63 bytes per cycle, run on the mended candidate path with the compare's window select as one-hot masks, which the multiplexer has since replaced without a change of function; `perf_scan_text` has not run in Verilator. Icarus, on an earlier commit of this release's work (585118f): `reg_reset` of the reduced list passed and the other four failed (see the known issues), and 11 of 12 unit runs passed (`verify_icarus` failed before the lane's fix for Icarus, and passes in `make test` on this release's RTL). The Icarus runs were not repeated on commit 1a4615d | `make test-all DV_ALL_SIMS=verilator`, `make test-all` |
 | Line and branch coverage of the RTL | 90% of the lines and 90% of the branches of the RTL as a whole | 98.6% of lines (6,527 of 6,619) and 97.2% of branches (1,998 of 2,056), met, from the unit runs and Verilator smoke runs of `make test` in `.ci/run` on this release's RTL. Files below 90%, which the target on the whole RTL allows, in branches: `ppk_desc_check` 80.0%, `ppk_ctx_pick` 83.3%, `ppk_ring_fetch` 87.5% and `ppk_csr` 88.8%; in lines and branches: `ppk_irq` 84.8% and 78.6%. The only exclusions are the three package files, with their reasons in `dv/coverage_waivers.txt` | `make coverage COV_TOP=1 COV_REUSE=1` |
 | Cover points | all hit | 28 of 28 in the same run, `coverage: met` | `make coverage COV_TOP=1 COV_REUSE=1` |
